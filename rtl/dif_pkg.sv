@@ -1,0 +1,469 @@
+// Drayton-IFU shared types
+
+package dif_pkg;
+
+  // Address space
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned VADDR_W = 48;
+  localparam int unsigned VADDR_HI_W = XLEN - VADDR_W;
+  localparam int unsigned PADDR_W = 56;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned VPN_W = VADDR_W - PAGE_OFFSET_W;
+  localparam int unsigned PPN_W = PADDR_W - PAGE_OFFSET_W;
+  localparam int unsigned ASID_W = 16;
+
+  // Fetch blocks
+  localparam int unsigned BLOCK_BYTES = 32;
+  localparam int unsigned PARCELS = 16;
+  localparam int unsigned PARCEL_W = 16;
+  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned SLOTS = 2;
+
+  // Fetch target queue
+  localparam int unsigned FTQ_ENTRIES = 65;
+  localparam int unsigned FTQ_IDX_W = 7;
+
+  // Decode and rename bus
+  localparam int unsigned DECODE_WIDTH = 6;
+  localparam int unsigned BUS_SLOTS = 8;
+
+  // Predictor sizes
+  localparam int unsigned L0_ENTRIES = 32;
+  localparam int unsigned L1_SETS = 256;
+  localparam int unsigned L1_WAYS = 4;
+  localparam int unsigned L2_SETS = 1024;
+  localparam int unsigned L2_WAYS = 8;
+  localparam int unsigned T0_ROWS = 4096;
+  localparam int unsigned TAGE_TABLES = 8;
+  localparam int unsigned TAGE_ROWS = 1024;
+  localparam int unsigned ITTAGE_TABLES = 6;
+  localparam int unsigned ITTAGE_ROWS = 512;
+  localparam int unsigned RAS_ENTRIES = 32;
+  localparam int unsigned LOOP_ENTRIES = 64;
+
+  // Instruction cache and ITLB
+  localparam int unsigned IC_SETS = 64;
+  localparam int unsigned IC_WAYS = 8;
+  localparam int unsigned IC_LINE_BYTES = 64;
+  localparam int unsigned FILL_BUFFERS = 10;
+  localparam int unsigned ITLB_ENTRIES = 48;
+
+  // Micro-op cache
+  localparam int unsigned UC_SETS = 64;
+  localparam int unsigned UC_WAYS = 8;
+  localparam int unsigned UC_LINE_UOPS = 8;
+
+  // AXI4 read channel
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_ADDR_W = PADDR_W;
+
+  // Privilege modes and satp modes
+  typedef enum logic [1:0] {
+    PRIV_U = 2'd0,
+    PRIV_S = 2'd1,
+    PRIV_M = 2'd3
+  } priv_e;
+
+  localparam logic [3:0] SATP_BARE = 4'd0;
+  localparam logic [3:0] SATP_SV39 = 4'd8;
+  localparam logic [3:0] SATP_SV48 = 4'd9;
+
+  // Redirect causes
+  typedef enum logic [2:0] {
+    CAUSE_MISPREDICT  = 3'd0,
+    CAUSE_EXCEPTION   = 3'd1,
+    CAUSE_TRAP_RETURN = 3'd2,
+    CAUSE_REPLAY      = 3'd3,
+    CAUSE_FENCE_I     = 3'd4,
+    CAUSE_SFENCE_VMA  = 3'd5
+  } redirect_cause_e;
+
+  // Branch kinds
+  typedef enum logic [2:0] {
+    BR_NONE  = 3'd0,
+    BR_COND  = 3'd1,
+    BR_JUMP  = 3'd2,
+    BR_CALL  = 3'd3,
+    BR_IJUMP = 3'd4,
+    BR_ICALL = 3'd5,
+    BR_RET   = 3'd6
+  } br_kind_e;
+
+  // Exception causes carried by micro-ops
+  typedef enum logic [4:0] {
+    EXC_FETCH_ACCESS = 5'd1,
+    EXC_ILLEGAL      = 5'd2,
+    EXC_FETCH_PAGE   = 5'd12
+  } exc_cause_e;
+
+  // Register file of an operand
+  typedef enum logic [1:0] {
+    REG_NONE = 2'd0,
+    REG_INT  = 2'd1,
+    REG_FP   = 2'd2
+  } reg_type_e;
+
+  // Functional unit classes
+  typedef enum logic [3:0] {
+    FU_NONE   = 4'd0,
+    FU_ALU    = 4'd1,
+    FU_MUL    = 4'd2,
+    FU_DIV    = 4'd3,
+    FU_LOAD   = 4'd4,
+    FU_STORE  = 4'd5,
+    FU_AMO    = 4'd6,
+    FU_BRANCH = 4'd7,
+    FU_JUMP   = 4'd8,
+    FU_CSR    = 4'd9,
+    FU_FENCE  = 4'd10,
+    FU_SYSTEM = 4'd11,
+    FU_FPU    = 4'd12,
+    FU_FMA    = 4'd13,
+    FU_FDIV   = 4'd14
+  } fu_e;
+
+  // Operations of RV64GC with Zicsr, Zifencei and the privileged instructions
+  typedef enum logic [7:0] {
+    OP_EXCEPTION,
+    // RV64I
+    OP_LUI, OP_AUIPC, OP_JAL, OP_JALR,
+    OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU,
+    OP_LB, OP_LH, OP_LW, OP_LD, OP_LBU, OP_LHU, OP_LWU,
+    OP_SB, OP_SH, OP_SW, OP_SD,
+    OP_ADDI, OP_SLTI, OP_SLTIU, OP_XORI, OP_ORI, OP_ANDI,
+    OP_SLLI, OP_SRLI, OP_SRAI,
+    OP_ADD, OP_SUB, OP_SLL, OP_SLT, OP_SLTU, OP_XOR, OP_SRL, OP_SRA, OP_OR, OP_AND,
+    OP_ADDIW, OP_SLLIW, OP_SRLIW, OP_SRAIW,
+    OP_ADDW, OP_SUBW, OP_SLLW, OP_SRLW, OP_SRAW,
+    OP_FENCE, OP_ECALL, OP_EBREAK,
+    // Privileged
+    OP_MRET, OP_SRET, OP_WFI, OP_SFENCE_VMA,
+    // Zifencei and Zicsr
+    OP_FENCE_I,
+    OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_CSRRWI, OP_CSRRSI, OP_CSRRCI,
+    // M
+    OP_MUL, OP_MULH, OP_MULHSU, OP_MULHU, OP_DIV, OP_DIVU, OP_REM, OP_REMU,
+    OP_MULW, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW,
+    // A
+    OP_LR_W, OP_SC_W, OP_AMOSWAP_W, OP_AMOADD_W, OP_AMOXOR_W, OP_AMOAND_W,
+    OP_AMOOR_W, OP_AMOMIN_W, OP_AMOMAX_W, OP_AMOMINU_W, OP_AMOMAXU_W,
+    OP_LR_D, OP_SC_D, OP_AMOSWAP_D, OP_AMOADD_D, OP_AMOXOR_D, OP_AMOAND_D,
+    OP_AMOOR_D, OP_AMOMIN_D, OP_AMOMAX_D, OP_AMOMINU_D, OP_AMOMAXU_D,
+    // F
+    OP_FLW, OP_FSW, OP_FMADD_S, OP_FMSUB_S, OP_FNMSUB_S, OP_FNMADD_S,
+    OP_FADD_S, OP_FSUB_S, OP_FMUL_S, OP_FDIV_S, OP_FSQRT_S,
+    OP_FSGNJ_S, OP_FSGNJN_S, OP_FSGNJX_S, OP_FMIN_S, OP_FMAX_S,
+    OP_FCVT_W_S, OP_FCVT_WU_S, OP_FMV_X_W, OP_FEQ_S, OP_FLT_S, OP_FLE_S, OP_FCLASS_S,
+    OP_FCVT_S_W, OP_FCVT_S_WU, OP_FMV_W_X,
+    OP_FCVT_L_S, OP_FCVT_LU_S, OP_FCVT_S_L, OP_FCVT_S_LU,
+    // D
+    OP_FLD, OP_FSD, OP_FMADD_D, OP_FMSUB_D, OP_FNMSUB_D, OP_FNMADD_D,
+    OP_FADD_D, OP_FSUB_D, OP_FMUL_D, OP_FDIV_D, OP_FSQRT_D,
+    OP_FSGNJ_D, OP_FSGNJN_D, OP_FSGNJX_D, OP_FMIN_D, OP_FMAX_D,
+    OP_FCVT_S_D, OP_FCVT_D_S, OP_FEQ_D, OP_FLT_D, OP_FLE_D, OP_FCLASS_D,
+    OP_FCVT_W_D, OP_FCVT_WU_D, OP_FCVT_D_W, OP_FCVT_D_WU,
+    OP_FCVT_L_D, OP_FCVT_LU_D, OP_FMV_X_D, OP_FCVT_D_L, OP_FCVT_D_LU, OP_FMV_D_X
+  } uop_op_e;
+
+  // Micro-op on the rename bus
+  typedef struct packed {
+    logic [VADDR_W-1:0]   pc;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic [OFFSET_W-1:0]  offset;
+    logic                 block_last;
+    logic                 rvc;
+    logic [31:0]          raw;
+    uop_op_e              op;
+    fu_e                  fu;
+    reg_type_e            rd_type;
+    logic [4:0]           rd;
+    reg_type_e            rs1_type;
+    logic [4:0]           rs1;
+    reg_type_e            rs2_type;
+    logic [4:0]           rs2;
+    reg_type_e            rs3_type;
+    logic [4:0]           rs3;
+    logic [31:0]          imm;
+    logic [2:0]           rm;
+    logic                 aq;
+    logic                 rl;
+    br_kind_e             br_kind;
+    logic                 pred_taken;
+    logic [VADDR_W-1:0]   pred_target;
+    logic                 exc_valid;
+    exc_cause_e           exc_cause;
+    logic [XLEN-1:0]      exc_tval;
+  } uop_t;
+
+  // Decoded fields of one instruction, before the fetch context is added
+  typedef struct packed {
+    uop_op_e    op;
+    fu_e        fu;
+    reg_type_e  rd_type;
+    logic [4:0] rd;
+    reg_type_e  rs1_type;
+    logic [4:0] rs1;
+    reg_type_e  rs2_type;
+    logic [4:0] rs2;
+    reg_type_e  rs3_type;
+    logic [4:0] rs3;
+    logic [31:0] imm;
+    logic [2:0] rm;
+    logic       aq;
+    logic       rl;
+    br_kind_e   br_kind;
+    logic       illegal;
+  } decoded_t;
+
+  // Back-end redirect
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [OFFSET_W-1:0]   offset;
+    redirect_cause_e       cause;
+    logic                  taken;
+    logic [VADDR_W-1:0]    target;
+    logic [VADDR_HI_W-1:0] target_hi;
+    logic                  sfence_addr_valid;
+    logic                  sfence_asid_valid;
+    logic [VADDR_W-1:0]    sfence_vaddr;
+    logic [ASID_W-1:0]     sfence_asid;
+  } redirect_t;
+
+  // Commit of one fetch block
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic [PARCELS-1:0]   committed;
+    logic [PARCELS-1:0]   taken;
+    logic [VADDR_W-1:0]   target;
+  } commit_t;
+
+  // AXI4 read address and data
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+  } axi_ar_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } axi_r_t;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // TLB miss request and response
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+    logic              sv48;
+  } tlb_req_t;
+
+  typedef enum logic [1:0] {
+    TLB_OK           = 2'd0,
+    TLB_PAGE_FAULT   = 2'd1,
+    TLB_ACCESS_FAULT = 2'd2
+  } tlb_status_e;
+
+  typedef struct packed {
+    tlb_status_e      status;
+    logic [PPN_W-1:0] ppn;
+    logic [1:0]       level;
+    logic             x;
+    logic             u;
+    logic             g;
+  } tlb_resp_t;
+
+  // Performance event pulses
+  typedef struct packed {
+    logic block_predicted;
+    logic override_p2;
+    logic override_p3;
+    logic override_p4;
+    logic redirect_backend;
+    logic redirect_predecode;
+    logic ftq_full;
+    logic icache_access;
+    logic icache_miss;
+    logic itlb_access;
+    logic itlb_miss;
+    logic fill_issued;
+    logic prefetch_issued;
+    logic uop_cache_access;
+    logic uop_cache_hit;
+    logic bus_stall;
+    logic bus_empty;
+    logic block_committed;
+  } perf_events_t;
+
+  // Predicted branch slot of a fetch block
+  typedef struct packed {
+    logic                valid;
+    br_kind_e            kind;
+    logic [OFFSET_W-1:0] offset;
+    logic                rvc;
+    logic                taken;
+  } slot_pred_t;
+
+  // Source of a block's end and target
+  typedef enum logic [2:0] {
+    SRC_NONE      = 3'd0,
+    SRC_L0        = 3'd1,
+    SRC_L1        = 3'd2,
+    SRC_L2        = 3'd3,
+    SRC_PREDECODE = 3'd4
+  } btb_src_e;
+
+  // Provider of a slot's direction
+  typedef enum logic [3:0] {
+    DIR_NONE = 4'd0,
+    DIR_BASE = 4'd1,
+    DIR_T1   = 4'd2,
+    DIR_T2   = 4'd3,
+    DIR_T3   = 4'd4,
+    DIR_T4   = 4'd5,
+    DIR_T5   = 4'd6,
+    DIR_T6   = 4'd7,
+    DIR_T7   = 4'd8,
+    DIR_T8   = 4'd9,
+    DIR_SC   = 4'd10,
+    DIR_LOOP = 4'd11,
+    DIR_L0   = 4'd12
+  } dir_src_e;
+
+  // Provider of a taken slot's target
+  typedef enum logic [1:0] {
+    TGT_BTB    = 2'd0,
+    TGT_RAS    = 2'd1,
+    TGT_ITTAGE = 2'd2
+  } tgt_src_e;
+
+  // Prediction of one fetch block as held by the FTQ
+  typedef struct packed {
+    logic [VADDR_W-1:0]          start;
+    logic [OFFSET_W-1:0]         end_offset;
+    logic                        taken;
+    logic [VADDR_W-1:0]          target;
+    slot_pred_t [SLOTS-1:0]      slots;
+    btb_src_e                    btb_src;
+    dir_src_e [SLOTS-1:0]        dir_src;
+    tgt_src_e                    tgt_src;
+  } block_pred_t;
+
+  // Fetch request from the FTQ to F1
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [VADDR_W-1:0]    start;
+    logic [VADDR_HI_W-1:0] start_hi;
+    logic                  restart;
+  } fetch_req_t;
+
+  // Fetch fault of one part of a block
+  typedef struct packed {
+    logic       valid;
+    exc_cause_e cause;
+  } fetch_fault_t;
+
+  // Block bytes from F2 to predecode
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0]            ftq_idx;
+    logic [VADDR_W-1:0]              start;
+    logic [VADDR_HI_W-1:0]           start_hi;
+    logic                            restart;
+    logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
+    logic [OFFSET_W:0]               split;
+    fetch_fault_t                    fault_lo;
+    fetch_fault_t                    fault_hi;
+    logic                            page_cross;
+    logic [PPN_W-1:0]                ppn_lo;
+  } fetch_resp_t;
+
+  // Branch found by predecode
+  typedef struct packed {
+    logic                valid;
+    br_kind_e            kind;
+    logic [OFFSET_W-1:0] offset;
+    logic                rvc;
+    logic [VADDR_W-1:0]  target;
+  } pd_branch_t;
+
+  // Predecode information written to the FTQ for training
+  typedef struct packed {
+    logic [PARCELS-1:0]     inst_end;
+    logic [PARCELS-1:0]     br_end;
+    pd_branch_t [SLOTS-1:0] first;
+    logic                   more;
+  } pd_info_t;
+
+  // Predecode redirect to the prediction pipeline
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    block_pred_t          pred;
+  } pd_redirect_t;
+
+  // Final prediction read by the decode path
+  typedef struct packed {
+    logic        valid;
+    logic        final_pred;
+    block_pred_t pred;
+  } ftq_final_t;
+
+  // Flush of the fetch side, everything younger than ftq_idx, or all
+  typedef struct packed {
+    logic                 valid;
+    logic                 all;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+  } flush_t;
+
+  // Sources of an accepted redirect or override
+  typedef enum logic [2:0] {
+    RSRC_BACKEND   = 3'd0,
+    RSRC_PREDECODE = 3'd1,
+    RSRC_P2        = 3'd2,
+    RSRC_P3        = 3'd3,
+    RSRC_P4        = 3'd4,
+    RSRC_RESET     = 3'd5
+  } redirect_src_e;
+
+  // Verification trace of the prediction side
+  typedef struct packed {
+    logic                 alloc_valid;
+    logic [FTQ_IDX_W-1:0] alloc_idx;
+    block_pred_t          alloc_pred;
+    logic                 final_valid;
+    logic [FTQ_IDX_W-1:0] final_idx;
+    block_pred_t          final_pred;
+    logic                 redirect_valid;
+    redirect_src_e        redirect_src;
+    logic [FTQ_IDX_W-1:0] redirect_idx;
+    logic [VADDR_W-1:0]   redirect_target;
+    logic                 train_valid;
+    logic [FTQ_IDX_W-1:0] train_idx;
+    logic [FTQ_IDX_W-1:0] head;
+    logic                 sweep_busy;
+  } trace_t;
+
+  // Position of an FTQ index counted from the oldest entry
+  function automatic logic [FTQ_IDX_W-1:0] ftq_age(logic [FTQ_IDX_W-1:0] idx,
+                                                   logic [FTQ_IDX_W-1:0] head);
+    logic [FTQ_IDX_W:0] diff;
+    diff = {1'b0, idx} - {1'b0, head};
+    if (diff[FTQ_IDX_W]) diff = diff + (FTQ_IDX_W + 1)'(FTQ_ENTRIES);
+    return diff[FTQ_IDX_W-1:0];
+  endfunction
+
+  // Next FTQ index around the ring
+  function automatic logic [FTQ_IDX_W-1:0] ftq_next(logic [FTQ_IDX_W-1:0] idx);
+    return (idx == FTQ_IDX_W'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+endpackage
