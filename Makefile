@@ -1,0 +1,215 @@
+# Drayton-IFU build and test
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+NPROC := $(shell nproc)
+
+include tools/tools.mk
+
+# File lists
+TOP          := dif_ifu_top
+RTL_LIST     := rtl/ifu.f
+MACRO_LIST   := rtl/macros.f
+TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/model.f -f dv/tb.f
+FTQ_RTL_LIST ?= rtl/ftq_unit.f
+FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
+CI_LIST      := dv/tests/ci_list.txt
+SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+
+# Test selection
+SIM          ?= $(SIM_DEFAULT)
+TEST         ?=
+SEED         ?= 1
+FTQ_SEEDS    ?= 1 2 3
+TEST_TIMEOUT ?= 900
+
+CI_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(CI_LIST) 2>/dev/null)
+ifeq ($(TEST),)
+TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS))
+else
+TEST_RUNS := $(TEST).$(SEED)
+endif
+TEST_DIR  := $(BUILD)/test/$(SIM)
+TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
+
+.PHONY: help check-tools lint test elab synth run mutants sim-check clean FORCE
+
+help:
+	@echo "make lint                      Verilator and slang on every shipped build"
+	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
+	@echo "make elab                      design rule check of the whole design"
+	@echo "make run PROG=sw/prog [DUMP=ftq]"
+	@echo "make mutants                   mutation table against its tests"
+	@echo "make synth                     whole-design synthesis to ASAP7"
+
+# Tools that CI expects on the machine image
+CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
+
+check-tools:
+	@missing=0; \
+	for tool in $(CI_TOOLS); do \
+	  if command -v $$tool > /dev/null; then echo "tools: $$tool found"; \
+	  else echo "tools: $$tool MISSING"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# Lint
+
+LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver
+VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
+SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@failed=0; \
+	for build in $(LINT_BUILDS); do \
+	  list=rtl/$${build%%:*}.f; top=$${build##*:}; \
+	  log=$(BUILD)/lint/$$top.verilator.log; \
+	  if $(VERILATOR_LINT) -f $$list -f $(MACRO_LIST) --top-module $$top > $$log 2>&1; then \
+	    echo "lint: verilator $$top clean"; \
+	  else \
+	    echo "lint: verilator $$top FAILED"; sed -n '1,40p' $$log; failed=1; \
+	  fi; \
+	  log=$(BUILD)/lint/$$top.slang.log; \
+	  if $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $$top > $$log 2>&1 \
+	     && ! grep -q -E '(warning|error):' $$log; then \
+	    echo "lint: slang $$top clean"; \
+	  else \
+	    echo "lint: slang $$top FAILED"; sed -n '1,40p' $$log; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# Elaboration check
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP) from $(RTL_LIST)"
+	@if $(call elab_run,$(TOP),$(RTL_LIST)) > $(BUILD)/elab/$(TOP).log 2>&1; then \
+	  echo "elab: $(TOP) clean"; \
+	else \
+	  sed -n '1,60p' $(BUILD)/elab/$(TOP).log; echo "elab: $(TOP) FAILED"; exit 1; \
+	fi
+
+# Simulation
+
+VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl \
+                   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
+VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
+
+$(VERILATOR_TB): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: testbench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(TB_LISTS) --top-module tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+$(VERILATOR_FTQ): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: FTQ bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(FTQ_LISTS) --top-module ftq_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+# $(call test_command,NAME,SEED)
+ifeq ($(SIM),verilator)
+TEST_DEPS := $(VERILATOR_TB) $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ))
+test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ),$(VERILATOR_TB)) \
+  +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2
+else
+TEST_DEPS :=
+test_command = $(if $(filter ftq_unit,$(1)), \
+  $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))
+endif
+
+# A run passes only if the simulator exits cleanly and the bench reports a pass
+$(TEST_DIR)/%.log: FORCE $(TEST_DEPS)
+	@mkdir -p $(@D)
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); start=$$(date +%s); \
+	echo "test: $$name seed $$seed started"; \
+	status=0; timeout $(TEST_TIMEOUT) $(call test_command,$(basename $*),$(patsubst .%,%,$(suffix $*))) \
+	  > $@ 2>&1 || status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$name seed $$seed" $@ && ! grep -q "TEST FAILED" $@; then \
+	  echo PASS > $(@:.log=.result); echo "test: $$name seed $$seed PASSED ($${elapsed} s)"; \
+	else \
+	  echo FAIL > $(@:.log=.result); \
+	  echo "test: $$name seed $$seed FAILED ($${elapsed} s, exit $$status, log $@)"; \
+	  grep -m 5 -E 'Error|error|FAILED|Assertion|fatal' $@ | sed 's/^/  /' || true; \
+	fi
+
+test: $(TEST_LOGS)
+	@passed=0; failed=0; \
+	for run in $(TEST_RUNS); do \
+	  if [ "$$(cat $(TEST_DIR)/$$run.result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "failed: $${run/./ seed }"; fi; \
+	done; \
+	if [ -z "$(TEST)" ] && [ $(words $(CI_RUNS)) -eq 0 ]; then \
+	  echo "test: $(CI_LIST) lists no tests"; failed=$$((failed + 1)); fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Compile the top-level bench without running it
+sim-check:
+	@mkdir -p $(BUILD)/sim-check
+	@$(sim_build_check) > $(BUILD)/sim-check/tb.log 2>&1 || { tail -20 $(BUILD)/sim-check/tb.log; exit 1; }
+
+FORCE:
+
+# Programs on the correct path
+
+PROG       ?=
+ifneq ($(filter run,$(MAKECMDGOALS)),)
+ifeq ($(PROG),)
+$(error set PROG=sw/<program> for make run)
+endif
+endif
+RISCV_CC   := riscv64-unknown-elf-gcc
+SW_CFLAGS  := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -g -Wall -Werror \
+              --specs=picolibc.specs -nostartfiles -Wl,--no-relax -Wl,--no-warn-rwx-segments -T sw/link.ld
+QEMU       := qemu-system-riscv64
+QEMU_FLAGS := -M virt -smp 1 -m 64M -bios none -display none -serial null -monitor none \
+              -accel tcg,one-insn-per-tb=on -d exec,nochain
+RUN_DIR    := $(BUILD)/run/$(basename $(notdir $(PROG)))
+
+$(RUN_DIR)/prog.elf: $(PROG) sw/crt0.S sw/link.ld
+	@mkdir -p $(@D)
+	@echo "run: compiling $(PROG)"
+	@$(RISCV_CC) $(SW_CFLAGS) sw/crt0.S $(PROG) -o $@
+
+$(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py
+	@echo "run: committed path from the ISA simulator"
+	@riscv64-unknown-elf-objcopy -O verilog --verilog-data-width=1 $< $(@D)/prog.vhx
+	@timeout 300 $(QEMU) $(QEMU_FLAGS) -D $(@D)/qemu.log -kernel $< \
+	  || { echo "run: $(PROG) did not exit cleanly in the ISA simulator"; exit 1; }
+	@python3 scripts/commit_trace.py --elf $< --hex $(@D)/prog.vhx --log $(@D)/qemu.log \
+	  --image $(@D)/image.hex --trace $@ \
+	  --halt $$(riscv64-unknown-elf-nm $< | awk '$$3 == "halt" { print $$1 }')
+
+run: $(RUN_DIR)/trace.txt $(VERILATOR_TB)
+	@echo "run: replaying $(PROG) in Verilator"
+	@$(VERILATOR_TB) +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
+	  +verilator+seed+$(SEED) $(if $(DUMP),+DUMP=$(DUMP)) 2>&1 | tee $(RUN_DIR)/sim.log
+	@grep -q '^TEST PASSED' $(RUN_DIR)/sim.log || { echo "run: the replay of $(PROG) did not pass"; exit 1; }
+
+# Mutation testing
+
+MUTANT_TABLE ?= dv/mutants.tsv
+MUTANT_JOBS  ?= $(shell echo $$(( $(NPROC) / 2 > 0 ? $(NPROC) / 2 : 1 )))
+
+mutants:
+	@python3 scripts/mutants_run.py $(MUTANT_TABLE) $(BUILD)/mutants $(MUTANT_JOBS)
+
+# Synthesis
+
+SDC := syn/constraints.sdc
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@$(call synth_run,$(TOP),$(RTL_LIST),$(SDC),$(BUILD)/synth) 2>&1 | tee $(BUILD)/synth/$(TOP).log
+
+clean:
+	rm -rf $(BUILD)

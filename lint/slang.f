@@ -1,0 +1,2 @@
+# slang warning settings
+-Wextra
