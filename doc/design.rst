@@ -1,0 +1,364 @@
+Design
+======
+
+Drayton-IFU is a decoupled front end for a 64-bit RISC-V core. A
+prediction pipeline produces one fetch block per cycle into the fetch
+target queue (FTQ). A fetch pipeline takes the blocks from the FTQ in order
+and turns each one into micro-ops, through the instruction cache,
+predecode and decode, or later from the micro-op cache. A micro-op queue
+drives the eight-slot bus to rename. The back end commits one block per
+cycle back into the FTQ, which trains the predictors, and redirects fetch
+when it finds a misprediction, an exception or a fence.
+
+The block runs on one clock, ``clk_i``, at 384 MHz (2.60 ns) and has one
+active-low asynchronous reset, ``rst_ni``. Virtual addresses are 48 bits
+and physical addresses 56 bits. What you see at the ports is specified in
+:doc:`interface`, the channels between the three sides in :doc:`units`,
+the prediction rules in :doc:`predictors` and the redirect costs in
+:doc:`costs`.
+
+.. code-block:: text
+
+                  redirect   commit
+                     |         |
+   +-----------------v---------v--------------------------+
+   | dif_predict                                          |
+   |   P1 L0 BTB -> P2 L1 BTB, T0 -> P3 -> P4            |
+   |   FTQ (65 entries) <-> training                      |
+   +----+-------------------------^-----------------^-----+
+        | fetch_req, flush        | final_rd,       | pd_redirect
+        v                         | pd_info         |
+   +----+-------------------+  +--+-----------------+-----+
+   | dif_fetch              |  | dif_deliver              |
+   |  F1 ITLB, arrays       |->|  F3 predecode            |
+   |  F2 tags, way select   |  |  F4 aligner, buffer      |
+   |  fills, prefetch       |  |  F5 decode (6 lanes)     |
+   +----+---------------^---+  |  F6 micro-op queue       |
+        | AXI4, TLB     |      +-----------+--------------+
+        v               |                  v
+      L2, walker -------+            rename bus (8 slots)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Unit
+     - Modules
+     - Status
+   * - Fetch address generation
+     - ``dif_fag``, ``dif_l0_btb``
+     - Present
+   * - L1 BTB
+     - ``dif_btb_l1``
+     - Present
+   * - Bimodal table T0
+     - ``dif_bimodal``
+     - Present
+   * - Prediction control
+     - ``dif_bpu``
+     - Present, with P3 and P4 passing the P2 prediction through
+   * - Fetch target queue
+     - ``dif_ftq``
+     - Present
+   * - Training
+     - ``dif_bpu_train``
+     - Present for the L0 BTB, L1 BTB and T0
+   * - ITLB
+     - ``dif_itlb``
+     - Present
+   * - Instruction cache, fills, prefetch
+     - ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
+     - Present
+   * - Predecode, aligner, instruction buffer
+     - ``dif_predecode``, ``dif_aligner``, ``dif_ibuf``
+     - Present
+   * - Decode
+     - ``dif_decode``, ``dif_rvc_expand``, ``dif_decoder``
+     - Present
+   * - Micro-op queue
+     - ``dif_uop_queue``
+     - Present
+   * - RAM wrappers
+     - ``dif_ram_1r1w``, ``dif_ram_1rw``
+     - Present
+   * - History manager
+     - ``dif_hist``
+     - Not built yet
+   * - TAGE tagged tables T1 to T8
+     - ``dif_tage``
+     - Not built yet
+   * - Statistical corrector
+     - ``dif_sc``
+     - Not built yet
+   * - Loop predictor
+     - ``dif_loop_pred``
+     - Not built yet
+   * - ITTAGE
+     - ``dif_ittage``
+     - Not built yet
+   * - Return stack
+     - ``dif_ras``
+     - Not built yet
+   * - L2 BTB
+     - ``dif_btb_l2``
+     - Not built yet
+   * - Micro-op cache
+     - ``dif_uop_cache``
+     - Not built yet
+
+Prediction pipeline
+-------------------
+
+Every cycle P1 picks the start of the next block and looks it up in the
+32-entry L0 BTB, whose hit gives the block's slots, directions and target
+in the same cycle. P1 also addresses the predictor RAMs and allocates the
+block's FTQ entry. A taken branch that hits in the L0 BTB therefore starts
+its target in P1 of the next cycle, with no bubble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Stage
+     - Work now
+     - Added later
+   * - P1
+     - Next-address mux, L0 lookup, RAM addresses, FTQ entry written.
+     - History and return-stack update from the L0 guess, checkpoint
+       written.
+   * - P2
+     - L1 BTB and T0 results. Override at 1 bubble. FTQ entry rewritten.
+     - TAGE directions. Corrector sum, loop lookup and ITTAGE target
+       prepared.
+   * - P3
+     - Prediction final for all blocks.
+     - Corrector, loop and ITTAGE decisions, override at 2 bubbles.
+   * - P4
+     - Nothing.
+     - L2 BTB for blocks that missed the L1 BTB, override at 3 bubbles.
+
+An override squashes the younger blocks, rewrites the block's FTQ entry
+and runs P1 for the corrected successor in the next cycle. Once history
+and the return stack are built, it first restores them from the block's
+snapshot and applies the later stage's outcome.
+
+P3 is built to only compare and select values that P2 registered. This
+keeps a block's micro-ops from reaching rename with a prediction that a
+later stage changes, because each block can be issued in its P3 cycle.
+
+Fetch target queue
+------------------
+
+The FTQ has 65 entries, 64 for blocks in flight and one spare. Each entry
+holds the block's prediction, a flag set once the prediction is final, the
+branch information that predecode writes, and the metadata that training
+needs (the values read at prediction). The checkpoint for repair joins them
+once history is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Pointer
+     - Moves
+   * - Allocation
+     - One entry per block in P1. A block is allocated normally only while
+       two entries are free, so the first block after a redirect always
+       finds one.
+   * - Fetch
+     - One block per accepted fetch request. A block is offered in its P1
+       cycle when no older block waits.
+   * - Prefetch
+     - Ahead of fetch, pulled back to it by each flush.
+   * - Head
+     - One committed block per cycle, into training.
+
+A redirect reads the named entry in its own cycle, cuts that block by its
+cause and frees all younger entries. Assertions check that each entry is
+committed or flushed once and only once.
+
+Fetch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Stage
+     - Decode path
+     - Micro-op cache path (not built yet)
+   * - F1
+     - Block from the FTQ or from P1. ITLB lookup for one or two pages.
+       Cache arrays addressed.
+     - Same, with the micro-op cache arrays addressed.
+   * - F2
+     - Tag compare for one or two lines, way select, 32 bytes aligned to
+       the block start.
+     - Hit check, up to 16 micro-ops into the queue's output stage.
+   * - F3
+     - Predecode, once the block's prediction is final.
+     - On the bus under P3's selection.
+   * - F4
+     - Aligner and instruction buffer.
+     -
+   * - F5
+     - Decode, up to six instructions.
+     -
+   * - F6
+     - Micro-op queue drives the bus.
+     -
+
+A back-end redirect accepted in cycle t runs P1 and F1 for its target in
+t+1, and puts the first micro-op on the bus in t+6 from the instruction
+cache when the ITLB and cache hit. The micro-op cache will shorten this to
+t+3. Nothing else may use an array in the first cycle after a redirect.
+
+Instruction cache and ITLB
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache holds 32 KiB in 64 sets of 8 ways with 64-byte lines. It is
+virtually indexed and physically tagged, and a way is 4 KiB, so no aliasing
+can occur. The data arrays are split by half-line parity and the tag
+arrays by set parity, so the two half lines of any block are read in one
+cycle. Tags and data are single-port RAMs, and valid bits and pseudo-LRU
+state are flops.
+
+Ten fill buffers, each with its own AXI ID, fetch lines as two-beat bursts.
+A miss merges into a fill already open for its line. Responses may return
+in any order with interleaved beats. A fill writes its line in a cycle that
+fetch does not use, or takes the array after a bounded wait. The
+prefetcher walks the FTQ ahead of fetch, probes the tags in free cycles and
+translates through the ITLB's second port.
+
+The ITLB holds 48 entries in flops for pages of 4 KiB to 512 GiB, with
+ASIDs and global bits. It translates in S and U mode under Sv39 or Sv48 and
+checks execute and user permission. A miss sends one request to the
+core's shared TLB, and the fetch waits for the response.
+
+Predecode and decode
+~~~~~~~~~~~~~~~~~~~~
+
+Predecode finds the instruction boundaries from the block start and any
+carried parcel, with the kind and direct target of each branch. Once the
+block is final, it corrects a missed direct jump or call, a predicted
+branch where there is none, and a wrong direct target, by a redirect from
+the block's FTQ entry. Other mispredictions are left to the back end.
+Predecode also writes the block's branch positions and kinds into the FTQ
+for training.
+
+The aligner joins a parcel carried from one block to the next sequential
+block, whatever line or page that block is in. Decode takes up to six
+instructions per cycle from the instruction buffer, expands compressed
+instructions and decodes all of RV64GC. Illegal encodings and
+fetch faults become exception micro-ops.
+
+The micro-op queue holds groups of up to eight micro-ops in FTQ order and
+issues eight per cycle across group boundaries. Rename takes a whole group
+at once, and a group waits unchanged while ``uop_ready_i`` is low.
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+The micro-op cache is not built yet. It will hold 512 lines of eight
+micro-ops, in 64 sets of 8 ways, keyed by block start. A line's tag holds
+the block start, the carry-in flag, the line number, the physical page
+number and the end offset through which the line was decoded. A hit needs
+the physical page to match the ITLB and the lines to cover the block's
+final end. A block of more than eight micro-ops uses two lines of one set.
+
+Lines hold no prediction, which comes from the FTQ. They do keep the
+block's branch positions and kinds, which are written to the FTQ on each
+hit for repair and training, and the first parcel of an instruction that
+the block leaves unfinished, for the aligner. Decode fills a block's lines
+after decoding it, except for these blocks, which are never cached:
+
+* a block that crosses a page,
+* a carry-in block that starts on a page boundary, because its carried
+  parcel lies in a page that the tag does not name,
+* a block that holds a page-fault or access-fault micro-op.
+
+A waiting fill takes the arrays from the next lookup, whose block then goes
+through decode. FENCE.I and SFENCE.VMA clear the cache and cancel pending
+fills.
+
+Training
+--------
+
+Training takes one committed block per cycle and never stalls prediction.
+It builds the block's BTB entry from the predecode information and the
+commit outcome, and computes each counter update from the values recorded
+at prediction. Its own recent writes are forwarded to later updates of the
+same entry. A training write is seen by all predictions whose P1 is three
+cycles or more after the commit. After reset a sweep writes all
+predictor tables to its reset value before the first prediction.
+
+Flow control
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Path
+     - Rule
+   * - Redirect port
+     - Valid and ready. Ready is low only in reset and while all 65 FTQ
+       entries are held and the redirect names the youngest.
+   * - Commit port
+     - Always taken, one block per cycle.
+   * - Prediction to fetch
+     - Valid and ready per block, in FTQ order. P1 waits while fewer than
+       two FTQ entries are free.
+   * - Fetch to delivery
+     - Valid and ready per block. A block waits in F2 while a fill or a
+       translation that it needs is pending.
+   * - Delivery to rename
+     - Valid per slot, one ready for the group.
+   * - AXI4 and TLB
+     - Read data is always accepted. One TLB request is outstanding at a
+       time.
+
+Ordering
+--------
+
+Blocks keep FTQ order through all stages, on both paths. When back-end
+redirects, predecode redirects and overrides meet in one cycle, the one
+that names the oldest instruction wins, compared by FTQ age and then by
+offset. A winner flushes everything younger than itself on all sides in
+the same cycle. A back-end redirect flushes the whole fetch side.
+
+Fences and errors
+-----------------
+
+FENCE.I and SFENCE.VMA arrive as redirects. FENCE.I clears all valid bits
+of the instruction cache in one cycle. Each open fill buffer then discards
+its line, takes no more merges and is freed after its last beat, so a new
+miss to that line gets its own buffer and ID. SFENCE.VMA invalidates the
+ITLB entries that its operands select, and a TLB response to a request
+made before it serves the waiting fetch without being installed.
+
+Fetch faults become exception micro-ops with the cause and ``tval`` given
+in :doc:`interface`. A fault in the second line or page of a block matters
+only to the instructions that use its bytes. An AXI error response on a
+prefetch that no demand joined is dropped. A redirect or commit that names
+an entry the FTQ does not hold is a protocol error, which an assertion
+reports and the block ignores.
+
+While ``rst_ni`` is low each control register is reset and no port
+accepts or offers a transfer. After reset the predictor sweep runs, and
+fetch starts at the reset vector when it ends, or at the target of a
+redirect accepted during the sweep.
+
+Physical design
+---------------
+
+RAMs over 4,096 bits go through ``dif_ram_1r1w`` and ``dif_ram_1rw``,
+which map them to the ASAP7 fakeregfile (1R1W with a bit mask) and fakeram
+(single port) macros. Smaller arrays stay in flops. The tightest paths are
+the P1 loop (address, L0 compare, next address), P2 (RAM output to
+override), F2 of the micro-op cache and the P3 selection of the bus group.
+``make synth`` synthesizes the whole design. The layout is not built yet.
+It will run unit by unit from one configuration and one SDC.

@@ -1,0 +1,234 @@
+Design review
+=============
+
+Before design work began, the plan was given, with the requirements, to
+reviewers who had no part in it. They worked concrete cases through it,
+recomputed its budgets and reported only faults that they could show. A
+second review of the revised plan found six more cases. Each row below
+gives the failing
+case, its severity, the fix now in the design and the test or run that
+covers it. Tests are described in :doc:`verification`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A line is filled while a branch in parcel 3 is predicted taken, so
+       it holds two micro-ops. The branch is later predicted not taken and
+       the block runs to parcel 15. The tag still matches, and parcels 4 to
+       15 are never delivered.
+     - high
+     - The tag records the end offset that the line was decoded through. A
+       hit needs the lines to cover the block's final end, and a block
+       that grows past them goes through decode. Lines carry no prediction.
+     - Not built yet (micro-op cache). Planned test ``uop_cache_end``.
+   * - 2
+     - Fill buffer 3 is reading line L when FENCE.I clears the caches. The
+       patched code misses and merges into buffer 3, so it receives the
+       old bytes or waits for data that is discarded. A fill whose data
+       arrived before the fence, or a pending micro-op cache fill, is
+       written after the clear.
+     - high
+     - At FENCE.I each open buffer discards its line, takes no more merges
+       and is freed after its last beat, so a new miss gets its own buffer
+       and ID. FENCE.I and SFENCE.VMA cancel pending micro-op cache fills.
+       A prefetch that a demand joins takes demand status, so its error
+       raises the access fault.
+     - ``fence_i``, ``faults``. The micro-op cache part is not built yet.
+   * - 3
+     - All 64 entries are in flight and the back end redirects at the
+       youngest block. No entry is freed, so the target waits for a commit
+       that may be hundreds of cycles away.
+     - high
+     - The FTQ has one spare entry, and P1 allocates normally only while
+       two entries are free.
+     - ``ftq_full_redirect``, ``ftq_unit``
+   * - 4
+     - A five-instruction loop runs one block per cycle on the decode
+       path. Every cycle has a lookup, so a waiting fill never gets the
+       arrays and the hit rate stays at 0%. Prefetch probes starve in the
+       same way.
+     - high
+     - A waiting fill takes the arrays from the next lookup, whose block
+       goes through decode without being filled again. Cache fills wait at
+       most 4 cycles and probes take free cycles. Neither takes the first
+       cycle after a redirect.
+     - ``loops``, ``fence_i`` (cache fills). The micro-op cache part is
+       not built yet.
+   * - 5
+     - A loop of twelve 32-bit instructions gives blocks of 8 and 4, so 6
+       micro-ops per cycle. A 16-instruction body that starts 16 bytes
+       into an aligned window gives 4, 8 and 4.
+     - high
+     - Fetch blocks are unaligned, so a body of 32 bytes or more fills whole
+       blocks. No second block per cycle is added, because the commit port
+       bounds all sustained rates to micro-ops per block. The rate is
+       measured on loop kernels whose blocks average at least eight
+       micro-ops, and the rate of each kernel is reported.
+     - Not built yet (micro-op cache). ``make run`` on the loop kernels
+       will report the rate. ``straight_line_rate`` covers the decode path.
+   * - 6
+     - A loop block's micro-ops are masked at P2 to the taken back edge.
+       The loop predictor predicts the exit in P3, the block now runs to
+       parcel 15, and parcels 10 to 15 are never fetched. A predecode
+       redirect for block X also beats the P4 override of the older
+       block X-1.
+     - high
+     - P3 only compares and selects values registered in P2. A block that
+       goes straight to the bus is issued in its P3 cycle under that
+       selection, and other blocks take their end and branch fields from
+       the FTQ once final. Predecode checks a block only once it is final.
+       Redirects are ordered by FTQ age and offset.
+     - ``loops``, ``ftq_flush_storm`` and the predictor model. The P3 and
+       P4 predictors are not built yet.
+   * - 7
+     - Block A hits in the micro-op cache and ends with the first half of a
+       32-bit load. Block B misses and goes to predecode without the
+       carried parcel, so the upper half is decoded as an instruction.
+     - high
+     - A line keeps the first parcel of an instruction that it leaves
+       unfinished and hands it to the aligner when the next block misses.
+     - Not built yet (micro-op cache). ``rvc_split`` covers the carry-in
+       on the decode path.
+   * - 8
+     - A redirect to byte 30 of an aligned window that holds a 32-bit
+       instruction gives a first block with no instruction in it. The
+       target arrives with the second block, late for all stated costs.
+     - high
+     - A fetch block covers the 32 bytes after its start, so the first
+       block after a redirect holds the target whole. The cache reads both
+       half lines in one cycle, and the ITLB has two lookup ports.
+     - ``rvc_split``, with the cost checker in all tests
+   * - 9
+     - The committed stack holds X1 to X32. A call C and 32 returns are in
+       flight, and block B's checkpoint points at X1. C commits and its
+       push overwrites X1's slot, so B's repair gives C's address.
+     - medium
+     - The committed stack has 16 spare slots for the in-flight buffer.
+       Entries lost to deeper recursion read as empty, and a return on an
+       empty stack uses its BTB target.
+     - Not built yet (return stack). Planned test ``ras_overflow``.
+   * - 10
+     - The wrong path after a mispredict in block B passes an inner loop's
+       branch twice. The redirect restores only the entry that B used, so
+       the exit is predicted two iterations early.
+     - medium
+     - Speculative counts live in four trackers that each checkpoint
+       holds. A tracker predicts only after it has seen its loop begin.
+     - Not built yet (loop predictor). Planned test ``loop_repair``.
+   * - 11
+     - The first block after a back-end redirect was final at P2, so its
+       indirect jump used the BTB's last target, and the next block left
+       an empty bus cycle.
+     - high
+     - The corrector and ITTAGE prepare their results in P2 and select in
+       P3, so each block is issued in its P3 cycle. Only the L2 BTB is
+       skipped for the first block after a back-end redirect.
+     - Not built yet (corrector, ITTAGE, L2 BTB). Planned test
+       ``late_predictors``.
+   * - 12
+     - The repair cycle adds a checkpoint read, a head-minus-length
+       subtract, a read of the history buffer, the fold, the hash and the
+       routing to all predictor RAMs, about 2.8 ns against 2.60 ns.
+     - medium
+     - Each checkpoint stores the bits that leave every history length at
+       its block's update, so the repair is checkpoint, XOR and hash.
+     - Not built yet (history manager). ``make synth`` will time the
+       repair path, and the planned test ``history_repair`` checks the
+       folds.
+   * - 13
+     - A one-block loop whose branch is provided by T3 writes T3's row on
+       every commit, and a sweep that yields to training never clears that
+       table.
+     - medium
+     - Each row has a reset flag in flops. The reset sets all flags in one
+       cycle, a set flag makes the row's useful counters read as zero, and
+       the row's next training write clears it.
+     - Not built yet (TAGE). Planned test ``tage_useful_reset``.
+   * - 14
+     - A function called from two sites costs a bubble on each return,
+       because an L0 hit on a return waited for P2 for its target.
+     - low
+     - An L0 hit on a return takes its target from the return stack in P1.
+     - Not built yet (return stack). Planned test ``ras_overflow``, with
+       the cost checker.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A carry-in block starts on a page boundary, so its carried parcel
+       lies in the previous page, while its line is tagged with its own
+       page only. After a remap of the previous page, possibly by another
+       process, a hit returns an instruction built from the old bytes.
+     - high
+     - A carry-in block that starts on a page boundary is not cached.
+     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+   * - 16
+     - A block that took a page fault or access fault is cached with its
+       exception micro-op. After the mapping or the line is repaired, a
+       legal fetch hits and gets the fault again.
+     - high
+     - The micro-op cache is not filled from a block that holds a
+       page-fault or access-fault micro-op.
+     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+   * - 17
+     - The redirect target has 48 bits. A jump to a non-canonical address
+       arrives with its upper bits dropped, so fetch runs from a legal
+       address instead of raising a page fault.
+     - high
+     - The redirect carries ``target_hi`` (bits 63 to 48). The first block
+       after the redirect uses it for its canonical and range checks and
+       for ``tval``.
+     - ``faults``, ``faults_bare``
+   * - 18
+     - A first redirect leaves the FTQ with the spare entry in use. A second
+       redirect that names the new youngest block then finds no free entry
+       for its target.
+     - high
+     - ``redirect_ready_o`` is low only while all 65 entries are held and
+       the redirect names the youngest, until a commit frees an entry.
+     - ``ftq_full_redirect``, ``ftq_unit``
+   * - 19
+     - A block served by the micro-op cache never passes predecode, so its
+       FTQ entry has no branch positions or kinds, and repair and training
+       of that block lose its branches.
+     - medium
+     - Each micro-op cache line keeps the branch positions and kinds of its
+       block and writes them to the FTQ on each hit.
+     - Not built yet (micro-op cache). Planned test ``uop_cache_loop``.
+   * - 20
+     - After the periodic reset, a training write to one slot bank clears
+       the row flag, and the other bank's old useful counter reads again.
+       A block predicted before the reset and trained after it also writes
+       back its old useful counters.
+     - medium
+     - The first write to a flagged row also writes the other bank's
+       useful counter as zero. Each block records a reset epoch, and useful
+       counters read or forwarded under another epoch count as zero.
+     - Not built yet (TAGE). Planned test ``tage_useful_reset``.
+
+The reviewers also recomputed, and found sound, the override costs of 1, 2
+and 3 bubbles, the back-end redirect reaching the bus at t+3 and t+6, the
+size of the history buffer, the P1 loop through the L0 BTB at about 1.5 ns,
+the ITLB dropping responses after SFENCE.VMA, the second-page ``tval``
+rule and the macro fits of the tagged tables, T0, checkpoints and cache
+arrays.
