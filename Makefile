@@ -13,7 +13,7 @@ include tools/tools.mk
 TOP          := dif_ifu_top
 RTL_LIST     := rtl/ifu.f
 MACRO_LIST   := rtl/macros.f
-TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/model.f -f dv/tb.f
+TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/tb.f
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 CI_LIST      := dv/tests/ci_list.txt
@@ -117,7 +117,7 @@ $(VERILATOR_FTQ): $(SOURCES)
 ifeq ($(SIM),verilator)
 TEST_DEPS := $(VERILATOR_TB) $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ),$(VERILATOR_TB)) \
-  +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2
+  +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000
 else
 TEST_DEPS :=
 test_command = $(if $(filter ftq_unit,$(1)), \

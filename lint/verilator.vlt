@@ -1,6 +1,10 @@
 // Lint waivers, one reason each
 `verilator_config
 
+// The assertion macros disable their checks with the asynchronous reset, which the
+// lint tool reads as a synchronous use of the same net.
+lint_off -rule SYNCASYNCNET
+
 // The package holds the constants of every unit, and each shipped build uses
 // only its own share of them.
 lint_off -rule UNUSEDPARAM -file "*/dif_pkg.sv"

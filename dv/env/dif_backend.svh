@@ -1,0 +1,810 @@
+// Back-end model: rename, redirect and commit
+
+class dif_backend;
+
+  typedef struct {
+    bit [FTQ_IDX_W-1:0] idx;
+    bit [PARCELS-1:0]   committed;
+    bit [PARCELS-1:0]   taken;
+    bit [VADDR_W-1:0]   target;
+    bit                 complete;
+    longint unsigned    complete_cycle;
+  } block_t;
+
+  virtual dif_ifu_if vif;
+  dif_cfg cfg;
+  dif_program oracle;
+  dif_mem_image mem;
+  dif_axi_model axi;
+  dif_tlb_model tlb;
+
+  int errors;
+  longint unsigned checked;
+  longint unsigned last_progress;
+  bit was_active;
+  bit initial_reset_done;
+
+  // Correct-path blocks not yet committed, oldest first
+  block_t blocks[$];
+  bit open;
+  int last_offset;
+  bit idx_known;
+  bit [FTQ_IDX_W-1:0] next_idx;
+
+  // Prediction side as reported by the trace
+  bit [VADDR_W-1:0] block_start[1 << FTQ_IDX_W];
+  bit start_known[1 << FTQ_IDX_W];
+  block_pred_t final_pred[1 << FTQ_IDX_W];
+  bit final_known[1 << FTQ_IDX_W];
+  bit [FTQ_IDX_W-1:0] youngest;
+  bit ftq_used;
+
+  // Redirect request
+  bit pending;
+  bit driving;
+  redirect_t request;
+  int request_delay;
+  int tlb_wait;
+  bit frees_block;
+  bit cut_final;
+  bit same_cycle_commit;
+  bit discard;
+  bit replay_next;
+  bit measuring_bubble;
+  longint unsigned accept_cycle;
+  redirect_cause_e accept_cause;
+  bit ready_low_seen;
+  longint unsigned ready_low_since;
+
+  // Rename stall check
+  bit bus_stalled;
+  logic [BUS_SLOTS-1:0] stalled_valid;
+  uop_t [BUS_SLOTS-1:0] stalled_uops;
+
+  // Rename backpressure
+  ready_mode_e ready_mode;
+  int ready_left;
+  bit ready_level;
+  int mode_left;
+
+  // Full-queue sequence
+  int full_phase;
+  int full_rounds;
+  longint unsigned full_next_start;
+  longint unsigned full_deadline;
+  bit [FTQ_IDX_W-1:0] full_first_idx;
+  longint unsigned full_release_cycle;
+  bit commit_hold;
+  longint unsigned release_commit_cycle;
+
+  int regime_index;
+
+  // Statistics
+  int redirects_by_cause[8];
+  longint bubble_sum[8];
+  int bubble_count[8];
+  int bubble_min[8];
+  int bubble_max[8];
+  int mispredicts[string];
+  int mispredicts_total;
+  int commits;
+  int same_cycle_commits;
+  int split_branch_itlb_miss;
+  int block_ends_checked;
+  longint unsigned rate_start_cycle;
+  longint unsigned rate_start_count;
+  longint unsigned rate_end_cycle;
+  longint unsigned rate_end_count;
+
+  function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
+               dif_axi_model axi, dif_tlb_model tlb);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.oracle = oracle;
+    this.mem = mem;
+    this.axi = axi;
+    this.tlb = tlb;
+    foreach (bubble_min[i]) bubble_min[i] = 1 << 30;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    if (errors <= cfg.max_errors) $display("ERROR [%0d] backend: %s", vif.cycle, message);
+  endfunction
+
+  static function bit [63:0] sign_extend(bit [VADDR_W-1:0] address);
+    return {{(64 - VADDR_W) {address[VADDR_W-1]}}, address};
+  endfunction
+
+  static function string cause_name(int cause);
+    case (cause)
+      CAUSE_MISPREDICT: return "mispredict";
+      CAUSE_EXCEPTION: return "exception";
+      CAUSE_TRAP_RETURN: return "trap_return";
+      CAUSE_REPLAY: return "replay";
+      CAUSE_FENCE_I: return "fence_i";
+      CAUSE_SFENCE_VMA: return "sfence_vma";
+      default: return "other";
+    endcase
+  endfunction
+
+  // Regime of the privilege and satp inputs
+  task apply_regime(int index);
+    regime_t regime;
+    regime = cfg.regimes[index];
+    regime_index = index;
+    vif.priv <= regime.priv;
+    vif.satp <= {regime.mode, regime.asid, 44'h0_0000_8000};
+    mem.priv = regime.priv;
+    mem.satp_mode = regime.mode;
+    oracle.invalidate();
+  endtask
+
+  task reset_state();
+    blocks.delete();
+    open = 1'b0;
+    idx_known = 1'b0;
+    pending = 1'b0;
+    driving = 1'b0;
+    discard = 1'b0;
+    replay_next = 1'b0;
+    measuring_bubble = 1'b0;
+    bus_stalled = 1'b0;
+    ready_low_seen = 1'b0;
+    ftq_used = 1'b0;
+    full_phase = 0;
+    full_next_start = 600;
+    commit_hold = 1'b0;
+    release_commit_cycle = 0;
+    foreach (start_known[i]) start_known[i] = 1'b0;
+    foreach (final_known[i]) final_known[i] = 1'b0;
+    oracle.reset();
+    vif.redirect_valid <= 1'b0;
+    vif.commit_valid <= 1'b0;
+    vif.uop_ready <= 1'b0;
+  endtask
+
+  // Ask for a redirect at one micro-op
+  function void ask(redirect_cause_e cause, uop_t uop, bit [63:0] target, bit taken);
+    pending = 1'b1;
+    driving = 1'b0;
+    request = '0;
+    request.ftq_idx = uop.ftq_idx;
+    request.offset = uop.offset;
+    request.cause = cause;
+    request.taken = taken;
+    request.target = target[VADDR_W-1:0];
+    request.target_hi = target[63:VADDR_W];
+    request_delay = $urandom_range(0, cfg.redirect_delay_max);
+    tlb_wait = 0;
+    frees_block = (cause == CAUSE_EXCEPTION || cause == CAUSE_TRAP_RETURN ||
+                   cause == CAUSE_REPLAY) && uop.offset == 0;
+    discard = 1'b1;
+    cut_final = 1'b1;
+  endfunction
+
+  // Restart at the program entry after a reset, with an empty queue
+  function void ask_restart();
+    pending = 1'b1;
+    driving = 1'b0;
+    request = '0;
+    request.cause = CAUSE_REPLAY;
+    request.target = oracle.start_pc[VADDR_W-1:0];
+    request.target_hi = oracle.start_pc[63:VADDR_W];
+    request_delay = 0;
+    tlb_wait = 0;
+    frees_block = 1'b0;
+    discard = 1'b1;
+    cut_final = 1'b0;
+  endfunction
+
+  function void on_accept();
+    int position;
+    position = -1;
+    foreach (blocks[i]) if (blocks[i].idx == request.ftq_idx) position = i;
+    if (!ftq_used) begin
+      idx_known = 1'b0;
+    end else if (frees_block) begin
+      if (position >= 0) blocks.delete(position);
+      next_idx = request.ftq_idx;
+      idx_known = 1'b1;
+    end else begin
+      if (position >= 0) begin
+        blocks[position].complete = 1'b1;
+        blocks[position].complete_cycle = vif.cycle;
+      end
+      next_idx = ftq_next(request.ftq_idx);
+      idx_known = 1'b1;
+    end
+    if (position >= 0 && position != blocks.size() - 1 && !frees_block)
+      fail($sformatf("redirect named block %0d with younger blocks recorded", request.ftq_idx));
+    open = 1'b0;
+    pending = 1'b0;
+    driving = 1'b0;
+    discard = 1'b0;
+    redirects_by_cause[request.cause]++;
+    measuring_bubble = 1'b1;
+    accept_cycle = vif.cycle;
+    accept_cause = request.cause;
+    ready_low_seen = 1'b0;
+  endfunction
+
+  // Block bookkeeping for one correct-path micro-op
+  function void track_block(uop_t uop);
+    block_t block;
+    if (open && uop.ftq_idx == blocks[$].idx) begin
+      if (int'(uop.offset) <= last_offset)
+        fail($sformatf("pc %h offset %0d not after %0d in block %0d", uop.pc, uop.offset,
+                       last_offset, uop.ftq_idx));
+    end else begin
+      if (open) begin
+        fail($sformatf("block %0d ended without block_last", blocks[$].idx));
+        blocks[$].complete = 1'b1;
+        blocks[$].complete_cycle = vif.cycle;
+        next_idx = ftq_next(blocks[$].idx);
+        idx_known = 1'b1;
+      end
+      if (idx_known && uop.ftq_idx != next_idx) begin
+        int gap;
+        gap = int'(ftq_age(uop.ftq_idx, next_idx));
+        if (uop.ftq_idx >= FTQ_ENTRIES) begin
+          fail($sformatf("ftq_idx %0d out of range", uop.ftq_idx));
+        end else begin
+          for (int i = 0; i < gap; i++) begin
+            block = '{idx: next_idx, committed: '0, taken: '0, target: '0, complete: 1'b1,
+                      complete_cycle: vif.cycle};
+            blocks.push_back(block);
+            next_idx = ftq_next(next_idx);
+          end
+        end
+      end
+      block = '{idx: uop.ftq_idx, committed: '0, taken: '0, target: '0, complete: 1'b0,
+                complete_cycle: 0};
+      blocks.push_back(block);
+      open = 1'b1;
+      ftq_used = 1'b1;
+    end
+    last_offset = uop.offset;
+    if (uop.block_last) begin
+      open = 1'b0;
+      blocks[$].complete = 1'b1;
+      blocks[$].complete_cycle = vif.cycle;
+      next_idx = ftq_next(uop.ftq_idx);
+      idx_known = 1'b1;
+    end
+  endfunction
+
+  // Decoded fields against the decode model
+  function void check_decode(uop_t uop, path_entry_t expected);
+    exp_decode_t model;
+    string diffs;
+    model = dif_decode_model::decode(expected.raw, expected.rvc);
+    diffs = "";
+    if (uop.op != model.op) diffs = {diffs, $sformatf(" op %s/%s", model.op.name(), uop.op.name())};
+    if (uop.fu != model.fu) diffs = {diffs, $sformatf(" fu %s/%s", model.fu.name(), uop.fu.name())};
+    if (uop.rd_type != model.rd_type || uop.rd != model.rd)
+      diffs = {diffs, $sformatf(" rd %0d:%0d/%0d:%0d", model.rd_type, model.rd, uop.rd_type, uop.rd)};
+    if (uop.rs1_type != model.rs1_type || uop.rs1 != model.rs1)
+      diffs = {diffs, $sformatf(" rs1 %0d:%0d/%0d:%0d", model.rs1_type, model.rs1, uop.rs1_type,
+                                uop.rs1)};
+    if (uop.rs2_type != model.rs2_type || uop.rs2 != model.rs2)
+      diffs = {diffs, $sformatf(" rs2 %0d:%0d/%0d:%0d", model.rs2_type, model.rs2, uop.rs2_type,
+                                uop.rs2)};
+    if (uop.rs3_type != model.rs3_type || uop.rs3 != model.rs3)
+      diffs = {diffs, $sformatf(" rs3 %0d:%0d/%0d:%0d", model.rs3_type, model.rs3, uop.rs3_type,
+                                uop.rs3)};
+    if (uop.imm != model.imm) diffs = {diffs, $sformatf(" imm %h/%h", model.imm, uop.imm)};
+    if (uop.rm != model.rm) diffs = {diffs, $sformatf(" rm %0d/%0d", model.rm, uop.rm)};
+    if (uop.aq != model.aq || uop.rl != model.rl) diffs = {diffs, " aq/rl"};
+    if (uop.br_kind != model.br_kind)
+      diffs = {diffs, $sformatf(" br_kind %s/%s", model.br_kind.name(), uop.br_kind.name())};
+    if (diffs != "")
+      fail($sformatf("pc %h raw %h decode (expected/seen):%s", uop.pc, expected.raw, diffs));
+  endfunction
+
+  function void check_exception_shape(uop_t uop);
+    if (uop.op != OP_EXCEPTION || uop.fu != FU_NONE || uop.br_kind != BR_NONE ||
+        uop.rd_type != REG_NONE || uop.rs1_type != REG_NONE || uop.rs2_type != REG_NONE ||
+        uop.rs3_type != REG_NONE || uop.imm != '0)
+      fail($sformatf("pc %h exception micro-op fields not cleared", uop.pc));
+    if (!uop.block_last) fail($sformatf("pc %h exception micro-op without block_last", uop.pc));
+  endfunction
+
+  // An L2 error that the model injected on the line of this fetch
+  function bit injected_error(bit [63:0] address);
+    bit [PADDR_W-1:0] pa;
+    bit [PADDR_W-1:0] line;
+    if (!mem.to_pa(address, pa)) return 1'b0;
+    line = dif_program::line_of(pa);
+    if (!axi.failed_lines.exists(line)) return 1'b0;
+    axi.failed_lines.delete(line);
+    return 1'b1;
+  endfunction
+
+  // Compare one micro-op with the oracle; returns 0 when the path is lost
+  function bit check_uop(uop_t uop, path_entry_t expected, output bit retry);
+    bit [63:0] length;
+    bit [63:0] end_pc;
+    bit [VADDR_W-1:0] distance;
+    retry = 1'b0;
+    length = expected.rvc ? 2 : 4;
+    if (uop.pc != expected.pc[VADDR_W-1:0]) begin
+      fail($sformatf("pc %h, expected %h (raw %h)", uop.pc, expected.pc, expected.raw));
+      return 1'b0;
+    end
+    if (start_known[uop.ftq_idx]) begin
+      end_pc = (expected.fault && !expected.second_half_fault) ? expected.pc :
+               expected.pc + length - 2;
+      distance = end_pc[VADDR_W-1:0] - block_start[uop.ftq_idx];
+      if ((uop.offset != distance[OFFSET_W:1] || distance[VADDR_W-1:OFFSET_W+1] != '0) &&
+          !(uop.exc_valid && !expected.fault))
+        fail($sformatf("pc %h offset %0d, block %0d starts at %h", uop.pc, uop.offset,
+                       uop.ftq_idx, block_start[uop.ftq_idx]));
+    end
+
+    // Check fetch faults
+    if (expected.fault) begin
+      if (!uop.exc_valid || uop.exc_cause != expected.exc_cause ||
+          uop.exc_tval != expected.exc_tval) begin
+        fail($sformatf("pc %h expected fetch fault %s tval %h, seen exc %0d %s tval %h",
+                       uop.pc, expected.exc_cause.name(), expected.exc_tval, uop.exc_valid,
+                       uop.exc_cause.name(), uop.exc_tval));
+      end
+      if (expected.second_half_fault && uop.raw[15:0] != expected.raw[15:0])
+        fail($sformatf("pc %h raw %h, fetched half %h", uop.pc, uop.raw, expected.raw[15:0]));
+      check_exception_shape(uop);
+      return 1'b1;
+    end
+    if (uop.exc_valid && uop.exc_cause == EXC_FETCH_ACCESS &&
+        (injected_error(expected.pc) || !expected.rvc && injected_error(expected.pc + 2))) begin
+      check_exception_shape(uop);
+      retry = 1'b1;
+      return 1'b1;
+    end
+
+    if (uop.rvc != expected.rvc || uop.raw != expected.raw)
+      fail($sformatf("pc %h raw %h rvc %0d, expected %h rvc %0d", uop.pc, uop.raw, uop.rvc,
+                     expected.raw, expected.rvc));
+    if (expected.illegal) begin
+      if (!uop.exc_valid || uop.exc_cause != EXC_ILLEGAL ||
+          uop.exc_tval != (expected.rvc ? 64'(expected.raw[15:0]) : 64'(expected.raw)))
+        fail($sformatf("pc %h raw %h expected illegal-instruction micro-op, seen exc %0d cause %0d tval %h",
+                       uop.pc, expected.raw, uop.exc_valid, uop.exc_cause, uop.exc_tval));
+      check_exception_shape(uop);
+      return 1'b1;
+    end
+    if (uop.exc_valid) begin
+      fail($sformatf("pc %h raw %h unexpected exception %s tval %h", uop.pc, expected.raw,
+                     uop.exc_cause.name(), uop.exc_tval));
+      return 1'b1;
+    end
+    check_decode(uop, expected);
+
+    // Check the prediction fields
+    if (uop.pred_taken && !uop.block_last)
+      fail($sformatf("pc %h pred_taken without block_last", uop.pc));
+    if (!uop.pred_taken && uop.pred_target != uop.pc + length[VADDR_W-1:0])
+      fail($sformatf("pc %h not predicted taken but pred_target %h", uop.pc, uop.pred_target));
+    return 1'b1;
+  endfunction
+
+  function string provider_of(uop_t uop);
+    block_pred_t prediction;
+    if (!final_known[uop.ftq_idx]) return "unknown";
+    prediction = final_pred[uop.ftq_idx];
+    for (int i = 0; i < SLOTS; i++) begin
+      if (prediction.slots[i].valid && prediction.slots[i].offset == uop.offset) begin
+        if (prediction.slots[i].kind == BR_COND && uop.pred_taken == prediction.slots[i].taken &&
+            uop.pred_target == prediction.target)
+          return prediction.dir_src[i].name();
+        if (prediction.slots[i].kind == BR_COND) return prediction.dir_src[i].name();
+        return prediction.tgt_src.name();
+      end
+    end
+    return {"btb_miss_", prediction.btb_src.name()};
+  endfunction
+
+  // SFENCE.VMA operands and whether the test may move the patched page
+  function bit sfence_operands(path_entry_t expected);
+    bit remap;
+    bit same_asid;
+    bit [63:0] page;
+    page = '0;
+    if (oracle.fence_patch.exists(expected.pc))
+      page = {oracle.patches[oracle.fence_patch[expected.pc]].pc[63:12], 12'h000};
+    request.sfence_addr_valid = expected.raw[19:15] != 5'd0;
+    request.sfence_asid_valid = expected.raw[24:20] != 5'd0;
+    request.sfence_vaddr = page[VADDR_W-1:0] + 12'($urandom);
+    request.sfence_asid = cfg.regimes[regime_index].asid;
+    remap = 1'b1;
+    if (request.sfence_addr_valid && $urandom_range(0, 3) == 0) begin
+      request.sfence_vaddr = dif_program::PROBE_BASE[VADDR_W-1:0];
+      remap = 1'b0;
+    end
+    if (request.sfence_asid_valid && $urandom_range(0, 3) == 0) begin
+      request.sfence_asid = ~request.sfence_asid;
+      remap = 1'b0;
+    end
+    same_asid = 1'b1;
+    foreach (cfg.regimes[i]) if (cfg.regimes[i].asid != cfg.regimes[0].asid) same_asid = 1'b0;
+    if (request.sfence_asid_valid && !same_asid) remap = 1'b0;
+    return remap;
+  endfunction
+
+  // Block end and predicted target against the final prediction on the trace
+  function void check_block_end(uop_t uop);
+    block_pred_t prediction;
+    bit [VADDR_W-1:0] end_parcel;
+    bit carried;
+    if (!final_known[uop.ftq_idx] || uop.exc_valid) return;
+    prediction = final_pred[uop.ftq_idx];
+    if (uop.block_last) block_ends_checked++;
+    end_parcel = prediction.start + VADDR_W'(2 * prediction.end_offset);
+    carried = uop.offset + 1 == prediction.end_offset && !prediction.taken &&
+              !dif_isa::is_rvc(mem.read_parcel(sign_extend(end_parcel)));
+    if (uop.block_last && uop.offset != prediction.end_offset && !carried)
+      fail($sformatf("pc %h block_last at offset %0d, block %0d ends at %0d", uop.pc, uop.offset,
+                     uop.ftq_idx, prediction.end_offset));
+    if (!uop.block_last && uop.offset >= prediction.end_offset)
+      fail($sformatf("pc %h at offset %0d without block_last, block %0d ends at %0d", uop.pc,
+                     uop.offset, uop.ftq_idx, prediction.end_offset));
+    if (uop.block_last && uop.offset == prediction.end_offset &&
+        (uop.pred_taken != prediction.taken ||
+         prediction.taken && uop.pred_target != prediction.target))
+      fail($sformatf("pc %h pred_taken %0d target %h, final prediction of block %0d taken %0d target %h",
+                     uop.pc, uop.pred_taken, uop.pred_target, uop.ftq_idx, prediction.taken,
+                     prediction.target));
+  endfunction
+
+  // One accepted micro-op of the correct path
+  task take_uop(uop_t uop);
+    path_entry_t expected;
+    bit retry;
+    bit [63:0] predicted;
+    redirect_cause_e cause;
+    if (discard) return;
+    if (oracle.replay && oracle.done_replay()) return;
+    track_block(uop);
+    expected = oracle.peek();
+
+    // Fetch again from here after a translation change
+    if (replay_next) begin
+      replay_next = 1'b0;
+      ask(CAUSE_REPLAY, uop, expected.pc, 1'b0);
+      return;
+    end
+
+    if (!check_uop(uop, expected, retry)) begin
+      ask(CAUSE_REPLAY, uop, expected.pc, 1'b0);
+      return;
+    end
+    checked++;
+    last_progress = vif.cycle;
+    if (cfg.measure_rate && checked == cfg.instructions / 3) begin
+      rate_start_cycle = vif.cycle;
+      rate_start_count = checked;
+    end
+    if (retry) begin
+      ask(CAUSE_EXCEPTION, uop, expected.pc, 1'b0);
+      return;
+    end
+
+    // Cut the block before traps, faults and injected redirects
+    if (expected.fault || expected.illegal || expected.kind == K_TRAP ||
+        expected.kind == K_TRAP_RETURN) begin
+      oracle.consume();
+      ask(expected.kind == K_TRAP_RETURN ? CAUSE_TRAP_RETURN : CAUSE_EXCEPTION, uop,
+          expected.next_pc, 1'b0);
+      return;
+    end
+    if (cfg.inject_percent > 0 && $urandom_range(0, 99) < cfg.inject_percent) begin
+      case ($urandom_range(0, 2))
+        0: cause = CAUSE_EXCEPTION;
+        1: cause = CAUSE_TRAP_RETURN;
+        default: cause = CAUSE_REPLAY;
+      endcase
+      ask(cause, uop, expected.pc, 1'b0);
+      return;
+    end
+
+    check_block_end(uop);
+
+    // Commit the instruction
+    blocks[$].committed[uop.offset] = 1'b1;
+    if (expected.taken) begin
+      blocks[$].taken[uop.offset] = 1'b1;
+      blocks[$].target = expected.next_pc[VADDR_W-1:0];
+    end
+    oracle.consume();
+
+    case (expected.kind)
+      K_FENCE_I: begin
+        oracle.apply_patch(expected.pc, 1'b0);
+        ask(CAUSE_FENCE_I, uop, expected.next_pc, 1'b0);
+        return;
+      end
+      K_SFENCE: begin
+        bit remap;
+        ask(CAUSE_SFENCE_VMA, uop, expected.next_pc, 1'b0);
+        remap = sfence_operands(expected);
+        if (remap) oracle.apply_patch(expected.pc, 1'b1);
+        tlb_wait = cfg.sfence_wait_tlb;
+        return;
+      end
+      K_SATP: begin
+        if (cfg.regimes.size() > 1) begin
+          apply_regime((regime_index + 1) % cfg.regimes.size());
+          replay_next = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    // Redirect on a mispredict, or force one that repeats the outcome
+    predicted = sign_extend(uop.pred_target);
+    if (predicted != expected.next_pc) begin
+      if (expected.kind == K_COND && !expected.rvc && expected.pc[11:0] == 12'hffe &&
+          tlb.last_request.exists(expected.pc[VADDR_W-1:12] + 1) &&
+          tlb.last_request[expected.pc[VADDR_W-1:12] + 1] + 200 > vif.cycle)
+        split_branch_itlb_miss++;
+      mispredicts_total++;
+      mispredicts[provider_of(uop)]++;
+      ask(CAUSE_MISPREDICT, uop, expected.next_pc, expected.taken);
+    end else if (cfg.inject_mispredict_percent > 0 &&
+                 $urandom_range(0, 99) < cfg.inject_mispredict_percent) begin
+      ask(CAUSE_MISPREDICT, uop, expected.next_pc, expected.taken);
+    end else if (cfg.ftq_full_mode && full_phase == 1 && uop.ftq_idx == youngest &&
+                 ftq_age(youngest, vif.trace.head) == FTQ_ENTRIES - 2) begin
+      ask(CAUSE_MISPREDICT, uop, expected.next_pc, expected.taken);
+      request_delay = 0;
+      full_phase = 2;
+    end else if (cfg.ftq_full_mode && full_phase == 3 && uop.ftq_idx != full_first_idx) begin
+      if (uop.ftq_idx != ftq_next(full_first_idx) || youngest != uop.ftq_idx ||
+          ftq_age(youngest, vif.trace.head) != FTQ_ENTRIES - 1)
+        fail($sformatf("block after the full-queue redirect is %0d, youngest %0d, %0d held",
+                       uop.ftq_idx, youngest, ftq_age(youngest, vif.trace.head) + 1));
+      ask(CAUSE_MISPREDICT, uop, expected.next_pc, expected.taken);
+      request_delay = 0;
+      ready_low_seen = 1'b0;
+      full_phase = 4;
+    end
+  endtask
+
+  // Trace of the prediction side
+  function void watch_trace();
+    trace_t trace;
+    trace = vif.trace;
+    if (trace.alloc_valid) begin
+      block_start[trace.alloc_idx] = trace.alloc_pred.start;
+      start_known[trace.alloc_idx] = 1'b1;
+      final_known[trace.alloc_idx] = 1'b0;
+      youngest = trace.alloc_idx;
+      if (cfg.dump_ftq)
+        $display("[%0d] ftq alloc %0d start %h end %0d taken %0d target %h src %s", vif.cycle,
+                 trace.alloc_idx, trace.alloc_pred.start, trace.alloc_pred.end_offset,
+                 trace.alloc_pred.taken, trace.alloc_pred.target, trace.alloc_pred.btb_src.name());
+    end
+    if (trace.final_valid) begin
+      final_pred[trace.final_idx] = trace.final_pred;
+      final_known[trace.final_idx] = 1'b1;
+      if (cfg.dump_ftq)
+        $display("[%0d] ftq final %0d start %h end %0d taken %0d target %h src %s dir %s/%s tgt %s",
+                 vif.cycle, trace.final_idx, trace.final_pred.start, trace.final_pred.end_offset,
+                 trace.final_pred.taken, trace.final_pred.target, trace.final_pred.btb_src.name(),
+                 trace.final_pred.dir_src[0].name(), trace.final_pred.dir_src[1].name(),
+                 trace.final_pred.tgt_src.name());
+    end
+    if (trace.redirect_valid) begin
+      youngest = trace.redirect_idx;
+      if (trace.redirect_src != RSRC_BACKEND) final_known[trace.redirect_idx] = 1'b0;
+      if (cfg.dump_ftq)
+        $display("[%0d] ftq redirect %s block %0d to %h", vif.cycle, trace.redirect_src.name(),
+                 trace.redirect_idx, trace.redirect_target);
+    end
+    if (cfg.dump_ftq && trace.train_valid)
+      $display("[%0d] ftq train %0d", vif.cycle, trace.train_idx);
+  endfunction
+
+  // Ready of the rename bus for the next cycle
+  function bit next_ready();
+    if (cfg.ready_mode == READY_MIXED) begin
+      if (mode_left <= 0) begin
+        ready_mode = ready_mode_e'($urandom_range(0, 3));
+        mode_left = $urandom_range(200, 800);
+      end
+      mode_left--;
+    end else begin
+      ready_mode = cfg.ready_mode;
+    end
+    case (ready_mode)
+      READY_ALWAYS: return 1'b1;
+      READY_RANDOM: return $urandom_range(0, 99) < 70;
+      READY_TOGGLE: begin
+        ready_level = !ready_level;
+        return ready_level;
+      end
+      default: begin
+        if (ready_left <= 0) begin
+          ready_level = !ready_level;
+          ready_left = ready_level ? $urandom_range(10, 200) : $urandom_range(5, 120);
+        end
+        ready_left--;
+        return ready_level;
+      end
+    endcase
+  endfunction
+
+  // Full-queue sequence: hold commits until 64 blocks are held, redirect at the youngest, let
+  // the next block take the spare entry, then redirect at that one, which must wait for a commit
+  function void full_sequence(bit accepted);
+    int held;
+    held = int'(ftq_age(youngest, vif.trace.head)) + 1;
+    case (full_phase)
+      0: if (checked > full_next_start) begin
+        commit_hold = 1'b1;
+        full_phase = 1;
+        full_deadline = vif.cycle + 3000;
+        $display("[%0d] backend: full-queue round %0d, commits held", vif.cycle, full_rounds);
+      end
+      2: if (!pending) begin
+        full_first_idx = request.ftq_idx;
+        full_phase = 3;
+      end
+      4: begin
+        if (accepted && commit_hold)
+          fail($sformatf("redirect at block %0d accepted with %0d held and commits stopped",
+                         request.ftq_idx, held));
+        if (driving && !vif.redirect_ready && !ready_low_seen) begin
+          ready_low_seen = 1'b1;
+          full_release_cycle = vif.cycle + 40;
+        end
+        if (ready_low_seen && vif.cycle == full_release_cycle) commit_hold = 1'b0;
+        if (release_commit_cycle != 0 && pending && vif.cycle > release_commit_cycle + 1)
+          fail($sformatf("redirect_ready still low %0d cycles after the commit in cycle %0d",
+                         vif.cycle - release_commit_cycle, release_commit_cycle));
+        if (!pending) begin
+          $display("[%0d] backend: full-queue round %0d done", vif.cycle, full_rounds);
+          full_phase = 5;
+        end
+      end
+      5: begin
+        commit_hold = 1'b0;
+        release_commit_cycle = 0;
+        full_rounds++;
+        full_next_start = checked + 800;
+        full_phase = 0;
+      end
+      default: ;
+    endcase
+    if ((full_phase == 1 || full_phase == 3) && vif.cycle > full_deadline) begin
+      fail($sformatf("full-queue round %0d stuck in step %0d with %0d held", full_rounds,
+                     full_phase, held));
+      commit_hold = 1'b0;
+      full_phase = 5;
+    end
+  endfunction
+
+  // Redirect port: ready may be low only with all 65 entries held and the youngest named
+  function void check_ready_low();
+    int held;
+    if (!ftq_used) begin
+      fail("redirect_ready low with an empty FTQ (first cycles after reset)");
+      return;
+    end
+    held = int'(ftq_age(youngest, vif.trace.head)) + 1;
+    if (!(held == FTQ_ENTRIES && request.ftq_idx == youngest))
+      fail($sformatf("redirect_ready low for block %0d with %0d held, youngest %0d",
+                     request.ftq_idx, held, youngest));
+  endfunction
+
+  task step(bit active);
+    bit accepted;
+    accepted = 1'b0;
+
+    // Sample the cycle that ended
+    if (was_active) begin
+      watch_trace();
+      if (driving && vif.redirect_valid) begin
+        if (vif.redirect_ready) begin
+          accepted = 1'b1;
+        end else begin
+          check_ready_low();
+        end
+      end
+      if (bus_stalled && (vif.uop_valid != stalled_valid ||
+                                       vif.uop != stalled_uops))
+        fail("bus group changed while rename was stalled");
+      if (measuring_bubble && |vif.uop_valid) begin
+        int bubble;
+        bubble = int'(vif.cycle - accept_cycle);
+        bubble_sum[accept_cause] += bubble;
+        bubble_count[accept_cause]++;
+        if (bubble < bubble_min[accept_cause]) bubble_min[accept_cause] = bubble;
+        if (bubble > bubble_max[accept_cause]) bubble_max[accept_cause] = bubble;
+        measuring_bubble = 1'b0;
+      end
+      if (vif.uop_ready && |vif.uop_valid) begin
+        for (int i = 0; i < BUS_SLOTS; i++) if (vif.uop_valid[i]) take_uop(vif.uop[i]);
+      end
+      bus_stalled = |vif.uop_valid && !vif.uop_ready && !accepted;
+      stalled_valid = vif.uop_valid;
+      stalled_uops = vif.uop;
+      if (accepted) on_accept();
+      if (cfg.measure_rate && checked >= cfg.instructions && rate_end_cycle == 0) begin
+        rate_end_cycle = vif.cycle;
+        rate_end_count = checked;
+      end
+    end
+
+    if (!active) begin
+      reset_state();
+      was_active = 1'b0;
+      return;
+    end
+
+    // Start the first cycle out of reset
+    if (!was_active) begin
+      reset_state();
+      apply_regime(0);
+      last_progress = vif.cycle;
+      if (initial_reset_done) ask_restart();
+      initial_reset_done = 1'b1;
+      was_active = 1'b1;
+    end
+
+    if (cfg.ftq_full_mode) full_sequence(accepted);
+
+    // Drive the redirect until it is accepted
+    if (pending && !driving) begin
+      if (request_delay > 0) begin
+        request_delay--;
+      end else if (tlb_wait > 0 && !tlb.outstanding) begin
+        tlb_wait--;
+      end else begin
+        driving = 1'b1;
+      end
+    end
+    vif.redirect_valid <= driving;
+    if (driving) vif.redirect <= request;
+
+    // Commit the oldest finished block. The block that a redirect names may commit in the
+    // redirect's own cycle, but only while the FTQ has room, so that ready stays high.
+    vif.commit_valid <= 1'b0;
+    same_cycle_commit = cfg.same_cycle_commit && driving && cut_final && !frees_block &&
+                        blocks.size() > 0 && blocks[0].idx == request.ftq_idx &&
+                        vif.redirect_ready && int'(ftq_age(youngest, vif.trace.head)) < 60 &&
+                        $urandom_range(0, 1);
+    if (blocks.size() > 0 && (blocks[0].complete || same_cycle_commit) && !commit_hold &&
+        (!(pending && blocks[0].idx == request.ftq_idx) || same_cycle_commit) &&
+        vif.cycle >= blocks[0].complete_cycle + $urandom_range(0, cfg.commit_delay_max)) begin
+      commit_t commit;
+      commit.ftq_idx = blocks[0].idx;
+      commit.committed = blocks[0].committed;
+      commit.taken = blocks[0].taken;
+      commit.target = blocks[0].target;
+      vif.commit <= commit;
+      vif.commit_valid <= 1'b1;
+      if (full_phase == 4 && release_commit_cycle == 0) release_commit_cycle = vif.cycle + 1;
+      void'(blocks.pop_front());
+      commits++;
+      if (same_cycle_commit) same_cycle_commits++;
+    end
+
+    vif.uop_ready <= next_ready();
+    was_active = 1'b1;
+  endtask
+
+  function void report();
+    $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
+             checked, commits, same_cycle_commits, errors);
+    $display("backend: %0d block ends checked against the final prediction", block_ends_checked);
+    for (int i = 0; i < 6; i++) begin
+      if (redirects_by_cause[i] > 0)
+        $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",
+                 cause_name(i), redirects_by_cause[i],
+                 bubble_count[i] ? real'(bubble_sum[i]) / bubble_count[i] : 0.0,
+                 bubble_count[i] ? bubble_min[i] : 0, bubble_count[i] ? bubble_max[i] : 0);
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,239 @@
+// Test configuration
+
+typedef enum int {
+  READY_ALWAYS,
+  READY_RANDOM,
+  READY_BURSTS,
+  READY_TOGGLE,
+  READY_MIXED
+} ready_mode_e;
+
+// Privilege and translation regime
+typedef struct {
+  priv_e     priv;
+  bit [3:0]  mode;
+  bit [15:0] asid;
+} regime_t;
+
+class dif_cfg;
+
+  string name = "smoke";
+  int unsigned seed = 1;
+
+  // Run length and limits
+  int instructions = 3000;
+  int max_cycles = 200000;
+  int watchdog_cycles = 8000;
+  int max_errors = 20;
+
+  // Translation
+  regime_t regimes[$];
+  bit identity_map = 1'b0;
+
+  // Program shape, weights of each segment kind
+  int segments = 60;
+  int rvc_percent = 40;
+  int w_straight = 10;
+  int w_cond = 0;
+  int w_loop = 0;
+  int w_call = 0;
+  int w_call_return_window = 0;
+  int w_recursion = 0;
+  int w_indirect = 0;
+  int w_split = 0;
+  int w_fence_i = 0;
+  int w_sfence = 0;
+  int w_satp = 0;
+  int w_system = 0;
+  int w_illegal = 0;
+  int w_fault = 0;
+  int straight_min = 4;
+  int straight_max = 24;
+
+  // Back end
+  ready_mode_e ready_mode = READY_ALWAYS;
+  int redirect_delay_max = 3;
+  int inject_percent = 0;
+  int inject_mispredict_percent = 0;
+  int commit_delay_max = 4;
+  bit ftq_full_mode = 1'b0;
+  bit same_cycle_commit = 1'b0;
+  int sfence_wait_tlb = 0;
+
+  // L2 and walker
+  int axi_latency_min = 4;
+  int axi_latency_max = 20;
+  int axi_ar_ready_percent = 80;
+  int axi_error_lines = 0;
+  int tlb_latency_min = 2;
+  int tlb_latency_max = 12;
+  int tlb_ready_percent = 80;
+
+  // Resets in mid-traffic
+  int mid_resets = 0;
+
+  // Rate measurement
+  bit measure_rate = 1'b0;
+  real rate_target = 6.0;
+
+  // Replay of a committed path
+  string trace_file = "";
+  string image_file = "";
+  bit dump_ftq = 1'b0;
+
+  function void add_regime(priv_e priv, bit [3:0] mode, bit [15:0] asid);
+    regime_t regime;
+    regime.priv = priv;
+    regime.mode = mode;
+    regime.asid = asid;
+    regimes.push_back(regime);
+  endfunction
+
+  // Settings of each named test
+  function bit apply_test(string test);
+    name = test;
+    case (test)
+      "smoke": begin
+        instructions = 2000;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "straight_line_rate": begin
+        instructions = 12000;
+        segments = 1;
+        straight_min = 3000;
+        straight_max = 3000;
+        measure_rate = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "loops": begin
+        instructions = 8000;
+        w_straight = 3;
+        w_cond = 4;
+        w_loop = 6;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "calls_returns": begin
+        instructions = 8000;
+        w_straight = 3;
+        w_call = 6;
+        w_call_return_window = 3;
+        w_recursion = 2;
+        w_cond = 1;
+        add_regime(PRIV_S, SATP_SV48, 16'h7);
+      end
+      "indirect": begin
+        instructions = 8000;
+        w_straight = 3;
+        w_indirect = 6;
+        w_call = 2;
+        w_cond = 1;
+        add_regime(PRIV_S, SATP_SV39, 16'h11);
+      end
+      "rvc_split": begin
+        instructions = 6000;
+        rvc_percent = 60;
+        w_straight = 3;
+        w_split = 6;
+        w_cond = 1;
+        add_regime(PRIV_S, SATP_SV39, 16'h22);
+      end
+      "ftq_flush_storm": begin
+        instructions = 8000;
+        w_straight = 4;
+        w_cond = 3;
+        w_loop = 2;
+        w_call = 2;
+        w_indirect = 1;
+        inject_percent = 6;
+        inject_mispredict_percent = 3;
+        same_cycle_commit = 1'b1;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ftq_full_redirect": begin
+        instructions = 4000;
+        segments = 1;
+        straight_min = 2000;
+        straight_max = 2000;
+        ftq_full_mode = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "fence_i": begin
+        instructions = 6000;
+        w_straight = 4;
+        w_fence_i = 3;
+        w_loop = 1;
+        axi_latency_min = 20;
+        axi_latency_max = 80;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "sfence": begin
+        instructions = 6000;
+        w_straight = 4;
+        w_sfence = 3;
+        w_satp = 1;
+        w_call = 1;
+        tlb_latency_min = 10;
+        tlb_latency_max = 40;
+        sfence_wait_tlb = 60;
+        add_regime(PRIV_S, SATP_SV39, 16'h31);
+        add_regime(PRIV_S, SATP_SV48, 16'h32);
+      end
+      "satp_priv": begin
+        instructions = 5000;
+        w_straight = 4;
+        w_satp = 3;
+        w_sfence = 1;
+        w_call = 1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+        add_regime(PRIV_S, SATP_SV39, 16'h61);
+        add_regime(PRIV_S, SATP_SV48, 16'h62);
+        add_regime(PRIV_S, SATP_SV39, 16'h63);
+      end
+      "faults": begin
+        instructions = 5000;
+        w_straight = 4;
+        w_fault = 3;
+        w_split = 1;
+        axi_error_lines = 4;
+        add_regime(PRIV_U, SATP_SV39, 16'h44);
+      end
+      "faults_bare": begin
+        instructions = 4000;
+        w_straight = 4;
+        w_fault = 3;
+        w_illegal = 2;
+        w_system = 2;
+        axi_error_lines = 4;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "backpressure": begin
+        instructions = 6000;
+        w_straight = 4;
+        w_cond = 2;
+        w_loop = 2;
+        w_call = 1;
+        ready_mode = READY_MIXED;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "reset_mid_traffic": begin
+        instructions = 9000;
+        w_straight = 4;
+        w_cond = 2;
+        w_loop = 2;
+        w_call = 1;
+        mid_resets = 2;
+        add_regime(PRIV_S, SATP_SV39, 16'h55);
+      end
+      "replay": begin
+        instructions = 0;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      default: return 1'b0;
+    endcase
+    foreach (regimes[i]) if (regimes[i].priv == PRIV_M) identity_map = 1'b1;
+    return 1'b1;
+  endfunction
+
+endclass

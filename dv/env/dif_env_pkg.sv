@@ -1,0 +1,86 @@
+// Top-level test environment
+
+package dif_env_pkg;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import dif_pkg::*;
+  import dif_mem_pkg::*;
+  import dif_model_pkg::*;
+
+  // Control-flow class of an instruction on the path
+  typedef enum int {
+    K_PLAIN,
+    K_COND,
+    K_JUMP,
+    K_CALL,
+    K_RET,
+    K_IJUMP,
+    K_ICALL,
+    K_FENCE_I,
+    K_SFENCE,
+    K_SATP,
+    K_TRAP,
+    K_TRAP_RETURN
+  } inst_kind_e;
+
+  // One instruction of the correct path
+  typedef struct {
+    bit [63:0]  pc;
+    bit [31:0]  raw;
+    bit         rvc;
+    bit [63:0]  next_pc;
+    bit         taken;
+    inst_kind_e kind;
+    bit         illegal;
+    bit         fault;
+    exc_cause_e exc_cause;
+    bit [63:0]  exc_tval;
+    bit         second_half_fault;
+  } path_entry_t;
+
+  // Direction rule of one conditional branch
+  typedef enum int {
+    DIR_ALWAYS,
+    DIR_NEVER,
+    DIR_PATTERN,
+    DIR_BIAS,
+    DIR_LOOP_FIXED,
+    DIR_LOOP_VARYING,
+    DIR_RECURSE
+  } dir_rule_e;
+
+  typedef struct {
+    dir_rule_e rule;
+    bit [31:0] pattern;
+    int        period;
+    int        bias;
+    int        trip_min;
+    int        trip_max;
+    int        depth;
+  } cond_rule_t;
+
+  // Target rule of one indirect jump or call
+  typedef struct {
+    bit [63:0] targets[8];
+    int        count;
+    bit        random_order;
+  } indirect_rule_t;
+
+  // Code that a fence or a remap changes
+  typedef struct {
+    bit [63:0] pc;
+    bit [31:0] variants[2];
+    int        current;
+  } patch_t;
+
+  `include "dif_isa.svh"
+  `include "dif_cfg.svh"
+  `include "dif_program.svh"
+  `include "dif_axi_model.svh"
+  `include "dif_tlb_model.svh"
+  `include "dif_backend.svh"
+  `include "dif_env.svh"
+
+endpackage

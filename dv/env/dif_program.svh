@@ -1,0 +1,922 @@
+// Program generator and control-flow oracle
+
+class dif_program;
+
+  localparam bit [63:0] MAIN_BASE = 64'h0000_0000_0058_0000;
+  localparam bit [63:0] FUNC_BASE = 64'h0000_0000_0060_0000;
+  localparam bit [63:0] PROBE_BASE = 64'h0000_0000_0090_0000;
+  localparam bit [63:0] FAR_BASE = 64'h0000_0000_4000_0000;
+  localparam bit [63:0] HUGE_BASE = 64'h0000_0080_0000_0000;
+  localparam int MAIN_PAGES = 128;
+  localparam int PROBE_PAGES = 16;
+
+  typedef enum int {
+    FIX_B,
+    FIX_CB,
+    FIX_JAL,
+    FIX_CJ
+  } fix_form_e;
+
+  typedef struct {
+    bit [63:0] pc;
+    int        label;
+    fix_form_e form;
+  } fixup_t;
+
+  dif_cfg cfg;
+  dif_mem_image mem;
+
+  bit [63:0] start_pc;
+  bit [63:0] cursor;
+  bit [PADDR_W-1:0] next_free_page;
+
+  // Rules and side tables keyed by instruction address
+  cond_rule_t cond_rules[bit [63:0]];
+  indirect_rule_t indirect_rules[bit [63:0]];
+  int indirect_labels[bit [63:0]][$];
+  bit [63:0] resume_after[bit [63:0]];
+  bit [63:0] pending_resume;
+  bit resume_armed;
+  patch_t patches[$];
+  int fence_patch[bit [63:0]];
+  bit bad_lines[bit [PADDR_W-1:0]];
+
+  // Labels and forward references
+  bit [63:0] labels[int];
+  int label_count;
+  fixup_t fixups[$];
+  int function_labels[$];
+  bit [63:0] far_functions[$];
+
+  // Oracle state
+  bit [63:0] pc;
+  bit [63:0] return_stack[$];
+  int cond_count[bit [63:0]];
+  int loop_iteration[bit [63:0]];
+  int loop_trip[bit [63:0]];
+  int loop_entries[bit [63:0]];
+  int indirect_count[bit [63:0]];
+  bit have_peek;
+  path_entry_t peeked;
+
+  // Replayed path
+  bit replay;
+  bit [63:0] replay_pc[$];
+  bit [31:0] replay_raw[$];
+  int replay_index;
+
+  function new(dif_cfg cfg, dif_mem_image mem);
+    this.cfg = cfg;
+    this.mem = mem;
+    next_free_page = 56'h00_0100_0000_0000 >> 12;
+  endfunction
+
+  static function bit [31:0] mix(bit [63:0] a, bit [31:0] b);
+    bit [63:0] h;
+    h = a ^ (64'(b) * 64'h9e37_79b9_7f4a_7c15);
+    h = (h ^ (h >> 29)) * 64'hbf58_476d_1ce4_e5b9;
+    h = h ^ (h >> 32);
+    return h[31:0];
+  endfunction
+
+  // Code memory access through the test's mapping
+  function bit [PADDR_W-1:0] code_pa(bit [63:0] va);
+    leaf_t leaf;
+    bit [63:0] mask;
+    if (mem.find_leaf(va, 1'b1, leaf)) begin
+      mask = (64'd1 << (12 + 9 * leaf.level)) - 1;
+      return leaf.pbase | va[PADDR_W-1:0] & mask[PADDR_W-1:0];
+    end
+    return va[PADDR_W-1:0];
+  endfunction
+
+  function void put16(bit [63:0] va, bit [15:0] parcel);
+    mem.write_parcel_pa(code_pa(va), parcel);
+  endfunction
+
+  function void put32(bit [63:0] va, bit [31:0] word);
+    put16(va, word[15:0]);
+    put16(va + 2, word[31:16]);
+  endfunction
+
+  function bit [15:0] get16(bit [63:0] va);
+    return mem.read_parcel_pa(code_pa(va));
+  endfunction
+
+  function void emit16(bit [15:0] parcel);
+    put16(cursor, parcel);
+    cursor += 2;
+  endfunction
+
+  function void emit32(bit [31:0] word);
+    put32(cursor, word);
+    cursor += 4;
+  endfunction
+
+  function void emit_plain();
+    if ($urandom_range(0, 99) < cfg.rvc_percent) emit16(dif_isa::random_plain16());
+    else emit32(dif_isa::random_plain32());
+  endfunction
+
+  function void emit_plains(int count);
+    repeat (count) emit_plain();
+  endfunction
+
+  function int new_label();
+    label_count++;
+    return label_count;
+  endfunction
+
+  function void place(int label);
+    labels[label] = cursor;
+  endfunction
+
+  function void emit_ref(int label, fix_form_e form, bit [31:0] base);
+    fixup_t fix;
+    fix.pc = cursor;
+    fix.label = label;
+    fix.form = form;
+    fixups.push_back(fix);
+    if (form == FIX_CB || form == FIX_CJ) emit16(base[15:0]);
+    else emit32(base);
+  endfunction
+
+  // Direction rules
+  function cond_rule_t random_cond_rule();
+    cond_rule_t rule;
+    rule.pattern = $urandom;
+    rule.period = $urandom_range(1, 12);
+    rule.bias = $urandom_range(0, 100);
+    rule.trip_min = 1;
+    rule.trip_max = 1;
+    rule.depth = 0;
+    case ($urandom_range(0, 5))
+      0: rule.rule = DIR_ALWAYS;
+      1: rule.rule = DIR_NEVER;
+      2, 3: rule.rule = DIR_PATTERN;
+      default: rule.rule = DIR_BIAS;
+    endcase
+    return rule;
+  endfunction
+
+  function void emit_cond_forward(int label, cond_rule_t rule, bit short_form);
+    bit [2:0] funct3;
+    cond_rules[cursor] = rule;
+    if (short_form && $urandom_range(0, 1)) begin
+      emit_ref(label, FIX_CB, 32'(dif_isa::enc_cb($urandom_range(0, 1), 3'($urandom), 9'd0)));
+    end else begin
+      funct3 = 3'($urandom_range(0, 5));
+      if (funct3 == 3'd2 || funct3 == 3'd3) funct3 = 3'd0;
+      emit_ref(label, FIX_B, dif_isa::enc_b(funct3, 5'($urandom_range(8, 31)),
+                                            5'($urandom_range(0, 31)), 13'd0));
+    end
+  endfunction
+
+  function void emit_jump(int label, bit short_form);
+    if (short_form) emit_ref(label, FIX_CJ, 32'(dif_isa::enc_cj(12'd0)));
+    else emit_ref(label, FIX_JAL, dif_isa::enc_jal(5'd0, 21'd0));
+  endfunction
+
+  function void emit_return(bit link_x5);
+    if (link_x5) emit32(dif_isa::enc_jalr(5'd0, 5'd5, 12'd0));
+    else if ($urandom_range(0, 1)) emit16(dif_isa::enc_cjr(5'd1, 1'b0));
+    else emit32(dif_isa::enc_jalr(5'd0, 5'd1, 12'd0));
+  endfunction
+
+  function void emit_indirect(bit [63:0] targets[$], bit call, bit random_order);
+    indirect_rule_t rule;
+    bit [4:0] base_reg;
+    rule.count = targets.size();
+    rule.random_order = random_order;
+    foreach (targets[i]) if (i < 8) rule.targets[i] = targets[i];
+    if (rule.count > 8) rule.count = 8;
+    indirect_rules[cursor] = rule;
+    base_reg = 5'($urandom_range(6, 15));
+    if ($urandom_range(0, 2) == 0) emit16(dif_isa::enc_cjr(base_reg, call));
+    else emit32(dif_isa::enc_jalr(call ? 5'd1 : 5'd0, base_reg, 12'd0));
+  endfunction
+
+  // Segments of the main loop
+  function void seg_straight();
+    emit_plains($urandom_range(cfg.straight_min, cfg.straight_max));
+  endfunction
+
+  function void seg_cond();
+    int skip;
+    int body;
+    skip = new_label();
+    body = $urandom_range(1, 8);
+    emit_cond_forward(skip, random_cond_rule(), body < 6);
+    emit_plains(body);
+    place(skip);
+    emit_plains($urandom_range(0, 3));
+  endfunction
+
+  function void seg_loop();
+    cond_rule_t rule;
+    bit [63:0] top;
+    bit [63:0] offset;
+    int inner;
+    rule = random_cond_rule();
+    rule.rule = $urandom_range(0, 1) ? DIR_LOOP_FIXED : DIR_LOOP_VARYING;
+    rule.trip_min = $urandom_range(1, 24);
+    rule.trip_max = rule.trip_min + $urandom_range(0, 16);
+    top = cursor;
+    emit_plains($urandom_range(1, 12));
+    inner = $urandom_range(0, 3);
+    if (inner == 0) begin
+      cond_rule_t inner_rule;
+      bit [63:0] inner_top;
+      inner_rule = rule;
+      inner_rule.rule = DIR_LOOP_FIXED;
+      inner_rule.trip_min = $urandom_range(2, 6);
+      inner_top = cursor;
+      emit_plains($urandom_range(1, 4));
+      cond_rules[cursor] = inner_rule;
+      offset = inner_top - cursor;
+      emit32(dif_isa::enc_b(3'b001, 5'd9, 5'd0, offset[12:0]));
+    end
+    cond_rules[cursor] = rule;
+    offset = top - cursor;
+    if (offset >= 64'hffff_ffff_ffff_ff00 && $urandom_range(0, 1))
+      emit16(dif_isa::enc_cb(1'b1, 3'd1, offset[8:0]));
+    else emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  function void seg_call();
+    int callee;
+    callee = function_labels[$urandom_range(0, function_labels.size() - 1)];
+    emit_plains($urandom_range(0, 3));
+    emit_ref(callee, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    if (far_functions.size() > 0 && $urandom_range(0, 2) == 0) begin
+      bit [63:0] targets[$];
+      int count;
+      count = $urandom_range(1, far_functions.size());
+      for (int i = 0; i < count; i++) targets.push_back(far_functions[i]);
+      emit_indirect(targets, 1'b1, $urandom_range(0, 1));
+    end
+  endfunction
+
+  function void seg_call_return_window();
+    int leaf;
+    int over;
+    leaf = new_label();
+    over = new_label();
+    emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    emit_jump(over, 1'b1);
+    place(leaf);
+    emit_plains($urandom_range(0, 2));
+    emit_return(1'b0);
+    place(over);
+    // Leaf called through x5
+    if ($urandom_range(0, 1)) begin
+      leaf = new_label();
+      over = new_label();
+      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd5, 21'd0));
+      emit_jump(over, 1'b1);
+      place(leaf);
+      emit_return(1'b1);
+      place(over);
+    end
+  endfunction
+
+  function void seg_recursion();
+    cond_rule_t rule;
+    int entry;
+    int done;
+    int over;
+    entry = new_label();
+    done = new_label();
+    over = new_label();
+    emit_ref(entry, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    emit_jump(over, 1'b0);
+    place(entry);
+    emit_plains($urandom_range(0, 3));
+    rule = random_cond_rule();
+    rule.rule = DIR_RECURSE;
+    rule.depth = $urandom_range(2, 40);
+    emit_cond_forward(done, rule, 1'b0);
+    emit_ref(entry, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    place(done);
+    emit_plains($urandom_range(0, 2));
+    emit_return(1'b0);
+    place(over);
+  endfunction
+
+  function void seg_indirect();
+    int merge;
+    int cases[$];
+    int count;
+    bit [63:0] site;
+    bit [63:0] no_targets[$];
+    merge = new_label();
+    count = $urandom_range(2, 6);
+    for (int i = 0; i < count; i++) cases.push_back(new_label());
+    emit_plains($urandom_range(0, 4));
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, $urandom_range(0, 2) == 0);
+    indirect_labels[site] = cases;
+    foreach (cases[i]) begin
+      place(cases[i]);
+      emit_plains($urandom_range(1, 6));
+      emit_jump(merge, 1'b0);
+    end
+    place(merge);
+  endfunction
+
+  // Place a 32-bit instruction across a block, line or page boundary
+  function void seg_split();
+    int boundary;
+    int target_gap;
+    int over;
+    case ($urandom_range(0, 2))
+      0: boundary = 32;
+      1: boundary = 64;
+      default: boundary = 4096;
+    endcase
+    target_gap = boundary - int'(cursor % boundary) - 2;
+    if (target_gap < 0) target_gap += boundary;
+    if (target_gap > 48) begin
+      over = new_label();
+      emit_jump(over, 1'b0);
+      cursor = cursor + ((boundary - 2 - int'(cursor % boundary) + boundary) % boundary);
+      place(over);
+    end else begin
+      while (cursor % boundary != boundary - 2) emit16(dif_isa::random_plain16());
+    end
+    if ($urandom_range(0, 2) == 0) begin
+      int skip;
+      skip = new_label();
+      emit_cond_forward(skip, random_cond_rule(), 1'b0);
+      emit_plains($urandom_range(1, 3));
+      place(skip);
+    end else begin
+      emit32(dif_isa::random_plain32());
+    end
+    emit_plains($urandom_range(0, 4));
+  endfunction
+
+  function void add_patch(bit [63:0] fence_pc);
+    patch_t patch;
+    patch.pc = cursor;
+    patch.variants[0] = dif_isa::random_plain32();
+    patch.variants[1] = dif_isa::random_plain32();
+    patch.current = 0;
+    fence_patch[fence_pc] = patches.size();
+    patches.push_back(patch);
+    emit32(patch.variants[0]);
+  endfunction
+
+  function void seg_fence_i();
+    bit [63:0] fence_pc;
+    emit_plains($urandom_range(0, 4));
+    fence_pc = cursor;
+    emit32(32'h0000_100f);
+    add_patch(fence_pc);
+    emit_plains($urandom_range(0, 4));
+  endfunction
+
+  function void seg_sfence();
+    bit [63:0] fence_pc;
+    bit [4:0] rs1;
+    bit [4:0] rs2;
+    rs1 = $urandom_range(0, 1) ? 5'd10 : 5'd0;
+    rs2 = $urandom_range(0, 1) ? 5'd11 : 5'd0;
+    emit_plains($urandom_range(0, 4));
+    fence_pc = cursor;
+    emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, rs1, rs2));
+    add_patch(fence_pc);
+    emit_plains($urandom_range(0, 4));
+  endfunction
+
+  function void seg_satp();
+    emit_plains($urandom_range(0, 4));
+    emit32(dif_isa::enc_i(7'b1110011, 3'b001, 5'd0, 5'd12, 12'h180));
+    emit_plains($urandom_range(1, 4));
+  endfunction
+
+  function void seg_system();
+    emit_plains($urandom_range(0, 3));
+    case ($urandom_range(0, 5))
+      0: emit32(32'h0000_0073);
+      1: emit32(32'h0010_0073);
+      2: emit16(16'h9002);
+      3: emit32(32'h3020_0073);
+      4: emit32(32'h1020_0073);
+      default: emit32(32'h1050_0073);
+    endcase
+    emit_plains($urandom_range(0, 3));
+  endfunction
+
+  function void seg_illegal();
+    emit_plains($urandom_range(0, 3));
+    case ($urandom_range(0, 6))
+      0: emit16(16'h0000);
+      1: emit16(16'h4002);
+      2: emit16(16'h8002);
+      3: emit32(32'h0200_101b);
+      4: emit32(32'h0000_000b);
+      5: emit32(32'h0400_0053);
+      default: emit32(32'h0000_5053);
+    endcase
+    emit_plains($urandom_range(0, 3));
+  endfunction
+
+  // Jump to a faulting address and resume after the jump
+  function void seg_fault();
+    bit [63:0] target;
+    bit [63:0] targets[$];
+    bit [63:0] site;
+    int kind;
+    if (mem.translating() || !cfg.identity_map) begin
+      kind = $urandom_range(0, 8);
+      case (kind)
+        7: target = (cfg.regimes[0].mode == SATP_SV48) ? 64'h0000_8000_0000_1000
+                                                       : 64'h0000_0080_0000_1000;
+        8: target = PROBE_BASE + 64'h8000 + 64'h40 * $urandom_range(1, 7) + 2 * $urandom_range(0, 3);
+        default: target = PROBE_BASE + 64'h1000 * kind + 2 * $urandom_range(0, 100);
+      endcase
+      if (kind == 5) target = PROBE_BASE + 64'h5ffe;
+      if (kind == 6) target = PROBE_BASE + 64'h803e;
+    end else begin
+      case ($urandom_range(0, 2))
+        0: target = 64'h0001_0000_0000_1000 + 2 * $urandom_range(0, 100);
+        1: target = PROBE_BASE + 64'h8000 + 64'h40 * $urandom_range(1, 7) + 2 * $urandom_range(0, 3);
+        default: target = PROBE_BASE + 64'h803e;
+      endcase
+    end
+    targets.push_back(target);
+    emit_plains($urandom_range(0, 3));
+    site = cursor;
+    emit_indirect(targets, 1'b0, 1'b0);
+    resume_after[site] = cursor;
+    emit_plains($urandom_range(1, 3));
+  endfunction
+
+  // Probe pages: 0 unmapped, 1 no execute, 2 wrong user bit, 3 walker page fault,
+  // 4 walker access fault, 5 good page ending where page 6 (unmapped) begins,
+  // 8 good page whose lines are L2 errors
+  function void setup_probes(bit user, bit translated);
+    for (int i = 0; i < PROBE_PAGES && translated; i++) begin
+      bit [63:0] va;
+      va = PROBE_BASE + 64'h1000 * i;
+      case (i)
+        0, 6: ;
+        1: mem.map_page(va, alloc_page(), 0, 1'b0, user, 1'b0);
+        2: mem.map_page(va, alloc_page(), 0, 1'b1, !user, 1'b0);
+        3: mem.map_page(va, alloc_page(), 0, 1'b1, user, 1'b0, TLB_PAGE_FAULT);
+        4: mem.map_page(va, alloc_page(), 0, 1'b1, user, 1'b0, TLB_ACCESS_FAULT);
+        default: mem.map_page(va, cfg.identity_map ? va[PADDR_W-1:0] : alloc_page(), 0, 1'b1, user, 1'b0);
+      endcase
+    end
+    for (int i = 0; i < PROBE_PAGES; i++) begin
+      for (int j = 0; j < 4096; j += 4) begin
+        bit [63:0] va;
+        va = PROBE_BASE + 64'h1000 * i + j;
+        if (i != 6 && (i != 5 || j < 4092)) put32(va, dif_isa::random_plain32());
+      end
+    end
+    put16(PROBE_BASE + 64'h5ffe, 16'h0013);
+    for (int i = 0; i < 8; i++) bad_lines[line_of(code_pa(PROBE_BASE + 64'h8000 + 64'h40 * i))] = 1'b1;
+    bad_lines[line_of(code_pa(PROBE_BASE + 64'h8040))] = 1'b1;
+    bad_lines.delete(line_of(code_pa(PROBE_BASE + 64'h8000)));
+    put16(PROBE_BASE + 64'h803e, 16'h0013);
+  endfunction
+
+  static function bit [PADDR_W-1:0] line_of(bit [PADDR_W-1:0] pa);
+    return {pa[PADDR_W-1:6], 6'd0};
+  endfunction
+
+  function bit [PADDR_W-1:0] alloc_page();
+    bit [PADDR_W-1:0] pa;
+    next_free_page += $urandom_range(1, 9);
+    pa = next_free_page << 12;
+    return pa;
+  endfunction
+
+  // Mappings of every region under the test's regime
+  function void setup_mappings();
+    bit user;
+    bit translated;
+    translated = 1'b0;
+    user = 1'b0;
+    foreach (cfg.regimes[i]) begin
+      if (cfg.regimes[i].mode != SATP_BARE && cfg.regimes[i].priv != PRIV_M) translated = 1'b1;
+      if (cfg.regimes[i].priv == PRIV_U) user = 1'b1;
+    end
+    if (!translated) begin
+      setup_probes(1'b0, 1'b0);
+      return;
+    end
+    for (int i = 0; i < MAIN_PAGES; i++) begin
+      bit [63:0] va;
+      va = MAIN_BASE + 64'h1000 * i;
+      mem.map_page(va, cfg.identity_map ? va[PADDR_W-1:0] : alloc_page(), 0, 1'b1, user,
+                   1'b0);
+    end
+    mem.map_page(FUNC_BASE, cfg.identity_map ? FUNC_BASE[PADDR_W-1:0] : 56'h00_0002_0060_0000,
+                 1, 1'b1, user, $urandom_range(0, 1));
+    mem.map_page(FAR_BASE, cfg.identity_map ? FAR_BASE[PADDR_W-1:0] : 56'h00_0040_4000_0000, 2,
+                 1'b1, user, $urandom_range(0, 1));
+    if (cfg.regimes.size() == 1 && cfg.regimes[0].mode == SATP_SV48)
+      mem.map_page(HUGE_BASE, 56'h00_0200_0000_0000, 3, 1'b1, user, 1'b1);
+    setup_probes(user, 1'b1);
+  endfunction
+
+  function void emit_function(int label, int index);
+    place(label);
+    emit_plains($urandom_range(1, 10));
+    if ($urandom_range(0, 2) == 0) seg_cond();
+    if (index + 1 < function_labels.size() && $urandom_range(0, 1))
+      emit_ref(function_labels[$urandom_range(index + 1, function_labels.size() - 1)], FIX_JAL,
+               dif_isa::enc_jal(5'd1, 21'd0));
+    emit_plains($urandom_range(0, 4));
+    emit_return(1'b0);
+  endfunction
+
+  function void resolve();
+    foreach (fixups[i]) begin
+      bit [63:0] offset;
+      fixup_t fix;
+      fix = fixups[i];
+      offset = labels[fix.label] - fix.pc;
+      case (fix.form)
+        FIX_B: put32(fix.pc, get32(fix.pc) | dif_isa::enc_b(3'b000, 5'd0, 5'd0, offset[12:0]) &
+                     32'hfe00_0f80);
+        FIX_CB: put16(fix.pc, get16(fix.pc) | dif_isa::enc_cb(1'b0, 3'd0, offset[8:0]) &
+                      16'h1c7c);
+        FIX_JAL: put32(fix.pc, get32(fix.pc) | dif_isa::enc_jal(5'd0, offset[20:0]));
+        default: put16(fix.pc, dif_isa::enc_cj(offset[11:0]));
+      endcase
+    end
+    foreach (indirect_labels[site]) begin
+      indirect_rule_t rule;
+      int cases[$];
+      rule = indirect_rules[site];
+      cases = indirect_labels[site];
+      rule.count = cases.size();
+      foreach (cases[i]) rule.targets[i] = labels[cases[i]];
+      indirect_rules[site] = rule;
+    end
+  endfunction
+
+  function bit [31:0] get32(bit [63:0] va);
+    return {get16(va + 2), get16(va)};
+  endfunction
+
+  function int pick_segment();
+    int weights[15];
+    int total;
+    int draw;
+    weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
+                cfg.w_recursion, cfg.w_indirect, cfg.w_split, cfg.w_fence_i, cfg.w_sfence,
+                cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, 0};
+    total = 0;
+    foreach (weights[i]) total += weights[i];
+    draw = $urandom_range(0, total - 1);
+    foreach (weights[i]) begin
+      if (draw < weights[i]) return i;
+      draw -= weights[i];
+    end
+    return 0;
+  endfunction
+
+  // Build the whole image
+  function void generate_image();
+    setup_mappings();
+
+    // Place far functions for indirect calls
+    cursor = FAR_BASE + 64'h100;
+    repeat (3) begin
+      far_functions.push_back(cursor);
+      emit_plains($urandom_range(1, 6));
+      emit_return(1'b0);
+      cursor += 64'h40 * $urandom_range(0, 8);
+    end
+    if (mem.leaves.exists(dif_mem_image::leaf_key(HUGE_BASE, 3))) begin
+      cursor = HUGE_BASE + 64'h2000;
+      far_functions.push_back(cursor);
+      emit_plains($urandom_range(1, 6));
+      emit_return(1'b0);
+    end
+
+    // Emit the main loop
+    repeat ($urandom_range(4, 8)) function_labels.push_back(new_label());
+    cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
+    start_pc = cursor;
+    for (int i = 0; i < cfg.segments; i++) begin
+      case (pick_segment())
+        0: seg_straight();
+        1: seg_cond();
+        2: seg_loop();
+        3: seg_call();
+        4: seg_call_return_window();
+        5: seg_recursion();
+        6: seg_indirect();
+        7: seg_split();
+        8: seg_fence_i();
+        9: seg_sfence();
+        10: seg_satp();
+        11: seg_system();
+        12: seg_illegal();
+        default: seg_fault();
+      endcase
+      if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
+    end
+    begin
+      bit [63:0] offset;
+      offset = start_pc - cursor;
+      emit32(dif_isa::enc_jal(5'd0, offset[20:0]));
+    end
+
+    // Emit the near functions and resolve labels
+    cursor = FUNC_BASE + 2 * $urandom_range(0, 31);
+    foreach (function_labels[i]) emit_function(function_labels[i], i);
+    resolve();
+    reset();
+  endfunction
+
+  // Load a replayed path of "<pc> <raw>" lines
+  function int load_trace(string path);
+    int fd;
+    string line;
+    bit [63:0] trace_pc;
+    bit [31:0] trace_raw;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while (!$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if ($sscanf(line, "%h %h", trace_pc, trace_raw) == 2) begin
+        replay_pc.push_back(trace_pc);
+        replay_raw.push_back(trace_raw);
+      end
+    end
+    $fclose(fd);
+    replay = 1'b1;
+    if (replay_pc.size() > 0) start_pc = replay_pc[0];
+    reset();
+    return replay_pc.size();
+  endfunction
+
+  function void reset();
+    pc = start_pc;
+    return_stack.delete();
+    cond_count.delete();
+    loop_iteration.delete();
+    loop_trip.delete();
+    loop_entries.delete();
+    indirect_count.delete();
+    replay_index = 0;
+    resume_armed = 1'b0;
+    have_peek = 1'b0;
+  endfunction
+
+  function void invalidate();
+    have_peek = 1'b0;
+  endfunction
+
+  function bit bad_line(bit [PADDR_W-1:0] pa);
+    return bad_lines.exists(line_of(pa));
+  endfunction
+
+  // Fetch permission of one parcel under the current regime
+  function bit fetch_fault(bit [63:0] va, output exc_cause_e cause);
+    leaf_t leaf;
+    bit sv48;
+    bit [PADDR_W-1:0] pa;
+    cause = EXC_FETCH_PAGE;
+    if (!mem.translating()) begin
+      cause = EXC_FETCH_ACCESS;
+      if (va[63:48] != '0) return 1'b1;
+      return bad_line(va[PADDR_W-1:0]);
+    end
+    sv48 = mem.satp_mode == SATP_SV48;
+    if (sv48 ? (va[63:47] != '0 && va[63:47] != '1) : (va[63:38] != '0 && va[63:38] != '1))
+      return 1'b1;
+    if (!mem.find_leaf(va, sv48, leaf)) return 1'b1;
+    if (leaf.status == TLB_PAGE_FAULT) return 1'b1;
+    if (leaf.status == TLB_ACCESS_FAULT) begin
+      cause = EXC_FETCH_ACCESS;
+      return 1'b1;
+    end
+    if (!leaf.x || leaf.u != (mem.priv == PRIV_U)) return 1'b1;
+    void'(mem.to_pa(va, pa));
+    cause = EXC_FETCH_ACCESS;
+    return bad_line(pa);
+  endfunction
+
+  function bit cond_taken(bit [63:0] at, output int trip);
+    cond_rule_t rule;
+    int count;
+    trip = 0;
+    if (!cond_rules.exists(at)) return 1'b0;
+    rule = cond_rules[at];
+    count = cond_count.exists(at) ? cond_count[at] : 0;
+    case (rule.rule)
+      DIR_ALWAYS: return 1'b1;
+      DIR_NEVER: return 1'b0;
+      DIR_PATTERN: return rule.pattern[count % rule.period];
+      DIR_BIAS: return (mix(at ^ 64'(cfg.seed), count) % 100) < rule.bias;
+      DIR_RECURSE: return return_stack.size() >= rule.depth;
+      default: begin
+        int iteration;
+        iteration = loop_iteration.exists(at) ? loop_iteration[at] : 0;
+        trip = rule.trip_min;
+        if (rule.rule == DIR_LOOP_VARYING) begin
+          if (iteration == 0) begin
+            int entries;
+            entries = loop_entries.exists(at) ? loop_entries[at] : 0;
+            trip = rule.trip_min + int'(mix(at, entries) % (rule.trip_max - rule.trip_min + 1));
+          end else begin
+            trip = loop_trip[at];
+          end
+        end
+        return iteration + 1 < trip;
+      end
+    endcase
+  endfunction
+
+  function bit [63:0] indirect_target(bit [63:0] at);
+    indirect_rule_t rule;
+    int count;
+    if (!indirect_rules.exists(at)) return at + 4;
+    rule = indirect_rules[at];
+    if (rule.count == 0) return at + 4;
+    count = indirect_count.exists(at) ? indirect_count[at] : 0;
+    if (rule.random_order) return rule.targets[mix(at, count) % rule.count];
+    return rule.targets[count % rule.count];
+  endfunction
+
+  // Next instruction of the correct path, without consuming it
+  function path_entry_t peek();
+    path_entry_t entry;
+    bit [15:0] low;
+    bit [63:0] direct;
+    int trip;
+    exp_decode_t decoded;
+    if (have_peek) return peeked;
+    entry.pc = pc;
+    entry.fault = 1'b0;
+    entry.second_half_fault = 1'b0;
+    entry.illegal = 1'b0;
+    entry.taken = 1'b0;
+    entry.kind = K_PLAIN;
+    entry.exc_cause = EXC_FETCH_PAGE;
+    entry.exc_tval = '0;
+    if (replay) begin
+      if (replay_index < replay_raw.size()) entry.raw = replay_raw[replay_index];
+      else entry.raw = 32'h0000_0013;
+      entry.pc = (replay_index < replay_pc.size()) ? replay_pc[replay_index] : pc;
+      entry.rvc = dif_isa::is_rvc(entry.raw[15:0]);
+      if (entry.rvc) entry.raw[31:16] = '0;
+    end else begin
+      if (fetch_fault(pc, entry.exc_cause)) begin
+        entry.fault = 1'b1;
+        entry.exc_tval = pc;
+        entry.raw = '0;
+        entry.rvc = 1'b0;
+        entry.next_pc = resume_armed ? pending_resume : pc + 4;
+        peeked = entry;
+        have_peek = 1'b1;
+        return entry;
+      end
+      low = mem.read_parcel(pc);
+      entry.rvc = dif_isa::is_rvc(low);
+      entry.raw = entry.rvc ? {16'h0, low} : {mem.read_parcel(pc + 2), low};
+      if (!entry.rvc && fetch_fault(pc + 2, entry.exc_cause)) begin
+        entry.fault = 1'b1;
+        entry.second_half_fault = 1'b1;
+        entry.exc_tval = pc + 2;
+        entry.raw = {16'h0, low};
+        entry.next_pc = resume_armed ? pending_resume : pc + 4;
+        peeked = entry;
+        have_peek = 1'b1;
+        return entry;
+      end
+    end
+    decoded = dif_decode_model::decode(entry.raw, entry.rvc);
+    entry.illegal = decoded.illegal;
+    entry.next_pc = entry.pc + (entry.rvc ? 2 : 4);
+    if (!entry.illegal) begin
+      entry.kind = dif_isa::classify(entry.raw, entry.rvc, entry.pc, direct);
+      case (entry.kind)
+        K_COND: begin
+          if (!replay) entry.taken = cond_taken(entry.pc, trip);
+          else entry.taken = next_replay_pc() != entry.next_pc;
+          if (entry.taken) entry.next_pc = direct;
+        end
+        K_JUMP, K_CALL: begin
+          entry.taken = 1'b1;
+          entry.next_pc = direct;
+        end
+        K_RET: begin
+          entry.taken = 1'b1;
+          if (return_stack.size() > 0) entry.next_pc = return_stack[$];
+        end
+        K_IJUMP, K_ICALL: begin
+          entry.taken = 1'b1;
+          entry.next_pc = indirect_target(entry.pc);
+        end
+        default: ;
+      endcase
+    end
+    if (replay) begin
+      entry.next_pc = next_replay_pc();
+      if (entry.kind == K_PLAIN || entry.illegal) entry.taken = 1'b0;
+    end
+    peeked = entry;
+    have_peek = 1'b1;
+    return entry;
+  endfunction
+
+  function bit [63:0] next_replay_pc();
+    if (replay_index + 1 < replay_pc.size()) return replay_pc[replay_index + 1];
+    return pc + (dif_isa::is_rvc(replay_raw[replay_index][15:0]) ? 2 : 4);
+  endfunction
+
+  function bit done_replay();
+    return replay && replay_index >= replay_pc.size();
+  endfunction
+
+  // Advance past the peeked instruction and apply its side effects
+  function void consume();
+    path_entry_t entry;
+    int trip;
+    entry = peek();
+    if (!entry.fault && !entry.illegal) begin
+      case (entry.kind)
+        K_COND: begin
+          if (cond_rules.exists(entry.pc)) begin
+            cond_rule_t rule;
+            rule = cond_rules[entry.pc];
+            void'(cond_taken(entry.pc, trip));
+            if (rule.rule == DIR_LOOP_FIXED || rule.rule == DIR_LOOP_VARYING) begin
+              if (!loop_iteration.exists(entry.pc) || loop_iteration[entry.pc] == 0)
+                loop_trip[entry.pc] = trip;
+              if (entry.taken) begin
+                loop_iteration[entry.pc] = (loop_iteration.exists(entry.pc) ?
+                                            loop_iteration[entry.pc] : 0) + 1;
+              end else begin
+                loop_iteration[entry.pc] = 0;
+                loop_entries[entry.pc] = (loop_entries.exists(entry.pc) ?
+                                          loop_entries[entry.pc] : 0) + 1;
+              end
+            end
+          end
+          cond_count[entry.pc] = (cond_count.exists(entry.pc) ? cond_count[entry.pc] : 0) + 1;
+        end
+        K_CALL: return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
+        K_ICALL: begin
+          return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
+          indirect_count[entry.pc] = (indirect_count.exists(entry.pc) ?
+                                      indirect_count[entry.pc] : 0) + 1;
+        end
+        K_RET: if (return_stack.size() > 0) void'(return_stack.pop_back());
+        K_IJUMP: begin
+          indirect_count[entry.pc] = (indirect_count.exists(entry.pc) ?
+                                      indirect_count[entry.pc] : 0) + 1;
+          if (resume_after.exists(entry.pc)) begin
+            pending_resume = resume_after[entry.pc];
+            resume_armed = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (entry.fault) resume_armed = 1'b0;
+    pc = entry.next_pc;
+    replay_index++;
+    have_peek = 1'b0;
+  endfunction
+
+  // Toggle a patched instruction, optionally in a new copy of its page
+  function void apply_patch(bit [63:0] fence_pc, bit remap);
+    patch_t patch;
+    int index;
+    if (!fence_patch.exists(fence_pc)) return;
+    index = fence_patch[fence_pc];
+    patch = patches[index];
+    if (remap && (cfg.identity_map || !mem.translating())) return;
+    if (remap) begin
+      bit [63:0] page;
+      bit [PADDR_W-1:0] old_pa;
+      bit [PADDR_W-1:0] new_pa;
+      leaf_t leaf;
+      page = {patch.pc[63:12], 12'h000};
+      if (!mem.find_leaf(page, 1'b1, leaf) || leaf.level != 0) return;
+      begin
+        old_pa = leaf.pbase;
+        new_pa = alloc_page();
+        for (int i = 0; i < 4096; i++)
+          mem.write_byte_pa(new_pa + i, mem.read_byte_pa(old_pa + i));
+        mem.map_page(page, new_pa, 0, leaf.x, leaf.u, 1'b0, leaf.status);
+      end
+    end
+    patch.current ^= 1;
+    put32(patch.pc, patch.variants[patch.current]);
+    patches[index] = patch;
+    have_peek = 1'b0;
+  endfunction
+
+endclass

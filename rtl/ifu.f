@@ -1,0 +1,26 @@
++incdir+rtl
+rtl/dif_pkg.sv
+rtl/dif_ram_1r1w.sv
+rtl/dif_ram_1rw.sv
+rtl/dif_fag.sv
+rtl/dif_l0_btb.sv
+rtl/dif_btb_l1.sv
+rtl/dif_bimodal.sv
+rtl/dif_ftq.sv
+rtl/dif_bpu.sv
+rtl/dif_bpu_train.sv
+rtl/dif_predict.sv
+rtl/dif_itlb.sv
+rtl/dif_icache.sv
+rtl/dif_icache_fill.sv
+rtl/dif_prefetch.sv
+rtl/dif_fetch.sv
+rtl/dif_rvc_expand.sv
+rtl/dif_decoder.sv
+rtl/dif_predecode.sv
+rtl/dif_aligner.sv
+rtl/dif_ibuf.sv
+rtl/dif_decode.sv
+rtl/dif_uop_queue.sv
+rtl/dif_deliver.sv
+rtl/dif_ifu_top.sv
