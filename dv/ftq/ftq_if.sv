@@ -1,0 +1,55 @@
+// Port bundle of dif_ftq
+
+interface ftq_if (
+  input logic clk
+);
+  import dif_pkg::*;
+
+  logic                   rst_n;
+
+  logic                   alloc_valid;
+  logic                   alloc_restart;
+  logic [VADDR_HI_W-1:0]  alloc_start_hi;
+  block_pred_t            alloc_pred;
+  logic                   alloc_ready;
+  logic [FTQ_IDX_W-1:0]   alloc_idx;
+
+  logic                   p2_write;
+  logic [FTQ_IDX_W-1:0]   p2_idx;
+  block_pred_t            p2_pred;
+  pred_meta_t             p2_meta;
+
+  logic                   final_set;
+  logic [FTQ_IDX_W-1:0]   final_idx;
+  logic [FTQ_IDX_W-1:0]   final_rd_idx;
+  ftq_final_t             final_rd;
+
+  logic                   pd_info_valid;
+  logic [FTQ_IDX_W-1:0]   pd_info_idx;
+  pd_info_t               pd_info;
+
+  logic [FTQ_IDX_W-1:0]   redirect_idx;
+  logic                   redirect_ready;
+  win_t                   win;
+  redirect_t              redirect;
+  block_pred_t            pd_pred;
+  logic [FTQ_IDX_W:0]     keep;
+
+  logic                   commit_valid;
+  logic [FTQ_IDX_W-1:0]   commit_idx;
+  logic                   commit_fire;
+  logic                   retire_valid;
+  ftq_retire_t            retire;
+
+  logic                   fetch_req_valid;
+  logic                   fetch_req_ready;
+  fetch_req_t             fetch_req;
+  logic                   prefetch_req_valid;
+  logic                   prefetch_req_ready;
+  fetch_req_t             prefetch_req;
+
+  logic [FTQ_IDX_W-1:0]   head;
+  logic [FTQ_IDX_W:0]     count;
+  logic [FTQ_ENTRIES-1:0] held;
+
+endinterface

@@ -1,0 +1,63 @@
+// FTQ unit testbench
+
+module ftq_tb;
+  import dif_pkg::*;
+  import ftq_tb_pkg::*;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ftq_if bus (.clk(clk));
+
+  dif_ftq dut (
+    .clk_i               (clk),
+    .rst_ni              (bus.rst_n),
+    .alloc_valid_i       (bus.alloc_valid),
+    .alloc_restart_i     (bus.alloc_restart),
+    .alloc_start_hi_i    (bus.alloc_start_hi),
+    .alloc_pred_i        (bus.alloc_pred),
+    .alloc_ready_o       (bus.alloc_ready),
+    .alloc_idx_o         (bus.alloc_idx),
+    .p2_write_i          (bus.p2_write),
+    .p2_idx_i            (bus.p2_idx),
+    .p2_pred_i           (bus.p2_pred),
+    .p2_meta_i           (bus.p2_meta),
+    .final_set_i         (bus.final_set),
+    .final_idx_i         (bus.final_idx),
+    .final_rd_idx_i      (bus.final_rd_idx),
+    .final_rd_o          (bus.final_rd),
+    .pd_info_valid_i     (bus.pd_info_valid),
+    .pd_info_idx_i       (bus.pd_info_idx),
+    .pd_info_i           (bus.pd_info),
+    .redirect_idx_i      (bus.redirect_idx),
+    .redirect_ready_o    (bus.redirect_ready),
+    .win_i               (bus.win),
+    .redirect_i          (bus.redirect),
+    .pd_pred_i           (bus.pd_pred),
+    .keep_o              (bus.keep),
+    .commit_valid_i      (bus.commit_valid),
+    .commit_idx_i        (bus.commit_idx),
+    .commit_fire_o       (bus.commit_fire),
+    .retire_valid_o      (bus.retire_valid),
+    .retire_o            (bus.retire),
+    .fetch_req_valid_o   (bus.fetch_req_valid),
+    .fetch_req_ready_i   (bus.fetch_req_ready),
+    .fetch_req_o         (bus.fetch_req),
+    .prefetch_req_valid_o(bus.prefetch_req_valid),
+    .prefetch_req_ready_i(bus.prefetch_req_ready),
+    .prefetch_req_o      (bus.prefetch_req),
+    .head_o              (bus.head),
+    .count_o             (bus.count),
+    .held_o              (bus.held)
+  );
+
+  initial begin
+    ftq_bench bench;
+    bench = new(bus);
+    bench.run();
+    $finish;
+  end
+
+endmodule

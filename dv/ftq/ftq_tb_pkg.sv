@@ -1,0 +1,874 @@
+// FTQ testbench classes
+
+package ftq_tb_pkg;
+
+  import dif_pkg::*;
+
+  localparam int RING = FTQ_ENTRIES;
+
+  // Random payloads
+  function automatic logic [1023:0] random_bits();
+    logic [1023:0] value;
+    for (int i = 0; i < 32; i++) value[32*i+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic block_pred_t random_pred();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(block_pred_t)-1:0];
+  endfunction
+
+  function automatic pred_meta_t random_meta();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(pred_meta_t)-1:0];
+  endfunction
+
+  function automatic pd_info_t random_pd_info();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(pd_info_t)-1:0];
+  endfunction
+
+  function automatic redirect_t random_redirect();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(redirect_t)-1:0];
+  endfunction
+
+  // Traffic mix of one phase of the test
+  class ftq_profile;
+    rand int unsigned alloc_pct;
+    rand int unsigned commit_pct;
+    rand int unsigned win_pct;
+    rand int unsigned fetch_ready_pct;
+    rand int unsigned prefetch_ready_pct;
+    rand int unsigned p2_pct;
+    rand int unsigned final_pct;
+    rand int unsigned pd_pct;
+    rand int unsigned youngest_pct;
+    rand int unsigned backend_weight;
+    rand int unsigned predecode_weight;
+    rand int unsigned p2_weight;
+    rand int unsigned reset_permille;
+
+    constraint ranges_c {
+      alloc_pct inside {[40:100]};
+      commit_pct inside {[0:100]};
+      win_pct inside {[0:25]};
+      fetch_ready_pct inside {[10:100]};
+      prefetch_ready_pct inside {[0:100]};
+      p2_pct inside {[50:100]};
+      final_pct inside {[20:100]};
+      pd_pct inside {[0:60]};
+      youngest_pct inside {[0:90]};
+      backend_weight inside {[1:10]};
+      predecode_weight inside {[0:5]};
+      p2_weight inside {[0:5]};
+      reset_permille inside {[0:3]};
+    }
+
+    // Phases that fill the queue, drain it, or storm it with redirects
+    constraint shape_c {
+      commit_pct dist {[0:10] :/ 3, [30:70] :/ 4, [90:100] :/ 3};
+      win_pct dist {[0:2] :/ 4, [3:10] :/ 4, [20:25] :/ 2};
+    }
+
+    function string describe();
+      return $sformatf("alloc %0d%% commit %0d%% win %0d%% fetch %0d%% prefetch %0d%% youngest %0d%%",
+                       alloc_pct, commit_pct, win_pct, fetch_ready_pct, prefetch_ready_pct,
+                       youngest_pct);
+    endfunction
+  endclass
+
+  // One entry of the reference queue
+  typedef struct {
+    bit                    held;
+    longint                seq;
+    block_pred_t           pred;
+    bit                    final_flag;
+    bit                    pd_valid;
+    pd_info_t              pd_info;
+    bit                    restart;
+    bit [VADDR_HI_W-1:0]   start_hi;
+    bit                    meta_valid;
+    pred_meta_t            meta;
+    bit                    cut_over_p2;
+  } entry_t;
+
+  // Inputs of one cycle
+  typedef struct {
+    bit                    rst_n;
+    bit                    alloc_valid;
+    bit                    alloc_restart;
+    bit [VADDR_HI_W-1:0]   alloc_start_hi;
+    block_pred_t           alloc_pred;
+    bit                    p2_write;
+    int                    p2_idx;
+    block_pred_t           p2_pred;
+    pred_meta_t            p2_meta;
+    bit                    final_set;
+    int                    final_idx;
+    int                    final_rd_idx;
+    bit                    pd_info_valid;
+    int                    pd_info_idx;
+    pd_info_t              pd_info;
+    int                    redirect_idx;
+    win_t                  win;
+    redirect_t             redirect;
+    block_pred_t           pd_pred;
+    bit                    commit_valid;
+    int                    commit_idx;
+    bit                    fetch_ready;
+    bit                    prefetch_ready;
+  } stimulus_t;
+
+  // Quiet inputs of one cycle
+  function automatic stimulus_t idle_stimulus();
+    stimulus_t v;
+    v.rst_n = 1;
+    v.alloc_valid = 0;
+    v.alloc_restart = 0;
+    v.alloc_start_hi = '0;
+    v.alloc_pred = '0;
+    v.p2_write = 0;
+    v.p2_idx = 0;
+    v.p2_pred = '0;
+    v.p2_meta = '0;
+    v.final_set = 0;
+    v.final_idx = 0;
+    v.final_rd_idx = 0;
+    v.pd_info_valid = 0;
+    v.pd_info_idx = 0;
+    v.pd_info = '0;
+    v.redirect_idx = 0;
+    v.win = '0;
+    v.redirect = '0;
+    v.pd_pred = '0;
+    v.commit_valid = 0;
+    v.commit_idx = 0;
+    v.fetch_ready = 0;
+    v.prefetch_ready = 0;
+    return v;
+  endfunction
+
+  function automatic entry_t empty_entry();
+    entry_t v;
+    v.held = 0;
+    v.seq = 0;
+    v.pred = '0;
+    v.final_flag = 0;
+    v.pd_valid = 0;
+    v.pd_info = '0;
+    v.restart = 0;
+    v.start_hi = '0;
+    v.meta_valid = 0;
+    v.meta = '0;
+    v.cut_over_p2 = 0;
+    return v;
+  endfunction
+
+  class ftq_bench;
+
+    virtual ftq_if vif;
+    ftq_profile profile;
+    int unsigned seed;
+    string name;
+    int cycles;
+    int errors;
+    int max_messages;
+    bit verbose;
+    longint unsigned cycle;
+
+    // Reference queue, positions are sequence numbers and index = seq % RING
+    entry_t entries[RING];
+    longint head_seq;
+    longint tail_seq;
+    longint fetch_seq;
+    longint prefetch_seq;
+    bit     after_reset;
+    bit     need_restart;
+    longint last_alloc_seq;
+
+    // Retire expected in the next cycle
+    bit     retire_due;
+    entry_t retire_entry;
+
+    // Scoreboard of every block
+    longint allocated;
+    longint committed;
+    longint flushed;
+    int     status[longint];
+
+    // Coverage
+    int cover_cut[6][PARCELS];
+    int cover_full;
+    int cover_two_free_reject;
+    int cover_last_entry;
+    int cover_ready_low;
+    int cover_bypass;
+    int cover_commit_with_win;
+    int cover_win_takes_head;
+    int cover_empty_win;
+    int cover_mid_reset;
+    int cover_alloc_after_reset;
+    int cover_p2_win;
+    int cover_pd_win;
+    int cover_prefetch;
+    int cover_cut_over_p2;
+
+    stimulus_t s;
+
+    function new(virtual ftq_if bus);
+      vif = bus;
+      profile = new();
+      seed = 1;
+      name = "ftq_unit";
+      cycles = 40000;
+      errors = 0;
+      max_messages = 30;
+      void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("TEST=%s", name));
+      void'($value$plusargs("CYCLES=%d", cycles));
+      verbose = $test$plusargs("FTQ_TRACE");
+      void'($urandom(seed));
+      allocated = 0;
+      committed = 0;
+      flushed = 0;
+      foreach (cover_cut[c, o]) cover_cut[c][o] = 0;
+      cover_full = 0;
+      cover_two_free_reject = 0;
+      cover_last_entry = 0;
+      cover_ready_low = 0;
+      cover_bypass = 0;
+      cover_commit_with_win = 0;
+      cover_win_takes_head = 0;
+      cover_empty_win = 0;
+      cover_mid_reset = 0;
+      cover_alloc_after_reset = 0;
+      cover_p2_win = 0;
+      cover_pd_win = 0;
+      cover_prefetch = 0;
+      cover_cut_over_p2 = 0;
+      clear_queue(0);
+    endfunction
+
+    // Report and count, the run ends with $fatal so that every simulator runs to the end
+    function void fail(string text);
+      errors++;
+      if (errors <= max_messages) $display("ERROR: ftq_tb cycle %0d: %s", cycle, text);
+      else if (errors == max_messages + 1) $display("ERROR: ftq_tb: further failures counted only");
+    endfunction
+
+    // Ring helpers
+    function automatic int idx_of(longint seq);
+      return int'(seq % RING);
+    endfunction
+
+    function automatic int count();
+      return int'(tail_seq - head_seq);
+    endfunction
+
+    // Sequence number of a held index
+    function automatic longint seq_of(int idx);
+      longint seq;
+      seq = head_seq + longint'(ftq_age(FTQ_IDX_W'(idx), FTQ_IDX_W'(idx_of(head_seq))));
+      return seq;
+    endfunction
+
+    function automatic bit held(int idx);
+      return entries[idx].held;
+    endfunction
+
+    function void clear_queue(longint base);
+      foreach (entries[i]) entries[i].held = 0;
+      head_seq = base;
+      tail_seq = base;
+      fetch_seq = base;
+      prefetch_seq = base + 1;
+      retire_due = 0;
+      need_restart = 1;
+      last_alloc_seq = -1;
+    endfunction
+
+    // Move every pointer to the index the design shows for an empty queue
+    function void resync_empty(int tail_idx);
+      longint base;
+      base = (tail_seq / RING + 1) * RING + tail_idx;
+      head_seq = base;
+      tail_seq = base;
+      fetch_seq = base;
+      prefetch_seq = base + 1;
+    endfunction
+
+    // Stimulus
+
+    function automatic int pick_held();
+      return idx_of(head_seq + longint'($urandom_range(count() - 1)));
+    endfunction
+
+    function automatic bit roll(int unsigned pct);
+      return $urandom_range(99) < pct;
+    endfunction
+
+    function void choose_stimulus();
+      int n;
+      s = idle_stimulus();
+      s.rst_n = 1;
+      s.alloc_pred = random_pred();
+      s.alloc_start_hi = VADDR_HI_W'($urandom);
+      s.p2_pred = random_pred();
+      s.p2_meta = random_meta();
+      s.pd_info = random_pd_info();
+      s.pd_pred = random_pred();
+      s.redirect = random_redirect();
+      s.final_rd_idx = $urandom_range(RING - 1);
+      s.redirect_idx = $urandom_range(RING - 1);
+      s.fetch_ready = roll(profile.fetch_ready_pct);
+      s.prefetch_ready = roll(profile.prefetch_ready_pct);
+      n = count();
+
+      // Name the youngest often so that a full queue holds off redirects
+      if (n > 0) begin
+        s.redirect_idx = roll(profile.youngest_pct) ? idx_of(tail_seq - 1) : pick_held();
+        if (roll(70)) s.final_rd_idx = pick_held();
+      end
+
+      // Commit the head once fetch has taken it
+      if (n > 0 && fetch_seq > head_seq && roll(profile.commit_pct)) begin
+        s.commit_valid = 1;
+        s.commit_idx = idx_of(head_seq);
+      end
+
+      // Winner of arbitration
+      if (roll(profile.win_pct)) choose_win(n);
+
+      // P1 allocation, never with a winner
+      if (!s.win.valid && roll(profile.alloc_pct)) begin
+        s.alloc_valid = 1;
+        s.alloc_restart = need_restart;
+        if (after_reset) cover_alloc_after_reset++;
+      end
+
+      // P2 rewrite, mostly of the block allocated last cycle
+      if (n > 0 && roll(profile.p2_pct)) begin
+        int idx;
+        idx = (last_alloc_seq >= head_seq && last_alloc_seq < tail_seq && roll(80)) ?
+            idx_of(last_alloc_seq) : pick_held();
+        if (s.win.valid && s.win.src == RSRC_BACKEND && roll(10)) idx = int'(s.win.ftq_idx);
+        if (p2_allowed(idx)) begin
+          s.p2_write = 1;
+          s.p2_idx = idx;
+          s.p2_pred.start = entries[idx].pred.start;
+        end
+      end
+
+      // Final flags and predecode information
+      if (n > 0 && roll(profile.final_pct)) begin
+        s.final_set = 1;
+        s.final_idx = pick_held();
+        if (roll(30)) s.final_idx = s.final_rd_idx;
+      end
+      if (n > 0 && roll(profile.pd_pct)) begin
+        int idx;
+        idx = pick_held();
+        if (!(s.commit_valid && idx == s.commit_idx)) begin
+          s.pd_info_valid = 1;
+          s.pd_info_idx = idx;
+        end
+      end
+    endfunction
+
+    // Avoid same-cycle writes whose outcome is left open
+    function automatic bit p2_allowed(int idx);
+      if (s.commit_valid && idx == s.commit_idx) return 0;
+      if (s.win.valid && int'(s.win.ftq_idx) == idx && s.win.src == RSRC_PREDECODE) return 0;
+      return 1;
+    endfunction
+
+    function void choose_win(int n);
+      int pick;
+      int total;
+      s.win = '0;
+      s.win.valid = 1;
+      s.win.target = random_pred().target;
+      if (n == 0) begin
+        s.win.src = roll(50) ? RSRC_RESET : RSRC_BACKEND;
+        s.win.ftq_idx = FTQ_IDX_W'($urandom_range(RING - 1));
+        s.redirect_idx = int'(s.win.ftq_idx);
+        return;
+      end
+      s.win.ftq_idx = FTQ_IDX_W'(roll(profile.youngest_pct) ? idx_of(tail_seq - 1) : pick_held());
+      total = profile.backend_weight + profile.predecode_weight + profile.p2_weight;
+      pick = $urandom_range(total - 1);
+      if (pick < profile.backend_weight) begin
+        s.win.src = RSRC_BACKEND;
+        s.redirect_idx = int'(s.win.ftq_idx);
+        s.redirect.ftq_idx = s.win.ftq_idx;
+        s.redirect.cause = redirect_cause_e'($urandom_range(5));
+        s.redirect.offset = OFFSET_W'($urandom_range(PARCELS - 1));
+        s.redirect.target = s.win.target;
+
+        // A full queue holds off a redirect that names its youngest block
+        if (!expected_redirect_ready(s.redirect_idx)) s.win = '0;
+      end else if (pick < profile.backend_weight + profile.predecode_weight) begin
+        s.win.src = RSRC_PREDECODE;
+        s.pd_pred.start = entries[s.win.ftq_idx].pred.start;
+      end else begin
+        // An override always names the block allocated last
+        s.win.src = RSRC_P2;
+        s.win.ftq_idx = FTQ_IDX_W'(idx_of(tail_seq - 1));
+      end
+    endfunction
+
+    function automatic bit expected_redirect_ready(int idx);
+      return !(count() == RING && idx == idx_of(tail_seq - 1));
+    endfunction
+
+    function void drive();
+      vif.rst_n <= s.rst_n;
+      vif.alloc_valid <= s.alloc_valid;
+      vif.alloc_restart <= s.alloc_restart;
+      vif.alloc_start_hi <= s.alloc_start_hi;
+      vif.alloc_pred <= s.alloc_pred;
+      vif.p2_write <= s.p2_write;
+      vif.p2_idx <= FTQ_IDX_W'(s.p2_idx);
+      vif.p2_pred <= s.p2_pred;
+      vif.p2_meta <= s.p2_meta;
+      vif.final_set <= s.final_set;
+      vif.final_idx <= FTQ_IDX_W'(s.final_idx);
+      vif.final_rd_idx <= FTQ_IDX_W'(s.final_rd_idx);
+      vif.pd_info_valid <= s.pd_info_valid;
+      vif.pd_info_idx <= FTQ_IDX_W'(s.pd_info_idx);
+      vif.pd_info <= s.pd_info;
+      vif.redirect_idx <= FTQ_IDX_W'(s.redirect_idx);
+      vif.win <= s.win;
+      vif.redirect <= s.redirect;
+      vif.pd_pred <= s.pd_pred;
+      vif.commit_valid <= s.commit_valid;
+      vif.commit_idx <= FTQ_IDX_W'(s.commit_idx);
+      vif.fetch_req_ready <= s.fetch_ready;
+      vif.prefetch_req_ready <= s.prefetch_ready;
+    endfunction
+
+    // Expected outputs and the model's end of cycle
+
+    // Entries kept from the head after this cycle's winner
+    function automatic int expected_keep(output bit frees, output longint win_seq);
+      frees = 0;
+      win_seq = 0;
+      if (!s.win.valid || count() == 0 || s.win.src == RSRC_RESET) return count();
+      win_seq = seq_of(int'(s.win.ftq_idx));
+      frees = 1;
+      if (s.win.src == RSRC_BACKEND && s.redirect.offset == 0 &&
+          !(s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}))
+        return int'(win_seq - head_seq);
+      return int'(win_seq - head_seq) + 1;
+    endfunction
+
+    bit fetch_expected;
+    bit prefetch_expected;
+
+    function void check_fetch_request(int keep);
+      bit expect_valid;
+      bit bypass;
+      fetch_req_t expected;
+      bit dont_care;
+      bypass = 0;
+      dont_care = 0;
+      expect_valid = fetch_seq < tail_seq;
+      if (!expect_valid && fetch_seq == tail_seq && s.alloc_valid && vif.alloc_ready) begin
+        expect_valid = 1;
+        bypass = 1;
+      end
+      if (expect_valid && !bypass && fetch_seq >= head_seq + keep) dont_care = 1;
+      fetch_expected = expect_valid && !dont_care;
+      if (dont_care) return;
+      if (vif.fetch_req_valid != expect_valid) begin
+        fail($sformatf("fetch_req_valid %0d, expected %0d (fetch at seq %0d idx %0d, %0d held)",
+                       vif.fetch_req_valid, expect_valid, fetch_seq, idx_of(fetch_seq),
+                       count()));
+        return;
+      end
+      if (!expect_valid) return;
+      if (bypass) begin
+        expected.ftq_idx = FTQ_IDX_W'(idx_of(tail_seq));
+        expected.start = s.alloc_pred.start;
+        expected.start_hi = s.alloc_start_hi;
+        expected.restart = s.alloc_restart;
+      end else begin
+        entry_t e;
+        e = entries[idx_of(fetch_seq)];
+        expected.ftq_idx = FTQ_IDX_W'(idx_of(fetch_seq));
+        expected.start = e.pred.start;
+        expected.start_hi = e.start_hi;
+        expected.restart = e.restart;
+      end
+      if (vif.fetch_req != expected)
+        fail($sformatf("fetch_req idx %0d start %h hi %h restart %0d, expected idx %0d start %h hi %h restart %0d%s",
+                       vif.fetch_req.ftq_idx, vif.fetch_req.start, vif.fetch_req.start_hi,
+                       vif.fetch_req.restart, expected.ftq_idx, expected.start,
+                       expected.start_hi, expected.restart, bypass ? " (bypass)" : ""));
+      if (bypass && s.fetch_ready) cover_bypass++;
+    endfunction
+
+    // Prefetch offers blocks already held, younger than the fetch pointer, each once
+    function void check_prefetch_request(int keep);
+      bit expect_valid;
+      longint seq;
+      seq = prefetch_seq;
+      expect_valid = seq > fetch_seq && seq < tail_seq;
+      prefetch_expected = 0;
+      if (expect_valid && seq >= head_seq + keep) return;
+      prefetch_expected = expect_valid;
+      if (vif.prefetch_req_valid != expect_valid) begin
+        fail($sformatf("prefetch_req_valid %0d, expected %0d (prefetch seq %0d, fetch seq %0d, tail seq %0d)",
+                       vif.prefetch_req_valid, expect_valid, seq, fetch_seq, tail_seq));
+        return;
+      end
+      if (!expect_valid) return;
+      if (vif.prefetch_req.ftq_idx != FTQ_IDX_W'(idx_of(seq)) ||
+          vif.prefetch_req.start != entries[idx_of(seq)].pred.start)
+        fail($sformatf("prefetch_req idx %0d start %h, expected idx %0d start %h",
+                       vif.prefetch_req.ftq_idx, vif.prefetch_req.start, idx_of(seq),
+                       entries[idx_of(seq)].pred.start));
+    endfunction
+
+    function void check_outputs();
+      int n;
+      int keep;
+      bit frees;
+      longint win_seq;
+      bit [FTQ_ENTRIES-1:0] held_mask;
+      bit ready;
+      n = count();
+
+      // Queue state
+      held_mask = '0;
+      foreach (entries[i]) held_mask[i] = entries[i].held;
+      if (vif.count != (FTQ_IDX_W + 1)'(n)) fail($sformatf("count %0d, expected %0d", vif.count, n));
+      if (vif.held != held_mask) fail($sformatf("held %h, expected %h", vif.held, held_mask));
+      if (n > 0 && vif.head != FTQ_IDX_W'(idx_of(head_seq)))
+        fail($sformatf("head %0d, expected %0d", vif.head, idx_of(head_seq)));
+      if (n > 0 && vif.alloc_idx != FTQ_IDX_W'(idx_of(tail_seq)))
+        fail($sformatf("alloc_idx %0d, expected %0d", vif.alloc_idx, idx_of(tail_seq)));
+
+      // Allocation needs two free entries, one for a restart
+      ready = (RING - n >= 2) || (s.alloc_restart && RING - n >= 1);
+      if (vif.alloc_ready != ready)
+        fail($sformatf("alloc_ready %0d with %0d held and restart %0d, expected %0d",
+                       vif.alloc_ready, n, s.alloc_restart, ready));
+      if (s.alloc_valid && !ready && n == RING - 1) cover_two_free_reject++;
+      if (s.alloc_valid && ready && n == RING - 1) cover_last_entry++;
+      if (n == RING) cover_full++;
+
+      // Redirect handshake
+      ready = expected_redirect_ready(s.redirect_idx);
+      if (vif.redirect_ready != ready)
+        fail($sformatf("redirect_ready %0d naming idx %0d with %0d held, expected %0d",
+                       vif.redirect_ready, s.redirect_idx, n, ready));
+      if (!ready) cover_ready_low++;
+
+      // Readback of a prediction
+      if (vif.final_rd.valid != held(s.final_rd_idx))
+        fail($sformatf("final_rd.valid %0d for idx %0d, expected %0d", vif.final_rd.valid,
+                       s.final_rd_idx, held(s.final_rd_idx)));
+      else if (held(s.final_rd_idx)) begin
+        entry_t e;
+        bit final_flag;
+        e = entries[s.final_rd_idx];
+        final_flag = e.final_flag || (s.final_set && s.final_idx == s.final_rd_idx);
+        if (e.cut_over_p2 ? (vif.final_rd.pred.end_offset != e.pred.end_offset ||
+                             vif.final_rd.pred.taken != e.pred.taken ||
+                             vif.final_rd.pred.target != e.pred.target) :
+                            vif.final_rd.pred != e.pred)
+          fail($sformatf("final_rd.pred of idx %0d start %h end %0d taken %0d target %h, expected start %h end %0d taken %0d target %h",
+                         s.final_rd_idx, vif.final_rd.pred.start, vif.final_rd.pred.end_offset,
+                         vif.final_rd.pred.taken, vif.final_rd.pred.target, e.pred.start,
+                         e.pred.end_offset, e.pred.taken, e.pred.target));
+        if (vif.final_rd.final_pred != final_flag)
+          fail($sformatf("final_rd.final_pred %0d for idx %0d, expected %0d",
+                         vif.final_rd.final_pred, s.final_rd_idx, final_flag));
+      end
+
+      // Winner and commit
+      keep = expected_keep(frees, win_seq);
+      if (vif.keep != (FTQ_IDX_W + 1)'(keep))
+        fail($sformatf("keep %0d, expected %0d (%0d held, winner %s idx %0d cause %s offset %0d, commit %0d)",
+                       vif.keep, keep, n, s.win.src.name(), s.win.ftq_idx, s.redirect.cause.name(),
+                       s.redirect.offset, s.commit_valid));
+      ready = s.commit_valid && n > 0 && s.commit_idx == idx_of(head_seq);
+      if (vif.commit_fire != ready)
+        fail($sformatf("commit_fire %0d, expected %0d", vif.commit_fire, ready));
+
+      check_fetch_request(keep);
+      check_prefetch_request(keep);
+      check_retire();
+    endfunction
+
+    // Registered retire of last cycle's commit
+    function void check_retire();
+      if (vif.retire_valid != retire_due) begin
+        fail($sformatf("retire_valid %0d, expected %0d", vif.retire_valid, retire_due));
+        return;
+      end
+      if (!retire_due) return;
+      if (vif.retire.start != retire_entry.pred.start)
+        fail($sformatf("retire start %h, expected %h (block %0d)", vif.retire.start,
+                       retire_entry.pred.start, retire_entry.seq));
+      if (vif.retire.pd_valid != retire_entry.pd_valid)
+        fail($sformatf("retire pd_valid %0d, expected %0d (block %0d)", vif.retire.pd_valid,
+                       retire_entry.pd_valid, retire_entry.seq));
+      else if (retire_entry.pd_valid && vif.retire.pd_info != retire_entry.pd_info)
+        fail($sformatf("retire pd_info of block %0d differs", retire_entry.seq));
+      if (retire_entry.meta_valid && vif.retire.meta != retire_entry.meta)
+        fail($sformatf("retire meta of block %0d differs", retire_entry.seq));
+    endfunction
+
+    // Apply the cycle to the reference queue
+    function void update();
+      bit commit_fire;
+      int keep;
+      bit frees;
+      longint win_seq;
+      bit alloc_fire;
+      bit fetch_fire;
+      int n;
+      n = count();
+
+      commit_fire = s.commit_valid && n > 0 && s.commit_idx == idx_of(head_seq);
+      alloc_fire = s.alloc_valid && vif.alloc_ready;
+      fetch_fire = fetch_expected && s.fetch_ready;
+      keep = expected_keep(frees, win_seq);
+      retire_due = 0;
+
+      // Writes to held entries
+      if (s.p2_write && held(s.p2_idx)) begin
+        entries[s.p2_idx].pred = s.p2_pred;
+        entries[s.p2_idx].meta = s.p2_meta;
+        entries[s.p2_idx].meta_valid = 1;
+        entries[s.p2_idx].cut_over_p2 = 0;
+      end
+      if (s.final_set && held(s.final_idx)) entries[s.final_idx].final_flag = 1;
+      if (s.pd_info_valid && held(s.pd_info_idx)) begin
+        entries[s.pd_info_idx].pd_valid = 1;
+        entries[s.pd_info_idx].pd_info = s.pd_info;
+      end
+
+      // Fetch and prefetch transfers
+      if (fetch_fire) fetch_seq++;
+      if (prefetch_expected && s.prefetch_ready) begin
+        prefetch_seq++;
+        cover_prefetch++;
+      end
+
+      // Winner cuts its block and frees the younger ones
+      if (s.win.valid && n == 0) cover_empty_win++;
+      if (frees) begin
+        int w;
+        w = int'(s.win.ftq_idx);
+        case (s.win.src)
+          RSRC_BACKEND: begin
+            cover_cut[s.redirect.cause][s.redirect.offset]++;
+
+            // Only the cut's fields are defined when P2 writes the same entry
+            if (s.p2_write && s.p2_idx == w) begin
+              entries[w].cut_over_p2 = 1;
+              cover_cut_over_p2++;
+            end
+            if (s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}) begin
+              entries[w].pred.end_offset = s.redirect.offset;
+              entries[w].pred.taken = s.redirect.taken;
+              entries[w].pred.target = s.redirect.target;
+            end else if (s.redirect.offset != 0) begin
+              entries[w].pred.end_offset = s.redirect.offset - 1'b1;
+              entries[w].pred.taken = 0;
+              entries[w].pred.target = entries[w].pred.start +
+                                       {{(VADDR_W - OFFSET_W - 1) {1'b0}}, s.redirect.offset, 1'b0};
+            end
+          end
+          RSRC_PREDECODE: begin
+            entries[w].pred = s.pd_pred;
+            entries[w].cut_over_p2 = 0;
+            cover_pd_win++;
+          end
+          RSRC_P2: cover_p2_win++;
+          default: ;
+        endcase
+        if (commit_fire) cover_commit_with_win++;
+        if (commit_fire && keep == 0) cover_win_takes_head++;
+        for (longint q = head_seq + keep; q < tail_seq; q++) begin
+          if (q == head_seq && commit_fire) continue;
+          entries[idx_of(q)].held = 0;
+          retire_block(entries[idx_of(q)].seq, 0);
+        end
+        tail_seq = head_seq + keep;
+        if (commit_fire && keep == 0) tail_seq = head_seq + 1;
+      end
+
+      // Commit frees the head
+      if (commit_fire) begin
+        retire_due = 1;
+        retire_entry = entries[idx_of(head_seq)];
+        entries[idx_of(head_seq)].held = 0;
+        retire_block(retire_entry.seq, 1);
+        head_seq++;
+      end
+
+      // Allocation at the tail
+      if (alloc_fire) begin
+        entry_t e;
+        e = empty_entry();
+        e.held = 1;
+        e.seq = tail_seq;
+        e.pred = s.alloc_pred;
+        e.restart = s.alloc_restart;
+        e.start_hi = s.alloc_start_hi;
+        entries[idx_of(tail_seq)] = e;
+        status[tail_seq] = 1;
+        allocated++;
+        last_alloc_seq = tail_seq;
+        tail_seq++;
+        need_restart = 0;
+      end
+
+      // Pointers fall back after a winner
+      if (s.win.valid) begin
+        need_restart = 1;
+        if (fetch_seq > tail_seq) fetch_seq = tail_seq;
+        prefetch_seq = fetch_seq + 1;
+      end
+      if (fetch_seq < head_seq) fetch_seq = head_seq;
+      if (prefetch_seq <= fetch_seq) prefetch_seq = fetch_seq + 1;
+      after_reset = 0;
+    endfunction
+
+    // Every block leaves exactly once
+    function void retire_block(longint seq, bit by_commit);
+      if (!status.exists(seq) || status[seq] != 1) begin
+        fail($sformatf("block %0d leaves twice or was never allocated", seq));
+        return;
+      end
+      status[seq] = by_commit ? 2 : 3;
+      if (by_commit) committed++;
+      else flushed++;
+      status.delete(seq);
+    endfunction
+
+    // Reset checks
+    function void check_in_reset();
+      if (vif.fetch_req_valid) fail("fetch_req_valid high in reset");
+      if (vif.prefetch_req_valid) fail("prefetch_req_valid high in reset");
+      if (vif.retire_valid) fail("retire_valid high in reset");
+      if (vif.redirect_ready) fail("redirect_ready high in reset");
+      if (vif.commit_fire) fail("commit_fire high in reset");
+      if (vif.count != '0) fail($sformatf("count %0d in reset", vif.count));
+      if (vif.held != '0) fail("held bits set in reset");
+    endfunction
+
+    function void flush_for_reset();
+      for (longint q = head_seq; q < tail_seq; q++) retire_block(entries[idx_of(q)].seq, 0);
+      clear_queue(tail_seq);
+    endfunction
+
+    task reset_phase(int length);
+      s = idle_stimulus();
+      s.rst_n = 0;
+      drive();
+      vif.rst_n <= 1'b0;
+      flush_for_reset();
+      for (int i = 0; i < length; i++) begin
+        #4;
+        check_in_reset();
+        @(posedge vif.clk);
+        cycle++;
+        #2;
+      end
+      after_reset = 1;
+      need_restart = 1;
+    endtask
+
+    task run();
+      int phase_length;
+      $display("ftq_tb: test %s seed %0d, %0d cycles", name, seed, cycles);
+      cycle = 0;
+      s = idle_stimulus();
+      s.rst_n = 0;
+      drive();
+      @(posedge vif.clk);
+      #2;
+      reset_phase(3);
+      phase_length = 0;
+      while (cycle < longint'(cycles)) begin
+        if (phase_length == 0) begin
+          if (!profile.randomize()) fail("profile randomize failed");
+          phase_length = 200 + $urandom_range(800);
+          $display("ftq_tb: cycle %0d, %0d held, phase %s", cycle, count(), profile.describe());
+        end
+        phase_length--;
+
+        // Reset in the middle of traffic now and then
+        if (count() > 0 && $urandom_range(999) < profile.reset_permille) begin
+          cover_mid_reset++;
+          reset_phase(1 + $urandom_range(2));
+          continue;
+        end
+
+        // Drive after the edge, check before the next one
+        if (count() == 0) resync_empty(int'(vif.alloc_idx));
+        choose_stimulus();
+        drive();
+        #4;
+        if (verbose)
+          $display("ftq_trace %0d held %0d head %0d fetch %0d prefetch %0d | alloc %0d/%0d win %0d %s %0d commit %0d fetch_rdy %0d pf_rdy %0d | dut fetch %0d:%0d pf %0d:%0d",
+                   cycle, count(), idx_of(head_seq), idx_of(fetch_seq), idx_of(prefetch_seq),
+                   s.alloc_valid, vif.alloc_ready, s.win.valid, s.win.src.name(), s.win.ftq_idx,
+                   s.commit_valid, s.fetch_ready, s.prefetch_ready, vif.fetch_req_valid,
+                   vif.fetch_req.ftq_idx, vif.prefetch_req_valid, vif.prefetch_req.ftq_idx);
+        check_outputs();
+        update();
+        @(posedge vif.clk);
+        cycle++;
+        #2;
+      end
+      finish();
+    endtask
+
+    function void finish();
+      int missing;
+      int held_now;
+      held_now = count();
+      $display("ftq_tb: %0d blocks allocated, %0d committed, %0d flushed, %0d held", allocated,
+               committed, flushed, held_now);
+      if (allocated != committed + flushed + held_now)
+        fail($sformatf("%0d blocks allocated, but %0d committed, %0d flushed and %0d held",
+                       allocated, committed, flushed, held_now));
+
+      // Required coverage
+      missing = 0;
+      foreach (cover_cut[c, o]) if (cover_cut[c][o] == 0) missing++;
+      $display("ftq_tb: cover back-end cuts, %0d of %0d cause and offset pairs hit", 96 - missing, 96);
+      $display("ftq_tb: cover full %0d, two-free rejects %0d, last entry %0d, ready low %0d",
+               cover_full, cover_two_free_reject, cover_last_entry, cover_ready_low);
+      $display("ftq_tb: cover bypass %0d, commit with winner %0d, winner at head %0d, empty winner %0d",
+               cover_bypass, cover_commit_with_win, cover_win_takes_head, cover_empty_win);
+      $display("ftq_tb: cover P2 winners %0d, predecode winners %0d, prefetches %0d, resets %0d, alloc after reset %0d, cut over P2 write %0d",
+               cover_p2_win, cover_pd_win, cover_prefetch, cover_mid_reset, cover_alloc_after_reset,
+               cover_cut_over_p2);
+      if (missing != 0) fail($sformatf("%0d cause and offset pairs never cut a block", missing));
+      if (cover_full == 0) fail("the queue never filled");
+      if (cover_two_free_reject == 0) fail("no allocation met the two-free rule");
+      if (cover_last_entry == 0) fail("no restart took the last entry");
+      if (cover_ready_low == 0) fail("redirect_ready never held off a redirect");
+      if (cover_bypass == 0) fail("no block went through the bypass");
+      if (cover_commit_with_win == 0) fail("no commit met a winner");
+
+      if (errors == 0) $display("TEST PASSED %s seed %0d", name, seed);
+      else $display("TEST FAILED %s seed %0d (%0d errors)", name, seed, errors);
+      if (errors != 0) $fatal(1, "ftq_tb: %0d errors", errors);
+    endfunction
+
+  endclass
+
+endpackage

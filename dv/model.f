@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/dif_model_pkg.sv

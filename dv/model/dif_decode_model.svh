@@ -1,0 +1,647 @@
+// Decode reference model
+
+class dif_decode_model;
+
+  // Operand and immediate layout of a 32-bit instruction class
+  typedef enum {
+    K_LUI, K_JAL, K_JALR, K_BRANCH, K_LOAD, K_FLOAD, K_STORE, K_FSTORE,
+    K_ALU_IMM, K_SHIFT_IMM, K_ALU, K_MUL, K_DIV,
+    K_FENCE, K_FENCE_I, K_SYSTEM, K_SFENCE, K_CSR, K_CSR_IMM,
+    K_LR, K_SC, K_AMO,
+    K_FMA, K_FP_BINARY, K_FP_DIVIDE, K_FP_SQRT, K_FP_COMPARE,
+    K_FP_TO_INT, K_INT_TO_FP, K_FP_TO_FP
+  } inst_kind_e;
+
+  // Field layout of a compressed instruction
+  typedef enum {
+    C_ADDI4SPN, C_LOAD_W, C_LOAD_D, C_STORE_W, C_STORE_D,
+    C_ADDI, C_LI, C_LUI, C_ADDI16SP, C_SLLI, C_LWSP, C_LDSP, C_SWSP, C_SDSP,
+    C_J, C_BRANCH, C_SHIFT, C_ANDI, C_ARITH,
+    C_JR, C_JALR, C_MV, C_ADD, C_EBREAK
+  } c_form_e;
+
+  typedef struct {
+    string       name;
+    bit [31:0]   mask;
+    bit [31:0]   match;
+    uop_op_e     op;
+    inst_kind_e  kind;
+  } pattern_t;
+
+  typedef struct {
+    string       name;
+    bit [15:0]   mask;
+    bit [15:0]   match;
+    uop_op_e     op;
+    inst_kind_e  kind;
+    c_form_e     form;
+  } c_pattern_t;
+
+  static pattern_t   patterns[$];
+  static c_pattern_t c_patterns[$];
+  static bit         built;
+
+  // Turn "0000000_?????_..." into mask and match, first character is bit 31
+  static function void parse(string text, int width, output bit [31:0] mask,
+                             output bit [31:0] match);
+    int bit_pos;
+    mask = '0;
+    match = '0;
+    bit_pos = width - 1;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c;
+      c = text.getc(i);
+      if (c == "_" || c == " ") continue;
+      if (c == "1") begin
+        mask[bit_pos] = 1'b1;
+        match[bit_pos] = 1'b1;
+      end else if (c == "0") begin
+        mask[bit_pos] = 1'b1;
+      end
+      bit_pos--;
+    end
+    if (bit_pos != -1) $fatal(1, "decode model: pattern %s has %0d bits", text, width - 1 - bit_pos);
+  endfunction
+
+  static function void add(string name, string text, uop_op_e op, inst_kind_e kind);
+    pattern_t p;
+    p.name = name;
+    p.op = op;
+    p.kind = kind;
+    parse(text, 32, p.mask, p.match);
+    patterns.push_back(p);
+  endfunction
+
+  static function void add_c(string name, string text, uop_op_e op, inst_kind_e kind,
+                             c_form_e form);
+    c_pattern_t p;
+    bit [31:0] mask, match;
+    p.name = name;
+    p.op = op;
+    p.kind = kind;
+    p.form = form;
+    parse(text, 16, mask, match);
+    p.mask = mask[15:0];
+    p.match = match[15:0];
+    c_patterns.push_back(p);
+  endfunction
+
+  static function void build();
+    if (built) return;
+    built = 1;
+
+    // RV64I
+    add("lui",    "????????????????????_?????_0110111", OP_LUI, K_LUI);
+    add("auipc",  "????????????????????_?????_0010111", OP_AUIPC, K_LUI);
+    add("jal",    "????????????????????_?????_1101111", OP_JAL, K_JAL);
+    add("jalr",   "????????????_?????_000_?????_1100111", OP_JALR, K_JALR);
+    add("beq",    "???????_?????_?????_000_?????_1100011", OP_BEQ, K_BRANCH);
+    add("bne",    "???????_?????_?????_001_?????_1100011", OP_BNE, K_BRANCH);
+    add("blt",    "???????_?????_?????_100_?????_1100011", OP_BLT, K_BRANCH);
+    add("bge",    "???????_?????_?????_101_?????_1100011", OP_BGE, K_BRANCH);
+    add("bltu",   "???????_?????_?????_110_?????_1100011", OP_BLTU, K_BRANCH);
+    add("bgeu",   "???????_?????_?????_111_?????_1100011", OP_BGEU, K_BRANCH);
+    add("lb",     "????????????_?????_000_?????_0000011", OP_LB, K_LOAD);
+    add("lh",     "????????????_?????_001_?????_0000011", OP_LH, K_LOAD);
+    add("lw",     "????????????_?????_010_?????_0000011", OP_LW, K_LOAD);
+    add("ld",     "????????????_?????_011_?????_0000011", OP_LD, K_LOAD);
+    add("lbu",    "????????????_?????_100_?????_0000011", OP_LBU, K_LOAD);
+    add("lhu",    "????????????_?????_101_?????_0000011", OP_LHU, K_LOAD);
+    add("lwu",    "????????????_?????_110_?????_0000011", OP_LWU, K_LOAD);
+    add("sb",     "???????_?????_?????_000_?????_0100011", OP_SB, K_STORE);
+    add("sh",     "???????_?????_?????_001_?????_0100011", OP_SH, K_STORE);
+    add("sw",     "???????_?????_?????_010_?????_0100011", OP_SW, K_STORE);
+    add("sd",     "???????_?????_?????_011_?????_0100011", OP_SD, K_STORE);
+    add("addi",   "????????????_?????_000_?????_0010011", OP_ADDI, K_ALU_IMM);
+    add("slti",   "????????????_?????_010_?????_0010011", OP_SLTI, K_ALU_IMM);
+    add("sltiu",  "????????????_?????_011_?????_0010011", OP_SLTIU, K_ALU_IMM);
+    add("xori",   "????????????_?????_100_?????_0010011", OP_XORI, K_ALU_IMM);
+    add("ori",    "????????????_?????_110_?????_0010011", OP_ORI, K_ALU_IMM);
+    add("andi",   "????????????_?????_111_?????_0010011", OP_ANDI, K_ALU_IMM);
+    add("slli",   "000000_??????_?????_001_?????_0010011", OP_SLLI, K_SHIFT_IMM);
+    add("srli",   "000000_??????_?????_101_?????_0010011", OP_SRLI, K_SHIFT_IMM);
+    add("srai",   "010000_??????_?????_101_?????_0010011", OP_SRAI, K_SHIFT_IMM);
+    add("add",    "0000000_?????_?????_000_?????_0110011", OP_ADD, K_ALU);
+    add("sub",    "0100000_?????_?????_000_?????_0110011", OP_SUB, K_ALU);
+    add("sll",    "0000000_?????_?????_001_?????_0110011", OP_SLL, K_ALU);
+    add("slt",    "0000000_?????_?????_010_?????_0110011", OP_SLT, K_ALU);
+    add("sltu",   "0000000_?????_?????_011_?????_0110011", OP_SLTU, K_ALU);
+    add("xor",    "0000000_?????_?????_100_?????_0110011", OP_XOR, K_ALU);
+    add("srl",    "0000000_?????_?????_101_?????_0110011", OP_SRL, K_ALU);
+    add("sra",    "0100000_?????_?????_101_?????_0110011", OP_SRA, K_ALU);
+    add("or",     "0000000_?????_?????_110_?????_0110011", OP_OR, K_ALU);
+    add("and",    "0000000_?????_?????_111_?????_0110011", OP_AND, K_ALU);
+    add("addiw",  "????????????_?????_000_?????_0011011", OP_ADDIW, K_ALU_IMM);
+    add("slliw",  "0000000_?????_?????_001_?????_0011011", OP_SLLIW, K_SHIFT_IMM);
+    add("srliw",  "0000000_?????_?????_101_?????_0011011", OP_SRLIW, K_SHIFT_IMM);
+    add("sraiw",  "0100000_?????_?????_101_?????_0011011", OP_SRAIW, K_SHIFT_IMM);
+    add("addw",   "0000000_?????_?????_000_?????_0111011", OP_ADDW, K_ALU);
+    add("subw",   "0100000_?????_?????_000_?????_0111011", OP_SUBW, K_ALU);
+    add("sllw",   "0000000_?????_?????_001_?????_0111011", OP_SLLW, K_ALU);
+    add("srlw",   "0000000_?????_?????_101_?????_0111011", OP_SRLW, K_ALU);
+    add("sraw",   "0100000_?????_?????_101_?????_0111011", OP_SRAW, K_ALU);
+    add("fence",  "????????????_?????_000_?????_0001111", OP_FENCE, K_FENCE);
+    add("ecall",  "000000000000_00000_000_00000_1110011", OP_ECALL, K_SYSTEM);
+    add("ebreak", "000000000001_00000_000_00000_1110011", OP_EBREAK, K_SYSTEM);
+
+    // Privileged
+    add("mret",   "0011000_00010_00000_000_00000_1110011", OP_MRET, K_SYSTEM);
+    add("sret",   "0001000_00010_00000_000_00000_1110011", OP_SRET, K_SYSTEM);
+    add("wfi",    "0001000_00101_00000_000_00000_1110011", OP_WFI, K_SYSTEM);
+    add("sfence.vma", "0001001_?????_?????_000_00000_1110011", OP_SFENCE_VMA, K_SFENCE);
+
+    // Zifencei and Zicsr
+    add("fence.i", "????????????_?????_001_?????_0001111", OP_FENCE_I, K_FENCE_I);
+    add("csrrw",  "????????????_?????_001_?????_1110011", OP_CSRRW, K_CSR);
+    add("csrrs",  "????????????_?????_010_?????_1110011", OP_CSRRS, K_CSR);
+    add("csrrc",  "????????????_?????_011_?????_1110011", OP_CSRRC, K_CSR);
+    add("csrrwi", "????????????_?????_101_?????_1110011", OP_CSRRWI, K_CSR_IMM);
+    add("csrrsi", "????????????_?????_110_?????_1110011", OP_CSRRSI, K_CSR_IMM);
+    add("csrrci", "????????????_?????_111_?????_1110011", OP_CSRRCI, K_CSR_IMM);
+
+    // M
+    add("mul",    "0000001_?????_?????_000_?????_0110011", OP_MUL, K_MUL);
+    add("mulh",   "0000001_?????_?????_001_?????_0110011", OP_MULH, K_MUL);
+    add("mulhsu", "0000001_?????_?????_010_?????_0110011", OP_MULHSU, K_MUL);
+    add("mulhu",  "0000001_?????_?????_011_?????_0110011", OP_MULHU, K_MUL);
+    add("div",    "0000001_?????_?????_100_?????_0110011", OP_DIV, K_DIV);
+    add("divu",   "0000001_?????_?????_101_?????_0110011", OP_DIVU, K_DIV);
+    add("rem",    "0000001_?????_?????_110_?????_0110011", OP_REM, K_DIV);
+    add("remu",   "0000001_?????_?????_111_?????_0110011", OP_REMU, K_DIV);
+    add("mulw",   "0000001_?????_?????_000_?????_0111011", OP_MULW, K_MUL);
+    add("divw",   "0000001_?????_?????_100_?????_0111011", OP_DIVW, K_DIV);
+    add("divuw",  "0000001_?????_?????_101_?????_0111011", OP_DIVUW, K_DIV);
+    add("remw",   "0000001_?????_?????_110_?????_0111011", OP_REMW, K_DIV);
+    add("remuw",  "0000001_?????_?????_111_?????_0111011", OP_REMUW, K_DIV);
+
+    // A
+    add("lr.w",      "00010_??_00000_?????_010_?????_0101111", OP_LR_W, K_LR);
+    add("sc.w",      "00011_??_?????_?????_010_?????_0101111", OP_SC_W, K_SC);
+    add("amoswap.w", "00001_??_?????_?????_010_?????_0101111", OP_AMOSWAP_W, K_AMO);
+    add("amoadd.w",  "00000_??_?????_?????_010_?????_0101111", OP_AMOADD_W, K_AMO);
+    add("amoxor.w",  "00100_??_?????_?????_010_?????_0101111", OP_AMOXOR_W, K_AMO);
+    add("amoand.w",  "01100_??_?????_?????_010_?????_0101111", OP_AMOAND_W, K_AMO);
+    add("amoor.w",   "01000_??_?????_?????_010_?????_0101111", OP_AMOOR_W, K_AMO);
+    add("amomin.w",  "10000_??_?????_?????_010_?????_0101111", OP_AMOMIN_W, K_AMO);
+    add("amomax.w",  "10100_??_?????_?????_010_?????_0101111", OP_AMOMAX_W, K_AMO);
+    add("amominu.w", "11000_??_?????_?????_010_?????_0101111", OP_AMOMINU_W, K_AMO);
+    add("amomaxu.w", "11100_??_?????_?????_010_?????_0101111", OP_AMOMAXU_W, K_AMO);
+    add("lr.d",      "00010_??_00000_?????_011_?????_0101111", OP_LR_D, K_LR);
+    add("sc.d",      "00011_??_?????_?????_011_?????_0101111", OP_SC_D, K_SC);
+    add("amoswap.d", "00001_??_?????_?????_011_?????_0101111", OP_AMOSWAP_D, K_AMO);
+    add("amoadd.d",  "00000_??_?????_?????_011_?????_0101111", OP_AMOADD_D, K_AMO);
+    add("amoxor.d",  "00100_??_?????_?????_011_?????_0101111", OP_AMOXOR_D, K_AMO);
+    add("amoand.d",  "01100_??_?????_?????_011_?????_0101111", OP_AMOAND_D, K_AMO);
+    add("amoor.d",   "01000_??_?????_?????_011_?????_0101111", OP_AMOOR_D, K_AMO);
+    add("amomin.d",  "10000_??_?????_?????_011_?????_0101111", OP_AMOMIN_D, K_AMO);
+    add("amomax.d",  "10100_??_?????_?????_011_?????_0101111", OP_AMOMAX_D, K_AMO);
+    add("amominu.d", "11000_??_?????_?????_011_?????_0101111", OP_AMOMINU_D, K_AMO);
+    add("amomaxu.d", "11100_??_?????_?????_011_?????_0101111", OP_AMOMAXU_D, K_AMO);
+
+    // F
+    add("flw",       "????????????_?????_010_?????_0000111", OP_FLW, K_FLOAD);
+    add("fsw",       "???????_?????_?????_010_?????_0100111", OP_FSW, K_FSTORE);
+    add("fmadd.s",   "?????_00_?????_?????_???_?????_1000011", OP_FMADD_S, K_FMA);
+    add("fmsub.s",   "?????_00_?????_?????_???_?????_1000111", OP_FMSUB_S, K_FMA);
+    add("fnmsub.s",  "?????_00_?????_?????_???_?????_1001011", OP_FNMSUB_S, K_FMA);
+    add("fnmadd.s",  "?????_00_?????_?????_???_?????_1001111", OP_FNMADD_S, K_FMA);
+    add("fadd.s",    "0000000_?????_?????_???_?????_1010011", OP_FADD_S, K_FP_BINARY);
+    add("fsub.s",    "0000100_?????_?????_???_?????_1010011", OP_FSUB_S, K_FP_BINARY);
+    add("fmul.s",    "0001000_?????_?????_???_?????_1010011", OP_FMUL_S, K_FP_BINARY);
+    add("fdiv.s",    "0001100_?????_?????_???_?????_1010011", OP_FDIV_S, K_FP_DIVIDE);
+    add("fsqrt.s",   "0101100_00000_?????_???_?????_1010011", OP_FSQRT_S, K_FP_SQRT);
+    add("fsgnj.s",   "0010000_?????_?????_000_?????_1010011", OP_FSGNJ_S, K_FP_BINARY);
+    add("fsgnjn.s",  "0010000_?????_?????_001_?????_1010011", OP_FSGNJN_S, K_FP_BINARY);
+    add("fsgnjx.s",  "0010000_?????_?????_010_?????_1010011", OP_FSGNJX_S, K_FP_BINARY);
+    add("fmin.s",    "0010100_?????_?????_000_?????_1010011", OP_FMIN_S, K_FP_BINARY);
+    add("fmax.s",    "0010100_?????_?????_001_?????_1010011", OP_FMAX_S, K_FP_BINARY);
+    add("fcvt.w.s",  "1100000_00000_?????_???_?????_1010011", OP_FCVT_W_S, K_FP_TO_INT);
+    add("fcvt.wu.s", "1100000_00001_?????_???_?????_1010011", OP_FCVT_WU_S, K_FP_TO_INT);
+    add("fcvt.l.s",  "1100000_00010_?????_???_?????_1010011", OP_FCVT_L_S, K_FP_TO_INT);
+    add("fcvt.lu.s", "1100000_00011_?????_???_?????_1010011", OP_FCVT_LU_S, K_FP_TO_INT);
+    add("fmv.x.w",   "1110000_00000_?????_000_?????_1010011", OP_FMV_X_W, K_FP_TO_INT);
+    add("fclass.s",  "1110000_00000_?????_001_?????_1010011", OP_FCLASS_S, K_FP_TO_INT);
+    add("feq.s",     "1010000_?????_?????_010_?????_1010011", OP_FEQ_S, K_FP_COMPARE);
+    add("flt.s",     "1010000_?????_?????_001_?????_1010011", OP_FLT_S, K_FP_COMPARE);
+    add("fle.s",     "1010000_?????_?????_000_?????_1010011", OP_FLE_S, K_FP_COMPARE);
+    add("fcvt.s.w",  "1101000_00000_?????_???_?????_1010011", OP_FCVT_S_W, K_INT_TO_FP);
+    add("fcvt.s.wu", "1101000_00001_?????_???_?????_1010011", OP_FCVT_S_WU, K_INT_TO_FP);
+    add("fcvt.s.l",  "1101000_00010_?????_???_?????_1010011", OP_FCVT_S_L, K_INT_TO_FP);
+    add("fcvt.s.lu", "1101000_00011_?????_???_?????_1010011", OP_FCVT_S_LU, K_INT_TO_FP);
+    add("fmv.w.x",   "1111000_00000_?????_000_?????_1010011", OP_FMV_W_X, K_INT_TO_FP);
+
+    // D
+    add("fld",       "????????????_?????_011_?????_0000111", OP_FLD, K_FLOAD);
+    add("fsd",       "???????_?????_?????_011_?????_0100111", OP_FSD, K_FSTORE);
+    add("fmadd.d",   "?????_01_?????_?????_???_?????_1000011", OP_FMADD_D, K_FMA);
+    add("fmsub.d",   "?????_01_?????_?????_???_?????_1000111", OP_FMSUB_D, K_FMA);
+    add("fnmsub.d",  "?????_01_?????_?????_???_?????_1001011", OP_FNMSUB_D, K_FMA);
+    add("fnmadd.d",  "?????_01_?????_?????_???_?????_1001111", OP_FNMADD_D, K_FMA);
+    add("fadd.d",    "0000001_?????_?????_???_?????_1010011", OP_FADD_D, K_FP_BINARY);
+    add("fsub.d",    "0000101_?????_?????_???_?????_1010011", OP_FSUB_D, K_FP_BINARY);
+    add("fmul.d",    "0001001_?????_?????_???_?????_1010011", OP_FMUL_D, K_FP_BINARY);
+    add("fdiv.d",    "0001101_?????_?????_???_?????_1010011", OP_FDIV_D, K_FP_DIVIDE);
+    add("fsqrt.d",   "0101101_00000_?????_???_?????_1010011", OP_FSQRT_D, K_FP_SQRT);
+    add("fsgnj.d",   "0010001_?????_?????_000_?????_1010011", OP_FSGNJ_D, K_FP_BINARY);
+    add("fsgnjn.d",  "0010001_?????_?????_001_?????_1010011", OP_FSGNJN_D, K_FP_BINARY);
+    add("fsgnjx.d",  "0010001_?????_?????_010_?????_1010011", OP_FSGNJX_D, K_FP_BINARY);
+    add("fmin.d",    "0010101_?????_?????_000_?????_1010011", OP_FMIN_D, K_FP_BINARY);
+    add("fmax.d",    "0010101_?????_?????_001_?????_1010011", OP_FMAX_D, K_FP_BINARY);
+    add("fcvt.s.d",  "0100000_00001_?????_???_?????_1010011", OP_FCVT_S_D, K_FP_TO_FP);
+    add("fcvt.d.s",  "0100001_00000_?????_???_?????_1010011", OP_FCVT_D_S, K_FP_TO_FP);
+    add("feq.d",     "1010001_?????_?????_010_?????_1010011", OP_FEQ_D, K_FP_COMPARE);
+    add("flt.d",     "1010001_?????_?????_001_?????_1010011", OP_FLT_D, K_FP_COMPARE);
+    add("fle.d",     "1010001_?????_?????_000_?????_1010011", OP_FLE_D, K_FP_COMPARE);
+    add("fclass.d",  "1110001_00000_?????_001_?????_1010011", OP_FCLASS_D, K_FP_TO_INT);
+    add("fcvt.w.d",  "1100001_00000_?????_???_?????_1010011", OP_FCVT_W_D, K_FP_TO_INT);
+    add("fcvt.wu.d", "1100001_00001_?????_???_?????_1010011", OP_FCVT_WU_D, K_FP_TO_INT);
+    add("fcvt.d.w",  "1101001_00000_?????_???_?????_1010011", OP_FCVT_D_W, K_INT_TO_FP);
+    add("fcvt.d.wu", "1101001_00001_?????_???_?????_1010011", OP_FCVT_D_WU, K_INT_TO_FP);
+    add("fcvt.l.d",  "1100001_00010_?????_???_?????_1010011", OP_FCVT_L_D, K_FP_TO_INT);
+    add("fcvt.lu.d", "1100001_00011_?????_???_?????_1010011", OP_FCVT_LU_D, K_FP_TO_INT);
+    add("fmv.x.d",   "1110001_00000_?????_000_?????_1010011", OP_FMV_X_D, K_FP_TO_INT);
+    add("fcvt.d.l",  "1101001_00010_?????_???_?????_1010011", OP_FCVT_D_L, K_INT_TO_FP);
+    add("fcvt.d.lu", "1101001_00011_?????_???_?????_1010011", OP_FCVT_D_LU, K_INT_TO_FP);
+    add("fmv.d.x",   "1111001_00000_?????_000_?????_1010011", OP_FMV_D_X, K_INT_TO_FP);
+
+    // Compressed quadrant 0
+    add_c("c.addi4spn", "000_????????_???_00", OP_ADDI, K_ALU_IMM, C_ADDI4SPN);
+    add_c("c.fld",      "001_???_???_??_???_00", OP_FLD, K_FLOAD, C_LOAD_D);
+    add_c("c.lw",       "010_???_???_??_???_00", OP_LW, K_LOAD, C_LOAD_W);
+    add_c("c.ld",       "011_???_???_??_???_00", OP_LD, K_LOAD, C_LOAD_D);
+    add_c("c.fsd",      "101_???_???_??_???_00", OP_FSD, K_FSTORE, C_STORE_D);
+    add_c("c.sw",       "110_???_???_??_???_00", OP_SW, K_STORE, C_STORE_W);
+    add_c("c.sd",       "111_???_???_??_???_00", OP_SD, K_STORE, C_STORE_D);
+
+    // Compressed quadrant 1
+    add_c("c.addi",     "000_?_?????_?????_01", OP_ADDI, K_ALU_IMM, C_ADDI);
+    add_c("c.addiw",    "001_?_?????_?????_01", OP_ADDIW, K_ALU_IMM, C_ADDI);
+    add_c("c.li",       "010_?_?????_?????_01", OP_ADDI, K_ALU_IMM, C_LI);
+    add_c("c.addi16sp", "011_?_00010_?????_01", OP_ADDI, K_ALU_IMM, C_ADDI16SP);
+    add_c("c.lui",      "011_?_?????_?????_01", OP_LUI, K_LUI, C_LUI);
+    add_c("c.srli",     "100_?_00_???_?????_01", OP_SRLI, K_SHIFT_IMM, C_SHIFT);
+    add_c("c.srai",     "100_?_01_???_?????_01", OP_SRAI, K_SHIFT_IMM, C_SHIFT);
+    add_c("c.andi",     "100_?_10_???_?????_01", OP_ANDI, K_ALU_IMM, C_ANDI);
+    add_c("c.sub",      "100_0_11_???_00_???_01", OP_SUB, K_ALU, C_ARITH);
+    add_c("c.xor",      "100_0_11_???_01_???_01", OP_XOR, K_ALU, C_ARITH);
+    add_c("c.or",       "100_0_11_???_10_???_01", OP_OR, K_ALU, C_ARITH);
+    add_c("c.and",      "100_0_11_???_11_???_01", OP_AND, K_ALU, C_ARITH);
+    add_c("c.subw",     "100_1_11_???_00_???_01", OP_SUBW, K_ALU, C_ARITH);
+    add_c("c.addw",     "100_1_11_???_01_???_01", OP_ADDW, K_ALU, C_ARITH);
+    add_c("c.j",        "101_???????????_01", OP_JAL, K_JAL, C_J);
+    add_c("c.beqz",     "110_???_???_?????_01", OP_BEQ, K_BRANCH, C_BRANCH);
+    add_c("c.bnez",     "111_???_???_?????_01", OP_BNE, K_BRANCH, C_BRANCH);
+
+    // Compressed quadrant 2, first match wins
+    add_c("c.slli",     "000_?_?????_?????_10", OP_SLLI, K_SHIFT_IMM, C_SLLI);
+    add_c("c.fldsp",    "001_?_?????_?????_10", OP_FLD, K_FLOAD, C_LDSP);
+    add_c("c.lwsp",     "010_?_?????_?????_10", OP_LW, K_LOAD, C_LWSP);
+    add_c("c.ldsp",     "011_?_?????_?????_10", OP_LD, K_LOAD, C_LDSP);
+    add_c("c.jr",       "100_0_?????_00000_10", OP_JALR, K_JALR, C_JR);
+    add_c("c.mv",       "100_0_?????_?????_10", OP_ADD, K_ALU, C_MV);
+    add_c("c.ebreak",   "100_1_00000_00000_10", OP_EBREAK, K_SYSTEM, C_EBREAK);
+    add_c("c.jalr",     "100_1_?????_00000_10", OP_JALR, K_JALR, C_JALR);
+    add_c("c.add",      "100_1_?????_?????_10", OP_ADD, K_ALU, C_ADD);
+    add_c("c.fsdsp",    "101_??????_?????_10", OP_FSD, K_FSTORE, C_SDSP);
+    add_c("c.swsp",     "110_??????_?????_10", OP_SW, K_STORE, C_SWSP);
+    add_c("c.sdsp",     "111_??????_?????_10", OP_SD, K_STORE, C_SDSP);
+  endfunction
+
+  // Sign-extend the low n bits of value to 32 bits
+  static function bit [31:0] sext(bit [31:0] value, int n);
+    bit [31:0] out;
+    for (int i = 0; i < 32; i++) out[i] = (i < n) ? value[i] : value[n-1];
+    return out;
+  endfunction
+
+  static function exp_decode_t illegal_result();
+    exp_decode_t d;
+    d = '0;
+    d.op = OP_EXCEPTION;
+    d.fu = FU_NONE;
+    d.br_kind = BR_NONE;
+    d.illegal = 1'b1;
+    return d;
+  endfunction
+
+  // Fill unit, register types and branch kind from the instruction class
+  static function void classify(inst_kind_e kind, uop_op_e op, ref exp_decode_t d);
+    reg_type_e rd_t, rs1_t, rs2_t, rs3_t;
+    rd_t = REG_NONE;
+    rs1_t = REG_NONE;
+    rs2_t = REG_NONE;
+    rs3_t = REG_NONE;
+    case (kind)
+      K_LUI:        begin d.fu = FU_ALU;    rd_t = REG_INT; end
+      K_JAL:        begin d.fu = FU_JUMP;   rd_t = REG_INT; end
+      K_JALR:       begin d.fu = FU_JUMP;   rd_t = REG_INT; rs1_t = REG_INT; end
+      K_BRANCH:     begin d.fu = FU_BRANCH; rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_LOAD:       begin d.fu = FU_LOAD;   rd_t = REG_INT; rs1_t = REG_INT; end
+      K_FLOAD:      begin d.fu = FU_LOAD;   rd_t = REG_FP;  rs1_t = REG_INT; end
+      K_STORE:      begin d.fu = FU_STORE;  rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_FSTORE:     begin d.fu = FU_STORE;  rs1_t = REG_INT; rs2_t = REG_FP; end
+      K_ALU_IMM,
+      K_SHIFT_IMM:  begin d.fu = FU_ALU;    rd_t = REG_INT; rs1_t = REG_INT; end
+      K_ALU:        begin d.fu = FU_ALU;    rd_t = REG_INT; rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_MUL:        begin d.fu = FU_MUL;    rd_t = REG_INT; rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_DIV:        begin d.fu = FU_DIV;    rd_t = REG_INT; rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_FENCE,
+      K_FENCE_I:    d.fu = FU_FENCE;
+      K_SYSTEM:     d.fu = FU_SYSTEM;
+      K_SFENCE:     begin d.fu = FU_FENCE;  rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_CSR:        begin d.fu = FU_CSR;    rd_t = REG_INT; rs1_t = REG_INT; end
+      K_CSR_IMM:    begin d.fu = FU_CSR;    rd_t = REG_INT; end
+      K_LR:         begin d.fu = FU_LOAD;   rd_t = REG_INT; rs1_t = REG_INT; end
+      K_SC,
+      K_AMO:        begin d.fu = FU_AMO;    rd_t = REG_INT; rs1_t = REG_INT; rs2_t = REG_INT; end
+      K_FMA: begin
+        d.fu = FU_FMA;
+        rd_t = REG_FP;
+        rs1_t = REG_FP;
+        rs2_t = REG_FP;
+        rs3_t = REG_FP;
+      end
+      K_FP_BINARY:  begin d.fu = FU_FPU;    rd_t = REG_FP;  rs1_t = REG_FP; rs2_t = REG_FP; end
+      K_FP_DIVIDE:  begin d.fu = FU_FDIV;   rd_t = REG_FP;  rs1_t = REG_FP; rs2_t = REG_FP; end
+      K_FP_SQRT:    begin d.fu = FU_FDIV;   rd_t = REG_FP;  rs1_t = REG_FP; end
+      K_FP_COMPARE: begin d.fu = FU_FPU;    rd_t = REG_INT; rs1_t = REG_FP; rs2_t = REG_FP; end
+      K_FP_TO_INT:  begin d.fu = FU_FPU;    rd_t = REG_INT; rs1_t = REG_FP; end
+      K_INT_TO_FP:  begin d.fu = FU_FPU;    rd_t = REG_FP;  rs1_t = REG_INT; end
+      K_FP_TO_FP:   begin d.fu = FU_FPU;    rd_t = REG_FP;  rs1_t = REG_FP; end
+      default:      d.fu = FU_NONE;
+    endcase
+
+    // Integer x0 as destination means no destination
+    if (rd_t == REG_INT && d.rd == 5'd0) rd_t = REG_NONE;
+    d.rd_type = rd_t;
+    d.rs1_type = rs1_t;
+    d.rs2_type = rs2_t;
+    d.rs3_type = rs3_t;
+    if (rd_t == REG_NONE) d.rd = '0;
+    if (rs1_t == REG_NONE) d.rs1 = '0;
+    if (rs2_t == REG_NONE) d.rs2 = '0;
+    if (rs3_t == REG_NONE) d.rs3 = '0;
+
+    // Name the control transfer from its link registers
+    d.br_kind = BR_NONE;
+    if (kind == K_BRANCH) d.br_kind = BR_COND;
+    if (kind == K_JAL) d.br_kind = is_link(d.rd) ? BR_CALL : BR_JUMP;
+    if (kind == K_JALR) begin
+      if (is_link(d.rd)) d.br_kind = BR_ICALL;
+      else if (is_link(d.rs1)) d.br_kind = BR_RET;
+      else d.br_kind = BR_IJUMP;
+    end
+  endfunction
+
+  static function bit is_link(bit [4:0] r);
+    return r == 5'd1 || r == 5'd5;
+  endfunction
+
+  // Immediate of a 32-bit instruction by its format
+  static function bit [31:0] immediate(inst_kind_e kind, bit [31:0] i);
+    case (kind)
+      K_LUI:       return {i[31:12], 12'b0};
+      K_JAL:       return sext(32'({i[31], i[19:12], i[20], i[30:21], 1'b0}), 21);
+      K_BRANCH:    return sext(32'({i[31], i[7], i[30:25], i[11:8], 1'b0}), 13);
+      K_STORE,
+      K_FSTORE:    return sext(32'({i[31:25], i[11:7]}), 12);
+      K_JALR, K_LOAD, K_FLOAD, K_ALU_IMM:
+                   return sext(32'(i[31:20]), 12);
+      K_SHIFT_IMM: return {26'b0, i[25:20]};
+      K_CSR:       return {20'b0, i[31:20]};
+      K_CSR_IMM:   return {15'b0, i[19:15], i[31:20]};
+      K_FENCE:     return {20'b0, i[31:20]};
+      default:     return '0;
+    endcase
+  endfunction
+
+  static function exp_decode_t decode32(bit [31:0] i);
+    exp_decode_t d;
+    bit [6:0] major;
+    int hit;
+
+    // Find the mnemonic
+    hit = -1;
+    foreach (patterns[n]) begin
+      if ((i & patterns[n].mask) == patterns[n].match) begin
+        hit = n;
+        break;
+      end
+    end
+    if (hit < 0) return illegal_result();
+
+    // Reject reserved static rounding modes
+    major = i[6:0];
+    if (major inside {7'b1010011, 7'b1000011, 7'b1000111, 7'b1001011, 7'b1001111} &&
+        patterns[hit].mask[14:12] == 3'b000 && i[14:12] inside {3'd5, 3'd6})
+      return illegal_result();
+
+    // Collect fields
+    d = '0;
+    d.op = patterns[hit].op;
+    d.rd = i[11:7];
+    d.rs1 = i[19:15];
+    d.rs2 = i[24:20];
+    d.rs3 = i[31:27];
+    classify(patterns[hit].kind, d.op, d);
+    d.imm = immediate(patterns[hit].kind, i);
+    if (major inside {7'b1010011, 7'b1000011, 7'b1000111, 7'b1001011, 7'b1001111})
+      d.rm = i[14:12];
+    if (major == 7'b0101111) begin
+      d.aq = i[26];
+      d.rl = i[25];
+    end
+    return d;
+  endfunction
+
+  static function exp_decode_t decode16(bit [15:0] c);
+    exp_decode_t d;
+    int hit;
+    bit [4:0] rd, rs1, rs2;
+    bit [31:0] imm;
+    bit reserved;
+
+    // Find the mnemonic
+    hit = -1;
+    foreach (c_patterns[n]) begin
+      if ((c & c_patterns[n].mask) == c_patterns[n].match) begin
+        hit = n;
+        break;
+      end
+    end
+    if (hit < 0) return illegal_result();
+
+    // Extract operands by compressed form
+    rd = '0;
+    rs1 = '0;
+    rs2 = '0;
+    imm = '0;
+    reserved = 0;
+    case (c_patterns[hit].form)
+      C_ADDI4SPN: begin
+        rd = {2'b01, c[4:2]};
+        rs1 = 5'd2;
+        imm = {22'b0, c[10:7], c[12:11], c[5], c[6], 2'b00};
+        reserved = (imm == 0);
+      end
+      C_LOAD_W: begin
+        rd = {2'b01, c[4:2]};
+        rs1 = {2'b01, c[9:7]};
+        imm = {25'b0, c[5], c[12:10], c[6], 2'b00};
+      end
+      C_LOAD_D: begin
+        rd = {2'b01, c[4:2]};
+        rs1 = {2'b01, c[9:7]};
+        imm = {24'b0, c[6:5], c[12:10], 3'b000};
+      end
+      C_STORE_W: begin
+        rs1 = {2'b01, c[9:7]};
+        rs2 = {2'b01, c[4:2]};
+        imm = {25'b0, c[5], c[12:10], c[6], 2'b00};
+      end
+      C_STORE_D: begin
+        rs1 = {2'b01, c[9:7]};
+        rs2 = {2'b01, c[4:2]};
+        imm = {24'b0, c[6:5], c[12:10], 3'b000};
+      end
+      C_ADDI: begin
+        rd = c[11:7];
+        rs1 = c[11:7];
+        imm = sext(32'({c[12], c[6:2]}), 6);
+        reserved = (c_patterns[hit].op == OP_ADDIW) && rd == 0;
+      end
+      C_LI: begin
+        rd = c[11:7];
+        rs1 = 5'd0;
+        imm = sext(32'({c[12], c[6:2]}), 6);
+      end
+      C_LUI: begin
+        rd = c[11:7];
+        imm = sext(32'({c[12], c[6:2], 12'b0}), 18);
+        reserved = (imm == 0);
+      end
+      C_ADDI16SP: begin
+        rd = 5'd2;
+        rs1 = 5'd2;
+        imm = sext(32'({c[12], c[4:3], c[5], c[2], c[6], 4'b0000}), 10);
+        reserved = (imm == 0);
+      end
+      C_SLLI: begin
+        rd = c[11:7];
+        rs1 = c[11:7];
+        imm = {26'b0, c[12], c[6:2]};
+      end
+      C_LWSP: begin
+        rd = c[11:7];
+        rs1 = 5'd2;
+        imm = {24'b0, c[3:2], c[12], c[6:4], 2'b00};
+        reserved = (rd == 0);
+      end
+      C_LDSP: begin
+        rd = c[11:7];
+        rs1 = 5'd2;
+        imm = {23'b0, c[4:2], c[12], c[6:5], 3'b000};
+        reserved = (rd == 0) && c_patterns[hit].op == OP_LD;
+      end
+      C_SWSP: begin
+        rs1 = 5'd2;
+        rs2 = c[6:2];
+        imm = {24'b0, c[8:7], c[12:9], 2'b00};
+      end
+      C_SDSP: begin
+        rs1 = 5'd2;
+        rs2 = c[6:2];
+        imm = {23'b0, c[9:7], c[12:10], 3'b000};
+      end
+      C_J: begin
+        rd = 5'd0;
+        imm = sext(32'({c[12], c[8], c[10:9], c[6], c[7], c[2], c[11], c[5:3], 1'b0}), 12);
+      end
+      C_BRANCH: begin
+        rs1 = {2'b01, c[9:7]};
+        rs2 = 5'd0;
+        imm = sext(32'({c[12], c[6:5], c[2], c[11:10], c[4:3], 1'b0}), 9);
+      end
+      C_SHIFT: begin
+        rd = {2'b01, c[9:7]};
+        rs1 = {2'b01, c[9:7]};
+        imm = {26'b0, c[12], c[6:2]};
+      end
+      C_ANDI: begin
+        rd = {2'b01, c[9:7]};
+        rs1 = {2'b01, c[9:7]};
+        imm = sext(32'({c[12], c[6:2]}), 6);
+      end
+      C_ARITH: begin
+        rd = {2'b01, c[9:7]};
+        rs1 = {2'b01, c[9:7]};
+        rs2 = {2'b01, c[4:2]};
+      end
+      C_JR: begin
+        rd = 5'd0;
+        rs1 = c[11:7];
+        reserved = (rs1 == 0);
+      end
+      C_JALR: begin
+        rd = 5'd1;
+        rs1 = c[11:7];
+      end
+      C_MV: begin
+        rd = c[11:7];
+        rs1 = 5'd0;
+        rs2 = c[6:2];
+      end
+      C_ADD: begin
+        rd = c[11:7];
+        rs1 = c[11:7];
+        rs2 = c[6:2];
+      end
+      default: ;
+    endcase
+    if (reserved) return illegal_result();
+
+    d = '0;
+    d.op = c_patterns[hit].op;
+    d.rd = rd;
+    d.rs1 = rs1;
+    d.rs2 = rs2;
+    classify(c_patterns[hit].kind, d.op, d);
+    d.imm = imm;
+    return d;
+  endfunction
+
+  static function exp_decode_t decode(bit [31:0] raw, bit rvc);
+    build();
+    if (rvc) begin
+      if (raw[1:0] == 2'b11) return illegal_result();
+      return decode16(raw[15:0]);
+    end
+    if (raw[1:0] != 2'b11) return illegal_result();
+    return decode32(raw);
+  endfunction
+
+  // Mnemonic of an encoding, for messages
+  static function string mnemonic(bit [31:0] raw, bit rvc);
+    build();
+    if (rvc) begin
+      foreach (c_patterns[n])
+        if ((raw[15:0] & c_patterns[n].mask) == c_patterns[n].match) return c_patterns[n].name;
+    end else begin
+      foreach (patterns[n])
+        if ((raw & patterns[n].mask) == patterns[n].match) return patterns[n].name;
+    end
+    return "illegal";
+  endfunction
+
+  // Branch kind and direct target of the instruction at pc, for predecode
+  static function void branch_info(bit [31:0] raw, bit rvc, bit [VADDR_W-1:0] pc,
+                                   output br_kind_e kind,
+                                   output bit [VADDR_W-1:0] target);
+    exp_decode_t d;
+    d = decode(raw, rvc);
+    kind = d.illegal ? BR_NONE : d.br_kind;
+    target = pc + VADDR_W'(signed'(d.imm));
+    if (!(kind inside {BR_COND, BR_JUMP, BR_CALL})) target = '0;
+  endfunction
+
+endclass

@@ -1,0 +1,155 @@
+// Reference models of the fetch unit
+
+package dif_model_pkg;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import dif_pkg::*;
+
+  // Expected decode of one instruction, laid out like dif_pkg::decoded_t
+  typedef struct packed {
+    uop_op_e    op;
+    fu_e        fu;
+    reg_type_e  rd_type;
+    logic [4:0] rd;
+    reg_type_e  rs1_type;
+    logic [4:0] rs1;
+    reg_type_e  rs2_type;
+    logic [4:0] rs2;
+    reg_type_e  rs3_type;
+    logic [4:0] rs3;
+    logic [31:0] imm;
+    logic [2:0] rm;
+    logic       aq;
+    logic       rl;
+    br_kind_e   br_kind;
+    logic       illegal;
+  } exp_decode_t;
+
+  localparam int unsigned L1_TAG_BITS = 16;
+
+  // BTB slot and entry as the model keeps them
+  typedef struct packed {
+    logic               valid;
+    br_kind_e           kind;
+    logic [OFFSET_W-1:0] offset;
+    logic               rvc;
+    logic [VADDR_W-1:0] target;
+  } model_slot_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0]     end_offset;
+    model_slot_t [SLOTS-1:0] slots;
+  } model_entry_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [VADDR_W-2:0]   tag;
+    model_entry_t         entry;
+    logic [SLOTS-1:0]     hint;
+  } model_l0_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [L1_TAG_BITS-1:0] tag;
+    model_entry_t        entry;
+  } model_l1_t;
+
+  // Training write waiting to become visible
+  typedef enum logic [1:0] {
+    WRITE_L0,
+    WRITE_L1,
+    WRITE_T0
+  } write_target_e;
+
+  typedef struct packed {
+    longint unsigned     cycle;
+    write_target_e       target;
+    int                  index;
+    int                  way;
+    model_l0_t           l0;
+    model_l1_t           l1;
+    logic [SLOTS-1:0]    mask;
+    logic [SLOTS-1:0][1:0] t0;
+  } pending_write_t;
+
+  typedef struct packed {
+    int                  set;
+    logic [L1_TAG_BITS-1:0] tag;
+    int                  way;
+    model_entry_t        entry;
+  } l1_forward_t;
+
+  typedef struct packed {
+    int                    row;
+    logic [SLOTS-1:0]      mask;
+    logic [SLOTS-1:0][1:0] ctr;
+  } t0_forward_t;
+
+  // One predicted block and what the model worked out for it
+  typedef struct {
+    bit                 valid;
+    int                 idx;
+    bit [VADDR_W-1:0]   start;
+    longint unsigned    p1_cycle;
+    bit                 carry_in;
+    bit                 l0_hit;
+    model_entry_t       l0_entry;
+    bit                 l1_hit;
+    int                 l1_way;
+    model_entry_t       l1_entry;
+    model_entry_t       used_entry;
+    bit [1:0]           t0_ctr[SLOTS];
+    block_pred_t        p1;
+    block_pred_t        p2;
+    bit                 final_got;
+    block_pred_t        final_seen;
+    bit                 backend_cut;
+    bit [OFFSET_W-1:0]  cut_end;
+    bit                 scanned;
+    bit [PARCELS-1:0]   inst_end;
+    bit [PARCELS-1:0]   inst_start;
+    bit [PARCELS-1:0]   wide_start;
+    bit                 dangling;
+    br_kind_e           br_kind[PARCELS];
+    bit                 br_rvc[PARCELS];
+    bit [VADDR_W-1:0]   br_target[PARCELS];
+  } block_record_t;
+
+  // Predictor indexes
+  function automatic int l1_set(logic [VADDR_W-1:0] start);
+    return int'({24'b0, start[8:1]});
+  endfunction
+
+  function automatic logic [L1_TAG_BITS-1:0] l1_tag(logic [VADDR_W-1:0] start);
+    return start[24:9] ^ start[40:25];
+  endfunction
+
+  function automatic int t0_row(logic [VADDR_W-1:0] start);
+    return int'({20'b0, start[12:1] ^ start[24:13]});
+  endfunction
+
+  // Classes of fetch-stream changes that the cost checker counts
+  typedef enum int {
+    COST_L0_TAKEN,
+    COST_P2,
+    COST_PREDECODE,
+    COST_RESET,
+    COST_BACKEND_HIT,
+    COST_BACKEND_TLB_MISS,
+    COST_BACKEND_CACHE_MISS,
+    COST_BACKEND_BOTH_MISS,
+    COST_SQUASHED,
+    COST_SUPERSEDED,
+    COST_FTQ_FULL,
+    COST_SWEEP
+  } cost_class_e;
+
+  localparam int COST_CLASSES = 12;
+
+  `include "dif_decode_model.svh"
+  `include "dif_pred_model.svh"
+  `include "dif_cost_checker.svh"
+
+endpackage
