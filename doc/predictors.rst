@@ -18,6 +18,11 @@ offset ``E`` and ``target`` is ``S + 2 * (E + 1)``. A block with no entry
 ends at offset 15 and ``target`` is ``S + 32``. Unconditional slots are
 always predicted taken, and conditional slots take the direction below.
 
+A slot after the taken slot is not listed: its fields and its ``dir_src``
+are zero (``DIR_NONE``). Unconditional slots report ``DIR_NONE``.
+``tgt_src`` is ``TGT_BTB`` for every block in this build, returns
+included, because the return stack and ITTAGE are not built yet.
+
 BTB entries
 ~~~~~~~~~~~
 
@@ -35,6 +40,13 @@ hit gives the P1 prediction: conditional slots take their hint as
 direction, and ``btb_src`` is ``SRC_L0`` with ``dir_src`` ``DIR_L0`` for
 conditional slots. A miss gives the no-entry prediction with ``SRC_NONE``.
 P1 of the next cycle starts at ``target``.
+
+P1 runs every cycle once the sweep has ended. The block in P1 takes an FTQ
+entry (and appears on ``alloc_*``) only when the FTQ has two free entries,
+or one for the first block after reset, a redirect or an override, and no
+redirect or override wins in the same cycle. Otherwise P1 holds its address
+and looks up again in the next cycle. A wait for FTQ space pulses
+``ftq_full``, and it adds to every cost in :doc:`costs`.
 
 P2, the L1 BTB and the bimodal table
 ------------------------------------
@@ -55,6 +67,11 @@ Unconditional slots report ``DIR_NONE``. P2 overrides P1 when the end
 offset, taken flag or target differ. Whether or not it overrides, P2
 writes its prediction to the block's FTQ entry.
 
+The L1 valid bits, the L1 RAM and T0 are read in the block's P1 cycle, so
+P2 uses the table state as it was in that cycle. The entry that P2 used
+(the hitting L1 way, else the L0 entry, else none), the way, the T0 row
+and the P2 slots are kept with the block for training.
+
 P3 and P4
 ---------
 
@@ -68,39 +85,55 @@ Redirects and overrides
 Back-end redirects, predecode redirects and overrides meet in one
 arbiter. The one naming the oldest block wins, compared by FTQ age from
 the oldest entry, and within a block by offset (overrides and predecode
-redirects count as offset 15). The winner's block keeps its FTQ entry,
-every younger entry is freed, and P1 runs at the winner's next fetch
-address in the following cycle.
+redirects count as offset 15). On a tie the back-end redirect wins, then
+the predecode redirect, then the override. The winner's block keeps its
+FTQ entry, every younger entry is freed, and P1 runs at the winner's next
+fetch address in the following cycle, marked as a restart. The block that
+was in P1 in the winning cycle takes no entry. A redirect or predecode
+redirect that names an entry the FTQ does not hold, while it holds some,
+takes no part. A back-end redirect into an empty FTQ always wins.
 
 A back-end redirect rewrites the named block's entry: for the causes that
 keep the named instruction, the end offset becomes the redirect's offset,
 ``taken`` its ``taken`` bit and ``target`` its target. For the other
-causes, the end offset becomes the offset minus one, or the block is freed
-at offset zero.
+causes, the end offset becomes the offset minus one, ``taken`` is cleared
+and ``target`` becomes ``S + 2 * offset``, or the block is freed at offset
+zero. The slots and sources are not changed. When the named block commits
+in the same cycle, the commit retires it and it is not freed twice. A
+predecode redirect replaces the whole prediction of its block.
+
+Only the first block after a back-end redirect carries bits 63 to 48 of
+its start from ``target_hi``. After reset these bits are zero, and after
+any other restart they are the sign extension of bit 47.
 
 Training
 --------
 
 Training takes the committed block in the cycle of its commit, ``c``, and
 its writes become visible to every prediction whose P1 is in cycle
-``c + 3`` or later, and to no earlier one. A block with an empty committed
-mask trains nothing. Otherwise let ``L`` be the highest set bit of the
-committed mask.
+``c + 3`` or later, and to no earlier one. Here a prediction's P1 cycle is
+the cycle in which it takes its FTQ entry. A block with an empty committed
+mask, or whose predecode information never arrived, trains nothing.
+Otherwise let ``L`` be the highest set bit of the committed mask.
 
 The branches of the block are the ones that predecode recorded
 (``pd_info``), in parcel order, that end at or before ``L``. A block with
 none writes no BTB entry and no counter. Otherwise the new entry holds the
-first two as slots. Direct slots take their decoded target. The taken slot
-takes the commit's target. Other indirect slots keep the target of the
-same slot in the entry that the block used at prediction when its offset
-matches, and zero otherwise. The entry's end offset is the offset of slot 1
+first two as slots, the second only when the first is conditional. Direct
+slots take their decoded target. The taken slot takes the commit's
+target. Other indirect slots keep the target of the same slot in the entry
+that the block used at prediction when its offset matches, and zero
+otherwise. The entry's end offset is the offset of slot 1
 when predecode recorded a further branch after it, and 15 otherwise.
 
 Each conditional slot of the new entry updates its T0 counter with its
 outcome, taken when the commit's taken mask has its offset. When the
 block's final prediction had a conditional slot at the same index and
 offset, the counter moves by one towards the outcome and saturates.
-Otherwise it is written as 2 for taken and 1 for not taken.
+Otherwise it is written as 2 for taken and 1 for not taken. The final
+prediction here is the one reported on ``final_*``, whatever a later
+redirect wrote into the FTQ entry. Counters of slots that are not
+conditional are not written.
 
 The L1 write goes to the way that hit at prediction, or, when the L1
 missed at prediction, to the lowest invalid way of the set, else the way
@@ -108,7 +141,9 @@ that the set's 2-bit round-robin pointer names, which then advances by one.
 The L0 write goes to the entry with the same tag if there is one, else to
 the lowest invalid entry, else the entry that a 5-bit round-robin pointer
 names, which then advances by one. L0 hints are the slot's outcome in this
-commit, and 1 for unconditional slots.
+commit, and 1 for unconditional slots. Both choices use the valid bits,
+tags and pointers as they are in cycle ``c + 2``, when the write is made,
+so they include every earlier commit's write.
 
 Forwarding
 ~~~~~~~~~~
@@ -119,12 +154,29 @@ BTB and to T0. When an update names a set and tag, or a T0 row, that one of
 these writes named, the newest such write gives the old value and the way,
 in place of what was read at prediction.
 
+The eight are counted separately for the L1 BTB and for T0, over the
+commits taken before the one being trained. Every commit that writes a BTB
+entry adds one L1 write, and every commit with a conditional slot adds one
+T0 write. A forwarded L1 write replaces the entry that the block used at
+prediction (L1 or L0) for the indirect-target rule, and its way is used
+for the write even when the block missed in the L1. T0 forwarding is per
+counter: counter ``i`` comes from the newest write of the row that wrote
+counter ``i``.
+
 Reset sweep
 -----------
 
 After reset, every predictor RAM is written with its reset value, one row
 per cycle, for 4,096 cycles. The trace's ``sweep_busy`` is high meanwhile.
 The L0 BTB and every valid bit are cleared by the reset itself.
+
+The sweep runs in the 4,096 cycles that follow the release of ``rst_ni``,
+and P1 runs from the next cycle on. In the last sweep cycle the trace
+reports a winner with source ``RSRC_RESET``, index 0 and target
+``reset_vector_i``, unless a back-end redirect has been accepted during the
+sweep, including that cycle. In that case P1 starts at the newest
+redirect's target. T0 counters are reset to 1 and the L1 RAM to zero. The
+FTQ metadata is not swept, because it is always written before it is read.
 
 Trace timing
 ------------
@@ -133,3 +185,646 @@ Trace timing
 P3 cycle with the final prediction. ``redirect_*`` reports the winner of
 arbitration in the cycle it wins. ``train_*`` reports a commit in the cycle
 it is taken.
+
+A block freed by a winner in its P2 or P3 cycle is not reported on
+``final_*``. ``redirect_target`` is the next fetch address: the redirect's
+target, the corrected prediction's target, or the P2 prediction's target.
+``head`` is the oldest FTQ entry before this cycle's commit.
+
+Global history
+--------------
+
+The global history is not built yet. It is a circular buffer ``G`` of
+2,048 bits with an 11-bit head pointer ``H``, both zero after reset. The
+buffer is longer than the longest history (1,000 bits) plus the 130 bits
+that the 65 blocks in flight can add, so the wrong path never overwrites a
+bit that a live block still needs.
+
+A block adds one bit for every conditional slot of its prediction, in slot
+order, up to and including its taken slot, so 0, 1 or 2 bits. The bit is
+the slot's predicted direction (1 for taken). Adding bit ``b`` writes
+``G[H] = b`` and then increments ``H`` modulo 2,048. History bit ``h[j]``,
+with ``j = 0`` the newest, is ``G[(H - 1 - j) mod 2048]``.
+
+The bits of a block are added in its P1 cycle from its P1 prediction. A
+block's own predictions use the history before its own bits.
+
+Path history
+------------
+
+The path history is not built yet. It is a 16-bit register ``P``, zero
+after reset. A block that ends taken shifts in two bits of the address of
+its taken slot's last parcel ``A = S + 2 * o`` (``o`` the slot's end
+offset)::
+
+   P = {P[13:0], A[2:1]}
+
+A block that does not end taken leaves ``P`` unchanged. ``P`` is updated
+together with the global history.
+
+Folded histories
+----------------
+
+The folded histories are not built yet. The fold of the newest ``L`` history
+bits into ``w`` bits is
+
+.. math::
+
+   \mathrm{fold}_w(L)[k] = \bigoplus_{0 \le j < L,\; j \,\mathrm{mod}\, w = k} h[j],
+   \qquad 0 \le k < w
+
+Every fold used below is held in a register. Adding one bit ``b`` whose
+leaving bit is ``x`` (the bit that was ``h[L-1]`` before the addition)
+updates a fold of width ``w`` and length ``L`` as follows, where ``rotl``
+rotates left by one within ``w`` bits::
+
+   F = rotl(F) ^ b ^ (x << (L mod w))
+
+A block that adds two bits applies this twice, older slot first. For a
+block whose history starts at head ``H``, the leaving bit of its ``m``-th
+added bit (``m`` = 0 or 1) is ``G[(H - L + m) mod 2048]``. All tables take
+their lengths from one series, so one pair of leaving bits per length
+serves every fold of that length.
+
+TAGE tagged tables
+------------------
+
+The tagged tables T1 to T8 are not built yet. With T0 they form a TAGE
+predictor as introduced in Seznec and Michaud, *A case for (partially)
+TAgged GEometric history length branch prediction*, section 1. Their
+history lengths form a geometric series from 6 to 1,000:
+
+.. math::
+
+   L_i = \mathrm{round}\left(6 \cdot (1000/6)^{(i-1)/7}\right),
+   \qquad i = 1 \ldots 8
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 10 10 14
+
+   * - Table
+     - T1
+     - T2
+     - T3
+     - T4
+     - T5
+     - T6
+     - T7
+     - T8
+   * - History length ``L_i``
+     - 6
+     - 12
+     - 26
+     - 54
+     - 112
+     - 232
+     - 481
+     - 1000
+   * - Tag width ``W_i``
+     - 8
+     - 8
+     - 9
+     - 9
+     - 10
+     - 10
+     - 11
+     - 11
+   * - Path bits ``m_i``
+     - 4
+     - 8
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+
+Each table has 1,024 rows of two slot banks, 2,048 entries in all. Slot
+``s`` of a block uses bank ``s`` of the row. An entry holds a 3-bit signed
+counter ``ctr`` (-4 to 3, taken when ``ctr >= 0``), a ``W_i``-bit partial
+tag and a 2-bit useful counter ``u``. The sweep writes every entry to
+zero.
+
+Each table keeps three folds: ``FI_i = fold_10(L_i)``, ``FT_i =
+fold_W(L_i)`` and ``FU_i = fold_(W-1)(L_i)`` with ``W = W_i``. Row and tag
+of table ``i`` for block start ``S``, where ``Pm_i`` is ``P`` with all but
+its low ``m_i`` bits cleared::
+
+   row_i = S[10:1] ^ S[20:11] ^ FI_i ^ Pm_i[9:0]
+   tag_i = (S[W+10:11] ^ FT_i ^ (FU_i << 1))[W-1:0]
+
+A bank hits when its tag equals ``tag_i``. Every table is read in P1 and
+the result is used in P2.
+
+TAGE prediction
+~~~~~~~~~~~~~~~
+
+For each conditional slot ``s``, the provider is the hitting table with
+the highest number, and altpred is the next lower hitting table, or T0
+when there is none. With no hit, T0 gives the direction and there is no
+provider.
+
+A provider entry is new when its ``ctr`` is 0 or -1 and its ``u`` reads
+as 0. A 4-bit signed counter ``USE_ALT`` (-8 to 7, reset 0) decides such
+entries: when the provider is new and ``USE_ALT >= 0``, TAGE's direction is
+altpred's, otherwise it is the provider's. ``dir_src`` names the table
+whose counter gave the direction (``DIR_T1`` to ``DIR_T8`` or
+``DIR_BASE``). Once TAGE is built, this direction replaces the T0 rule of
+P2.
+
+TAGE training
+~~~~~~~~~~~~~
+
+TAGE trains slot ``s`` of a committed block when the new entry's slot
+``s`` is conditional and the block's final prediction had a conditional
+slot ``s`` at the same offset, using the values that the block read at
+prediction (with forwarding and the reset rules below). T0 is trained for
+every conditional slot as given under Training, whatever the provider.
+With ``t`` the outcome:
+
+#. The provider's ``ctr`` moves by one towards ``t`` and saturates.
+#. When the provider's direction differs from altpred's, the provider's
+   ``u`` is incremented if the provider was right and decremented if not,
+   saturating at 0 and 3.
+#. When the provider was new and its direction differed from altpred's,
+   ``USE_ALT`` is incremented if altpred was right and decremented if not,
+   saturating. Slot 0 is applied before slot 1.
+#. When TAGE's direction was wrong and the provider is not T8, the
+   candidates are the tables above the provider (all tables without a
+   provider) whose bank ``s`` had ``u`` equal to 0. With candidates, one is
+   allocated. Without any, the ``u`` of bank ``s`` in every table above the
+   provider is decremented, saturating at 0.
+
+Every write goes to the row that the block read at prediction. The
+allocated entry gets the block's ``tag_i``, ``ctr`` 0 for taken or -1 for
+not taken, and ``u`` 0. The candidate is chosen from the candidates in
+increasing table order ``C[0], C[1], ...`` (``n`` of them) with two bits
+``z`` of the allocation LFSR::
+
+   k = (z < 2) ? 0 : z - 1
+   allocated = C[min(k, n - 1)]
+
+Slot 0 uses ``LFSR[1:0]`` and slot 1 uses ``LFSR[3:2]``.
+
+Allocation LFSR
+~~~~~~~~~~~~~~~
+
+The allocation LFSR is a 16-bit Fibonacci register with polynomial
+``x^16 + x^14 + x^13 + x^11 + 1``. One step is::
+
+   LFSR = {LFSR[14:0], LFSR[15] ^ LFSR[13] ^ LFSR[12] ^ LFSR[10]}
+
+It is loaded with ``16'hACE1 ^ {8'h00, hart_id_i[7:0]}`` in the first cycle
+of the sweep, so every hart of a cluster draws a different sequence and the
+value is never zero. It steps once at the end of every training cycle in
+which a TAGE slot or ITTAGE made an allocation attempt (a misprediction
+with a provider below the longest table), and that cycle's choices use the
+value before the step.
+
+Useful-counter reset
+~~~~~~~~~~~~~~~~~~~~
+
+A counter counts training cycles that train at least one TAGE slot. When it
+reaches ``N`` it wraps to zero and every useful counter of T1 to T8 is reset.
+``N`` is the TAGE unit's parameter ``U_RESET_PERIOD``, 262,144 by default.
+A test build may lower it to no less than 128, so that at most one reset
+falls within the life of a block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Element
+     - Rule
+   * - Row flag
+     - One flop per row and table, clear after reset. The reset sets every
+       flag in the cycle that the training writes of the N-th update are
+       made. A flag set in the same cycle as a write to its row stays set.
+   * - Read of a flagged row
+     - The ``u`` of both banks read as 0, at prediction and for the
+       candidates of allocation.
+   * - Write to a flagged row
+     - Writes the trained bank as computed and writes the ``u`` of the
+       other bank as 0, then clears the flag. This keeps an old useful
+       counter of the untouched bank from reappearing.
+   * - Reset epoch
+     - A 1-bit epoch toggles at every reset. Each block records the epoch
+       in its P1 cycle, and each forwarding buffer entry records the epoch
+       of its write. A ``u`` taken from a block or a forwarded write of
+       another epoch is treated as 0.
+
+The reset and the epoch are seen by exactly the predictions that see the
+writes of the N-th update. Training never waits for the reset, and the
+reset never waits for training.
+
+Forwarding to the later predictors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TAGE, the corrector and ITTAGE forward as given under Forwarding, with a
+buffer of the last 8 writes of each table. A forwarded write supplies only
+the fields that it wrote, and the newest such write wins. The registers
+that training updates (``USE_ALT``, ``theta``, ``TC``, the loop entries and
+the region table) change together with the table writes of the same commit
+and are seen by the same predictions. Training reads them as they are in
+its own cycle.
+
+Statistical corrector
+---------------------
+
+The corrector is not built yet. It has four tables, C0 to C3, each of 512
+rows of two slot banks holding 6-bit signed counters (-32 to 31, reset 0).
+Slot ``s`` uses bank ``s``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Table
+     - History length
+     - Row
+   * - C0
+     - 0
+     - ``S[9:1] ^ S[18:10]``
+   * - C1
+     - ``L_1`` (6)
+     - ``S[9:1] ^ S[18:10] ^ fold_9(6)``
+   * - C2
+     - ``L_2`` (12)
+     - ``S[9:1] ^ S[18:10] ^ fold_9(12)``
+   * - C3
+     - ``L_3`` (26)
+     - ``S[9:1] ^ S[18:10] ^ fold_9(26)``
+
+For a conditional slot, with ``c_k`` the counters read and ``q`` the
+counter that gave TAGE's direction, the sum is::
+
+   sum = 8 * T + (2*c_0 + 1) + (2*c_1 + 1) + (2*c_2 + 1) + (2*c_3 + 1)
+   T   = 2*q + 1      for a tagged counter
+   T   = 2*q - 3      for a T0 counter
+
+The corrector's direction is taken when ``sum >= 0``. It overrides TAGE
+when its direction differs from TAGE's and ``|sum| >= theta``, and the slot
+then reports ``DIR_SC``.
+
+``theta`` is an 8-bit threshold (reset 24, kept between 8 and 255) with a
+6-bit signed damping counter ``TC`` (reset 0). It adapts in the manner of
+Seznec, *Analysis of the O-GEHL branch predictor*. At training, for every
+conditional slot that TAGE trains, slot 0 first:
+
+* When the corrector's direction was wrong, or ``|sum| < theta``, each of
+  the four counters moves by one towards the outcome and saturates.
+* When the corrector's direction was wrong, ``TC`` is incremented. At 31 it
+  is cleared and ``theta`` is incremented.
+* When the direction was right and ``|sum| < theta``, ``TC`` is
+  decremented. At -32 it is cleared and ``theta`` is decremented.
+
+Loop predictor
+--------------
+
+The loop predictor is not built yet. Its 64 entries are in flops, 16 sets of
+4 ways. A conditional slot is keyed by the address of its last parcel
+``A = S + 2 * o``, with set ``A[4:1] ^ A[8:5]`` and tag ``A[18:5]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - Entry in use, clear after reset.
+   * - ``tag``
+     - 14
+     - ``A[18:5]``.
+   * - ``dir``
+     - 1
+     - Direction that the branch takes while the loop iterates.
+   * - ``trip``
+     - 10
+     - Number of ``dir`` outcomes in one run of the loop.
+   * - ``count``
+     - 10
+     - ``dir`` outcomes committed in the current run.
+   * - ``conf``
+     - 2
+     - Confidence. The entry is confident at 3.
+   * - ``age``
+     - 3
+     - Replacement age.
+
+Trackers
+~~~~~~~~
+
+Four trackers hold the speculative iteration counts. A tracker holds a
+valid bit, a key ``A[18:1]``, a 10-bit count of ``dir`` outcomes and a
+``begun`` flag. A 2-bit round-robin pointer chooses the tracker to replace.
+
+Entries are looked up in P2 for every conditional slot of the P2
+prediction. In P3, a slot whose entry hits and whose key matches a tracker
+with ``begun`` set and a confident entry gets the direction ``not dir``
+when the tracker's count equals ``trip``, and ``dir`` otherwise. The slot
+reports ``DIR_LOOP``. This decision overrides the corrector and TAGE.
+
+In the same P3 cycle, each conditional slot of the final prediction that
+adds a history bit and whose entry hit updates its tracker. A slot without
+a tracker first allocates the one that the pointer names (slot 0 first)
+with count 0 and ``begun`` clear. An outcome equal to ``dir`` increments
+the count, saturating. The other outcome clears the count and sets
+``begun``, because the next occurrence starts a new run. A block whose entry comes from the L2 BTB does not use or
+update the trackers.
+
+Loop training
+~~~~~~~~~~~~~
+
+At commit, each conditional slot trained by TAGE looks up its entry with
+outcome ``t``:
+
+* On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
+  then exceeds a nonzero ``trip``, ``conf`` is cleared.
+* On a hit with ``t != dir``, when ``count`` equals a nonzero ``trip``,
+  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise
+  ``trip`` takes ``count`` and ``conf`` is cleared. ``count`` is then
+  cleared.
+* On a miss, when the slot's final direction was wrong, the lowest way of
+  the set that is invalid or has ``age`` 0 is written with ``tag``, ``dir =
+  not t``, ``trip`` 0, ``count`` 0, ``conf`` 0 and ``age`` 3. With no such
+  way, the ``age`` of every way of the set is decremented, saturating at 0.
+
+Entries written at training are seen by predictions as given under
+Training.
+
+ITTAGE
+------
+
+ITTAGE is not built yet. It predicts the target of a block whose taken slot
+is an indirect jump or call (``BR_IJUMP``, ``BR_ICALL``). Returns use the
+return stack. One entry serves a whole block, because an indirect jump
+always ends its block.
+
+Targets are stored as a region pointer and an offset. A region table of 16
+entries in flops holds ``target[47:20]`` with a valid bit, and an entry holds
+a 4-bit region pointer and ``target[19:1]``. The predicted target is
+``{region[pointer], offset, 1'b0}``. Training looks up the region of a new
+target in all 16 entries. When none matches it writes the entry that a 4-bit
+round-robin pointer names, which then advances. Entries that still point to
+a replaced region predict a wrong target until they are retrained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Table
+     - Base
+     - I1
+     - I2
+     - I3
+     - I4
+     - I5
+     - I6
+   * - Entries
+     - 512
+     - 512
+     - 512
+     - 512
+     - 512
+     - 512
+     - 512
+   * - History length
+     - 0
+     - 26
+     - 54
+     - 112
+     - 232
+     - 481
+     - 1000
+   * - Tag width ``V``
+     - none
+     - 9
+     - 9
+     - 10
+     - 10
+     - 11
+     - 11
+
+Base entries hold a valid bit, the target and a 2-bit confidence ``ctr``.
+Tagged entries hold a tag, the target, a 2-bit ``ctr`` and a 1-bit ``u``.
+The sweep writes every entry to zero. Rows and tags, with ``V`` the tag
+width and folds of the table's length::
+
+   row_base = S[9:1] ^ S[18:10]
+   row_k    = S[9:1] ^ S[18:10] ^ fold_9(L) ^ P[8:0]
+   tag_k    = (S[V+9:10] ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
+
+The provider is the highest hitting table. Its target is predicted, and
+with no hit the base entry's target when it is valid. Otherwise the BTB's
+target stands. ``tgt_src`` is ``TGT_ITTAGE`` when ITTAGE gave the target.
+The tables are read in P1, the target is prepared in P2 and selected in
+P3.
+
+Training, for a committed block whose taken slot is ``BR_IJUMP`` or
+``BR_ICALL`` with target ``T``:
+
+* The provider, or the base entry without one, is updated: when its target
+  equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
+  ``ctr`` is above 0 it is decremented, else its target is replaced by
+  ``T``. A base entry is also made valid.
+* When the provider's target differed from altpred's (the next hit, or the
+  base entry), the provider's ``u`` is set when the provider was right and
+  cleared when it was wrong.
+* When the predicted target was wrong and the provider is not I6, one
+  table above the provider (any table without a provider) whose entry had
+  ``u`` 0 is allocated with the TAGE rule, using ``LFSR[5:4]``. The new entry gets the tag, ``T``,
+  ``ctr`` 0 and ``u`` 0. With no candidate, the ``u`` of every table above
+  the provider is cleared.
+
+Return stack
+------------
+
+The return stack is not built yet. It consists of a committed stack of 48
+slots (32 entries and 16 spare), an in-flight buffer of 16 entries for the
+pushes in flight, and a speculative state. Positions count modulo 48.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - State
+     - Content
+   * - Committed stack
+     - Slots ``CS[0..47]`` holding ``address[47:1]``, and the committed
+       position ``cpos`` (reset 0).
+   * - In-flight buffer
+     - Entry ``IB[q mod 16]`` for the push with sequence number ``q``
+       (7 bits), holding the return address and the reference of the entry
+       below it. The pushes from ``cseq`` to ``nseq - 1`` are in flight.
+   * - Speculative state
+     - Top reference (sequence number and a valid bit), position ``pos``,
+       depth ``d`` (0 to 32) and ``nseq``.
+
+The top address of a state is ``IB[q mod 16]`` when the top reference is
+valid and ``q`` is in flight, and ``CS[pos]`` otherwise. A push with
+return address ``R = S + 2 * (o + 1)`` (``o`` the call's end offset) writes
+``IB[nseq mod 16]`` with ``R`` and the current top reference, makes
+``nseq`` the new top, increments ``pos``, sets ``d = min(d + 1, 32)`` and
+increments ``nseq``. A pop with ``d`` above 0 predicts the top address,
+takes the stored reference below the top (invalid when the top is in
+``CS``), decrements ``pos`` and ``d``, and reports ``TGT_RAS``. A pop with
+``d`` equal to 0 finds the stack empty, keeps the BTB target with
+``TGT_BTB`` and changes nothing. Deeper recursion than 32 therefore drops
+the deepest entries, which read as empty.
+
+A reference is in flight when ``(q - cseq) mod 128`` is less than ``(nseq
+- cseq) mod 128``. The speculative state's top reference is made invalid in
+the cycle that the push it names commits, and a reference that a pop or a
+repair loads is stored as invalid when it is not in flight. Sequence
+numbers therefore never alias.
+
+The stack operation of a block is that of its taken slot: a call pushes
+and a return pops. P1 applies it from the L0 guess, with the return's
+target from the stack. Every block waits in P1 while all 16 buffer entries
+are in flight, so that an override or repair that turns a block into a call
+always finds a free entry.
+
+At commit, a block whose final prediction pushed writes ``IB[cseq mod 16]``
+into ``CS[(cpos + 1) mod 48]``, increments ``cpos`` and increments ``cseq``.
+A block whose final prediction popped a non-empty stack decrements ``cpos``.
+The 16 spare slots keep every slot that a live checkpoint can reach from
+being overwritten.
+
+L2 BTB
+------
+
+The L2 BTB is not built yet. It has 1,024 sets of 8 ways in a single-port
+RAM, with valid bits and a 3-bit round-robin pointer per set in flops. The
+set is ``S[10:1]`` and the tag ``S[26:11] ^ S[42:27]`` (16 bits). The
+lowest hitting way wins.
+
+It is read in P1 and used in P4 when the block missed the L1 BTB. A hit
+gives the entry with ``SRC_L2``. Its conditional slots take the directions
+that their slot index had in P3, and the loop predictor is not consulted.
+The block's prediction is then final in P4. Two blocks get no L2 result for
+their prediction:
+
+* the block in P1 in a cycle in which training writes the L2, which loses
+  its read,
+* the first block after a back-end redirect, whose lookup serves training
+  only, so that the redirect keeps its stated cost.
+
+Training writes the L2 when the new entry differs from the entry that the
+block was predicted with, or when the block missed in the L2, except for a
+block that lost its read. It writes the way that hit, else the lowest
+invalid way, else the way that the set's pointer names, which then
+advances. The write is made in cycle ``c + 2`` for a commit in cycle ``c``.
+An L2 hit with an L1 miss fills the L1 through the ordinary L1 training
+write.
+
+Overrides with the later predictors
+-----------------------------------
+
+These rules apply once the predictors above are built. P2 uses TAGE's
+directions. P3 applies the corrector, the loop predictor and ITTAGE, and
+P4 the L2 BTB. A stage overrides the one before when its prediction differs
+in end offset, taken flag or target, or in the history bits that the block
+adds. A block that hit in the L1 BTB, or is the first after a back-end
+redirect, is final in P3, and any other block in P4.
+
+Checkpoints and repair
+----------------------
+
+Checkpoints are not built yet. Every block's checkpoint holds the state
+before its own update. The tracker part is written in the block's P3 cycle
+and the rest in its P1 cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Field
+     - Bits
+     - Note
+   * - Head pointer ``H``
+     - 11
+     -
+   * - Path history ``P``
+     - 16
+     -
+   * - TAGE folds ``FI``, ``FT``, ``FU`` of T1 to T8
+     - 224
+     -
+   * - Corrector folds of C1 to C3
+     - 27
+     -
+   * - ITTAGE folds of I1 to I6
+     - 168
+     - Row, tag and shortened tag folds
+   * - Leaving bits
+     - 16
+     - ``G[(H - L + m) mod 2048]`` for the 8 lengths and ``m`` = 0, 1
+   * - Return stack
+     - 27
+     - Top reference (8), ``pos`` (6), ``d`` (6), ``nseq`` (7)
+   * - Loop trackers and pointer
+     - 122
+     - Four trackers of 30 bits
+
+A redirect or override names a block ``B`` and gives its corrected
+outcome. The repair loads ``B``'s checkpoint and applies the outcome with
+the stored leaving bits in place of the buffer, and P1 of the next fetch
+address uses the result. The corrected outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Corrected history bits and stack operation
+   * - Override or predecode redirect
+     - Those of the corrected prediction, by the ordinary rules.
+   * - Back-end mispredict at offset ``o``
+     - The final prediction's conditional slots before ``o`` as not taken,
+       then, when a conditional slot ends at ``o``, the redirect's
+       ``taken`` bit. The stack operation is that of the slot ending at
+       ``o``. Without such a slot, a call or return at ``o`` among the
+       block's first two predecoded branches gives the operation.
+   * - FENCE.I or SFENCE.VMA at ``o``
+     - The conditional slots before ``o`` as not taken. No stack operation.
+   * - Exception, trap return or replay at ``o``
+     - The conditional slots before ``o`` as not taken. No stack operation.
+
+A block never adds more than two history bits after repair, because
+branches that the prediction did not know add none.
+
+Trace fields of the later predictors
+------------------------------------
+
+These fields are added to ``trace_t`` with the predictors that they
+describe. None of them exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning, reported in the cycle of the existing group
+   * - ``final_alt[s]``
+     - Altpred of slot ``s`` (``DIR_T1`` to ``DIR_T7`` or ``DIR_BASE``).
+   * - ``final_alt_used[s]``
+     - TAGE's direction of slot ``s`` came from altpred.
+   * - ``final_it_provider``
+     - ITTAGE provider, 0 for the base entry, 1 to 6 for I1 to I6, 7 for
+       none.
+   * - ``final_head``
+     - Head pointer ``H`` before the block's bits.
+   * - ``train_alloc[s]``
+     - Table allocated for slot ``s`` (1 to 8), 0 for none.
+   * - ``train_decay[s]``
+     - Slot ``s`` found no candidate and decayed.
+   * - ``train_it_alloc``
+     - ITTAGE table allocated (1 to 6), 0 for none.
+   * - ``u_reset``
+     - Set in the cycle that the row flags are set.
+   * - ``l2_write``
+     - Set in the cycle that training writes the L2 BTB.

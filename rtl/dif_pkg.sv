@@ -466,4 +466,246 @@ package dif_pkg;
     return (idx == FTQ_IDX_W'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
   endfunction
 
+  // Prediction side types and index functions
+
+  localparam int unsigned L0_TAG_W = VADDR_W - 1;
+  localparam int unsigned L0_IDX_W = $clog2(L0_ENTRIES);
+  localparam int unsigned L1_SET_W = $clog2(L1_SETS);
+  localparam int unsigned L1_WAY_W = $clog2(L1_WAYS);
+  localparam int unsigned L1_TAG_W = 16;
+  localparam int unsigned T0_ROW_W = $clog2(T0_ROWS);
+  localparam int unsigned CTR_W = 2;
+  localparam int unsigned SWEEP_CYCLES = 4096;
+  localparam int unsigned TRAIN_FWD_DEPTH = 8;
+
+  // Branch slot of a BTB entry
+  typedef struct packed {
+    logic                valid;
+    br_kind_e            kind;
+    logic [OFFSET_W-1:0] offset;
+    logic                rvc;
+    logic [VADDR_W-1:0]  target;
+  } btb_slot_t;
+
+  // BTB entry shared by L0 and L1
+  typedef struct packed {
+    logic [OFFSET_W-1:0]   end_offset;
+    btb_slot_t [SLOTS-1:0] slots;
+  } btb_entry_t;
+
+  // One L1 way as stored in its RAM
+  typedef struct packed {
+    logic [L1_TAG_W-1:0] tag;
+    btb_entry_t          entry;
+  } l1_line_t;
+
+  // L0 entry with its P1 prediction worked out at training
+  typedef struct packed {
+    logic [L0_TAG_W-1:0]    tag;
+    btb_entry_t             entry;
+    logic [OFFSET_W-1:0]    end_offset;
+    logic                   taken;
+    logic [VADDR_W-1:0]     target;
+    slot_pred_t [SLOTS-1:0] slots;
+  } l0_entry_t;
+
+  // Two bimodal counters of one T0 row, indexed by slot
+  typedef logic [SLOTS-1:0][CTR_W-1:0] t0_row_t;
+
+  // What training needs from the prediction of a block
+  typedef struct packed {
+    logic                   l1_hit;
+    logic [L1_WAY_W-1:0]    l1_way;
+    btb_entry_t             entry;
+    t0_row_t                t0_ctr;
+    slot_pred_t [SLOTS-1:0] slots;
+  } pred_meta_t;
+
+  // Retired block handed from the FTQ to training
+  typedef struct packed {
+    logic [VADDR_W-1:0] start;
+    logic               pd_valid;
+    pd_info_t           pd_info;
+    pred_meta_t         meta;
+  } ftq_retire_t;
+
+  // Winner of redirect and override arbitration
+  typedef struct packed {
+    logic                  valid;
+    redirect_src_e         src;
+    logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [VADDR_W-1:0]    target;
+    logic [VADDR_HI_W-1:0] target_hi;
+  } win_t;
+
+  // ---------------------------------------------------------------------------
+  // Delivery side: predecoded blocks, instruction buffer and micro-op queue
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned IBUF_ENTRIES = 24;
+  localparam int unsigned IBUF_PTR_W = $clog2(IBUF_ENTRIES);
+  localparam int unsigned IBUF_CNT_W = $clog2(IBUF_ENTRIES + 1);
+  localparam int unsigned UOPQ_ENTRIES = 12;
+  localparam int unsigned UOPQ_PTR_W = $clog2(UOPQ_ENTRIES);
+  localparam int unsigned UOPQ_CNT_W = $clog2(UOPQ_ENTRIES + 1);
+  localparam int unsigned PARCEL_CNT_W = $clog2(PARCELS + 1);
+  localparam int unsigned DECODE_CNT_W = $clog2(DECODE_WIDTH + 1);
+  localparam int unsigned BUS_CNT_W = $clog2(BUS_SLOTS + 1);
+
+  // Block leaving predecode for the aligner
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0]             ftq_idx;
+    logic [VADDR_W-1:0]               start;
+    logic [VADDR_HI_W-1:0]            start_hi;
+    logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
+    logic                             carry_in;
+    logic [PARCEL_W-1:0]              carry_parcel;
+    logic [PARCELS-1:0]               inst_end;
+    logic [PARCELS-1:0]               inst_rvc;
+    logic [PARCELS-1:0]               parcel_fault;
+    logic [OFFSET_W:0]                split;
+    exc_cause_e                       cause_lo;
+    exc_cause_e                       cause_hi;
+    logic [OFFSET_W-1:0]              end_offset;
+    logic                             taken;
+    logic [VADDR_W-1:0]               target;
+  } pd_block_t;
+
+  // One instruction in the instruction buffer
+  typedef struct packed {
+    logic [VADDR_W-1:0]    pc;
+    logic [VADDR_HI_W-1:0] pc_hi;
+    logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [OFFSET_W-1:0]   offset;
+    logic [31:0]           raw;
+    logic                  rvc;
+    logic                  block_last;
+    logic                  pred_taken;
+    logic [VADDR_W-1:0]    target;
+    fetch_fault_t          fault;
+  } inst_entry_t;
+
+  // A flush drops the block with this index
+  function automatic logic flush_drops(flush_t flush, logic [FTQ_IDX_W-1:0] head,
+                                       logic [FTQ_IDX_W-1:0] idx);
+    return flush.valid && (flush.all || (ftq_age(idx, head) > ftq_age(flush.ftq_idx, head)));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fetch side: ITLB, instruction cache and fills
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned IC_OFFSET_W = $clog2(IC_LINE_BYTES);
+  localparam int unsigned IC_SET_W = $clog2(IC_SETS);
+  localparam int unsigned IC_WAY_W = $clog2(IC_WAYS);
+  localparam int unsigned IC_LINE_W = PADDR_W - IC_OFFSET_W;
+  localparam int unsigned IC_TAG_W = PPN_W;
+  localparam int unsigned IC_HALF_W = BLOCK_BYTES * 8;
+  localparam int unsigned FILL_ID_W = $clog2(FILL_BUFFERS);
+  localparam int unsigned ITLB_IDX_W = $clog2(ITLB_ENTRIES);
+  localparam int unsigned PAGE_LEVEL_BITS = 9;
+
+  // Translation of one page for fetch
+  typedef struct packed {
+    logic             miss;
+    fetch_fault_t     fault;
+    logic [PPN_W-1:0] ppn;
+  } xlat_t;
+
+  // ITLB entry
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    logic [1:0]        level;
+    logic [ASID_W-1:0] asid;
+    logic              g;
+    logic              x;
+    logic              u;
+    logic [PPN_W-1:0]  ppn;
+  } itlb_entry_t;
+
+  // Fill buffer states
+  typedef enum logic [2:0] {
+    FILL_FREE = 3'd0,
+    FILL_REQ  = 3'd1,
+    FILL_WAIT = 3'd2,
+    FILL_FULL = 3'd3,
+    FILL_LAST = 3'd4
+  } fill_state_e;
+
+  // State of one part (line and page) of the block in F2
+  typedef enum logic [2:0] {
+    PART_DONE   = 3'd0,
+    PART_XLAT   = 3'd1,
+    PART_LOOKUP = 3'd2,
+    PART_FILL   = 3'd3
+  } part_state_e;
+
+  // Index functions take the whole block start and use a field of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // L1 BTB set of a block start
+  function automatic logic [L1_SET_W-1:0] l1_set(logic [VADDR_W-1:0] start);
+    return start[L1_SET_W:1];
+  endfunction
+
+  // L1 BTB tag of a block start
+  function automatic logic [L1_TAG_W-1:0] l1_tag(logic [VADDR_W-1:0] start);
+    return start[24:9] ^ start[40:25];
+  endfunction
+
+  // T0 row of a block start
+  function automatic logic [T0_ROW_W-1:0] t0_row(logic [VADDR_W-1:0] start);
+    return start[12:1] ^ start[24:13];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Address after the parcel at an end offset
+  function automatic logic [VADDR_W-1:0] fall_through(logic [VADDR_W-1:0] start,
+                                                      logic [OFFSET_W-1:0] end_offset);
+    return start + {(VADDR_W - OFFSET_W - 2)'(0), {1'b0, end_offset} + 1'b1, 1'b0};
+  endfunction
+
+  // Block prediction from a BTB entry and the directions of its conditional slots
+  function automatic block_pred_t btb_predict(logic [VADDR_W-1:0] start, logic hit,
+                                              btb_entry_t entry, logic [SLOTS-1:0] cond_taken,
+                                              btb_src_e src, dir_src_e cond_src);
+    block_pred_t pred;
+    logic        ended;
+    pred         = '0;
+    pred.start   = start;
+    pred.tgt_src = TGT_BTB;
+    if (!hit) begin
+      pred.end_offset = OFFSET_W'(PARCELS - 1);
+      pred.target     = start + VADDR_W'(BLOCK_BYTES);
+      pred.btb_src    = SRC_NONE;
+      return pred;
+    end
+    pred.btb_src    = src;
+    pred.end_offset = entry.end_offset;
+    pred.target     = fall_through(start, entry.end_offset);
+    ended           = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (entry.slots[slot].valid && !ended) begin
+        pred.slots[slot].valid  = 1'b1;
+        pred.slots[slot].kind   = entry.slots[slot].kind;
+        pred.slots[slot].offset = entry.slots[slot].offset;
+        pred.slots[slot].rvc    = entry.slots[slot].rvc;
+        if (entry.slots[slot].kind == BR_COND) begin
+          pred.slots[slot].taken = cond_taken[slot];
+          pred.dir_src[slot]     = cond_src;
+        end else begin
+          pred.slots[slot].taken = 1'b1;
+        end
+        if (pred.slots[slot].taken) begin
+          ended           = 1'b1;
+          pred.taken      = 1'b1;
+          pred.end_offset = entry.slots[slot].offset;
+          pred.target     = entry.slots[slot].target;
+        end
+      end
+    end
+    return pred;
+  endfunction
+
 endpackage

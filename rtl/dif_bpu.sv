@@ -1,0 +1,355 @@
+// Prediction pipeline P1 to P3
+
+`include "dif_assert.svh"
+
+module dif_bpu
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Start after the sweep
+    input logic [VADDR_W-1:0] reset_vector_i,
+    input logic               sweep_busy_i,
+    input logic               sweep_last_i,
+
+    // L0 lookup
+    output logic      [VADDR_W-1:0] l0_start_o,
+    input  logic                    l0_hit_i,
+    // The pipeline needs neither the L0 tag nor the fence fields of a redirect.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  l0_entry_t               l0_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // L1 and T0 reads
+    output logic                    l1_rd_en_o,
+    output logic     [L1_SET_W-1:0] l1_rd_set_o,
+    input  l1_line_t [ L1_WAYS-1:0] l1_lines_i,
+    input  logic     [ L1_WAYS-1:0] l1_valid_i,
+    output logic                    t0_rd_en_o,
+    output logic     [T0_ROW_W-1:0] t0_rd_row_o,
+    input  t0_row_t                 t0_ctr_i,
+
+    // FTQ allocation, rewrite and final mark
+    output logic                         alloc_valid_o,
+    output logic                         alloc_restart_o,
+    output logic        [VADDR_HI_W-1:0] alloc_start_hi_o,
+    output block_pred_t                  alloc_pred_o,
+    input  logic                         alloc_ready_i,
+    input  logic        [ FTQ_IDX_W-1:0] alloc_idx_i,
+    output logic                         p2_write_o,
+    output logic        [ FTQ_IDX_W-1:0] p2_idx_o,
+    output block_pred_t                  p2_pred_o,
+    output pred_meta_t                   p2_meta_o,
+    output logic                         final_set_o,
+    output logic        [ FTQ_IDX_W-1:0] final_idx_o,
+
+    // FTQ occupancy
+    input logic [  FTQ_IDX_W-1:0] head_i,
+    input logic [    FTQ_IDX_W:0] count_i,
+    input logic [FTQ_ENTRIES-1:0] held_i,
+    input logic [    FTQ_IDX_W:0] keep_i,
+
+    // Redirects and the winner
+    input  logic         redirect_valid_i,
+    input  logic         redirect_ready_i,
+    // The pipeline needs neither the L0 tag nor the fence fields of a redirect.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  redirect_t    redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         pd_redirect_valid_i,
+    input  pd_redirect_t pd_redirect_i,
+    output win_t         win_o,
+    output flush_t       flush_o,
+
+    // Events and trace of the pipeline
+    output perf_events_t events_o,
+    output trace_t       trace_o
+);
+
+  localparam int unsigned CountW = FTQ_IDX_W + 1;
+  localparam int unsigned KeyW = FTQ_IDX_W + OFFSET_W;
+  localparam logic [OFFSET_W-1:0] BlockEnd = OFFSET_W'(PARCELS - 1);
+
+  // Check an index from another unit, which may lie outside the ring
+  function automatic logic held(logic [FTQ_IDX_W-1:0] idx);
+    return (idx < FTQ_IDX_W'(FTQ_ENTRIES)) && held_i[idx];
+  endfunction
+
+  // P1 state
+  logic        [   VADDR_W-1:0] p1_start;
+  logic        [VADDR_HI_W-1:0] p1_start_hi;
+  logic                         p1_restart;
+  logic                         p1_active;
+  logic                         p1_fire;
+  logic                         use_reset_vector;
+  block_pred_t                  p1_pred;
+
+  // P2 state
+  logic                         p2_valid_q;
+  logic        [ FTQ_IDX_W-1:0] p2_idx_q;
+  logic        [   VADDR_W-1:0] p2_start_q;
+  logic        [  OFFSET_W-1:0] p2_p1_end_q;
+  logic                         p2_p1_taken_q;
+  logic        [   VADDR_W-1:0] p2_p1_target_q;
+  logic                         p2_l0_hit_q;
+  btb_entry_t                   p2_l0_entry_q;
+  logic        [  L1_TAG_W-1:0] p2_tag_q;
+  logic                         p2_kill;
+  logic                         p2_override;
+  logic        [   L1_WAYS-1:0] way_hit;
+  logic                         l1_hit;
+  logic        [  L1_WAY_W-1:0] l1_way;
+  logic        [     SLOTS-1:0] t0_taken;
+  block_pred_t [   L1_WAYS-1:0] way_pred;
+  block_pred_t                  l0_pred;
+  block_pred_t                  p2_pred;
+  btb_entry_t                   p2_entry;
+
+  // P3 state
+  logic                         p3_valid_q;
+  logic        [ FTQ_IDX_W-1:0] p3_idx_q;
+  block_pred_t                  p3_pred_q;
+  logic                         p3_kill;
+
+  // Arbitration
+  logic                         empty;
+  logic                         backend_valid;
+  logic                         pd_valid;
+  logic                         p2_request;
+  logic        [      KeyW-1:0] backend_key;
+  logic        [      KeyW-1:0] pd_key;
+  logic        [      KeyW-1:0] p2_key;
+  logic                         backend_win;
+  logic                         pd_win;
+  logic                         p2_win;
+  logic                         reset_win;
+
+  // Run P1 with the L0 lookup, RAM reads and allocation
+  dif_fag u_fag (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .win_i             (win_o),
+      .fire_i            (p1_fire),
+      .pred_target_i     (p1_pred.target),
+      .start_o           (p1_start),
+      .start_hi_o        (p1_start_hi),
+      .restart_o         (p1_restart),
+      .use_reset_vector_o(use_reset_vector)
+  );
+
+  assign l0_start_o = p1_start;
+
+  // Build the P1 prediction from the L0 entry
+  always_comb begin
+    p1_pred = btb_predict(p1_start, 1'b0, '0, '0, SRC_NONE, DIR_NONE);
+    if (l0_hit_i) begin
+      p1_pred.end_offset = l0_entry_i.end_offset;
+      p1_pred.taken      = l0_entry_i.taken;
+      p1_pred.target     = l0_entry_i.target;
+      p1_pred.slots      = l0_entry_i.slots;
+      p1_pred.btb_src    = SRC_L0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (l0_entry_i.slots[slot].valid && (l0_entry_i.slots[slot].kind == BR_COND)) begin
+          p1_pred.dir_src[slot] = DIR_L0;
+        end
+      end
+    end
+  end
+
+  assign p1_active        = !sweep_busy_i;
+  assign l1_rd_en_o       = p1_active;
+  assign l1_rd_set_o      = l1_set(p1_start);
+  assign t0_rd_en_o       = p1_active;
+  assign t0_rd_row_o      = t0_row(p1_start);
+
+  assign alloc_valid_o    = p1_active;
+  assign alloc_restart_o  = p1_restart;
+  assign alloc_start_hi_o = p1_start_hi;
+  assign alloc_pred_o     = p1_pred;
+  assign p1_fire          = alloc_valid_o && alloc_ready_i && !win_o.valid;
+
+  // Compare L1 tags and read T0 directions in P2
+  always_comb begin
+    l1_way = '0;
+    for (int way = L1_WAYS - 1; way >= 0; way--) begin
+      way_hit[way] = l1_valid_i[way] && (l1_lines_i[way].tag == p2_tag_q);
+      if (way_hit[way]) begin
+        l1_way = L1_WAY_W'(way);
+      end
+    end
+  end
+
+  assign l1_hit = |way_hit;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_t0_dir
+    assign t0_taken[slot] = t0_ctr_i[slot][CTR_W-1];
+  end
+
+  // Predict from every way and from L0 in parallel, then select
+  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_pred
+    assign way_pred[way] = btb_predict(
+        p2_start_q, 1'b1, l1_lines_i[way].entry, t0_taken, SRC_L1, DIR_BASE
+    );
+  end
+
+  assign l0_pred = btb_predict(p2_start_q, p2_l0_hit_q, p2_l0_entry_q, t0_taken, SRC_L0, DIR_BASE);
+
+  always_comb begin
+    if (l1_hit) begin
+      p2_pred  = way_pred[l1_way];
+      p2_entry = l1_lines_i[l1_way].entry;
+    end else begin
+      p2_pred  = l0_pred;
+      p2_entry = p2_l0_hit_q ? p2_l0_entry_q : '0;
+    end
+  end
+
+  assign p2_override = (p2_pred.end_offset != p2_p1_end_q) ||
+                       (p2_pred.taken != p2_p1_taken_q) ||
+                       (p2_pred.target != p2_p1_target_q);
+
+  // Write P2 back unless an older winner frees the block
+  assign p2_kill = CountW'(ftq_age(p2_idx_q, head_i)) >= keep_i;
+  assign p2_write_o = p2_valid_q && !p2_kill;
+  assign p2_idx_o = p2_idx_q;
+  assign p2_pred_o = p2_pred;
+
+  assign p2_meta_o.l1_hit = l1_hit;
+  assign p2_meta_o.l1_way = l1_way;
+  assign p2_meta_o.entry = p2_entry;
+  assign p2_meta_o.t0_ctr = t0_ctr_i;
+  assign p2_meta_o.slots = p2_pred.slots;
+
+  // Make the P2 prediction final in P3. The FTQ mark does not wait for the
+  // arbiter, because a block freed in this cycle leaves delivery by the same
+  // flush and the early mark is never used.
+  assign p3_kill = CountW'(ftq_age(p3_idx_q, head_i)) >= keep_i;
+  assign final_set_o = p3_valid_q;
+  assign final_idx_o = p3_idx_q;
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_fire;
+      p3_valid_q <= p2_write_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_fire) begin
+      p2_idx_q       <= alloc_idx_i;
+      p2_start_q     <= p1_start;
+      p2_p1_end_q    <= p1_pred.end_offset;
+      p2_p1_taken_q  <= p1_pred.taken;
+      p2_p1_target_q <= p1_pred.target;
+      p2_l0_hit_q    <= l0_hit_i;
+      p2_l0_entry_q  <= l0_entry_i.entry;
+      p2_tag_q       <= l1_tag(p1_start);
+    end
+    if (p2_write_o) begin
+      p3_idx_q  <= p2_idx_q;
+      p3_pred_q <= p2_pred;
+    end
+  end
+
+  // Arbitrate by age from the head, then by offset
+  assign empty = count_i == '0;
+  assign backend_valid = redirect_valid_i && redirect_ready_i && (empty || held(
+      redirect_i.ftq_idx
+  ));
+  assign pd_valid = pd_redirect_valid_i && held(pd_redirect_i.ftq_idx);
+  assign p2_request = p2_valid_q && p2_override;
+
+  assign backend_key = {ftq_age(redirect_i.ftq_idx, head_i), redirect_i.offset};
+  assign pd_key = {ftq_age(pd_redirect_i.ftq_idx, head_i), BlockEnd};
+  assign p2_key = {ftq_age(p2_idx_q, head_i), BlockEnd};
+
+  // The P2 block is the youngest held entry and is not yet final, so a
+  // redirect never names a younger one. Leaving P2 out of the redirect
+  // compares keeps the RAM-to-override path off the FTQ cut.
+  assign backend_win = backend_valid && (!pd_valid || (backend_key <= pd_key));
+  assign pd_win = pd_valid && !backend_win;
+  assign p2_win = p2_request && !backend_valid && !pd_valid;
+  assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
+
+  always_comb begin
+    win_o = '0;
+    if (backend_win) begin
+      win_o.valid     = 1'b1;
+      win_o.src       = RSRC_BACKEND;
+      win_o.ftq_idx   = redirect_i.ftq_idx;
+      win_o.target    = redirect_i.target;
+      win_o.target_hi = redirect_i.target_hi;
+    end else if (pd_win) begin
+      win_o.valid     = 1'b1;
+      win_o.src       = RSRC_PREDECODE;
+      win_o.ftq_idx   = pd_redirect_i.ftq_idx;
+      win_o.target    = pd_redirect_i.pred.target;
+      win_o.target_hi = {VADDR_HI_W{pd_redirect_i.pred.target[VADDR_W-1]}};
+    end else if (p2_win) begin
+      win_o.valid     = 1'b1;
+      win_o.src       = RSRC_P2;
+      win_o.ftq_idx   = p2_idx_q;
+      win_o.target    = p2_pred.target;
+      win_o.target_hi = {VADDR_HI_W{p2_pred.target[VADDR_W-1]}};
+    end else if (reset_win) begin
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_RESET;
+      win_o.ftq_idx = alloc_idx_i;
+      win_o.target  = reset_vector_i;
+    end
+  end
+
+  // Flush in the winning cycle
+  assign flush_o.valid   = win_o.valid && (win_o.src != RSRC_RESET);
+  assign flush_o.all     = backend_win;
+  assign flush_o.ftq_idx = win_o.ftq_idx;
+
+  // Events
+  always_comb begin
+    events_o                    = '0;
+    events_o.block_predicted    = p1_fire;
+    events_o.override_p2        = p2_win;
+    events_o.redirect_backend   = backend_win;
+    events_o.redirect_predecode = pd_win;
+    events_o.ftq_full           = p1_active && !win_o.valid && !alloc_ready_i;
+  end
+
+  // Trace of allocation, final prediction and winner
+  always_comb begin
+    trace_o                 = '0;
+    trace_o.alloc_valid     = p1_fire;
+    trace_o.alloc_idx       = alloc_idx_i;
+    trace_o.alloc_pred      = p1_pred;
+    trace_o.final_valid     = p3_valid_q && !p3_kill;
+    trace_o.final_idx       = p3_idx_q;
+    trace_o.final_pred      = p3_pred_q;
+    trace_o.redirect_valid  = win_o.valid;
+    trace_o.redirect_src    = win_o.src;
+    trace_o.redirect_idx    = win_o.ftq_idx;
+    trace_o.redirect_target = win_o.target;
+  end
+
+  // Protocol errors, reported and ignored
+  `DIF_ASSERT(RedirectHeld_A,
+              redirect_valid_i && redirect_ready_i && !empty |-> held_i[redirect_i.ftq_idx], clk_i,
+              rst_ni)
+  `DIF_ASSERT(PdRedirectHeld_A, pd_redirect_valid_i |-> held_i[pd_redirect_i.ftq_idx], clk_i,
+              rst_ni)
+
+  // Pipeline invariants
+  `DIF_ASSERT(OneWinner_A, $onehot0({backend_win, pd_win, p2_win}), clk_i, rst_ni)
+  `DIF_ASSERT(BackendNotYounger_A, backend_valid && p2_valid_q && !empty |-> backend_key <= p2_key,
+              clk_i, rst_ni)
+  `DIF_ASSERT(PredecodeOlder_A, pd_valid && p2_valid_q |-> pd_key < p2_key, clk_i, rst_ni)
+  `DIF_ASSERT(P2Held_A, p2_valid_q |-> held_i[p2_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT(P3Held_A, p3_valid_q |-> held_i[p3_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT(ResetWinAlone_A, reset_win |-> !pd_valid && !p2_request, clk_i, rst_ni)
+  `DIF_ASSERT(NoAllocInSweep_A, sweep_busy_i |-> !p1_fire, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(FlushKnown_A, flush_o.valid, clk_i, rst_ni)
+
+endmodule

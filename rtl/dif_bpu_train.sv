@@ -1,0 +1,341 @@
+// Predictor training and reset sweep
+
+`include "dif_assert.svh"
+
+module dif_bpu_train
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commit in cycle c, FTQ record in c+1. The FTQ has already checked the
+    // commit's index.
+    input logic        commit_fire_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input commit_t     commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        retire_valid_i,
+    input ftq_retire_t retire_i,
+
+    // L0 write
+    output logic      l0_wr_valid_o,
+    output l0_entry_t l0_wr_entry_o,
+
+    // L1 write
+    output logic                    l1_wr_valid_o,
+    output logic     [L1_SET_W-1:0] l1_wr_set_o,
+    output l1_line_t                l1_wr_line_o,
+    output logic                    l1_wr_way_known_o,
+    output logic     [L1_WAY_W-1:0] l1_wr_way_o,
+    input  logic     [L1_WAY_W-1:0] l1_wr_way_i,
+
+    // T0 write
+    output logic                   t0_wr_valid_o,
+    output logic    [T0_ROW_W-1:0] t0_wr_row_o,
+    output logic    [   SLOTS-1:0] t0_wr_mask_o,
+    output t0_row_t                t0_wr_ctr_o,
+
+    // Reset sweep
+    output logic                sweep_busy_o,
+    output logic                sweep_last_o,
+    output logic                l1_sweep_o,
+    output logic [T0_ROW_W-1:0] sweep_row_o
+);
+
+  localparam logic [T0_ROW_W-1:0] SweepLast = T0_ROW_W'(SWEEP_CYCLES - 1);
+  localparam logic [CTR_W-1:0] CtrMax = '1;
+  localparam logic [CTR_W-1:0] CtrWeakTaken = CTR_W'(2);
+  localparam logic [CTR_W-1:0] CtrWeakNotTaken = CTR_W'(1);
+
+  // Recent L1 write
+  typedef struct packed {
+    logic [L1_SET_W-1:0] set;
+    logic [L1_TAG_W-1:0] tag;
+    logic [L1_WAY_W-1:0] way;
+    btb_entry_t          entry;
+  } l1_forward_t;
+
+  // Recent T0 write
+  typedef struct packed {
+    logic [T0_ROW_W-1:0] row;
+    logic [SLOTS-1:0]    mask;
+    t0_row_t             ctr;
+  } t0_forward_t;
+
+  // Reset sweep
+  logic                sweep_busy_q;
+  logic [T0_ROW_W-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else if (sweep_busy_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == SweepLast) begin
+        sweep_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sweep_busy_o = sweep_busy_q;
+  assign sweep_last_o = sweep_busy_q && (sweep_row_q == SweepLast);
+  assign l1_sweep_o   = sweep_busy_q && (sweep_row_q < T0_ROW_W'(L1_SETS));
+  assign sweep_row_o  = sweep_row_q;
+
+  // Register the commit in T1
+  logic               t2_valid_q;
+  logic [PARCELS-1:0] t2_committed_q;
+  logic [PARCELS-1:0] t2_taken_q;
+  logic [VADDR_W-1:0] t2_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+    end else begin
+      t2_valid_q <= commit_fire_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_fire_i) begin
+      t2_committed_q <= commit_i.committed;
+      t2_taken_q     <= commit_i.taken;
+      t2_target_q    <= commit_i.target;
+    end
+  end
+
+  // Find the branches up to the last committed parcel in T2
+  logic       [OFFSET_W-1:0] last;
+  logic       [   SLOTS-1:0] branch;
+  pd_branch_t [   SLOTS-1:0] found;
+  logic                      more;
+
+  assign found = retire_i.pd_info.first;
+  assign more  = retire_i.pd_info.more;
+
+  always_comb begin
+    last = '0;
+    for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
+      if (t2_committed_q[parcel]) begin
+        last = OFFSET_W'(parcel);
+      end
+    end
+  end
+
+  assign branch[0] = t2_valid_q && (t2_committed_q != '0) && retire_i.pd_valid &&
+                     found[0].valid && (found[0].offset <= last);
+  assign branch[1] = branch[0] && (found[0].kind == BR_COND) && found[1].valid &&
+                     (found[1].offset <= last);
+
+  // Look up the newest L1 write to this set and tag
+  l1_forward_t [TRAIN_FWD_DEPTH-1:0] l1_forward_q;
+  logic        [TRAIN_FWD_DEPTH-1:0] l1_forward_valid_q;
+  l1_forward_t                       l1_forward_newest;
+  logic                              t3_l1_valid_q;
+  logic        [       L1_SET_W-1:0] set;
+  logic        [       L1_TAG_W-1:0] tag;
+  logic                              l1_forward_hit;
+  logic        [       L1_WAY_W-1:0] l1_forward_way;
+  btb_entry_t                        l1_forward_entry;
+
+  assign set = l1_set(retire_i.start);
+  assign tag = l1_tag(retire_i.start);
+
+  // The newest buffered write may still sit in T3, whose way is chosen this cycle.
+  always_comb begin
+    l1_forward_newest = l1_forward_q[0];
+    if (t3_l1_valid_q) begin
+      l1_forward_newest.way = l1_wr_way_i;
+    end
+  end
+
+  always_comb begin
+    l1_forward_hit   = 1'b0;
+    l1_forward_way   = '0;
+    l1_forward_entry = '0;
+    for (int index = TRAIN_FWD_DEPTH - 1; index >= 0; index--) begin
+      l1_forward_t candidate;
+      candidate = (index == 0) ? l1_forward_newest : l1_forward_q[index];
+      if (l1_forward_valid_q[index] && (candidate.set == set) && (candidate.tag == tag)) begin
+        l1_forward_hit   = 1'b1;
+        l1_forward_way   = candidate.way;
+        l1_forward_entry = candidate.entry;
+      end
+    end
+  end
+
+  // Build the new entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  btb_entry_t             old_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  btb_entry_t             new_entry;
+  logic       [SLOTS-1:0] outcome;
+  logic       [SLOTS-1:0] hint;
+
+  assign old_entry = l1_forward_hit ? l1_forward_entry : retire_i.meta.entry;
+
+  always_comb begin
+    new_entry            = '0;
+    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      outcome[slot] = t2_taken_q[found[slot].offset];
+      hint[slot]    = (found[slot].kind == BR_COND) ? outcome[slot] : 1'b1;
+      if (branch[slot]) begin
+        new_entry.slots[slot].valid  = 1'b1;
+        new_entry.slots[slot].kind   = found[slot].kind;
+        new_entry.slots[slot].offset = found[slot].offset;
+        new_entry.slots[slot].rvc    = found[slot].rvc;
+        if (outcome[slot]) begin
+          new_entry.slots[slot].target = t2_target_q;
+        end else if ((found[slot].kind == BR_COND) || (found[slot].kind == BR_JUMP) ||
+                     (found[slot].kind == BR_CALL)) begin
+          new_entry.slots[slot].target = found[slot].target;
+        end else if (old_entry.slots[slot].valid &&
+                     (old_entry.slots[slot].offset == found[slot].offset)) begin
+          new_entry.slots[slot].target = old_entry.slots[slot].target;
+        end
+      end
+    end
+    if (branch[1] && more) begin
+      new_entry.end_offset = found[1].offset;
+    end
+  end
+
+  // Look up the newest T0 write of each counter
+  t0_forward_t [TRAIN_FWD_DEPTH-1:0] t0_forward_q;
+  logic        [TRAIN_FWD_DEPTH-1:0] t0_forward_valid_q;
+  logic        [       T0_ROW_W-1:0] row;
+  t0_row_t                           old_ctr;
+  t0_row_t                           new_ctr;
+  logic        [          SLOTS-1:0] cond;
+
+  assign row = t0_row(retire_i.start);
+
+  always_comb begin
+    old_ctr = retire_i.meta.t0_ctr;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int index = TRAIN_FWD_DEPTH - 1; index >= 0; index--) begin
+        if (t0_forward_valid_q[index] && (t0_forward_q[index].row == row) &&
+            t0_forward_q[index].mask[slot]) begin
+          old_ctr[slot] = t0_forward_q[index].ctr[slot];
+        end
+      end
+    end
+  end
+
+  // Move counters that the prediction used, set the others weakly
+  always_comb begin
+    new_ctr = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      cond[slot] = branch[slot] && (found[slot].kind == BR_COND);
+      if (retire_i.meta.slots[slot].valid && (retire_i.meta.slots[slot].kind == BR_COND) &&
+          (retire_i.meta.slots[slot].offset == found[slot].offset)) begin
+        if (outcome[slot]) begin
+          new_ctr[slot] = (old_ctr[slot] == CtrMax) ? CtrMax : old_ctr[slot] + 1'b1;
+        end else begin
+          new_ctr[slot] = (old_ctr[slot] == '0) ? '0 : old_ctr[slot] - 1'b1;
+        end
+      end else begin
+        new_ctr[slot] = outcome[slot] ? CtrWeakTaken : CtrWeakNotTaken;
+      end
+    end
+  end
+
+  // Work out the L0 entry and its P1 prediction
+  // The L0 entry keeps only the fields that P1 cannot rebuild cheaply.
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_pred_t l0_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
+  l0_entry_t   l0_entry;
+
+  assign l0_pred = btb_predict(retire_i.start, 1'b1, new_entry, hint, SRC_L0, DIR_L0);
+
+  always_comb begin
+    l0_entry            = '0;
+    l0_entry.tag        = retire_i.start[VADDR_W-1:1];
+    l0_entry.entry      = new_entry;
+    l0_entry.end_offset = l0_pred.end_offset;
+    l0_entry.taken      = l0_pred.taken;
+    l0_entry.target     = l0_pred.target;
+    l0_entry.slots      = l0_pred.slots;
+  end
+
+  // T3 registers
+  logic                     t3_t0_valid_q;
+  logic      [   SLOTS-1:0] t3_t0_mask_q;
+  logic      [T0_ROW_W-1:0] t3_t0_row_q;
+  t0_row_t                  t3_t0_ctr_q;
+  logic      [L1_SET_W-1:0] t3_set_q;
+  l1_line_t                 t3_line_q;
+  logic                     t3_way_known_q;
+  logic      [L1_WAY_W-1:0] t3_way_q;
+  l0_entry_t                t3_l0_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_l1_valid_q <= 1'b0;
+      t3_t0_valid_q <= 1'b0;
+      t0_forward_valid_q <= '0;
+      l1_forward_valid_q <= '0;
+    end else begin
+      t3_l1_valid_q <= branch[0];
+      t3_t0_valid_q <= |cond;
+
+      if (branch[0]) begin
+        l1_forward_valid_q <= {l1_forward_valid_q[TRAIN_FWD_DEPTH-2:0], 1'b1};
+      end
+
+      if (|cond) begin
+        t0_forward_valid_q <= {t0_forward_valid_q[TRAIN_FWD_DEPTH-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (branch[0]) begin
+      t3_set_q <= set;
+      t3_line_q <= '{tag: tag, entry: new_entry};
+      t3_way_known_q <= l1_forward_hit || retire_i.meta.l1_hit;
+      t3_way_q <= l1_forward_hit ? l1_forward_way : retire_i.meta.l1_way;
+      t3_l0_entry_q <= l0_entry;
+
+      // Shift the L1 buffer, resolving the way of the write in T3
+      l1_forward_q <= {
+        l1_forward_q[TRAIN_FWD_DEPTH-2:1],
+        l1_forward_newest,
+        l1_forward_t'{set: set, tag: tag, way: '0, entry: new_entry}
+      };
+    end else if (t3_l1_valid_q) begin
+      l1_forward_q[0].way <= l1_wr_way_i;
+    end
+
+    if (|cond) begin
+      t3_t0_row_q <= row;
+      t3_t0_mask_q <= cond;
+      t3_t0_ctr_q <= new_ctr;
+      t0_forward_q <= {
+        t0_forward_q[TRAIN_FWD_DEPTH-2:0], t0_forward_t'{row: row, mask: cond, ctr: new_ctr}
+      };
+    end
+  end
+
+  // Write the tables in T3
+  assign l0_wr_valid_o     = t3_l1_valid_q;
+  assign l0_wr_entry_o     = t3_l0_entry_q;
+  assign l1_wr_valid_o     = t3_l1_valid_q;
+  assign l1_wr_set_o       = t3_set_q;
+  assign l1_wr_line_o      = t3_line_q;
+  assign l1_wr_way_known_o = t3_way_known_q;
+  assign l1_wr_way_o       = t3_way_q;
+  assign t0_wr_valid_o     = t3_t0_valid_q;
+  assign t0_wr_row_o       = t3_t0_row_q;
+  assign t0_wr_mask_o      = t3_t0_mask_q;
+  assign t0_wr_ctr_o       = t3_t0_ctr_q;
+
+  `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
+  `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
+  `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
+
+endmodule

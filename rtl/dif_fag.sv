@@ -1,0 +1,57 @@
+// Fetch address generation
+
+`include "dif_assert.svh"
+
+module dif_fag
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Next address sources, of which the winner's source and block are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input win_t               win_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic               fire_i,
+    input logic [VADDR_W-1:0] pred_target_i,
+
+    // Start of the block in P1
+    output logic [   VADDR_W-1:0] start_o,
+    output logic [VADDR_HI_W-1:0] start_hi_o,
+    output logic                  restart_o,
+    output logic                  use_reset_vector_o
+);
+
+  logic [   VADDR_W-1:0] start_q;
+  logic [VADDR_HI_W-1:0] start_hi_q;
+  logic                  restart_q;
+  logic                  use_reset_vector_q;
+
+  // Select the next start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q            <= '0;
+      start_hi_q         <= '0;
+      restart_q          <= 1'b1;
+      use_reset_vector_q <= 1'b1;
+    end else if (win_i.valid) begin
+      start_q            <= win_i.target;
+      start_hi_q         <= win_i.target_hi;
+      restart_q          <= 1'b1;
+      use_reset_vector_q <= 1'b0;
+    end else if (fire_i) begin
+      start_q   <= pred_target_i;
+      restart_q <= 1'b0;
+    end
+  end
+
+  // Only the first block after a restart carries its own upper bits.
+  assign start_o            = start_q;
+  assign start_hi_o         = restart_q ? start_hi_q : {VADDR_HI_W{start_q[VADDR_W-1]}};
+  assign restart_o          = restart_q;
+  assign use_reset_vector_o = use_reset_vector_q;
+
+  `DIF_ASSERT_NEVER(FireOnWin_A, fire_i && win_i.valid, clk_i, rst_ni)
+  `DIF_ASSERT(StartEven_A, !start_q[0] || !restart_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,425 @@
+// Fetch target queue
+
+`include "dif_assert.svh"
+
+module dif_ftq
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation in P1
+    input  logic                         alloc_valid_i,
+    input  logic                         alloc_restart_i,
+    input  logic        [VADDR_HI_W-1:0] alloc_start_hi_i,
+    input  block_pred_t                  alloc_pred_i,
+    output logic                         alloc_ready_o,
+    output logic        [ FTQ_IDX_W-1:0] alloc_idx_o,
+
+    // Prediction rewrite and metadata from P2
+    input logic                        p2_write_i,
+    input logic        [FTQ_IDX_W-1:0] p2_idx_i,
+    input block_pred_t                 p2_pred_i,
+    input pred_meta_t                  p2_meta_i,
+
+    // Final mark from P3
+    input logic                 final_set_i,
+    input logic [FTQ_IDX_W-1:0] final_idx_i,
+
+    // Final prediction read
+    input  logic       [FTQ_IDX_W-1:0] final_rd_idx_i,
+    output ftq_final_t                 final_rd_o,
+
+    // Predecode information
+    input logic                     pd_info_valid_i,
+    input logic     [FTQ_IDX_W-1:0] pd_info_idx_i,
+    input pd_info_t                 pd_info_i,
+
+    // Redirect and override winner, of which only the block and the cut are used here
+    input  logic        [FTQ_IDX_W-1:0] redirect_idx_i,
+    output logic                        redirect_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  win_t                        win_i,
+    input  redirect_t                   redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  block_pred_t                 pd_pred_i,
+    output logic        [  FTQ_IDX_W:0] keep_o,
+
+    // Commit and retirement into training
+    input  logic                        commit_valid_i,
+    input  logic        [FTQ_IDX_W-1:0] commit_idx_i,
+    output logic                        commit_fire_o,
+    output logic                        retire_valid_o,
+    output ftq_retire_t                 retire_o,
+
+    // Fetch and prefetch requests
+    output logic       fetch_req_valid_o,
+    input  logic       fetch_req_ready_i,
+    output fetch_req_t fetch_req_o,
+    output logic       prefetch_req_valid_o,
+    input  logic       prefetch_req_ready_i,
+    output fetch_req_t prefetch_req_o,
+
+    // Occupancy
+    output logic [  FTQ_IDX_W-1:0] head_o,
+    output logic [    FTQ_IDX_W:0] count_o,
+    output logic [FTQ_ENTRIES-1:0] held_o
+);
+
+  localparam int unsigned CountW = FTQ_IDX_W + 1;
+  localparam logic [CountW-1:0] Entries = CountW'(FTQ_ENTRIES);
+
+  // Ring index a given number of entries after idx
+  function automatic logic [FTQ_IDX_W-1:0] ftq_add(logic [FTQ_IDX_W-1:0] idx,
+                                                   logic [CountW-1:0] distance);
+    logic [CountW:0] sum;
+    sum = {2'b00, idx} + {1'b0, distance};
+    if (sum >= (CountW + 1)'(2 * FTQ_ENTRIES)) begin
+      sum = sum - (CountW + 1)'(2 * FTQ_ENTRIES);
+    end else if (sum >= (CountW + 1)'(FTQ_ENTRIES)) begin
+      sum = sum - (CountW + 1)'(FTQ_ENTRIES);
+    end
+    return sum[FTQ_IDX_W-1:0];
+  endfunction
+
+  // Ring index before idx
+  function automatic logic [FTQ_IDX_W-1:0] ftq_prev(logic [FTQ_IDX_W-1:0] idx);
+    return (idx == '0) ? FTQ_IDX_W'(FTQ_ENTRIES - 1) : idx - 1'b1;
+  endfunction
+
+  // Entry storage
+  block_pred_t [FTQ_ENTRIES-1:0]                 pred_q;
+  logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0] start_hi_q;
+  logic        [FTQ_ENTRIES-1:0]                 restart_q;
+  logic        [FTQ_ENTRIES-1:0]                 final_q;
+  logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
+  pd_info_t    [FTQ_ENTRIES-1:0]                 pd_info_q;
+  logic        [FTQ_ENTRIES-1:0]                 held_q;
+
+  // Pointers and counts, the counts taken from the head
+  logic [FTQ_IDX_W-1:0] head_q, head_d;
+  logic [FTQ_IDX_W-1:0] tail_q, tail_d;
+  logic [CountW-1:0] count_q, count_d;
+  logic [CountW-1:0] sent_q, sent_d;
+  logic [CountW-1:0] ahead_q, ahead_d;
+  logic [FTQ_IDX_W-1:0] fetch_ptr_q, fetch_ptr_d;
+  logic [FTQ_IDX_W-1:0] prefetch_ptr_q, prefetch_ptr_d;
+
+  logic alloc_fire;
+  logic fetch_fire;
+  logic prefetch_fire;
+  logic from_queue;
+  logic bypass;
+  logic cut;
+  logic cut_backend;
+  logic cut_predecode;
+  logic keep_named;
+  logic cut_named;
+  logic free_named;
+  logic [FTQ_IDX_W-1:0] win_age;
+  logic [CountW-1:0] keep;
+  logic [CountW-1:0] count_next;
+  logic [CountW-1:0] sent_next;
+  logic [CountW-1:0] ahead_next;
+  logic [FTQ_IDX_W-1:0] youngest;
+  block_pred_t cut_pred;
+
+  // Allocation
+  assign alloc_ready_o = alloc_restart_i ? (count_q < Entries) : (count_q < Entries - 1'b1);
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && !win_i.valid;
+  assign alloc_idx_o = tail_q;
+
+  // Commit of the oldest entry
+  assign commit_fire_o = commit_valid_i && (count_q != '0) && (commit_idx_i == head_q);
+
+  // Hold off a redirect that would leave no entry for the next block. The
+  // reset gates the port directly, so it is closed in reset and open in the
+  // first cycle after, and its release is synchronous.
+  assign youngest = ftq_prev(tail_q);
+  assign redirect_ready_o = rst_ni && !((count_q == Entries) && (redirect_idx_i == youngest));
+
+  // Count the entries that the winner keeps. An override in P2 names the
+  // youngest entry, so it frees nothing here.
+  assign cut = win_i.valid && (count_q != '0) &&
+               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE));
+  assign cut_backend = cut && (win_i.src == RSRC_BACKEND);
+  assign cut_predecode = cut && (win_i.src == RSRC_PREDECODE);
+  assign keep_named    = (redirect_i.cause == CAUSE_MISPREDICT) ||
+                         (redirect_i.cause == CAUSE_FENCE_I) ||
+                         (redirect_i.cause == CAUSE_SFENCE_VMA);
+  assign win_age = ftq_age(win_i.ftq_idx, head_q);
+
+  // A commit of the named entry in the same cycle wins over freeing it, so
+  // the internal count keeps it for the commit to retire.
+  assign cut_named = cut_backend && !keep_named && (redirect_i.offset == '0);
+  assign free_named = cut_named && !(commit_fire_o && (win_age == '0));
+  assign keep = cut ? (CountW'(win_age) + CountW'(!free_named)) : count_q;
+  assign keep_o = cut ? (CountW'(win_age) + CountW'(!cut_named)) : count_q;
+
+  // Cut the named block per cause
+  always_comb begin
+    cut_pred = pred_q[win_i.ftq_idx];
+    if (keep_named) begin
+      cut_pred.end_offset = redirect_i.offset;
+      cut_pred.taken      = redirect_i.taken;
+      cut_pred.target     = redirect_i.target;
+    end else begin
+      cut_pred.end_offset = redirect_i.offset - 1'b1;
+      cut_pred.taken      = 1'b0;
+      cut_pred.target     = fall_through(cut_pred.start, redirect_i.offset - 1'b1);
+    end
+  end
+
+  // Offer the block in P1 when no older block waits. The offer does not wait
+  // for the winner, which would make the valid late. A block that a winner
+  // cancels is dropped by the fetch side under the same flush and is not
+  // counted as sent.
+  assign from_queue = sent_q < count_q;
+  assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o;
+
+  always_comb begin
+    if (from_queue) begin
+      fetch_req_o.ftq_idx  = fetch_ptr_q;
+      fetch_req_o.start    = pred_q[fetch_ptr_q].start;
+      fetch_req_o.start_hi = start_hi_q[fetch_ptr_q];
+      fetch_req_o.restart  = restart_q[fetch_ptr_q];
+    end else begin
+      fetch_req_o.ftq_idx  = tail_q;
+      fetch_req_o.start    = alloc_pred_i.start;
+      fetch_req_o.start_hi = alloc_start_hi_i;
+      fetch_req_o.restart  = alloc_restart_i;
+    end
+  end
+
+  assign fetch_req_valid_o = from_queue || bypass;
+  assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i && (from_queue || alloc_fire);
+
+  // Prefetch request ahead of the fetch pointer
+  assign prefetch_req_valid_o = ahead_q < count_q;
+  assign prefetch_req_o.ftq_idx = prefetch_ptr_q;
+  assign prefetch_req_o.start = pred_q[prefetch_ptr_q].start;
+  assign prefetch_req_o.start_hi = start_hi_q[prefetch_ptr_q];
+  assign prefetch_req_o.restart = restart_q[prefetch_ptr_q];
+  assign prefetch_fire = prefetch_req_valid_o && prefetch_req_ready_i;
+
+  // Update counts, then retire the head
+  always_comb begin
+    count_next = cut ? keep : count_q + CountW'(alloc_fire);
+    sent_next  = sent_q + CountW'(fetch_fire);
+    if (sent_next > count_next) begin
+      sent_next = count_next;
+    end
+    if (win_i.valid) begin
+      ahead_next = sent_next + 1'b1;
+    end else begin
+      ahead_next = ahead_q + CountW'(prefetch_fire);
+      if (ahead_next <= sent_next) begin
+        ahead_next = sent_next + 1'b1;
+      end
+    end
+
+    count_d = count_next;
+    sent_d  = sent_next;
+    ahead_d = ahead_next;
+    head_d  = head_q;
+    if (commit_fire_o) begin
+      count_d = count_next - 1'b1;
+      sent_d  = (sent_next != '0) ? sent_next - 1'b1 : '0;
+      ahead_d = ahead_next - 1'b1;
+      if (ahead_d <= sent_d) begin
+        ahead_d = sent_d + 1'b1;
+      end
+      head_d = ftq_next(head_q);
+    end
+
+    tail_d = tail_q;
+    if (cut) begin
+      tail_d = free_named ? win_i.ftq_idx : ftq_next(win_i.ftq_idx);
+    end else if (alloc_fire) begin
+      tail_d = ftq_next(tail_q);
+    end
+  end
+
+  // Move the pointers by one, or back to the tail or the head. They follow
+  // the counts without an adder around the ring.
+  always_comb begin
+    fetch_ptr_d = fetch_fire ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
+    if (cut && (sent_q + CountW'(fetch_fire) > keep)) begin
+      fetch_ptr_d = tail_d;
+    end
+    if (commit_fire_o && (sent_next == '0)) begin
+      fetch_ptr_d = head_d;
+    end
+
+    prefetch_ptr_d = prefetch_fire ? ftq_next(prefetch_ptr_q) : prefetch_ptr_q;
+    if (ahead_d == sent_d + 1'b1) begin
+      prefetch_ptr_d = ftq_next(fetch_ptr_d);
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      sent_q         <= '0;
+      ahead_q        <= CountW'(1);
+      fetch_ptr_q    <= '0;
+      prefetch_ptr_q <= FTQ_IDX_W'(1);
+    end else begin
+      head_q         <= head_d;
+      tail_q         <= tail_d;
+      count_q        <= count_d;
+      sent_q         <= sent_d;
+      ahead_q        <= ahead_d;
+      fetch_ptr_q    <= fetch_ptr_d;
+      prefetch_ptr_q <= prefetch_ptr_d;
+    end
+  end
+
+  // Keep per-entry state. The free entry at the tail is written every cycle,
+  // so only its held bit waits for the allocation decision, which comes late
+  // from P2.
+  for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
+    logic fill;
+    logic allocate;
+    logic flushed;
+    logic committed;
+
+    assign fill      = (tail_q == FTQ_IDX_W'(entry)) && !held_q[entry];
+    assign allocate  = alloc_fire && (tail_q == FTQ_IDX_W'(entry));
+    assign committed = commit_fire_o && (head_q == FTQ_IDX_W'(entry));
+    assign flushed   = cut && (CountW'(ftq_age(FTQ_IDX_W'(entry), head_q)) >= keep);
+
+    // Track ownership
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[entry] <= 1'b0;
+      end else if (allocate) begin
+        held_q[entry] <= 1'b1;
+      end else if (committed || flushed) begin
+        held_q[entry] <= 1'b0;
+      end
+    end
+
+    // Clear the flags of a new block, then set them as it moves on
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        final_q[entry]    <= 1'b0;
+        pd_valid_q[entry] <= 1'b0;
+        restart_q[entry]  <= 1'b0;
+      end else if (fill) begin
+        final_q[entry]    <= 1'b0;
+        pd_valid_q[entry] <= 1'b0;
+        restart_q[entry]  <= alloc_restart_i;
+      end else begin
+        if (final_set_i && (final_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
+          final_q[entry] <= 1'b1;
+        end
+        if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
+          pd_valid_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    // Write the prediction at the tail, then by the winner or P2
+    always_ff @(posedge clk_i) begin
+      if (fill) begin
+        pred_q[entry]     <= alloc_pred_i;
+        start_hi_q[entry] <= alloc_start_hi_i;
+      end else if (cut_backend && !free_named && (win_i.ftq_idx == FTQ_IDX_W'(entry))) begin
+        pred_q[entry] <= cut_pred;
+      end else if (cut_predecode && (win_i.ftq_idx == FTQ_IDX_W'(entry))) begin
+        pred_q[entry] <= pd_pred_i;
+      end else if (p2_write_i && (p2_idx_i == FTQ_IDX_W'(entry))) begin
+        pred_q[entry] <= p2_pred_i;
+      end
+    end
+
+    // Store predecode information
+    always_ff @(posedge clk_i) begin
+      if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
+        pd_info_q[entry] <= pd_info_i;
+      end
+    end
+  end
+
+  // Final prediction read, marked final in the P3 cycle itself
+  assign final_rd_o.valid = (final_rd_idx_i < FTQ_IDX_W'(FTQ_ENTRIES)) && held_q[final_rd_idx_i];
+  assign final_rd_o.final_pred = final_q[final_rd_idx_i] ||
+                                 (final_set_i && (final_idx_i == final_rd_idx_i));
+  assign final_rd_o.pred = pred_q[final_rd_idx_i];
+
+  // Prediction metadata for training
+  logic                       retire_valid_q;
+  logic       [FTQ_IDX_W-1:0] retire_idx_q;
+  pred_meta_t                 retire_meta;
+
+  dif_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(pred_meta_t))
+  ) u_meta (
+      .clk_i    (clk_i),
+      .rd_en_i  (commit_fire_o),
+      .rd_addr_i(commit_idx_i),
+      .rd_data_o(retire_meta),
+      .wr_en_i  (p2_write_i),
+      .wr_addr_i(p2_idx_i),
+      .wr_data_i(p2_meta_i),
+      .wr_mask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_idx_q   <= '0;
+    end else begin
+      retire_valid_q <= commit_fire_o;
+      if (commit_fire_o) begin
+        retire_idx_q <= commit_idx_i;
+      end
+    end
+  end
+
+  // The entry is read a cycle after its commit. Only a full wrap can reuse it,
+  // and that allocation writes at the end of this cycle.
+  assign retire_valid_o    = retire_valid_q;
+  assign retire_o.start    = pred_q[retire_idx_q].start;
+  assign retire_o.pd_valid = pd_valid_q[retire_idx_q];
+  assign retire_o.pd_info  = pd_info_q[retire_idx_q];
+  assign retire_o.meta     = retire_meta;
+
+  // Occupancy
+  assign head_o            = head_q;
+  assign count_o           = count_q;
+  assign held_o            = held_q;
+
+  // Every entry allocated free, then committed or flushed exactly once
+  `DIF_ASSERT(AllocFree_A, alloc_fire |-> !held_q[tail_q], clk_i, rst_ni)
+  `DIF_ASSERT(CommitHeld_A, commit_fire_o |-> held_q[commit_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(CountMatchesHeld_A, count_q == CountW'($countones(held_q)), clk_i, rst_ni)
+  `DIF_ASSERT(HeadHeld_A, (count_q != '0) |-> held_q[head_q], clk_i, rst_ni)
+  `DIF_ASSERT(TailFree_A, (count_q != Entries) |-> !held_q[tail_q], clk_i, rst_ni)
+  `DIF_ASSERT(SentInRange_A, sent_q <= count_q && ahead_q > sent_q, clk_i, rst_ni)
+  `DIF_ASSERT(FetchPtrMatches_A, fetch_ptr_q == ftq_add(head_q, sent_q), clk_i, rst_ni)
+  `DIF_ASSERT(PrefetchPtrMatches_A, prefetch_ptr_q == ftq_add(head_q, ahead_q), clk_i, rst_ni)
+  `DIF_ASSERT(NoAllocOnCut_A, !(cut && alloc_fire), clk_i, rst_ni)
+
+  // Protocol errors at the ports, ignored by the logic
+  `DIF_ASSERT(CommitOldest_A, commit_valid_i |-> commit_fire_o, clk_i, rst_ni)
+  `DIF_ASSERT(PdInfoHeld_A, pd_info_valid_i |-> held_q[pd_info_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(WinHeld_A, cut |-> held_q[win_i.ftq_idx], clk_i, rst_ni)
+  `DIF_ASSERT(OverrideYoungest_A,
+              win_i.valid && (win_i.src == RSRC_P2) |-> win_i.ftq_idx == youngest, clk_i, rst_ni)
+  `DIF_ASSERT(P2WriteHeld_A, p2_write_i |-> held_q[p2_idx_i], clk_i, rst_ni)
+
+  // Requests hold until taken or cut
+  `DIF_ASSERT(FetchReqKnown_A, !$isunknown(fetch_req_valid_o), clk_i, rst_ni)
+  `DIF_ASSERT(
+      FetchReqHeld_A,
+      fetch_req_valid_o && !fetch_req_ready_i && !win_i.valid && !commit_fire_o |=> fetch_req_valid_o,
+      clk_i, rst_ni)
+  `DIF_ASSERT(PrefetchBehindTail_A, prefetch_req_valid_o |-> held_q[prefetch_ptr_q], clk_i, rst_ni)
+
+endmodule

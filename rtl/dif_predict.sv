@@ -1,0 +1,285 @@
+// Prediction side
+
+`include "dif_assert.svh"
+
+module dif_predict
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Identity
+    input logic [   XLEN-1:0] hart_id_i,
+    input logic [VADDR_W-1:0] reset_vector_i,
+
+    // Back-end redirect and commit
+    input  logic      redirect_valid_i,
+    output logic      redirect_ready_o,
+    input  redirect_t redirect_i,
+    input  logic      commit_valid_i,
+    input  commit_t   commit_i,
+
+    // Fetch side
+    output logic                       fetch_req_valid_o,
+    input  logic                       fetch_req_ready_i,
+    output fetch_req_t                 fetch_req_o,
+    output logic                       prefetch_req_valid_o,
+    input  logic                       prefetch_req_ready_i,
+    output fetch_req_t                 prefetch_req_o,
+    output flush_t                     flush_o,
+    output logic       [FTQ_IDX_W-1:0] ftq_head_o,
+
+    // Delivery side
+    input  logic         [FTQ_IDX_W-1:0] final_rd_idx_i,
+    output ftq_final_t                   final_rd_o,
+    input  logic                         pd_info_valid_i,
+    input  logic         [FTQ_IDX_W-1:0] pd_info_idx_i,
+    input  pd_info_t                     pd_info_i,
+    input  logic                         pd_redirect_valid_i,
+    input  pd_redirect_t                 pd_redirect_i,
+
+    // Events and trace
+    output perf_events_t events_o,
+    output trace_t       trace_o
+);
+
+  // The hart ID is kept for the allocation LFSR seed of the tagged tables,
+  // which this build does not contain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [XLEN-1:0] hart_id_unused;
+  assign hart_id_unused = hart_id_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // L0 BTB
+  logic         [    VADDR_W-1:0] l0_start;
+  logic                           l0_hit;
+  l0_entry_t                      l0_entry;
+  logic                           l0_wr_valid;
+  l0_entry_t                      l0_wr_entry;
+
+  // L1 BTB
+  logic                           l1_rd_en;
+  logic         [   L1_SET_W-1:0] l1_rd_set;
+  l1_line_t     [    L1_WAYS-1:0] l1_lines;
+  logic         [    L1_WAYS-1:0] l1_valid;
+  logic                           l1_wr_valid;
+  logic         [   L1_SET_W-1:0] l1_wr_set;
+  l1_line_t                       l1_wr_line;
+  logic                           l1_wr_way_known;
+  logic         [   L1_WAY_W-1:0] l1_wr_way;
+  logic         [   L1_WAY_W-1:0] l1_wr_way_chosen;
+  logic                           l1_sweep;
+
+  // T0
+  logic                           t0_rd_en;
+  logic         [   T0_ROW_W-1:0] t0_rd_row;
+  t0_row_t                        t0_ctr;
+  logic                           t0_wr_valid;
+  logic         [   T0_ROW_W-1:0] t0_wr_row;
+  logic         [      SLOTS-1:0] t0_wr_mask;
+  t0_row_t                        t0_wr_ctr;
+
+  // Sweep
+  logic                           sweep_busy;
+  logic                           sweep_last;
+  logic         [   T0_ROW_W-1:0] sweep_row;
+
+  // FTQ
+  logic                           alloc_valid;
+  logic                           alloc_restart;
+  logic         [ VADDR_HI_W-1:0] alloc_start_hi;
+  block_pred_t                    alloc_pred;
+  logic                           alloc_ready;
+  logic         [  FTQ_IDX_W-1:0] alloc_idx;
+  logic                           p2_write;
+  logic         [  FTQ_IDX_W-1:0] p2_idx;
+  block_pred_t                    p2_pred;
+  pred_meta_t                     p2_meta;
+  logic                           final_set;
+  logic         [  FTQ_IDX_W-1:0] final_idx;
+  logic         [  FTQ_IDX_W-1:0] head;
+  logic         [    FTQ_IDX_W:0] count;
+  logic         [FTQ_ENTRIES-1:0] held;
+  logic         [    FTQ_IDX_W:0] keep;
+  win_t                           win;
+  logic                           commit_fire;
+  logic                           retire_valid;
+  ftq_retire_t                    retire;
+
+  // Pipeline outputs
+  perf_events_t                   bpu_events;
+  trace_t                         bpu_trace;
+
+  dif_bpu u_bpu (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .reset_vector_i     (reset_vector_i),
+      .sweep_busy_i       (sweep_busy),
+      .sweep_last_i       (sweep_last),
+      .l0_start_o         (l0_start),
+      .l0_hit_i           (l0_hit),
+      .l0_entry_i         (l0_entry),
+      .l1_rd_en_o         (l1_rd_en),
+      .l1_rd_set_o        (l1_rd_set),
+      .l1_lines_i         (l1_lines),
+      .l1_valid_i         (l1_valid),
+      .t0_rd_en_o         (t0_rd_en),
+      .t0_rd_row_o        (t0_rd_row),
+      .t0_ctr_i           (t0_ctr),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_restart_o    (alloc_restart),
+      .alloc_start_hi_o   (alloc_start_hi),
+      .alloc_pred_o       (alloc_pred),
+      .alloc_ready_i      (alloc_ready),
+      .alloc_idx_i        (alloc_idx),
+      .p2_write_o         (p2_write),
+      .p2_idx_o           (p2_idx),
+      .p2_pred_o          (p2_pred),
+      .p2_meta_o          (p2_meta),
+      .final_set_o        (final_set),
+      .final_idx_o        (final_idx),
+      .head_i             (head),
+      .count_i            (count),
+      .held_i             (held),
+      .keep_i             (keep),
+      .redirect_valid_i   (redirect_valid_i),
+      .redirect_ready_i   (redirect_ready_o),
+      .redirect_i         (redirect_i),
+      .pd_redirect_valid_i(pd_redirect_valid_i),
+      .pd_redirect_i      (pd_redirect_i),
+      .win_o              (win),
+      .flush_o            (flush_o),
+      .events_o           (bpu_events),
+      .trace_o            (bpu_trace)
+  );
+
+  dif_ftq u_ftq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_restart_i     (alloc_restart),
+      .alloc_start_hi_i    (alloc_start_hi),
+      .alloc_pred_i        (alloc_pred),
+      .alloc_ready_o       (alloc_ready),
+      .alloc_idx_o         (alloc_idx),
+      .p2_write_i          (p2_write),
+      .p2_idx_i            (p2_idx),
+      .p2_pred_i           (p2_pred),
+      .p2_meta_i           (p2_meta),
+      .final_set_i         (final_set),
+      .final_idx_i         (final_idx),
+      .final_rd_idx_i      (final_rd_idx_i),
+      .final_rd_o          (final_rd_o),
+      .pd_info_valid_i     (pd_info_valid_i),
+      .pd_info_idx_i       (pd_info_idx_i),
+      .pd_info_i           (pd_info_i),
+      .redirect_idx_i      (redirect_i.ftq_idx),
+      .redirect_ready_o    (redirect_ready_o),
+      .win_i               (win),
+      .redirect_i          (redirect_i),
+      .pd_pred_i           (pd_redirect_i.pred),
+      .keep_o              (keep),
+      .commit_valid_i      (commit_valid_i),
+      .commit_idx_i        (commit_i.ftq_idx),
+      .commit_fire_o       (commit_fire),
+      .retire_valid_o      (retire_valid),
+      .retire_o            (retire),
+      .fetch_req_valid_o   (fetch_req_valid_o),
+      .fetch_req_ready_i   (fetch_req_ready_i),
+      .fetch_req_o         (fetch_req_o),
+      .prefetch_req_valid_o(prefetch_req_valid_o),
+      .prefetch_req_ready_i(prefetch_req_ready_i),
+      .prefetch_req_o      (prefetch_req_o),
+      .head_o              (head),
+      .count_o             (count),
+      .held_o              (held)
+  );
+
+  dif_bpu_train u_train (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .commit_fire_i    (commit_fire),
+      .commit_i         (commit_i),
+      .retire_valid_i   (retire_valid),
+      .retire_i         (retire),
+      .l0_wr_valid_o    (l0_wr_valid),
+      .l0_wr_entry_o    (l0_wr_entry),
+      .l1_wr_valid_o    (l1_wr_valid),
+      .l1_wr_set_o      (l1_wr_set),
+      .l1_wr_line_o     (l1_wr_line),
+      .l1_wr_way_known_o(l1_wr_way_known),
+      .l1_wr_way_o      (l1_wr_way),
+      .l1_wr_way_i      (l1_wr_way_chosen),
+      .t0_wr_valid_o    (t0_wr_valid),
+      .t0_wr_row_o      (t0_wr_row),
+      .t0_wr_mask_o     (t0_wr_mask),
+      .t0_wr_ctr_o      (t0_wr_ctr),
+      .sweep_busy_o     (sweep_busy),
+      .sweep_last_o     (sweep_last),
+      .l1_sweep_o       (l1_sweep),
+      .sweep_row_o      (sweep_row)
+  );
+
+  dif_l0_btb u_l0_btb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_start_i(l0_start),
+      .lookup_hit_o  (l0_hit),
+      .lookup_entry_o(l0_entry),
+      .wr_valid_i    (l0_wr_valid),
+      .wr_entry_i    (l0_wr_entry)
+  );
+
+  dif_btb_l1 u_btb_l1 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_en_i       (l1_rd_en),
+      .rd_set_i      (l1_rd_set),
+      .rd_lines_o    (l1_lines),
+      .rd_valid_o    (l1_valid),
+      .wr_valid_i    (l1_wr_valid),
+      .wr_set_i      (l1_wr_set),
+      .wr_line_i     (l1_wr_line),
+      .wr_way_known_i(l1_wr_way_known),
+      .wr_way_i      (l1_wr_way),
+      .wr_way_o      (l1_wr_way_chosen),
+      .sweep_i       (l1_sweep),
+      .sweep_set_i   (sweep_row[L1_SET_W-1:0])
+  );
+
+  dif_bimodal u_bimodal (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_en_i    (t0_rd_en),
+      .rd_row_i   (t0_rd_row),
+      .rd_ctr_o   (t0_ctr),
+      .wr_valid_i (t0_wr_valid),
+      .wr_row_i   (t0_wr_row),
+      .wr_mask_i  (t0_wr_mask),
+      .wr_ctr_i   (t0_wr_ctr),
+      .sweep_i    (sweep_busy),
+      .sweep_row_i(sweep_row)
+  );
+
+  assign ftq_head_o = head;
+
+  // Events
+  always_comb begin
+    events_o                 = bpu_events;
+    events_o.block_committed = commit_fire;
+  end
+
+  // Trace
+  always_comb begin
+    trace_o             = bpu_trace;
+    trace_o.train_valid = commit_fire;
+    trace_o.train_idx   = commit_i.ftq_idx;
+    trace_o.head        = head;
+    trace_o.sweep_busy  = sweep_busy;
+  end
+
+  `DIF_ASSERT_KNOWN(RedirectReadyKnown_A, redirect_ready_o, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(PrefetchValidKnown_A, prefetch_req_valid_o, clk_i, rst_ni)
+
+endmodule

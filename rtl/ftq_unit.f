@@ -1,0 +1,3 @@
+rtl/dif_pkg.sv
+rtl/dif_ram_1r1w.sv
+rtl/dif_ftq.sv

@@ -1,0 +1,10 @@
+rtl/dif_pkg.sv
+rtl/dif_ram_1r1w.sv
+rtl/dif_fag.sv
+rtl/dif_l0_btb.sv
+rtl/dif_btb_l1.sv
+rtl/dif_bimodal.sv
+rtl/dif_ftq.sv
+rtl/dif_bpu.sv
+rtl/dif_bpu_train.sv
+rtl/dif_predict.sv
