@@ -1,0 +1,497 @@
+// Predecode (F3)
+
+`include "dif_assert.svh"
+
+module dif_predecode
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        resp_valid_i,
+    output logic        resp_ready_o,
+    input  fetch_resp_t resp_i,
+
+    input flush_t                 flush_i,
+    input logic   [FTQ_IDX_W-1:0] ftq_head_i,
+
+    output logic       [FTQ_IDX_W-1:0] final_rd_idx_o,
+    input  ftq_final_t                 final_rd_i,
+
+    output logic                         pd_info_valid_o,
+    output logic         [FTQ_IDX_W-1:0] pd_info_idx_o,
+    output pd_info_t                     pd_info_o,
+    output logic                         pd_redirect_valid_o,
+    output pd_redirect_t                 pd_redirect_o,
+
+    output logic      block_valid_o,
+    input  logic      block_ready_i,
+    output pd_block_t block_o
+);
+
+  localparam logic [OFFSET_W-1:0] LAST_PARCEL = OFFSET_W'(PARCELS - 1);
+
+  // Branch kind of a compressed parcel
+  function automatic br_kind_e rvc_kind(logic [PARCEL_W-1:0] p);
+    br_kind_e kind;
+    kind = BR_NONE;
+    if (p[1:0] == 2'b01 && p[15:13] == 3'b101) begin
+      kind = BR_JUMP;
+    end else if (p[1:0] == 2'b01 && p[15:14] == 2'b11) begin
+      kind = BR_COND;
+    end else if (p[1:0] == 2'b10 && p[15:13] == 3'b100 && p[11:7] != 5'd0 && p[6:2] == 5'd0) begin
+      if (p[12]) kind = BR_ICALL;
+      else if (p[11:7] == 5'd1 || p[11:7] == 5'd5) kind = BR_RET;
+      else kind = BR_IJUMP;
+    end
+    return kind;
+  endfunction
+
+  // Offset of C.J, C.BEQZ and C.BNEZ
+  function automatic logic [31:0] rvc_imm(logic [PARCEL_W-1:2] p);
+    if (p[15:13] == 3'b101) begin
+      return {{20{p[12]}}, p[12], p[8], p[10:9], p[6], p[7], p[2], p[11], p[5:3], 1'b0};
+    end
+    return {{23{p[12]}}, p[12], p[6:5], p[2], p[11:10], p[4:3], 1'b0};
+  endfunction
+
+  // Branch kind of a 32-bit encoding
+  function automatic br_kind_e inst_kind(logic [19:0] inst);
+    logic     rd_link;
+    logic     rs1_link;
+    br_kind_e kind;
+    rd_link  = inst[11:7] == 5'd1 || inst[11:7] == 5'd5;
+    rs1_link = inst[19:15] == 5'd1 || inst[19:15] == 5'd5;
+    kind     = BR_NONE;
+    case (inst[6:0])
+      7'b1101111: kind = rd_link ? BR_CALL : BR_JUMP;
+      7'b1100111: begin
+        if (inst[14:12] == 3'b000) begin
+          if (rd_link) kind = BR_ICALL;
+          else if (rs1_link) kind = BR_RET;
+          else kind = BR_IJUMP;
+        end
+      end
+      7'b1100011: if (inst[14:13] != 2'b01) kind = BR_COND;
+      default: kind = BR_NONE;
+    endcase
+    return kind;
+  endfunction
+
+  // Offset of JAL and the conditional branches
+  function automatic logic [31:0] inst_imm(logic [31:7] inst, logic jal);
+    if (jal) begin
+      return {{11{inst[31]}}, inst[31], inst[19:12], inst[20], inst[30:21], 1'b0};
+    end
+    return {{19{inst[31]}}, inst[31], inst[7], inst[30:25], inst[11:8], 1'b0};
+  endfunction
+
+  function automatic logic is_direct(br_kind_e kind);
+    return kind == BR_COND || kind == BR_JUMP || kind == BR_CALL;
+  endfunction
+
+  function automatic logic is_jump(br_kind_e kind);
+    return kind == BR_JUMP || kind == BR_CALL;
+  endfunction
+
+  // F3 register and carry state
+  logic                        f3_valid_q;
+  // The physical page and page-cross flag serve the micro-op cache, which is not built
+  /* verilator lint_off UNUSEDSIGNAL */
+  fetch_resp_t                 f3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        carry_valid_q;
+  logic        [ PARCEL_W-1:0] carry_parcel_q;
+  logic        [  VADDR_W-1:0] carry_start_q;
+  logic        [FTQ_IDX_W-1:0] carry_owner_q;
+
+  logic                        running_q;
+  logic                        f3_final;
+  logic                        f3_drop;
+  logic                        f3_leave;
+  logic                        f3_pass;
+
+  assign final_rd_idx_o = f3_q.ftq_idx;
+  assign f3_final       = final_rd_i.valid && final_rd_i.final_pred;
+  assign f3_drop        = flush_drops(flush_i, ftq_head_i, f3_q.ftq_idx);
+  assign f3_leave       = f3_valid_q && f3_final && block_ready_i;
+  assign f3_pass        = f3_leave && !f3_drop;
+  assign resp_ready_o   = running_q && (!f3_valid_q || f3_leave);
+
+  // Accept nothing until the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_valid_q <= 1'b0;
+      f3_q       <= '0;
+    end else begin
+      if (resp_ready_o) begin
+        f3_valid_q <= resp_valid_i && !flush_drops(flush_i, ftq_head_i, resp_i.ftq_idx);
+      end else if (f3_drop) begin
+        f3_valid_q <= 1'b0;
+      end
+      if (resp_valid_i && resp_ready_o) f3_q <= resp_i;
+    end
+  end
+
+  // Zero the parcels of a faulting part
+  logic [PARCELS-1:0]               parcel_fault;
+  logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
+  logic [PARCELS-1:0]               parcel_rvc;
+
+  always_comb begin
+    for (int p = 0; p < PARCELS; p++) begin
+      parcel_fault[p] = ((OFFSET_W + 1)'(p) < f3_q.split) ? f3_q.fault_lo.valid : f3_q.fault_hi.valid;
+      parcels[p] = parcel_fault[p] ? '0 : f3_q.parcels[p];
+      parcel_rvc[p] = parcels[p][1:0] != 2'b11;
+    end
+  end
+
+  // Find instruction boundaries
+  logic               carry_in;
+  logic [PARCELS-1:0] inst_start;
+  logic [PARCELS-1:0] inst_end;
+  logic [PARCELS-1:0] inst_rvc;
+
+  // A restart block may take the carry, because the successor of an override falls through
+  assign carry_in = carry_valid_q && f3_q.start == carry_start_q;
+
+  always_comb begin
+    logic starts;
+    starts = !carry_in;
+    for (int p = 0; p < PARCELS; p++) begin
+      inst_start[p] = starts;
+      starts        = !starts || parcel_rvc[p];
+    end
+    for (int p = 0; p < PARCELS; p++) begin
+      inst_end[p] = !inst_start[p] || parcel_rvc[p];
+      inst_rvc[p] = inst_start[p] && parcel_rvc[p];
+    end
+  end
+
+  // Decode branch kind and direct target per end parcel
+  br_kind_e [PARCELS-1:0]              end_kind;
+  logic     [PARCELS-1:0][VADDR_W-1:0] end_target;
+  logic     [PARCELS-1:0]              fault_end;
+  logic     [PARCELS-1:0]              checked;
+
+  always_comb begin
+    logic [31:0] inst;
+    logic [31:0] offset;
+    logic        clean;
+    inst   = '0;
+    offset = '0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (inst_rvc[e]) begin
+        end_kind[e] = rvc_kind(parcels[e]);
+        offset      = rvc_imm(parcels[e][PARCEL_W-1:2]) + 2 * e;
+      end else begin
+        inst        = (e == 0) ? {parcels[0], carry_parcel_q} : {parcels[e], parcels[(e+PARCELS-1)%PARCELS]};
+        end_kind[e] = inst_kind(inst[19:0]);
+        offset = inst_imm(inst[31:7], inst[2]) + 2 * e - 2;
+      end
+      if (!inst_end[e]) end_kind[e] = BR_NONE;
+      end_target[e] = f3_q.start + {{(VADDR_W - 32) {offset[31]}}, offset};
+      fault_end[e]  = inst_end[e] && parcel_fault[e];
+    end
+
+    // Corrections stop at the first faulting instruction
+    clean = 1'b1;
+    for (int e = 0; e < PARCELS; e++) begin
+      clean      = clean && !fault_end[e];
+      checked[e] = clean;
+    end
+  end
+
+  // Check the final prediction
+  block_pred_t                pred;
+  logic        [OFFSET_W-1:0] pred_end;
+  logic                       taken_slot_valid;
+  logic                       taken_slot;
+  logic                       r1_valid;
+  logic        [OFFSET_W-1:0] r1_offset;
+  logic                       r2_valid;
+  logic        [   SLOTS-1:0] r3_slot;
+  logic                       r3_valid;
+  logic                       r3_index;
+  logic        [OFFSET_W-1:0] r3_offset;
+  logic                       pick_r1;
+  logic                       pick_r3;
+  logic                       correct;
+
+  assign pred     = final_rd_i.pred;
+  assign pred_end = pred.end_offset;
+
+  always_comb begin
+    taken_slot_valid = 1'b0;
+    taken_slot       = 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (pred.taken && pred.slots[s].valid && pred.slots[s].taken && pred.slots[s].offset == pred_end) begin
+        taken_slot_valid = 1'b1;
+        taken_slot       = 1'(s);
+      end
+    end
+
+    // Missed direct jump or call
+    r1_valid  = 1'b0;
+    r1_offset = '0;
+    for (int e = PARCELS - 1; e >= 0; e--) begin
+      if (checked[e] && OFFSET_W'(e) <= pred_end && is_jump(
+              end_kind[e]
+          ) && !(taken_slot_valid && OFFSET_W'(e) == pred_end &&
+                 pred.slots[taken_slot].kind == end_kind[e])) begin
+        r1_valid  = 1'b1;
+        r1_offset = OFFSET_W'(e);
+      end
+    end
+
+    // Wrong direct target of the taken slot
+    r2_valid = taken_slot_valid && checked[pred_end] &&
+               pred.slots[taken_slot].kind == end_kind[pred_end] &&
+               is_direct(end_kind[pred_end]) && end_target[pred_end] != pred.target;
+
+    // Slot where no instruction of its kind ends
+    for (int s = 0; s < SLOTS; s++) begin
+      r3_slot[s] = pred.slots[s].valid && pred.slots[s].offset <= pred_end &&
+                   checked[pred.slots[s].offset] &&
+                   end_kind[pred.slots[s].offset] != pred.slots[s].kind;
+    end
+    r3_valid  = |r3_slot;
+    r3_index  = !r3_slot[0];
+    r3_offset = pred.slots[r3_index].offset;
+
+    pick_r1   = r1_valid && (!r3_valid || r1_offset <= r3_offset);
+    pick_r3   = r3_valid && !pick_r1;
+    correct   = r1_valid || r2_valid || r3_valid;
+  end
+
+  // Build the corrected prediction
+  block_pred_t                corr;
+  slot_pred_t                 other;
+  logic                       other_valid;
+  logic                       other_ends;
+  logic                       next_valid;
+  logic        [OFFSET_W-1:0] next_offset;
+
+  always_comb begin
+    corr        = pred;
+    other       = pred.slots[!r3_index];
+    other_valid = 1'b0;
+    other_ends  = 1'b0;
+    next_valid  = 1'b0;
+    next_offset = LAST_PARCEL;
+
+    // Next direct jump after a removed slot
+    for (int e = PARCELS - 1; e >= 0; e--) begin
+      if (OFFSET_W'(e) > r3_offset && is_jump(end_kind[e])) begin
+        next_valid  = 1'b1;
+        next_offset = OFFSET_W'(e);
+      end
+    end
+
+    if (pick_r1) begin
+      corr.end_offset = r1_offset;
+      corr.taken      = 1'b1;
+      corr.target     = end_target[r1_offset];
+      corr.tgt_src    = TGT_BTB;
+      if (pred.slots[0].valid && pred.slots[0].offset < r1_offset) begin
+        corr.slots[1] = '{
+            valid: 1'b1,
+            kind: end_kind[r1_offset],
+            offset: r1_offset,
+            rvc: inst_rvc[r1_offset],
+            taken: 1'b1
+        };
+        corr.dir_src[1] = DIR_NONE;
+      end else begin
+        corr.slots[0] = '{
+            valid: 1'b1,
+            kind: end_kind[r1_offset],
+            offset: r1_offset,
+            rvc: inst_rvc[r1_offset],
+            taken: 1'b1
+        };
+        corr.slots[1] = '0;
+        corr.dir_src[0] = DIR_NONE;
+        corr.dir_src[1] = DIR_NONE;
+      end
+    end else if (pick_r3) begin
+      // The remaining slot is kept as predicted, a conditional one beyond the old end as not taken
+      other_ends  = r3_index == 1'b0 && other.valid && other.taken && taken_slot_valid &&
+                    taken_slot == 1'b1;
+      other_valid = other.valid && (other_ends || other.kind == BR_COND);
+      if (other_valid && !other_ends) other.taken = 1'b0;
+      if (next_valid && other_valid && other.offset >= next_offset) other_ends = 1'b0;
+      if (next_valid && other_valid && other.offset >= next_offset) other_valid = 1'b0;
+
+      corr.slots[0]   = other_valid ? other : '0;
+      corr.slots[1]   = '0;
+      corr.dir_src[0] = other_valid ? pred.dir_src[!r3_index] : DIR_NONE;
+      corr.dir_src[1] = DIR_NONE;
+      if (other_ends) begin
+        corr.end_offset = other.offset;
+        corr.taken      = 1'b1;
+        corr.target     = pred.target;
+      end else if (next_valid) begin
+        corr.end_offset = next_offset;
+        corr.taken = 1'b1;
+        corr.target = end_target[next_offset];
+        corr.tgt_src = TGT_BTB;
+        corr.slots[other_valid] = '{
+            valid: 1'b1,
+            kind: end_kind[next_offset],
+            offset: next_offset,
+            rvc: inst_rvc[next_offset],
+            taken: 1'b1
+        };
+      end else begin
+        corr.end_offset = LAST_PARCEL;
+        corr.taken      = 1'b0;
+        corr.target     = f3_q.start + VADDR_W'(BLOCK_BYTES);
+      end
+    end else if (r2_valid) begin
+      corr.target  = end_target[pred_end];
+      corr.tgt_src = TGT_BTB;
+    end
+    if (correct) corr.btb_src = SRC_PREDECODE;
+  end
+
+  // Gather the training summary up to the corrected end
+  logic     [PARCELS-1:0] end_mask;
+  logic     [PARCELS-1:0] block_end;
+  logic     [PARCELS-1:0] branch_end;
+  pd_info_t               info;
+
+  always_comb begin
+    int found;
+    for (int e = 0; e < PARCELS; e++) begin
+      end_mask[e] = OFFSET_W'(e) <= corr.end_offset;
+    end
+    block_end  = inst_end & end_mask;
+    branch_end = '0;
+    for (int e = 0; e < PARCELS; e++) begin
+      branch_end[e] = block_end[e] && end_kind[e] != BR_NONE;
+    end
+
+    info          = '0;
+    info.inst_end = block_end;
+    info.br_end   = branch_end;
+    found         = 0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (branch_end[e]) begin
+        if (found < SLOTS) begin
+          info.first[found] = '{
+              valid: 1'b1,
+              kind: end_kind[e],
+              offset: OFFSET_W'(e),
+              rvc: inst_rvc[e],
+              target: is_direct(end_kind[e]) ? end_target[e] : '0
+          };
+        end else begin
+          info.more = 1'b1;
+        end
+        found++;
+      end
+    end
+  end
+
+  // Hand the block to the aligner
+  logic carry_out;
+
+  assign carry_out     = !corr.taken && !inst_end[corr.end_offset];
+  assign block_valid_o = f3_valid_q && f3_final && !f3_drop;
+
+  always_comb begin
+    block_o              = '0;
+    block_o.ftq_idx      = f3_q.ftq_idx;
+    block_o.start        = f3_q.start;
+    block_o.start_hi     = f3_q.start_hi;
+    block_o.parcels      = parcels;
+    block_o.carry_in     = carry_in;
+    block_o.carry_parcel = carry_parcel_q;
+    block_o.inst_end     = block_end;
+    block_o.inst_rvc     = inst_rvc;
+    block_o.parcel_fault = parcel_fault;
+    block_o.split        = f3_q.split;
+    block_o.cause_lo     = f3_q.fault_lo.cause;
+    block_o.cause_hi     = f3_q.fault_hi.cause;
+    block_o.end_offset   = corr.end_offset;
+    block_o.taken        = corr.taken;
+    block_o.target       = corr.target;
+  end
+
+  // Keep the first half of an instruction that ends in the next block
+  logic carry_flushed;
+
+  // Test the block after the owner, because the owner may have been committed already
+  assign carry_flushed = flush_drops(
+      flush_i, ftq_head_i, ftq_next(carry_owner_q)
+  ) && !(flush_i.valid && !flush_i.all && flush_i.ftq_idx == carry_owner_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_valid_q  <= 1'b0;
+      carry_parcel_q <= '0;
+      carry_start_q  <= '0;
+      carry_owner_q  <= '0;
+    end else if (f3_pass) begin
+      carry_valid_q  <= carry_out;
+      carry_parcel_q <= parcels[corr.end_offset];
+      carry_start_q  <= corr.target;
+      carry_owner_q  <= f3_q.ftq_idx;
+    end else if (carry_flushed) begin
+      carry_valid_q <= 1'b0;
+    end
+  end
+
+  // Register training data and the correction
+  logic                         info_valid_q;
+  logic         [FTQ_IDX_W-1:0] info_idx_q;
+  pd_info_t                     info_q;
+  logic                         redirect_valid_q;
+  pd_redirect_t                 redirect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_valid_q     <= 1'b0;
+      info_idx_q       <= '0;
+      info_q           <= '0;
+      redirect_valid_q <= 1'b0;
+      redirect_q       <= '0;
+    end else begin
+      info_valid_q     <= f3_pass;
+      redirect_valid_q <= f3_pass && correct;
+      if (f3_pass) begin
+        info_idx_q         <= f3_q.ftq_idx;
+        info_q             <= info;
+        redirect_q.ftq_idx <= f3_q.ftq_idx;
+        redirect_q.pred    <= corr;
+      end
+    end
+  end
+
+  // Withhold training data for a block dropped in the same cycle
+  assign pd_info_valid_o     = info_valid_q && !flush_drops(flush_i, ftq_head_i, info_idx_q);
+  assign pd_info_idx_o       = info_idx_q;
+  assign pd_info_o           = info_q;
+  assign pd_redirect_valid_o = redirect_valid_q;
+  assign pd_redirect_o       = redirect_q;
+
+  // Assertions
+  `DIF_ASSERT(RespHeld_A, f3_valid_q && !f3_leave && !f3_drop |=> f3_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(OneCorrection_A, redirect_valid_q |-> info_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(SplitRange_A, f3_valid_q |-> f3_q.split <= (OFFSET_W + 1)'(PARCELS), clk_i, rst_ni)
+  `DIF_ASSERT(
+      CorrSlotsOrdered_A,
+      f3_pass && correct && corr.slots[1].valid |-> corr.slots[0].valid && corr.slots[0].offset < corr.slots[1].offset,
+      clk_i, rst_ni)
+  `DIF_ASSERT(
+      FinalStable_A,
+      f3_valid_q && f3_final && !f3_leave && !flush_i.valid |=> final_rd_i.final_pred && final_rd_i.pred == $past
+      (final_rd_i.pred), clk_i, rst_ni)
+
+endmodule

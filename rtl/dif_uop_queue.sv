@@ -1,0 +1,140 @@
+// Micro-op queue and rename bus register (F6)
+
+`include "dif_assert.svh"
+
+module dif_uop_queue
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input flush_t                 flush_i,
+    input logic   [FTQ_IDX_W-1:0] ftq_head_i,
+
+    input  logic [DECODE_WIDTH-1:0] in_valid_i,
+    input  uop_t [DECODE_WIDTH-1:0] in_uops_i,
+    output logic                    in_ready_o,
+
+    output logic [BUS_SLOTS-1:0] uop_valid_o,
+    output uop_t [BUS_SLOTS-1:0] uop_o,
+    input  logic                 uop_ready_i
+);
+
+  function automatic logic [UOPQ_PTR_W-1:0] wrap(logic [UOPQ_PTR_W:0] ptr);
+    return (ptr >= (UOPQ_PTR_W + 1)'(UOPQ_ENTRIES)) ? UOPQ_PTR_W'(ptr - (UOPQ_PTR_W + 1)'(UOPQ_ENTRIES))
+                                                     : UOPQ_PTR_W'(ptr);
+  endfunction
+
+  uop_t [UOPQ_ENTRIES-1:0] mem_q;
+  logic [UOPQ_PTR_W-1:0]   head_q;
+  logic [UOPQ_CNT_W-1:0]   count_q;
+  logic [BUS_SLOTS-1:0]    out_valid_q;
+  uop_t [BUS_SLOTS-1:0]    out_q;
+
+  // Accept a decode group only while a whole one fits
+  assign in_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
+
+  // Pack the incoming lanes that survive a flush
+  uop_t [DECODE_WIDTH-1:0] in_pack;
+  logic [DECODE_CNT_W-1:0] in_count;
+
+  always_comb begin
+    int packed_lanes;
+    in_pack      = '0;
+    packed_lanes = 0;
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      if (in_valid_i[k] && !flush_drops(flush_i, ftq_head_i, in_uops_i[k].ftq_idx)) begin
+        in_pack[packed_lanes] = in_uops_i[k];
+        packed_lanes++;
+      end
+    end
+    in_count = DECODE_CNT_W'(packed_lanes);
+  end
+
+  // Apply a flush to the stored entries and the bus group
+  logic [ BUS_SLOTS-1:0] out_keep;
+  logic [UOPQ_CNT_W-1:0] kept;
+
+  always_comb begin
+    for (int j = 0; j < BUS_SLOTS; j++) begin
+      out_keep[j] = out_valid_q[j] && !flush_drops(flush_i, ftq_head_i, out_q[j].ftq_idx);
+    end
+    kept = '0;
+    for (int j = 0; j < UOPQ_ENTRIES; j++) begin
+      if (UOPQ_CNT_W'(j) < count_q && !flush_drops(
+              flush_i, ftq_head_i, mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))].ftq_idx
+          )) begin
+        kept = kept + 1'b1;
+      end
+    end
+  end
+
+  // Refill the bus group from the queue, then from the decode group
+  logic                 load;
+  logic [ UOPQ_CNT_W:0] total;
+  logic [BUS_CNT_W-1:0] fill;
+  logic [BUS_SLOTS-1:0] out_valid_d;
+  uop_t [BUS_SLOTS-1:0] out_d;
+
+  assign load  = !(|out_keep) || uop_ready_i;
+  assign total = (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_count);
+  assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
+
+  always_comb begin
+    int from_input;
+    from_input  = 0;
+    out_valid_d = out_keep;
+    out_d       = out_q;
+    if (load) begin
+      for (int j = 0; j < BUS_SLOTS; j++) begin
+        out_valid_d[j] = BUS_CNT_W'(j) < fill;
+        from_input     = j - int'(kept);
+        if (UOPQ_CNT_W'(j) < kept) begin
+          out_d[j] = mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
+        end else if (from_input >= 0 && from_input < DECODE_WIDTH) begin
+          out_d[j] = in_pack[from_input];
+        end else begin
+          out_d[j] = '0;
+        end
+      end
+    end
+  end
+
+  // Append the decode group and retire what the bus took
+  logic [BUS_CNT_W-1:0] pop;
+
+  assign pop = load ? fill : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_q       <= '0;
+      head_q      <= '0;
+      count_q     <= '0;
+      out_valid_q <= '0;
+      out_q       <= '0;
+    end else begin
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        if (DECODE_CNT_W'(k) < in_count) begin
+          mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(count_q)+(UOPQ_PTR_W+1)'(k))] <= in_pack[k];
+        end
+      end
+      head_q      <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
+      count_q     <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
+      out_valid_q <= out_valid_d;
+      out_q       <= out_d;
+    end
+  end
+
+  assign uop_valid_o = out_valid_q;
+  assign uop_o       = out_q;
+
+  // Assertions
+  `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
+  `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
+  `DIF_ASSERT(QueueInOnlyWhenReady_A, |in_valid_i |-> in_ready_o, clk_i, rst_ni)
+  `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
+  `DIF_ASSERT(BusContiguous_A, ((uop_valid_o + 1'b1) & uop_valid_o) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(BusHeld_A, |uop_valid_o && !uop_ready_i && !flush_i.valid |=> uop_valid_o == $past
+                         (uop_valid_o) && uop_o == $past(uop_o), clk_i, rst_ni)
+
+endmodule
