@@ -125,7 +125,9 @@ predicted-taken branch, or at the end offset recorded by its BTB entry, or
 after its 16th parcel. An instruction belongs to the block that holds its
 last parcel. A 32-bit instruction that starts in parcel 15 therefore belongs
 to the next block, which then has a carry-in. The first block after a
-redirect or a taken branch never has one. Every offset at the ports is the
+back-end redirect or a taken branch never has one. The first block after an
+override or a predecode redirect can have one, when the corrected block
+falls through to it. Every offset at the ports is the
 offset of an instruction's last parcel from its block's start, from 0
 to 15.
 
@@ -211,7 +213,8 @@ JALR x0, 0(rs1), C.JALR as JALR x1, 0(rs1), C.EBREAK as EBREAK). Only
        immediate forms (zero for the register forms)
    * - FENCE
      - ``inst[31:20]`` zero-extended
-   * - Everything else
+   * - Everything else, FENCE.I, ECALL, EBREAK, MRET, SRET, WFI,
+       SFENCE.VMA, AMO, LR and SC included
      - Zero
 
 .. list-table:: Sources by class (others ``REG_NONE``)
@@ -294,8 +297,13 @@ parcel; the reserved compressed encodings (C.ADDI4SPN with a zero
 immediate, C.LWSP and C.LDSP with rd x0, C.JR with rs1 x0, C.LUI and
 C.ADDI16SP with a zero immediate); 32-bit shifts of the -W forms with
 ``inst[25]`` set; FP formats other than S and D; and a static rounding
-mode of 5 or 6. Hints that the ISA defines are legal and decode as their
-base instruction.
+mode of 5 or 6; nonzero fields that the ISA fixes to zero (rs2 of LR,
+FSQRT, the FCVT group, FMV and FCLASS, rd of SFENCE.VMA, and every field of
+ECALL, EBREAK, MRET, SRET and WFI beyond their exact encodings); and
+encodings whose low bits mark a 48-bit or longer instruction. FENCE and
+FENCE.I ignore their reserved fields, so those forms are legal. Hints that
+the ISA defines are legal and decode as their base instruction. JALR with a
+link register in both rd and rs1 is ``BR_ICALL``.
 
 An exception micro-op has ``op`` ``OP_EXCEPTION``, ``fu`` ``FU_NONE``,
 every register type ``REG_NONE``, ``imm`` zero, ``br_kind`` ``BR_NONE`` and

@@ -429,8 +429,10 @@ class dif_program;
     bit [63:0] site;
     int kind;
     if (mem.translating() || !cfg.identity_map) begin
-      kind = $urandom_range(0, 8);
+      kind = $urandom_range(0, 9);
       case (kind)
+        // Mapped page whose upper bits 63 to 48 alone break the canonical form
+        9: target = 64'h0001_0000_0000_0000 | (PROBE_BASE + 64'h5000 + 2 * $urandom_range(0, 100));
         7: target = (cfg.regimes[0].mode == SATP_SV48) ? 64'h0000_8000_0000_1000
                                                        : 64'h0000_0080_0000_1000;
         8: target = PROBE_BASE + 64'h8000 + 64'h40 * $urandom_range(1, 7) + 2 * $urandom_range(0, 3);
