@@ -1,0 +1,366 @@
+Fetch side
+==========
+
+``dif_fetch`` turns each fetch request into the 16 parcels that follow the
+block start. It runs two stages. In F1, the cycle the request is accepted,
+the ITLB compares the block's one or two pages with its entries and every
+tag and data array is read. In F2, the next cycle, the hitting ITLB entry
+gives the physical page, the tags of the block's one or two lines are
+compared, the hitting ways are selected and the 32 bytes are aligned to the
+block start. A block that hits in the ITLB and the cache is
+offered on ``resp_o`` in F2, so you see it one cycle after acceptance.
+
+A block is handled as two parts. The first part is the line and page of
+the block start. The second part exists only when the block runs into the
+next line (``start[5]`` set and ``start[4:1]`` not zero). Its parcels start
+at ``split`` and it has its own page when ``page_cross`` is set. Each part
+waits on its own translation and fill, and the block is offered once both
+are final. The block waits for its second part even when its prediction
+ends before ``split``, because the final end of the block is not known in
+F2. Only a fault in the first part lets the block go without the second.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``dif_fetch``
+     - F1 and F2 control, array arbitration, response, events
+   * - ``dif_itlb``
+     - 48 entries, two lookup ports, miss port, SFENCE.VMA
+   * - ``dif_icache``
+     - Tag and data arrays, valid bits, pseudo-LRU, tag compare
+   * - ``dif_icache_fill``
+     - Ten fill buffers, AXI4 read master, line install requests
+   * - ``dif_prefetch``
+     - Prefetch queue, tag probe and prefetch misses
+
+Instruction cache
+-----------------
+
+The cache holds 32 KiB in 64 sets of 8 ways with 64-byte lines. It is
+indexed by address bits 11 to 6, which lie inside the page, so virtual and
+physical index agree and no alias can arise. The tag is the 44-bit
+physical page number.
+
+.. list-table:: Arrays
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Array
+     - Size
+     - Organization
+   * - Tags
+     - 2 banks x 8 ways x 32 x 44
+     - Bank by set parity, so a line and the next are read together
+   * - Data
+     - 2 banks x 8 ways x 64 x 256
+     - Bank by half-line parity, so both half lines of a block are read
+       together
+   * - Valid bits
+     - 64 x 8 flops
+     - Cleared in one cycle by FENCE.I
+   * - Pseudo-LRU
+     - 64 x 7 flops
+     - Tree per set, updated on every demand hit and every install
+
+Every array goes through ``dif_ram_1rw``. The arrays take one operation per
+cycle. A demand read always serves F1 or an F2 replay, and the tag compare
+happens only in the cycle right after the read, so a result never depends
+on what a RAM shows later. A line is installed into the first invalid way
+of its set, else into the pseudo-LRU way.
+
+Stage timing
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - F1
+     - ITLB compare of the first page and, for a page-crossing block, of
+       the next page. Tags of both lines and data of both half lines are
+       read. The valid bits of both sets are sampled.
+   * - F2
+     - ITLB entry read and checks, tag compare, way select and alignment. A
+       part that hits is final. A part that missed the ITLB sends its TLB
+       request. A part that missed the cache merges into a fill buffer or
+       takes a free one.
+   * - F2 wait
+     - A part whose translation arrives is read again (replay) in the
+       next cycle and compared in the cycle after. A part whose fill
+       completes copies the line from the fill buffer into a hold register
+       and is offered from there in the following cycle.
+
+``fetch_req_ready`` is low while F2 holds a block that is not taken in the
+same cycle, so a block stays in F2 until delivery takes it or a flush drops
+it. A flush with ``all`` set, or one that names an older block, drops the
+F2 block and any request offered in the same cycle. The named block itself
+is kept.
+
+In a flush cycle the F2 block neither reads the arrays again nor takes a
+fill buffer, and ``fetch_req_ready`` is high only if F2 is empty, its block
+is taken, or the flush has ``all`` set. A block that the flush keeps goes
+on in the next cycle. This keeps the age compare of the flush off the array
+enables.
+
+Miss costs
+----------
+
+Cycle ``t`` is the cycle in which a redirect is accepted and ``flush`` is
+valid. The first block after it is accepted in F1 at ``t+1``. The formulas
+hold when delivery takes the block at once, the TLB port and AR channel
+are ready, and no fill install was forced in the same cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Cycle
+   * - ITLB and cache hit, block offered
+     - ``t+2``
+   * - ITLB miss, TLB request accepted (``q``)
+     - ``t+2``
+   * - ITLB hit, cache miss, fill address accepted (``a``)
+     - ``t+3``
+   * - ITLB miss, cache miss, fill address accepted
+     - ``r+3``
+   * - ITLB miss, block offered after the TLB response in cycle ``r``
+     - ``r+2``
+   * - Cache miss, block offered after the fill's last beat in cycle ``d``
+     - ``d+2``, and ``t+2`` when ``d`` is ``t`` or earlier
+
+A line whose last beat has arrived but which is not yet installed is
+found in its fill buffer as if in an extra way. From the second cycle after
+its last beat it counts as a hit, so the block is offered at the later of
+``t+2`` (or ``r+2``) and ``d+2`` in every case.
+
+For a block over two pages whose translations both miss, ``r`` is the
+response to the second request, which is sent in the cycle after the first
+response. For a block over two missing lines, ``d`` is the last beat of
+the line that completes later, and the second line's address follows the
+first one's by one cycle. A TLB response with a fault gives the block at
+``r+2`` with the fault. A translation installed in the cycle in which the
+block is in F1 counts as a response at that cycle, and the block is offered
+at ``r+2`` as well. If a TLB request of a flushed block is still
+outstanding, the new request waits for its response and is sent in the
+following cycle, unless it is for the same page and no SFENCE.VMA came in
+between, in which case the outstanding response serves the new block.
+
+Translation
+-----------
+
+Fetch translates when ``priv_i`` is S or U and the satp mode is Sv39 or
+Sv48. In M mode, or with any other satp mode, the address is used as
+physical and bits 63 to 48 must be zero. ``priv_i`` and ``satp_i`` are used
+in the cycle of the lookup, so a change takes effect for the next block
+that reaches the ITLB.
+
+Each part is checked in this order, and the first match gives its fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Condition
+     - Result
+   * - Bare translation with any of bits 63 to 48 set
+     - ``EXC_FETCH_ACCESS``
+   * - Not canonical for the satp mode
+     - ``EXC_FETCH_PAGE``
+   * - ITLB miss
+     - TLB request, then the rows below on its response
+   * - TLB response with an access fault
+     - ``EXC_FETCH_ACCESS``
+   * - TLB response with a page fault
+     - ``EXC_FETCH_PAGE``
+   * - X clear, a U page in S mode, or a page without U in U mode
+     - ``EXC_FETCH_PAGE``
+
+The ITLB holds 48 entries in flops with page levels 0 to 3 (4 KiB to
+512 GiB), ASID and G bits, and the X and U bits of the leaf. A lookup
+compares the entries in one cycle and reads and checks the hitting entry in
+the next. If an install overwrites the hitting entry at the edge between
+the two, the lookup counts as a miss. Port 0 translates the first page. Port 1 translates the second page of a
+page-crossing block. The prefetcher uses it whenever the offered request
+does not start in the last half line of its page, or F2 waits, or the
+probe is forced. Only the miss port fills the ITLB, and only with a
+response without a fault. The new entry replaces every entry that overlaps
+it and goes into the first invalid entry, else into the entry named by a
+round-robin pointer that advances on each such install.
+
+The miss port sends one request at a time. The request for the first part
+is sent before the one for the second. A response is not installed if an
+SFENCE.VMA was accepted in the cycle of its request, while it was
+outstanding, or in its own cycle. Such a response serves no block, because
+the SFENCE.VMA redirect flushed the block that waited for it.
+
+An SFENCE.VMA is applied in the cycle its redirect is accepted, with the
+operand rules of :doc:`interface`. The next block sees the result.
+
+Fills
+-----
+
+The fill unit has ten buffers, and buffer ``n`` uses AXI ID ``n``. Each
+buffer fetches one line as a single two-beat INCR burst with the fields
+fixed by :doc:`interface`. The lower beat arrives first and the beats of
+different buffers may interleave.
+
+.. list-table:: Buffer states
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Meaning
+   * - Free
+     - Can be allocated.
+   * - Request
+     - Waits to send its burst address. Demand buffers go first, then the
+       lowest ID. Once offered, the address is held until accepted.
+   * - Wait
+     - Burst outstanding.
+   * - Full
+     - Both beats arrived. Waiting parts copy the line. A good line
+       requests the arrays for its install. An error or discarded line
+       moves on without an install.
+   * - Last
+     - One cycle after the install. Waiting parts can still copy the line,
+       new misses no longer merge. Freed in the next cycle.
+
+A lookup that misses the tags but finds its line in a Full or Last buffer
+takes the line from there and allocates nothing. Otherwise a demand miss
+merges into a buffer that holds the same line unless that buffer is
+discarded or in Last, and takes demand status there. Otherwise it
+takes the lowest free buffer. Two parts that miss in one cycle take two
+buffers. A part that finds no buffer is read again until one is free.
+
+A SLVERR or DECERR on either beat marks the line as an error. It is never
+installed, and every part that waits on it gets ``EXC_FETCH_ACCESS``. A
+prefetch line with an error is dropped, because no part waits on it.
+
+A FENCE.I marks every buffer that is not free as discarded. A discarded
+buffer takes no merges, installs nothing and is freed after its last beat,
+so a new miss to the same line takes a new buffer and ID.
+
+Array arbitration
+-----------------
+
+Each cycle the arrays serve one of these, in this order:
+
+#. A fill install that has waited 4 cycles, except in the cycle after a
+   flush. ``fetch_req_ready`` is low in that cycle.
+#. A prefetch probe that has waited 8 cycles, except in the cycle after a
+   flush. ``fetch_req_ready`` is low in that cycle.
+#. An F2 replay.
+#. The F1 read of an offered request, unless F2 holds a block that waits on
+   a translation or a fill and no flush is valid.
+#. A fill install.
+#. A prefetch probe.
+
+The F1 read is made for an offered request before it is known whether F2
+frees up in the same cycle, so that the array enables do not wait for the
+tag compare. A read whose request is not taken is simply lost.
+
+Neither an install nor a probe ever takes the cycle after a flush, which
+is the F1 cycle of the first block after a redirect.
+
+Prefetch
+--------
+
+The prefetcher takes ``prefetch_req`` into a two-entry queue. A block that
+starts in the line just queued is not queued again. A flush empties the
+queue. An entry is dropped once demand fetch accepts its block or a later
+one, because the demand lookup covers it. The oldest entry is probed only
+while more than two buffers are free, which keeps two for demand misses.
+
+A probe looks up the block's first page on ITLB port 1 and reads the tags.
+In the next cycle the translation completes. A probe that misses the ITLB,
+or faults, is dropped there without a TLB request. Otherwise the tags are
+compared, and a miss that no live
+buffer holds takes a free buffer as a prefetch, again only while more than
+two are free. Only the first line of a block is prefetched, because the
+block that follows sequentially starts in the second one.
+
+Response
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``parcels``
+     - The 16 parcels from the block start. All zero when the first part
+       faults. From ``split`` on, zero when the second part faults.
+   * - ``split``
+     - ``16 - start[4:1]`` when the block has a second part, else 16.
+   * - ``fault_lo``, ``fault_hi``
+     - Fault of each part. ``fault_hi`` is clear when the first part
+       faults, because no byte of the second part is then used.
+   * - ``page_cross``
+     - The second part lies in the next page (set 63 of the first page).
+   * - ``ppn_lo``
+     - Physical page of the first part, zero when it faults.
+
+When the first part faults, the block is offered without waiting for the
+second part. ``resp_o`` is stable while valid and not taken, unless a
+flush drops the block.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Pulse
+   * - ``icache_access``
+     - A block accepted in F1 and kept.
+   * - ``icache_miss``
+     - The first cycle in which a block's part takes or joins a fill
+       buffer.
+   * - ``itlb_access``
+     - A kept block accepted while translation is on.
+   * - ``itlb_miss``
+     - Such a block missed the ITLB for one of its pages, counted in its
+       first F2 cycle.
+   * - ``fill_issued``
+     - A demand buffer's burst address was accepted.
+   * - ``prefetch_issued``
+     - A prefetch buffer's burst address was accepted.
+
+Each event is registered, so it pulses one cycle after its cause. Every
+other bit of ``events_o`` is zero.
+
+Reset
+-----
+
+While ``rst_ni`` is low, every buffer is free, the ITLB and cache hold no
+valid entry, and ``resp_valid``, ``axi_ar_valid_o`` and ``tlb_req_valid_o``
+are low. ``axi_r_ready_o`` follows ``rst_ni``, so it is high in every cycle
+out of reset. The fetch and prefetch ready signals are not forced low in
+reset, which is safe because the prediction side offers nothing while it is
+reset.
+
+Limits
+------
+
+The fill buffers hold 5,120 data bits in flops, above the 4,096-bit
+threshold for RAM macros. They are kept in flops because each buffer is
+written by beat and read by three ports (two waiting parts and the
+install) in the same cycle.
+
+Each tag array (32 rows of 44 bits per bank and way) holds 1,408 bits, so
+the RAM wrapper keeps all sixteen in flops. One 352-bit row per bank would
+fit a macro, but an install would then need a read first, because the
+macros have no write mask.
+
+A prefetch probe forced after its wait costs demand fetch one cycle. It
+happens only when the prefetch queue runs ahead of a fetch that reads the
+arrays in every cycle for eight cycles.

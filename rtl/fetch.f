@@ -1,0 +1,7 @@
+rtl/dif_pkg.sv
+rtl/dif_ram_1rw.sv
+rtl/dif_itlb.sv
+rtl/dif_icache.sv
+rtl/dif_icache_fill.sv
+rtl/dif_prefetch.sv
+rtl/dif_fetch.sv
