@@ -35,14 +35,16 @@ or the cycle a back-end redirect is accepted.
      - First micro-op of the target on the bus
      - t+6
 
-Misses
-------
+Misses and faults
+-----------------
 
 Under an ITLB miss or a cache miss, the first micro-op after a back-end
-redirect comes later by the miss's wait, as given below. ``q`` is the cycle
-the TLB request is accepted and ``r`` the cycle of its response. ``a`` is
-the cycle the fill's address is accepted and ``d`` the cycle of the fill's
-last beat.
+redirect comes later by the miss's wait. A block needs every line and page
+that its 32 bytes touch, whether or not its final end reaches them, because
+the fetch side does not know the final end in F2. ``r`` is the cycle of the
+TLB response for the last page the block needs, and ``d`` the cycle of the
+last beat of the last line it needs. The formulas hold when the TLB port and
+the AR channel take each request at once.
 
 .. list-table::
    :header-rows: 1
@@ -51,10 +53,24 @@ last beat.
    * - Case
      - First micro-op on the bus
    * - ITLB miss, cache hit
-     - r + 6
+     - r+6
    * - ITLB hit, cache miss
-     - d + 6
+     - d+6
    * - Both
-     - d + 6
+     - d+6
+   * - A needed line whose last beat has arrived but which is not yet
+       installed
+     - max(t+6, d+6), because the line is read from its fill buffer
+   * - First part faults without a fill (address not canonical, Bare
+       address with bits 63 to 48 set, permission fault on an ITLB hit)
+     - t+6
+   * - TLB response with a fault
+     - r+6
+   * - AXI error response
+     - d+6
 
-The fetch side states the exact cycles of ``q`` and ``a`` after ``t``.
+The TLB request of the first page is accepted in t+2, and that of a
+second page in the cycle after the first response. A fill's address is
+accepted in t+3, or in r+3 when the translation missed. A line that is
+never installed, such as an error line, is fetched again by the next block
+that needs it, and that fill belongs to that block.

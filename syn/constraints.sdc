@@ -1,10 +1,12 @@
 # Core clock and port constraints
 
-# Times are in picoseconds, as in the ASAP7 libraries
+# Times are in picoseconds, as in the ASAP7 libraries. The back end, the L2
+# interface and the TLB drive and sample these ports from registers, so a
+# quarter of the period is left for the wires on each side.
 set clock_period 2604
-set input_max    [expr {0.40 * $clock_period}]
+set input_max    [expr {0.25 * $clock_period}]
 set input_min    40
-set output_max   [expr {0.40 * $clock_period}]
+set output_max   [expr {0.25 * $clock_period}]
 set output_min   20
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
