@@ -16,6 +16,7 @@ MACRO_LIST   := rtl/macros.f
 TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/tb.f
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
+DECODE_LISTS := -f dv/decode/decode_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -24,11 +25,12 @@ SIM          ?= $(SIM_DEFAULT)
 TEST         ?=
 SEED         ?= 1
 FTQ_SEEDS    ?= 1 2 3
+DECODE_SEEDS ?= 1 2
 TEST_TIMEOUT ?= 900
 
 CI_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(CI_LIST) 2>/dev/null)
 ifeq ($(TEST),)
-TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS))
+TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS)) $(addprefix decode_unit.,$(DECODE_SEEDS))
 else
 TEST_RUNS := $(TEST).$(SEED)
 endif
@@ -100,6 +102,7 @@ VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl \
                    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
+VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -113,16 +116,27 @@ $(VERILATOR_FTQ): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(FTQ_LISTS) --top-module ftq_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_DECODE): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: decoder bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(DECODE_LISTS) --top-module decode_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
-TEST_DEPS := $(VERILATOR_TB) $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ))
-test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ),$(VERILATOR_TB)) \
+TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
+  $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
+  $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE))
+test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
+  $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE),$(VERILATOR_TB))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000
 else
 TEST_DEPS :=
 test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))
+  $(if $(filter decode_unit,$(1)), \
+  $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
