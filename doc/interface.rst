@@ -291,19 +291,28 @@ Every other instruction is ``BR_NONE``.
 
 Illegal encodings give an exception micro-op with ``EXC_ILLEGAL`` and the
 encoding in ``exc_tval`` (zero-extended, 16 bits for a compressed one).
-Illegal are: every encoding that RV64IMAFDC with Zicsr, Zifencei and the
-privileged MRET, SRET, WFI and SFENCE.VMA does not define; the all-zero
-parcel; the reserved compressed encodings (C.ADDI4SPN with a zero
-immediate, C.LWSP and C.LDSP with rd x0, C.JR with rs1 x0, C.LUI and
-C.ADDI16SP with a zero immediate); 32-bit shifts of the -W forms with
-``inst[25]`` set; FP formats other than S and D; and a static rounding
-mode of 5 or 6; nonzero fields that the ISA fixes to zero (rs2 of LR,
-FSQRT, the FCVT group, FMV and FCLASS, rd of SFENCE.VMA, and every field of
-ECALL, EBREAK, MRET, SRET and WFI beyond their exact encodings); and
-encodings whose low bits mark a 48-bit or longer instruction. FENCE and
-FENCE.I ignore their reserved fields, so those forms are legal. Hints that
-the ISA defines are legal and decode as their base instruction. JALR with a
-link register in both rd and rs1 is ``BR_ICALL``.
+These encodings are illegal:
+
+* every encoding that RV64IMAFDC with Zicsr, Zifencei and the privileged
+  MRET, SRET, WFI and SFENCE.VMA does not define, the all-zero parcel
+  included;
+* the reserved compressed encodings (C.ADDI4SPN with a zero immediate,
+  C.LWSP and C.LDSP with rd x0, C.JR with rs1 x0, C.LUI and C.ADDI16SP with
+  a zero immediate, C.ADDIW with rd x0, quadrant 0 with funct3 100, and the
+  C.SUBW group with funct2 10 or 11);
+* shifts of the -W forms with ``inst[25]`` set;
+* FP formats other than S and D;
+* a rounding mode of 5 or 6 on every instruction with an rm field,
+  conversions that never round included;
+* nonzero fields that the ISA fixes to zero (rs2 of LR, FSQRT, FMV and
+  FCLASS, rs2 values of the FCVT group that select no conversion, rd of
+  SFENCE.VMA, and every field of ECALL, EBREAK, MRET, SRET and WFI beyond
+  their exact encodings);
+* encodings whose low bits mark a 48-bit or longer instruction.
+
+FENCE and FENCE.I ignore their reserved fields, so those forms are legal.
+Hints that the ISA defines are legal and decode as their base instruction.
+JALR with a link register in both rd and rs1 is ``BR_ICALL``.
 
 An exception micro-op has ``op`` ``OP_EXCEPTION``, ``fu`` ``FU_NONE``,
 every register type ``REG_NONE``, ``imm`` zero, ``br_kind`` ``BR_NONE`` and
