@@ -106,6 +106,16 @@ Both arrays stay in flops because their read and write widths rule out a
 RAM macro, and they stay below 4,096 bits each (24 entries of
 ``inst_entry_t`` and 12 of ``uop_t``).
 
+The instruction buffer is built as six banks of four rows, one bank per
+decode lane, and entry ``e`` sits in bank ``e mod 6``. The six oldest
+entries then lie in six different banks, so a read selects one of four
+rows in each bank and rotates the banks into age order. A written block
+puts at most three of its entries into any bank. The row and bank
+selects of the read are registered together with the head. A flush by
+index compares every entry in place and counts the survivors, which is
+enough because the dropped entries are always the youngest. The buffer's
+behaviour at its ports does not depend on this layout.
+
 Instruction boundaries
 ----------------------
 
@@ -289,8 +299,9 @@ Assertions
        a written block is marked last. A carry-in always gives an entry at
        offset 0.
    * - ``dif_ibuf``
-     - Count and head in range, no overflow, reads only of available
-       entries, a flush drops only a suffix, a write keeps every entry.
+     - Count and head in range, registered read selects that match the
+       head, no overflow, reads only of available entries, a flush drops
+       only a suffix, a write keeps every entry.
    * - ``dif_decode``
      - Decode takes entries only while the queue has room, and a dropped
        block's later entries belong to that block.

@@ -83,15 +83,29 @@ Redirects and overrides
 -----------------------
 
 Back-end redirects, predecode redirects and overrides meet in one
-arbiter. The one naming the oldest block wins, compared by FTQ age from
-the oldest entry, and within a block by offset (overrides and predecode
-redirects count as offset 15). On a tie the back-end redirect wins, then
-the predecode redirect, then the override. The winner's block keeps its
-FTQ entry, every younger entry is freed, and P1 runs at the winner's next
-fetch address in the following cycle, marked as a restart. The block that
-was in P1 in the winning cycle takes no entry. A redirect or predecode
+arbiter. An accepted back-end redirect always wins. Otherwise a predecode
+redirect wins over an override. The winner's block keeps its FTQ entry,
+every younger entry is freed, and P1 runs at the winner's next fetch
+address in the following cycle, marked as a restart. The block that was
+in P1 in the winning cycle takes no entry. A redirect or predecode
 redirect that names an entry the FTQ does not hold, while it holds some,
 takes no part. A back-end redirect into an empty FTQ always wins.
+
+This order is the oldest-first rule without its age compares. Micro-ops
+of a block reach rename only after the block has left predecode and its
+prediction is final, so a back-end redirect always names an instruction
+older than every block that a predecode redirect or an override can
+name. A predecode redirect names a block that has left F3, which is
+older than the P2 block. Measured by FTQ age from the oldest entry, and
+within a block by offset (predecode redirects and overrides at offset
+15), the winner is therefore always the oldest request. The pipeline
+asserts this whenever a back-end and a predecode redirect meet, so a
+source that breaks it is reported.
+
+The flush that goes with a back-end win has ``all`` set, and its
+``ftq_idx`` is then unused. It carries the index of a predecode redirect
+or of the P2 block instead of the back-end index, which keeps the
+back-end port out of the flush compares of the fetch and delivery sides.
 
 A back-end redirect rewrites the named block's entry: for the causes that
 keep the named instruction, the end offset becomes the redirect's offset,

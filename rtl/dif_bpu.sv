@@ -271,8 +271,13 @@ module dif_bpu
   // The P2 block is the youngest held entry and is not yet final, so a
   // redirect never names a younger one. Leaving P2 out of the redirect
   // compares keeps the RAM-to-override path off the FTQ cut.
-  assign backend_win = backend_valid && (!pd_valid || (backend_key <= pd_key));
-  assign pd_win = pd_valid && !backend_win;
+  //
+  // An accepted back-end redirect wins without an age compare. Its block
+  // reached rename, which happens only after that block left predecode, so
+  // every block that a predecode correction or an override names is younger.
+  // BackendOldest_A keeps the oldest-first rule checked.
+  assign backend_win = backend_valid;
+  assign pd_win = pd_valid && !backend_valid;
   assign p2_win = p2_request && !backend_valid && !pd_valid;
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
 
@@ -304,10 +309,12 @@ module dif_bpu
     end
   end
 
-  // Flush in the winning cycle
+  // Flush in the winning cycle. The index is taken from predecode or P2
+  // alone, because a back-end win sets all and the index is then unused.
+  // This keeps redirect_i off the age compares of every flushed stage.
   assign flush_o.valid   = win_o.valid && (win_o.src != RSRC_RESET);
   assign flush_o.all     = backend_win;
-  assign flush_o.ftq_idx = win_o.ftq_idx;
+  assign flush_o.ftq_idx = pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
 
   // Events
   always_comb begin
@@ -343,6 +350,10 @@ module dif_bpu
 
   // Pipeline invariants
   `DIF_ASSERT(OneWinner_A, $onehot0({backend_win, pd_win, p2_win}), clk_i, rst_ni)
+  `DIF_ASSERT(BackendOldest_A, backend_valid && pd_valid && !empty |-> backend_key < pd_key, clk_i,
+              rst_ni)
+  `DIF_ASSERT(FlushIndexed_A, flush_o.valid && !flush_o.all |-> flush_o.ftq_idx == win_o.ftq_idx,
+              clk_i, rst_ni)
   `DIF_ASSERT(BackendNotYounger_A, backend_valid && p2_valid_q && !empty |-> backend_key <= p2_key,
               clk_i, rst_ni)
   `DIF_ASSERT(PredecodeOlder_A, pd_valid && p2_valid_q |-> pd_key < p2_key, clk_i, rst_ni)
