@@ -37,11 +37,12 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test elab synth run mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab synth run mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
+	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make mutants                   mutation table against its tests"
@@ -129,7 +130,8 @@ TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.%,$(TEST_RUNS)),$(VERILATO
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE),$(VERILATOR_TB))) \
-  +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000
+  +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+  $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
 TEST_DEPS :=
 test_command = $(if $(filter ftq_unit,$(1)), \
@@ -165,6 +167,30 @@ test: $(TEST_LOGS)
 	  echo "test: $(CI_LIST) lists no tests"; failed=$$((failed + 1)); fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Coverage
+
+COVERAGE_DIR   := $(BUILD)/coverage
+COVERAGE_RUNS  := $(COVERAGE_DIR)/test/verilator
+COVERAGE_FLAGS := --coverage-line --coverage-user
+
+# Failing runs still print the summary but fail the target, and only passing runs are merged
+coverage:
+	@rm -rf $(COVERAGE_RUNS) $(COVERAGE_DIR)/annotated
+	@echo "coverage: running the test list in Verilator with coverage"
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(NPROC) test SIM=verilator TEST= BUILD=$(COVERAGE_DIR) \
+	  VERILATOR_FLAGS="$(VERILATOR_FLAGS) $(COVERAGE_FLAGS)" COVERAGE_DATA=1 || status=1; \
+	data=$$(for result in $(COVERAGE_RUNS)/*.result; do \
+	  if [ "$$(cat $$result)" = PASS ]; then echo $${result%.result}.dat; fi; done); \
+	echo "coverage: merging $$(echo $$data | wc -w) passing runs"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data > $(COVERAGE_DIR)/merge.log; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log; \
+	python3 scripts/coverage_summary.py --data $(COVERAGE_DIR)/merged.dat \
+	  --exclusions lint/coverage_exclusions.txt --cover-points dv/tests/cover_points.txt \
+	  --runs $(COVERAGE_RUNS) --file-list $(RTL_LIST) --report $(COVERAGE_DIR)/report.txt || status=1; \
+	echo "coverage: annotated sources in $(COVERAGE_DIR)/annotated"; \
+	exit $$status
 
 # Compile the top-level bench without running it
 sim-check:
