@@ -241,21 +241,87 @@ module dif_ftq
   end
 
   // Move the pointers by one, or back to the tail or the head. They follow
-  // the counts without an adder around the ring.
+  // the counts without an adder around the ring. Both pointers are computed
+  // once as if no winner came and once for a winner, and the winner's valid
+  // picks one late, because the winner's index and cause arrive last.
+  logic                 alloc_quiet;
+  logic                 fetch_quiet;
+  logic [   CountW-1:0] sent_inc_quiet;
+  logic [   CountW-1:0] count_quiet;
+  logic [   CountW-1:0] sent_quiet;
+  logic [   CountW-1:0] sent_quiet_d;
+  logic [   CountW-1:0] ahead_quiet;
+  logic [   CountW-1:0] ahead_quiet_d;
+  logic [FTQ_IDX_W-1:0] fetch_ptr_quiet;
+  logic [FTQ_IDX_W-1:0] fetch_next_quiet;
+  logic [FTQ_IDX_W-1:0] prefetch_ptr_quiet;
+  logic [FTQ_IDX_W-1:0] head_next;
+  logic [FTQ_IDX_W-1:0] head_after;
+
+  assign head_next  = ftq_next(head_q);
+  assign head_after = commit_fire_o ? ftq_next(head_next) : head_next;
+
+  // Pointers without a winner
   always_comb begin
-    fetch_ptr_d = fetch_fire ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
-    if (cut && (sent_q + CountW'(fetch_fire) > keep)) begin
-      fetch_ptr_d = tail_d;
-    end
-    if (commit_fire_o && (sent_next == '0)) begin
-      fetch_ptr_d = head_d;
+    alloc_quiet    = alloc_valid_i && alloc_ready_o;
+    fetch_quiet    = fetch_req_valid_o && fetch_req_ready_i && (from_queue || alloc_quiet);
+    count_quiet    = count_q + CountW'(alloc_quiet);
+    sent_inc_quiet = sent_q + CountW'(fetch_quiet);
+    sent_quiet     = (sent_inc_quiet > count_quiet) ? count_quiet : sent_inc_quiet;
+    ahead_quiet    = ahead_q + CountW'(prefetch_fire);
+    if (ahead_quiet <= sent_quiet) ahead_quiet = sent_quiet + 1'b1;
+    sent_quiet_d  = sent_quiet;
+    ahead_quiet_d = ahead_quiet;
+    if (commit_fire_o) begin
+      sent_quiet_d  = (sent_quiet != '0) ? sent_quiet - 1'b1 : '0;
+      ahead_quiet_d = ahead_quiet - 1'b1;
+      if (ahead_quiet_d <= sent_quiet_d) ahead_quiet_d = sent_quiet_d + 1'b1;
     end
 
-    prefetch_ptr_d = prefetch_fire ? ftq_next(prefetch_ptr_q) : prefetch_ptr_q;
-    if (ahead_d == sent_d + 1'b1) begin
-      prefetch_ptr_d = ftq_next(fetch_ptr_d);
+    fetch_ptr_quiet  = fetch_quiet ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
+    fetch_next_quiet = fetch_quiet ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
+    if (commit_fire_o && (sent_quiet == '0)) begin
+      fetch_ptr_quiet  = head_d;
+      fetch_next_quiet = head_after;
+    end
+
+    prefetch_ptr_quiet = prefetch_fire ? ftq_next(prefetch_ptr_q) : prefetch_ptr_q;
+    if (ahead_quiet_d == sent_quiet_d + 1'b1) prefetch_ptr_quiet = fetch_next_quiet;
+  end
+
+  // Pointers after a winner, which always places the prefetch pointer right
+  // after the fetch pointer
+  logic                 fetch_won;
+  logic [   CountW-1:0] sent_inc_won;
+  logic                 past_keep;
+  logic                 sent_won_zero;
+  logic [FTQ_IDX_W-1:0] win_next;
+  logic [FTQ_IDX_W-1:0] fetch_ptr_won;
+  logic [FTQ_IDX_W-1:0] fetch_next_won;
+
+  always_comb begin
+    fetch_won = fetch_req_valid_o && fetch_req_ready_i && from_queue;
+    sent_inc_won = sent_q + CountW'(fetch_won);
+    past_keep = free_named ? (sent_inc_won > CountW'(win_age)) :
+                             (sent_inc_won > CountW'(win_age) + 1'b1);
+    sent_won_zero = cut ? (sent_inc_won == '0 || (free_named && win_age == '0)) :
+                          (sent_inc_won == '0 || count_q == '0);
+    win_next = ftq_next(win_i.ftq_idx);
+
+    fetch_ptr_won = fetch_won ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
+    fetch_next_won = fetch_won ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
+    if (cut && past_keep) begin
+      fetch_ptr_won  = free_named ? win_i.ftq_idx : win_next;
+      fetch_next_won = free_named ? win_next : ftq_next(win_next);
+    end
+    if (commit_fire_o && sent_won_zero) begin
+      fetch_ptr_won  = head_d;
+      fetch_next_won = head_after;
     end
   end
+
+  assign fetch_ptr_d    = win_i.valid ? fetch_ptr_won : fetch_ptr_quiet;
+  assign prefetch_ptr_d = win_i.valid ? fetch_next_won : prefetch_ptr_quiet;
 
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

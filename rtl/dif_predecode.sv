@@ -160,12 +160,33 @@ module dif_predecode
   // A restart block may take the carry, because the successor of an override falls through
   assign carry_in = carry_valid_q && f3_q.start == carry_start_q;
 
+  // Find instruction starts as a prefix tree. A compressed parcel sets the
+  // start flag of its successor and any other parcel inverts it, and these
+  // maps are merged in four levels to avoid a sixteen-parcel ripple.
+  logic [PARCELS-1:0] prefix_const;
+  logic [PARCELS-1:0] prefix_bit;
+
   always_comb begin
-    logic starts;
-    starts = !carry_in;
-    for (int p = 0; p < PARCELS; p++) begin
-      inst_start[p] = starts;
-      starts        = !starts || parcel_rvc[p];
+    logic [PARCELS-1:0] level_const;
+    logic [PARCELS-1:0] level_bit;
+    prefix_const = parcel_rvc;
+    prefix_bit   = '1;
+    for (int span = 1; span < PARCELS; span = span * 2) begin
+      level_const = prefix_const;
+      level_bit   = prefix_bit;
+      for (int p = span; p < PARCELS; p++) begin
+        level_const[p] = prefix_const[p] || prefix_const[p-span];
+        level_bit[p]   = prefix_const[p] ? prefix_bit[p] : prefix_bit[p] ^ prefix_bit[p-span];
+      end
+      prefix_const = level_const;
+      prefix_bit   = level_bit;
+    end
+  end
+
+  always_comb begin
+    inst_start[0] = !carry_in;
+    for (int p = 1; p < PARCELS; p++) begin
+      inst_start[p] = prefix_const[p-1] ? prefix_bit[p-1] : prefix_bit[p-1] ^ !carry_in;
     end
     for (int p = 0; p < PARCELS; p++) begin
       inst_end[p] = !inst_start[p] || parcel_rvc[p];
@@ -173,37 +194,42 @@ module dif_predecode
     end
   end
 
-  // Decode branch kind and direct target per end parcel
+  // Decode both readings of every end parcel
+  br_kind_e [PARCELS-1:0]              rvc_end_kind;
+  br_kind_e [PARCELS-1:0]              wide_end_kind;
+  logic     [PARCELS-1:0][VADDR_W-1:0] rvc_end_target;
+  logic     [PARCELS-1:0][VADDR_W-1:0] wide_end_target;
+
+  always_comb begin
+    logic [31:0] inst;
+    for (int e = 0; e < PARCELS; e++) begin
+      inst = (e == 0) ? {parcels[0], carry_parcel_q} : {parcels[e], parcels[(e+PARCELS-1)%PARCELS]};
+      rvc_end_kind[e] = rvc_kind(parcels[e]);
+      wide_end_kind[e] = inst_kind(inst[19:0]);
+      rvc_end_target[e] = f3_q.start + VADDR_W'(2 * e) +
+          {{(VADDR_W - 32) {parcels[e][12]}}, rvc_imm(parcels[e][PARCEL_W-1:2])};
+      wide_end_target[e] = f3_q.start + VADDR_W'(2 * e - 2) +
+          {{(VADDR_W - 32) {inst[31]}}, inst_imm(inst[31:7], inst[2])};
+    end
+  end
+
+  // Pick the reading at each instruction end
   br_kind_e [PARCELS-1:0]              end_kind;
   logic     [PARCELS-1:0][VADDR_W-1:0] end_target;
   logic     [PARCELS-1:0]              fault_end;
   logic     [PARCELS-1:0]              checked;
 
   always_comb begin
-    logic [31:0] inst;
-    logic [31:0] offset;
-    logic        clean;
-    inst   = '0;
-    offset = '0;
     for (int e = 0; e < PARCELS; e++) begin
-      if (inst_rvc[e]) begin
-        end_kind[e] = rvc_kind(parcels[e]);
-        offset      = rvc_imm(parcels[e][PARCEL_W-1:2]) + 2 * e;
-      end else begin
-        inst        = (e == 0) ? {parcels[0], carry_parcel_q} : {parcels[e], parcels[(e+PARCELS-1)%PARCELS]};
-        end_kind[e] = inst_kind(inst[19:0]);
-        offset = inst_imm(inst[31:7], inst[2]) + 2 * e - 2;
-      end
+      end_kind[e]   = inst_rvc[e] ? rvc_end_kind[e] : wide_end_kind[e];
+      end_target[e] = inst_rvc[e] ? rvc_end_target[e] : wide_end_target[e];
       if (!inst_end[e]) end_kind[e] = BR_NONE;
-      end_target[e] = f3_q.start + {{(VADDR_W - 32) {offset[31]}}, offset};
-      fault_end[e]  = inst_end[e] && parcel_fault[e];
+      fault_end[e] = inst_end[e] && parcel_fault[e];
     end
 
     // Corrections stop at the first faulting instruction
-    clean = 1'b1;
     for (int e = 0; e < PARCELS; e++) begin
-      clean      = clean && !fault_end[e];
-      checked[e] = clean;
+      checked[e] = !(|(fault_end & PARCELS'((2 ** (e + 1)) - 1)));
     end
   end
 
@@ -212,7 +238,12 @@ module dif_predecode
   logic        [OFFSET_W-1:0] pred_end;
   logic                       taken_slot_valid;
   logic                       taken_slot;
+  logic        [ PARCELS-1:0] r1_hit;
+  logic        [ PARCELS-1:0] r1_first;
   logic                       r1_valid;
+  logic        [ VADDR_W-1:0] r1_target;
+  logic        [         2:0] r1_kind;
+  logic                       r1_rvc;
   logic        [OFFSET_W-1:0] r1_offset;
   logic                       r2_valid;
   logic        [   SLOTS-1:0] r3_slot;
@@ -237,16 +268,22 @@ module dif_predecode
     end
 
     // Missed direct jump or call
-    r1_valid  = 1'b0;
+    for (int e = 0; e < PARCELS; e++) begin
+      r1_hit[e] = checked[e] && OFFSET_W'(e) <= pred_end && is_jump(end_kind[e]) &&
+          !(taken_slot_valid && OFFSET_W'(e) == pred_end &&
+            pred.slots[taken_slot].kind == end_kind[e]);
+    end
+    r1_first  = r1_hit & (~r1_hit + PARCELS'(1));
+    r1_valid  = |r1_hit;
     r1_offset = '0;
-    for (int e = PARCELS - 1; e >= 0; e--) begin
-      if (checked[e] && OFFSET_W'(e) <= pred_end && is_jump(
-              end_kind[e]
-          ) && !(taken_slot_valid && OFFSET_W'(e) == pred_end &&
-                 pred.slots[taken_slot].kind == end_kind[e])) begin
-        r1_valid  = 1'b1;
-        r1_offset = OFFSET_W'(e);
-      end
+    r1_target = '0;
+    r1_kind   = '0;
+    r1_rvc    = 1'b0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (r1_first[e]) r1_offset = r1_offset | OFFSET_W'(e);
+      r1_target = r1_target | (r1_first[e] ? end_target[e] : '0);
+      r1_kind   = r1_kind | (r1_first[e] ? end_kind[e] : '0);
+      r1_rvc    = r1_rvc | (r1_first[e] && inst_rvc[e]);
     end
 
     // Wrong direct target of the taken slot
@@ -274,7 +311,12 @@ module dif_predecode
   slot_pred_t                 other;
   logic                       other_valid;
   logic                       other_ends;
+  logic        [ PARCELS-1:0] next_hit;
+  logic        [ PARCELS-1:0] next_first;
   logic                       next_valid;
+  logic        [ VADDR_W-1:0] next_target;
+  logic        [         2:0] next_kind;
+  logic                       next_rvc;
   logic        [OFFSET_W-1:0] next_offset;
 
   always_comb begin
@@ -286,33 +328,41 @@ module dif_predecode
     next_offset = LAST_PARCEL;
 
     // Next direct jump after a removed slot
-    for (int e = PARCELS - 1; e >= 0; e--) begin
-      if (OFFSET_W'(e) > r3_offset && is_jump(end_kind[e])) begin
-        next_valid  = 1'b1;
-        next_offset = OFFSET_W'(e);
-      end
+    for (int e = 0; e < PARCELS; e++) begin
+      next_hit[e] = OFFSET_W'(e) > r3_offset && is_jump(end_kind[e]);
+    end
+    next_first = next_hit & (~next_hit + PARCELS'(1));
+    next_valid = |next_hit;
+    next_target = '0;
+    next_kind   = '0;
+    next_rvc    = 1'b0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (next_first[e]) next_offset = next_offset & OFFSET_W'(e);
+      next_target = next_target | (next_first[e] ? end_target[e] : '0);
+      next_kind   = next_kind | (next_first[e] ? end_kind[e] : '0);
+      next_rvc    = next_rvc | (next_first[e] && inst_rvc[e]);
     end
 
     if (pick_r1) begin
       corr.end_offset = r1_offset;
       corr.taken      = 1'b1;
-      corr.target     = end_target[r1_offset];
+      corr.target     = r1_target;
       corr.tgt_src    = TGT_BTB;
       if (pred.slots[0].valid && pred.slots[0].offset < r1_offset) begin
         corr.slots[1] = '{
             valid: 1'b1,
-            kind: end_kind[r1_offset],
+            kind: br_kind_e'(r1_kind),
             offset: r1_offset,
-            rvc: inst_rvc[r1_offset],
+            rvc: r1_rvc,
             taken: 1'b1
         };
         corr.dir_src[1] = DIR_NONE;
       end else begin
         corr.slots[0] = '{
             valid: 1'b1,
-            kind: end_kind[r1_offset],
+            kind: br_kind_e'(r1_kind),
             offset: r1_offset,
-            rvc: inst_rvc[r1_offset],
+            rvc: r1_rvc,
             taken: 1'b1
         };
         corr.slots[1] = '0;
@@ -339,13 +389,13 @@ module dif_predecode
       end else if (next_valid) begin
         corr.end_offset = next_offset;
         corr.taken = 1'b1;
-        corr.target = end_target[next_offset];
+        corr.target = next_target;
         corr.tgt_src = TGT_BTB;
         corr.slots[other_valid] = '{
             valid: 1'b1,
-            kind: end_kind[next_offset],
+            kind: br_kind_e'(next_kind),
             offset: next_offset,
-            rvc: inst_rvc[next_offset],
+            rvc: next_rvc,
             taken: 1'b1
         };
       end else begin
@@ -360,43 +410,72 @@ module dif_predecode
     if (correct) corr.btb_src = SRC_PREDECODE;
   end
 
-  // Gather the training summary up to the corrected end
+  // Find the first three transfers of the whole block
+  logic [PARCELS-1:0]               branch_any;
+  logic [    SLOTS:0][ PARCELS-1:0] branch_first;
+  logic [    SLOTS:0][OFFSET_W-1:0] branch_offset;
+  logic [    SLOTS:0]               branch_found;
+  logic [  SLOTS-1:0][ VADDR_W-1:0] branch_target;
+  logic [  SLOTS-1:0][         2:0] branch_bits;
+  logic [  SLOTS-1:0]               branch_rvc;
+
+  always_comb begin
+    logic [PARCELS-1:0] rest;
+    for (int e = 0; e < PARCELS; e++) begin
+      branch_any[e] = inst_end[e] && end_kind[e] != BR_NONE;
+    end
+    rest = branch_any;
+    for (int k = 0; k <= SLOTS; k++) begin
+      branch_first[k]  = rest & (~rest + PARCELS'(1));
+      rest             = rest & ~branch_first[k];
+      branch_found[k]  = |branch_first[k];
+      branch_offset[k] = '0;
+      for (int e = 0; e < PARCELS; e++) begin
+        if (branch_first[k][e]) branch_offset[k] = branch_offset[k] | OFFSET_W'(e);
+      end
+    end
+
+    // Select their fields one-hot
+    for (int k = 0; k < SLOTS; k++) begin
+      branch_target[k] = '0;
+      branch_bits[k]   = '0;
+      branch_rvc[k]    = 1'b0;
+      for (int e = 0; e < PARCELS; e++) begin
+        if (branch_first[k][e]) begin
+          branch_target[k] = branch_target[k] | (is_direct(end_kind[e]) ? end_target[e] : '0);
+          branch_bits[k]   = branch_bits[k] | end_kind[e];
+          branch_rvc[k]    = branch_rvc[k] | inst_rvc[e];
+        end
+      end
+    end
+  end
+
+  // Cut the training summary at the corrected end
   logic     [PARCELS-1:0] end_mask;
   logic     [PARCELS-1:0] block_end;
-  logic     [PARCELS-1:0] branch_end;
   pd_info_t               info;
 
   always_comb begin
-    int found;
     for (int e = 0; e < PARCELS; e++) begin
       end_mask[e] = OFFSET_W'(e) <= corr.end_offset;
     end
-    block_end  = inst_end & end_mask;
-    branch_end = '0;
-    for (int e = 0; e < PARCELS; e++) begin
-      branch_end[e] = block_end[e] && end_kind[e] != BR_NONE;
-    end
+    block_end     = inst_end & end_mask;
 
     info          = '0;
     info.inst_end = block_end;
-    info.br_end   = branch_end;
-    found         = 0;
-    for (int e = 0; e < PARCELS; e++) begin
-      if (branch_end[e]) begin
-        if (found < SLOTS) begin
-          info.first[found] = '{
-              valid: 1'b1,
-              kind: end_kind[e],
-              offset: OFFSET_W'(e),
-              rvc: inst_rvc[e],
-              target: is_direct(end_kind[e]) ? end_target[e] : '0
-          };
-        end else begin
-          info.more = 1'b1;
-        end
-        found++;
+    info.br_end   = branch_any & end_mask;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (branch_found[k] && branch_offset[k] <= corr.end_offset) begin
+        info.first[k] = '{
+            valid: 1'b1,
+            kind: br_kind_e'(branch_bits[k]),
+            offset: branch_offset[k],
+            rvc: branch_rvc[k],
+            target: branch_target[k]
+        };
       end
     end
+    info.more = branch_found[SLOTS] && branch_offset[SLOTS] <= corr.end_offset;
   end
 
   // Hand the block to the aligner

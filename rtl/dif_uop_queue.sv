@@ -34,21 +34,18 @@ module dif_uop_queue
   // Accept a decode group only while a whole one fits
   assign in_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
 
-  // Pack the incoming lanes that survive a flush
-  uop_t [DECODE_WIDTH-1:0] in_pack;
-  logic [DECODE_CNT_W-1:0] in_count;
+  // Rank the incoming lanes that survive a flush
+  logic [DECODE_WIDTH-1:0]                   in_keep;
+  logic [DECODE_WIDTH-1:0][DECODE_CNT_W-1:0] in_rank;
+  logic [DECODE_CNT_W-1:0]                   in_count;
 
   always_comb begin
-    int packed_lanes;
-    in_pack      = '0;
-    packed_lanes = 0;
+    in_count = '0;
     for (int k = 0; k < DECODE_WIDTH; k++) begin
-      if (in_valid_i[k] && !flush_drops(flush_i, ftq_head_i, in_uops_i[k].ftq_idx)) begin
-        in_pack[packed_lanes] = in_uops_i[k];
-        packed_lanes++;
-      end
+      in_keep[k] = in_valid_i[k] && !flush_drops(flush_i, ftq_head_i, in_uops_i[k].ftq_idx);
+      in_rank[k] = in_count;
+      in_count   = in_count + DECODE_CNT_W'(in_keep[k]);
     end
-    in_count = DECODE_CNT_W'(packed_lanes);
   end
 
   // Apply a flush to the stored entries and the bus group
@@ -80,22 +77,53 @@ module dif_uop_queue
   assign total = (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_count);
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
+  // Select each lane by its rank, so that the decoded fields pass a single
+  // AND-OR level on their way to the bus register and the queue.
+  logic [BUS_SLOTS-1:0][DECODE_WIDTH-1:0] bus_pick;
+  uop_t [BUS_SLOTS-1:0]                   bus_input;
+
   always_comb begin
-    int from_input;
-    from_input  = 0;
+    for (int j = 0; j < BUS_SLOTS; j++) begin
+      bus_input[j] = '0;
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        bus_pick[j][k] = in_keep[k] &&
+            (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_rank[k]) == (UOPQ_CNT_W + 1)'(j);
+        bus_input[j] = bus_input[j] | (bus_pick[j][k] ? in_uops_i[k] : '0);
+      end
+    end
+  end
+
+  always_comb begin
     out_valid_d = out_keep;
     out_d       = out_q;
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
         out_valid_d[j] = BUS_CNT_W'(j) < fill;
-        from_input     = j - int'(kept);
-        if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j] = mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
-        end else if (from_input >= 0 && from_input < DECODE_WIDTH) begin
-          out_d[j] = in_pack[from_input];
-        end else begin
-          out_d[j] = '0;
+        out_d[j] = (UOPQ_CNT_W'(j) < kept) ? mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))] :
+            bus_input[j];
+      end
+    end
+  end
+
+  // Place each lane in the queue by its rank
+  logic [UOPQ_ENTRIES-1:0]                 write_en;
+  uop_t [UOPQ_ENTRIES-1:0]                 write_data;
+  logic [DECODE_WIDTH-1:0][UOPQ_PTR_W-1:0] lane_slot;
+
+  always_comb begin
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      lane_slot[k] =
+          wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(count_q) + (UOPQ_PTR_W + 1)'(in_rank[k]));
+    end
+    for (int m = 0; m < UOPQ_ENTRIES; m++) begin
+      write_en[m]   = 1'b0;
+      write_data[m] = '0;
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        if (in_keep[k] && lane_slot[k] == UOPQ_PTR_W'(m)) begin
+          write_en[m] = 1'b1;
         end
+        write_data[m] = write_data[m] |
+            ((in_keep[k] && lane_slot[k] == UOPQ_PTR_W'(m)) ? in_uops_i[k] : '0);
       end
     end
   end
@@ -113,10 +141,8 @@ module dif_uop_queue
       out_valid_q <= '0;
       out_q       <= '0;
     end else begin
-      for (int k = 0; k < DECODE_WIDTH; k++) begin
-        if (DECODE_CNT_W'(k) < in_count) begin
-          mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(count_q)+(UOPQ_PTR_W+1)'(k))] <= in_pack[k];
-        end
+      for (int m = 0; m < UOPQ_ENTRIES; m++) begin
+        if (write_en[m]) mem_q[m] <= write_data[m];
       end
       head_q      <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
       count_q     <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
