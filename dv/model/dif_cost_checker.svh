@@ -2,6 +2,11 @@
 
 class dif_cost_checker;
 
+  localparam int LINE_W = PADDR_W - 6;
+
+  // Records older than this many cycles before the oldest open redirect are dropped
+  localparam int KEEP_CYCLES = 64;
+
   virtual dif_ifu_if vif;
   dif_mem_pkg::dif_mem_image mem;
 
@@ -18,50 +23,102 @@ class dif_cost_checker;
     bit [VADDR_W-1:0] target;
   } p1_wait_t;
 
+  // One fill burst as seen on AXI
+  typedef struct {
+    bit [LINE_W-1:0] line;
+    int              id;
+    longint unsigned offer;
+    longint unsigned accept;
+    bit              done;
+    longint unsigned last;
+    bit              error;
+    bit              fenced;
+  } fill_t;
+
+  // One request on the TLB miss port
+  typedef struct {
+    bit [VPN_W-1:0]  vpn;
+    bit [ASID_W-1:0] asid;
+    bit              sv48;
+    longint unsigned offer;
+    longint unsigned accept;
+    bit              responded;
+    longint unsigned response_cycle;
+    tlb_resp_t       response;
+    bit              stale;
+  } tlb_request_t;
+
+  // Translation that the ITLB can hold
+  typedef struct {
+    bit [VPN_W-1:0]  vpn;
+    bit [ASID_W-1:0] asid;
+    tlb_resp_t       response;
+  } itlb_entry_t;
+
+  // One part of the first block: its line and page
+  typedef struct {
+    bit [63:0]       address;
+    bit [VPN_W-1:0]  vpn;
+    bit              address_fault;
+    bit              itlb_hit;
+    itlb_entry_t     itlb;
+    bit              served;
+    longint unsigned serving_request;
+    bit              fault;
+    bit              line_known;
+    bit [LINE_W-1:0] line;
+    longint unsigned lookup;
+    bit              own_fill;
+    bit              has_fill;
+    longint unsigned fill;
+    string           note;
+  } part_t;
+
   // Back-end redirect waiting for its first micro-op
   typedef struct {
     longint unsigned  start;
     bit [VADDR_W-1:0] target;
+    bit [63:0]        address;
+    redirect_cause_e  cause;
     bit               in_sweep;
-    bit               p1_seen;
-    bit [VADDR_W-1:0] pages[2];
-    bit [PADDR_W-1:0] lines[2];
-    bit               line_known[2];
-    bit               tlb_miss;
-    bit               tlb_inflight;
-    int               tlb_miss_page;
-    bit [VADDR_HI_W-1:0] target_hi;
-    bit               tlb_done;
-    longint unsigned  tlb_resp_cycle;
-    bit               recent_part[2];
-    int               block_idx;
-    bit               block_end_known;
-    bit [OFFSET_W-1:0] block_end;
-    longint unsigned  recent_fill_cycle;
-    bit               address_fault;
-    bit               fill_wait[2];
-    bit               fill_done[2];
-    longint unsigned  fill_last_cycle[2];
-    int               fill_id[2];
+    bit               regime_known;
+    bit               translating;
+    bit               sv48;
+    priv_e            priv;
+    bit [ASID_W-1:0]  asid;
+    bit               two_parts;
+    bit               page_cross;
+    part_t            parts[2];
   } backend_wait_t;
 
   p1_wait_t      p1_waits[$];
   bit            backend_active;
   backend_wait_t backend;
 
-  // Fills and TLB requests in flight
-  bit [PADDR_W-1:0] fill_line[FILL_BUFFERS];
-  bit               fill_open[FILL_BUFFERS];
-  bit               tlb_open;
-  longint unsigned  recent_fill[bit [PADDR_W-1:0]];
-  bit [VPN_W-1:0]   tlb_vpn;
+  // Fills, TLB requests and ITLB contents
+  fill_t           fills[longint unsigned];
+  longint unsigned next_fill;
+  bit              fill_open[FILL_BUFFERS];
+  longint unsigned fill_of_id[FILL_BUFFERS];
+  bit              ar_offering;
+  longint unsigned ar_offer_cycle;
+
+  tlb_request_t    tlb_requests[longint unsigned];
+  longint unsigned next_request;
+  bit              tlb_open;
+  longint unsigned open_request;
+  bit              tlb_offering;
+  longint unsigned tlb_offer_cycle;
+  bit              install_pending;
+  longint unsigned install_request;
+  itlb_entry_t     itlb[$];
 
   // Counts and bubbles per class
   longint unsigned class_count[COST_CLASSES];
   longint unsigned class_bubbles[COST_CLASSES];
   longint unsigned ftq_full_cycles;
-
-  bit sweep_seen;
+  longint unsigned fault_count;
+  longint unsigned joined_count;
 
   function new(virtual dif_ifu_if bus, dif_mem_pkg::dif_mem_image image);
     vif = bus;
@@ -73,6 +130,10 @@ class dif_cost_checker;
       class_bubbles[i] = 0;
     end
     ftq_full_cycles = 0;
+    fault_count = 0;
+    joined_count = 0;
+    next_fill = 0;
+    next_request = 0;
     verbose = $test$plusargs("COST_TRACE");
     reset_state();
   endfunction
@@ -80,9 +141,14 @@ class dif_cost_checker;
   function void reset_state();
     p1_waits.delete();
     backend_active = 0;
+    fills.delete();
     foreach (fill_open[i]) fill_open[i] = 0;
+    ar_offering = 0;
+    tlb_requests.delete();
     tlb_open = 0;
-    recent_fill.delete();
+    tlb_offering = 0;
+    install_pending = 0;
+    itlb.delete();
   endfunction
 
   function void fail(longint unsigned cycle, string text);
@@ -118,8 +184,9 @@ class dif_cost_checker;
 
     if (verbose) print_ports(cycle);
     check_p1_waits(cycle, tr);
+    if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
-    if (backend_active) check_backend(cycle, tr);
+    if (backend_active) check_backend(cycle);
 
     // New events of this cycle
     if (tr.alloc_valid && tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) begin
@@ -141,6 +208,15 @@ class dif_cost_checker;
       endcase
     end
     if (vif.redirect_valid && vif.redirect_ready) start_backend(cycle, tr);
+
+    // A response is installed only if no SFENCE.VMA met its request
+    if (install_pending) begin
+      install_pending = 0;
+      if (!tlb_requests[install_request].stale &&
+          tlb_requests[install_request].response.status == TLB_OK)
+        install(tlb_requests[install_request]);
+    end
+    if (cycle % 256 == 0) prune(cycle);
   endfunction
 
   // P1 of the successor block
@@ -172,66 +248,73 @@ class dif_cost_checker;
     p1_waits = keep;
   endfunction
 
-  // The first block reads the 32 bytes from the target, in one or two lines and pages
+  // Open a back-end redirect and apply its fence
   function void start_backend(longint unsigned cycle, trace_t tr);
-    bit [VADDR_W-1:0] last_parcel;
-    bit [PADDR_W-1:0] pa;
+    redirect_t redirect;
+    backend_wait_t fresh;
+    redirect = vif.redirect;
     if (backend_active) count(COST_SUPERSEDED, 0);
-    backend = '{default: 0};
+    backend = fresh;
     backend.start = cycle;
-    backend.target = vif.redirect.target;
-    backend.target_hi = vif.redirect.target_hi;
+    backend.target = redirect.target;
+    backend.address = {redirect.target_hi, redirect.target};
+    backend.cause = redirect.cause;
     backend.in_sweep = tr.sweep_busy;
-    last_parcel = backend.target + VADDR_W'(BLOCK_BYTES - 2);
-    backend.pages[0] = backend.target;
-    backend.pages[1] = last_parcel;
-    backend.address_fault = address_faults({vif.redirect.target_hi, vif.redirect.target});
-    backend.line_known[0] = port_to_pa({vif.redirect.target_hi, vif.redirect.target}, pa);
-    backend.lines[0] = pa >> 6;
-    backend.line_known[1] = port_to_pa({vif.redirect.target_hi, last_parcel}, pa);
-    backend.lines[1] = pa >> 6;
     backend_active = 1;
 
-    // A fill or TLB miss already in flight can serve the target, except after FENCE.I,
-    // which makes every open fill discard its line
-    for (int part = 0; part < 2; part++) begin
-      if (vif.redirect.cause == CAUSE_FENCE_I) break;
-      if (backend.line_known[part] && recent_fill.exists(backend.lines[part]) &&
-          recent_fill[backend.lines[part]] + 32 > cycle) begin
-        backend.recent_part[part] = 1;
-        backend.recent_fill_cycle = recent_fill[backend.lines[part]];
-      end
-      for (int id = 0; id < FILL_BUFFERS; id++) begin
-        if (fill_open[id] && backend.line_known[part] && fill_line[id] == backend.lines[part]) begin
-          backend.fill_wait[part] = 1;
-          backend.fill_id[part] = id;
-        end
-      end
+    // Every buffer open at FENCE.I discards its line, and the cache is cleared
+    if (redirect.cause == CAUSE_FENCE_I) foreach (fills[n]) fills[n].fenced = 1;
+    if (redirect.cause == CAUSE_SFENCE_VMA) begin
+      if (tlb_open) tlb_requests[open_request].stale = 1;
+      if (install_pending) tlb_requests[install_request].stale = 1;
+      sfence(redirect);
     end
-    if (port_translating() && tlb_open && (tlb_vpn == backend.pages[0][VADDR_W-1:PAGE_OFFSET_W] ||
-                     tlb_vpn == backend.pages[1][VADDR_W-1:PAGE_OFFSET_W])) begin
-      backend.tlb_miss = 1;
-      backend.tlb_inflight = 1;
-      backend.tlb_miss_page = (tlb_vpn == backend.pages[0][VADDR_W-1:PAGE_OFFSET_W]) ? 0 : 1;
+  endfunction
+
+  // Invalidate the ITLB entries that the operands select
+  function void sfence(redirect_t redirect);
+    itlb_entry_t keep[$];
+    foreach (itlb[n]) begin
+      bit hit;
+      hit = 1;
+      if (redirect.sfence_asid_valid)
+        hit = !itlb[n].response.g && itlb[n].asid == redirect.sfence_asid;
+      if (redirect.sfence_addr_valid)
+        hit = hit && covers(itlb[n], redirect.sfence_vaddr[VADDR_W-1:PAGE_OFFSET_W]);
+      if (!hit) keep.push_back(itlb[n]);
     end
+    itlb = keep;
+  endfunction
+
+  function automatic bit covers(itlb_entry_t entry, bit [VPN_W-1:0] vpn);
+    int shift;
+    shift = 9 * int'(entry.response.level);
+    return (entry.vpn >> shift) == (vpn >> shift);
+  endfunction
+
+  // Entries of two address spaces never overlap, so both stay
+  function automatic bit overlaps(itlb_entry_t a, itlb_entry_t b);
+    int shift;
+    shift = 9 * int'(a.response.level > b.response.level ? a.response.level : b.response.level);
+    if (!a.response.g && !b.response.g && a.asid != b.asid) return 0;
+    return (a.vpn >> shift) == (b.vpn >> shift);
+  endfunction
+
+  // Replace every entry that overlaps the new one
+  function void install(tlb_request_t request);
+    itlb_entry_t entry;
+    itlb_entry_t keep[$];
+    entry.vpn = request.vpn;
+    entry.asid = request.asid;
+    entry.response = request.response;
+    foreach (itlb[n]) if (!overlaps(itlb[n], entry)) keep.push_back(itlb[n]);
+    keep.push_back(entry);
+    itlb = keep;
   endfunction
 
   // Translation as the privilege and satp ports select it
   function automatic bit port_translating();
     return vif.priv != PRIV_M && vif.satp[63:60] inside {SATP_SV39, SATP_SV48};
-  endfunction
-
-  // Physical address under the regime on the ports, from the test's page table
-  function automatic bit port_to_pa(bit [63:0] va, output bit [PADDR_W-1:0] pa);
-    dif_mem_pkg::walk_t walk;
-    bit [63:0] mask;
-    pa = va[PADDR_W-1:0];
-    if (!port_translating()) return 1;
-    walk = mem.walk(va[VADDR_W-1:PAGE_OFFSET_W], vif.satp[63:60] == SATP_SV48);
-    if (!walk.mapped || walk.status != TLB_OK) return 0;
-    mask = (64'd1 << (PAGE_OFFSET_W + 9 * int'(walk.level))) - 1;
-    pa = ({walk.ppn, 12'h000} & ~mask[PADDR_W-1:0]) | (va[PADDR_W-1:0] & mask[PADDR_W-1:0]);
-    return 1;
   endfunction
 
   // A target that faults on its address alone needs no fetch
@@ -241,12 +324,39 @@ class dif_cost_checker;
     return address[63:47] != '0 && address[63:47] != '1;
   endfunction
 
-  function automatic bit [63:0] full_address(bit [VADDR_W-1:0] vaddr);
-    if (mem.translating()) return {{(XLEN - VADDR_W) {vaddr[VADDR_W-1]}}, vaddr};
-    return {{(XLEN - VADDR_W) {1'b0}}, vaddr};
+  // Take the regime and the ITLB as the F1 cycle of the first block sees them
+  function void setup_backend(longint unsigned cycle, trace_t tr);
+    backend.regime_known = 1;
+    backend.translating = port_translating();
+    backend.sv48 = vif.satp[63:60] == SATP_SV48;
+    backend.priv = vif.priv;
+    backend.asid = vif.satp[59:44];
+    backend.two_parts = backend.address[5] && backend.address[4:1] != '0;
+    backend.page_cross = backend.two_parts && backend.address[11:6] == '1;
+
+    // Parts from the block start and the next line
+    backend.parts[0].address = backend.address;
+    backend.parts[1].address = (backend.address | 64'd63) + 64'd1;
+    for (int part = 0; part < 2; part++) begin
+      backend.parts[part].vpn = backend.parts[part].address[VADDR_W-1:PAGE_OFFSET_W];
+      backend.parts[part].address_fault = address_faults(backend.parts[part].address);
+      foreach (itlb[n]) begin
+        if (covers(itlb[n], backend.parts[part].vpn) &&
+            (itlb[n].response.g || itlb[n].asid == backend.asid)) begin
+          backend.parts[part].itlb_hit = 1;
+          backend.parts[part].itlb = itlb[n];
+        end
+      end
+    end
+
+    // P1 of the target one cycle after the redirect
+    if (backend.in_sweep) return;
+    if (!(tr.alloc_valid && tr.alloc_pred.start == backend.target))
+      fail(cycle, $sformatf("back-end redirect at cycle %0d: target %h not in P1 at cycle %0d",
+                            backend.start, backend.target, cycle));
   endfunction
 
-  // Follow TLB requests and fills, and tie them to the pending redirect
+  // Follow TLB requests and fills
   function void print_ports(longint unsigned cycle);
     string text;
     text = "";
@@ -266,82 +376,264 @@ class dif_cost_checker;
   endfunction
 
   function void watch_memory(longint unsigned cycle);
+    // Record the TLB response of the open request
     if (vif.tlb_resp_valid && tlb_open) begin
       tlb_open = 0;
-      if (backend_active && backend.tlb_miss && !backend.tlb_done) begin
-        backend.tlb_done = 1;
-        backend.tlb_resp_cycle = cycle;
-      end
+      tlb_requests[open_request].responded = 1;
+      tlb_requests[open_request].response_cycle = cycle;
+      tlb_requests[open_request].response = vif.tlb_resp;
+      install_pending = 1;
+      install_request = open_request;
+    end
+
+    // Record TLB requests with the cycle they were first offered
+    if (vif.tlb_req_valid && !tlb_offering) begin
+      tlb_offering = 1;
+      tlb_offer_cycle = cycle;
     end
     if (vif.tlb_req_valid && vif.tlb_req_ready) begin
+      tlb_request_t request;
+      request = '{default: 0};
+      request.vpn = vif.tlb_req.vpn;
+      request.asid = vif.tlb_req.asid;
+      request.sv48 = vif.tlb_req.sv48;
+      request.offer = tlb_offer_cycle;
+      request.accept = cycle;
+      tlb_requests[next_request] = request;
+      open_request = next_request;
+      next_request++;
       tlb_open = 1;
-      tlb_vpn = vif.tlb_req.vpn;
-      if (backend_active && !backend.tlb_done &&
-          (vif.tlb_req.vpn == backend.pages[0][VADDR_W-1:PAGE_OFFSET_W] ||
-           vif.tlb_req.vpn == backend.pages[1][VADDR_W-1:PAGE_OFFSET_W])) begin
-        backend.tlb_miss = 1;
-        backend.tlb_inflight = 0;
-        backend.tlb_miss_page =
-            (vif.tlb_req.vpn == backend.pages[0][VADDR_W-1:PAGE_OFFSET_W]) ? 0 : 1;
-      end
+      tlb_offering = 0;
     end
-    if (vif.axi_r_valid && vif.axi_r_ready && vif.axi_r.last) begin
+    if (!vif.tlb_req_valid) tlb_offering = 0;
+
+    // Record beats, the last one closes the fill
+    if (vif.axi_r_valid && vif.axi_r_ready) begin
       int id;
       id = int'(vif.axi_r.id);
-      if (id < FILL_BUFFERS) begin
-        fill_open[id] = 0;
-        recent_fill[fill_line[id]] = cycle;
-      end
-      if (backend_active) begin
-        for (int part = 0; part < 2; part++) begin
-          if (backend.fill_wait[part] && !backend.fill_done[part] && backend.fill_id[part] == id) begin
-            backend.fill_done[part] = 1;
-            backend.fill_last_cycle[part] = cycle;
-          end
+      if (id < FILL_BUFFERS && fill_open[id]) begin
+        if (vif.axi_r.resp != AXI_RESP_OKAY) fills[fill_of_id[id]].error = 1;
+        if (vif.axi_r.last) begin
+          fills[fill_of_id[id]].done = 1;
+          fills[fill_of_id[id]].last = cycle;
+          fill_open[id] = 0;
         end
       end
+    end
+
+    // Record burst addresses with the cycle they were first offered
+    if (vif.axi_ar_valid && !ar_offering) begin
+      ar_offering = 1;
+      ar_offer_cycle = cycle;
     end
     if (vif.axi_ar_valid && vif.axi_ar_ready) begin
+      fill_t fill;
       int id;
       id = int'(vif.axi_ar.id);
+      fill = '{default: 0};
+      fill.line = vif.axi_ar.addr[PADDR_W-1:6];
+      fill.id = id;
+      fill.offer = ar_offer_cycle;
+      fill.accept = cycle;
+      fills[next_fill] = fill;
       if (id < FILL_BUFFERS) begin
         fill_open[id] = 1;
-        fill_line[id] = vif.axi_ar.addr >> 6;
+        fill_of_id[id] = next_fill;
       end
-      if (backend_active) begin
-        for (int part = 0; part < 2; part++) begin
-          if (backend.line_known[part] && !backend.fill_wait[part] &&
-              (vif.axi_ar.addr >> 6) == backend.lines[part]) begin
-            backend.fill_wait[part] = 1;
-            backend.fill_id[part] = id;
-          end
-        end
+      next_fill++;
+      ar_offering = 0;
+    end
+    if (!vif.axi_ar_valid) ar_offering = 0;
+  endfunction
+
+  // Drop records that no open redirect can use
+  function void prune(longint unsigned cycle);
+    longint unsigned oldest;
+    longint unsigned drop[$];
+    oldest = backend_active ? backend.start : cycle;
+    if (oldest < KEEP_CYCLES) return;
+    oldest -= KEEP_CYCLES;
+    foreach (fills[n]) if (fills[n].done && fills[n].last < oldest) drop.push_back(n);
+    foreach (drop[n]) fills.delete(drop[n]);
+    drop.delete();
+    foreach (tlb_requests[n])
+      if (tlb_requests[n].responded && tlb_requests[n].response_cycle < oldest &&
+          !(install_pending && n == install_request))
+        drop.push_back(n);
+    foreach (drop[n]) tlb_requests.delete(drop[n]);
+  endfunction
+
+  // Request of a flushed block, outstanding or still offered when the redirect came
+  function automatic bit find_flushed(output longint unsigned found);
+    foreach (tlb_requests[n]) begin
+      tlb_request_t request;
+      request = tlb_requests[n];
+      if ((request.accept <= backend.start &&
+           (!request.responded || request.response_cycle > backend.start)) ||
+          (request.offer <= backend.start && request.accept > backend.start)) begin
+        found = n;
+        return 1;
       end
     end
+    return 0;
+  endfunction
+
+  function automatic bit same_page(tlb_request_t request, bit [VPN_W-1:0] vpn);
+    return request.vpn == vpn && request.asid == backend.asid && request.sv48 == backend.sv48;
+  endfunction
+
+  // On an ITLB miss the flushed block's request for the same page serves the block
+  // when no SFENCE.VMA met it. Otherwise a request offered after the redirect is the
+  // block's own, and without one the ITLB hit. The next block cannot send a request
+  // before the cycle after the first one leaves F2, which is 3 cycles before its first
+  // micro-op.
+  function automatic int find_request(bit [VPN_W-1:0] vpn, bit itlb_hit, longint unsigned cycle,
+                                      output longint unsigned found);
+    longint unsigned flushed;
+    if (!itlb_hit && find_flushed(flushed) && same_page(tlb_requests[flushed], vpn) &&
+        !tlb_requests[flushed].stale) begin
+      found = flushed;
+      return 1;
+    end
+    foreach (tlb_requests[n]) begin
+      if (tlb_requests[n].offer > backend.start && tlb_requests[n].offer + 4 <= cycle &&
+          same_page(tlb_requests[n], vpn)) begin
+        found = n;
+        return 1;
+      end
+    end
+    return itlb_hit ? 0 : -1;
+  endfunction
+
+  // Cycle in which a part's own request is due, after any request of a flushed block
+  function automatic longint unsigned request_due(int part);
+    longint unsigned due;
+    longint unsigned flushed;
+    due = backend.start + 2;
+    if (part == 1 && backend.parts[0].served)
+      due = tlb_requests[backend.parts[0].serving_request].response_cycle + 1;
+    else if (find_flushed(flushed) && tlb_requests[flushed].responded &&
+             !(backend.parts[0].served && backend.parts[0].serving_request == flushed))
+      due = later(due, tlb_requests[flushed].response_cycle + 1);
+    return due;
+  endfunction
+
+  function automatic longint unsigned later(longint unsigned a, longint unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  // Translate one part and find its fault or its line
+  function bit translate_part(longint unsigned cycle, int part);
+    tlb_resp_t response;
+    bit [63:0] mask;
+    bit [PADDR_W-1:0] pa;
+    part_t p;
+    p = backend.parts[part];
+    p.lookup = backend.start + 2;
+    if (p.address_fault) begin
+      p.fault = 1;
+      p.note = "address fault";
+      backend.parts[part] = p;
+      return 1;
+    end
+    if (!backend.translating) begin
+      p.line_known = 1;
+      p.line = p.address[PADDR_W-1:6];
+      backend.parts[part] = p;
+      return 1;
+    end
+
+    // A second part in the same page shares the first part's translation
+    if (part == 1 && !backend.page_cross) begin
+      p.served = backend.parts[0].served;
+      p.serving_request = backend.parts[0].serving_request;
+      p.itlb_hit = backend.parts[0].itlb_hit;
+      p.itlb = backend.parts[0].itlb;
+    end else begin
+      case (find_request(p.vpn, p.itlb_hit, cycle, p.serving_request))
+        1: p.served = 1;
+        0: p.served = 0;
+        default: begin
+          fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: page %h neither held by the ITLB nor requested",
+                                backend.start, backend.target, p.vpn));
+          return 0;
+        end
+      endcase
+    end
+    if (p.served) begin
+      tlb_request_t request;
+      request = tlb_requests[p.serving_request];
+      if (!request.responded) begin
+        fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: first micro-op at cycle %0d before the TLB response for page %h",
+                              backend.start, backend.target, cycle, p.vpn));
+        return 0;
+      end
+      response = request.response;
+      p.lookup = request.response_cycle + 2;
+      if (request.offer > backend.start && (part == 0 || backend.page_cross) &&
+          request.offer != request_due(part))
+        fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: TLB request for page %h offered at cycle %0d, expected %0d",
+                              backend.start, backend.target, p.vpn, request.offer,
+                              request_due(part)));
+    end else begin
+      response = p.itlb.response;
+    end
+
+    // Faults of the walk, then the permission check
+    if (response.status != TLB_OK) begin
+      p.fault = 1;
+      p.note = "TLB fault";
+    end else if (!response.x || (backend.priv == PRIV_S && response.u) ||
+                 (backend.priv == PRIV_U && !response.u)) begin
+      p.fault = 1;
+      p.note = p.served ? "permission fault after a miss" : "permission fault";
+    end else begin
+      mask = (64'd1 << (PAGE_OFFSET_W + 9 * int'(response.level))) - 1;
+      pa = ({response.ppn, 12'h000} & ~mask[PADDR_W-1:0]) | (p.address[PADDR_W-1:0] & mask[PADDR_W-1:0]);
+      p.line_known = 1;
+      p.line = pa[PADDR_W-1:6];
+    end
+    backend.parts[part] = p;
+    return 1;
+  endfunction
+
+  // Fill that serves a part: its own burst, whose address is offered right after the lookup
+  // or after the bursts that hold the channel then, else an older one of the same line
+  function void find_fill(int part);
+    longint unsigned window_end;
+    part_t p;
+    p = backend.parts[part];
+    window_end = p.lookup + 1;
+    foreach (fills[n]) begin
+      if (fills[n].line != p.line && fills[n].offer <= window_end && fills[n].accept >= p.lookup + 1)
+        window_end = later(window_end, fills[n].accept + 1);
+    end
+    foreach (fills[n]) begin
+      if (fills[n].line != p.line || fills[n].fenced) continue;
+      if (fills[n].offer >= p.lookup + 1) begin
+        if (fills[n].offer <= window_end) begin
+          p.has_fill = 1;
+          p.own_fill = 1;
+          p.fill = n;
+        end
+        break;
+      end
+      p.has_fill = 1;
+      p.fill = n;
+    end
+    backend.parts[part] = p;
   endfunction
 
   // First micro-op after a back-end redirect
-  function void check_backend(longint unsigned cycle, trace_t tr);
+  function void check_backend(longint unsigned cycle);
     longint unsigned expected;
     cost_class_e kind;
-    bit fill_seen;
-    if (cycle <= backend.start) return;
-
-    // P1 of the target one cycle after the redirect
-    if (cycle == backend.start + 1 && !backend.in_sweep) begin
-      if (!(tr.alloc_valid && tr.alloc_pred.start == backend.target))
-        fail(cycle, $sformatf("back-end redirect at cycle %0d: target %h not in P1 at cycle %0d",
-                              backend.start, backend.target, cycle));
-      else backend.block_idx = int'(tr.alloc_idx);
-    end
-
-    // The final end of the first block tells whether it needs its second line
-    if (cycle > backend.start + 1 && tr.final_valid && int'(tr.final_idx) == backend.block_idx &&
-        tr.final_pred.start == backend.target && !backend.block_end_known) begin
-      backend.block_end_known = 1;
-      backend.block_end = tr.final_pred.end_offset;
-    end
-    if (vif.uop_valid[0] == 1'b0) return;
+    bit tlb_wait;
+    bit fill_wait;
+    bit joined;
+    bit faulted;
+    int needed;
+    if (cycle <= backend.start + 1 || vif.uop_valid[0] == 1'b0) return;
 
     backend_active = 0;
     if (vif.uop[0].pc != backend.target) begin
@@ -353,78 +645,110 @@ class dif_cost_checker;
       count(COST_SWEEP, 0);
       return;
     end
-
-    // Drop the second line and page when the block ends before them
-    if (backend.block_end_known) begin
-      bit [VADDR_W-1:0] last_byte;
-      bit [PADDR_W-1:0] pa;
-      last_byte = backend.target + {{(VADDR_W - OFFSET_W - 1) {1'b0}}, backend.block_end, 1'b1};
-      if (port_to_pa({backend.target_hi, last_byte}, pa) && (pa >> 6) != backend.lines[1]) begin
-        backend.fill_wait[1] = 0;
-        backend.recent_part[1] = 0;
-      end
-      if (last_byte[VADDR_W-1:PAGE_OFFSET_W] != backend.pages[1][VADDR_W-1:PAGE_OFFSET_W] &&
-          backend.tlb_miss_page == 1)
-        backend.tlb_miss = 0;
-    end
-
-    // Classify by the misses that the target met
-    if (backend.address_fault) begin
-      if (cycle != backend.start + 6)
-        fail(cycle, $sformatf("fault on address: redirect at cycle %0d to %h, first micro-op at cycle %0d, expected %0d",
-                              backend.start, backend.target, cycle, backend.start + 6));
-      else count(COST_BACKEND_HIT, cycle - backend.start - 1);
+    if (!backend.regime_known) begin
+      fail(cycle, $sformatf("back-end redirect at cycle %0d: first micro-op in the F1 cycle",
+                            backend.start));
       return;
     end
-    fill_seen = backend.fill_wait[0] || backend.fill_wait[1];
 
-    // A request sent before the redirect may serve another fetch while the ITLB hits
-    if (backend.tlb_miss && backend.tlb_inflight && !backend.tlb_done) backend.tlb_miss = 0;
-    if ((backend.recent_part[0] || backend.recent_part[1]) && !fill_seen && !backend.tlb_miss &&
-        cycle != backend.start + 6) begin
-      fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: first micro-op at cycle %0d, the fill of its block's line ended at cycle %0d before the redirect, a case without a stated cost",
-                            backend.start, backend.target, cycle, backend.recent_fill_cycle));
-      return;
-    end
+    // Every line and page of the 32 bytes is needed unless the first part faults
     expected = backend.start + 6;
-    kind = COST_BACKEND_HIT;
-    if (backend.tlb_miss) begin
-      if (!backend.tlb_done) begin
-        fail(cycle, $sformatf("back-end redirect at cycle %0d: micro-op before the TLB response",
-                              backend.start));
-        return;
+    needed = backend.two_parts ? 2 : 1;
+    for (int part = 0; part < needed; part++) begin
+      if (!translate_part(cycle, part)) return;
+      if (backend.parts[part].served &&
+          tlb_requests[backend.parts[part].serving_request].response_cycle + 6 > expected) begin
+        expected = tlb_requests[backend.parts[part].serving_request].response_cycle + 6;
+        tlb_wait = 1;
       end
-      expected = backend.tlb_resp_cycle + 6;
-      kind = COST_BACKEND_TLB_MISS;
-    end
-    if (fill_seen) begin
-      longint unsigned last;
-      last = 0;
-      for (int part = 0; part < 2; part++) begin
-        if (!backend.fill_wait[part]) continue;
-        if (!backend.fill_done[part]) begin
-          fail(cycle, $sformatf("back-end redirect at cycle %0d: micro-op before its fill ended",
-                                backend.start));
-          return;
+      if (backend.parts[part].line_known) begin
+        find_fill(part);
+        if (backend.parts[part].has_fill) begin
+          fill_t fill;
+          fill = fills[backend.parts[part].fill];
+          if (!fill.done) begin
+            fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: first micro-op at cycle %0d before the fill of line %h ended",
+                                  backend.start, backend.target, cycle, fill.line));
+            return;
+          end
+          if (fill.last + 6 > expected) begin
+            expected = fill.last + 6;
+            fill_wait = 1;
+          end
+          if (!backend.parts[part].own_fill && fill.last > backend.start) joined = 1;
+          if (fill.error) begin
+            backend.parts[part].fault = 1;
+            backend.parts[part].note = "AXI error";
+          end
         end
-        if (backend.fill_last_cycle[part] > last) last = backend.fill_last_cycle[part];
       end
-      // The later of the response and the last beat decides when both wait
-      if (last > backend.start && last + 6 > expected) begin
-        expected = last + 6;
-        kind = backend.tlb_miss ? COST_BACKEND_BOTH_MISS : COST_BACKEND_CACHE_MISS;
-      end
+      if (backend.parts[part].fault) faulted = 1;
+      if (part == 0 && backend.parts[0].fault) break;
     end
+
+    kind = tlb_wait ? (fill_wait ? COST_BACKEND_BOTH_MISS : COST_BACKEND_TLB_MISS) :
+                      (fill_wait ? COST_BACKEND_CACHE_MISS : COST_BACKEND_HIT);
     if (cycle != expected) begin
-      fail(cycle, $sformatf("%s: redirect at cycle %0d to %h, first micro-op at cycle %0d, expected %0d (lines %h %h)",
+      fail(cycle, $sformatf("%s: redirect at cycle %0d to %h, first micro-op at cycle %0d, expected %0d (%s)",
                             kind.name(), backend.start, backend.target, cycle, expected,
-                            backend.lines[0], backend.lines[1]));
+                            describe(cycle, needed)));
       return;
     end
     count(kind, cycle - backend.start - 1);
+    if (faulted) fault_count++;
+    if (joined) joined_count++;
+  endfunction
+
+  // Parts, their translations and fills, and the bursts that ended just before
+  function string describe(longint unsigned cycle, int needed);
+    string text;
+    longint unsigned beats[$];
+    text = "";
+    for (int part = 0; part < needed; part++) begin
+      part_t p;
+      p = backend.parts[part];
+      text = {text, $sformatf("part %0d page %h", part, p.vpn)};
+      if (p.served)
+        text = {text, $sformatf(" %s request %0d response %0d",
+                                tlb_requests[p.serving_request].offer > backend.start ? "own" : "flushed block's",
+                                tlb_requests[p.serving_request].accept,
+                                tlb_requests[p.serving_request].response_cycle)};
+      else if (backend.translating) text = {text, " ITLB hit"};
+      foreach (tlb_requests[n])
+        if (tlb_requests[n].offer > backend.start && tlb_requests[n].accept < cycle &&
+            !(p.served && n == p.serving_request) && tlb_requests[n].vpn == p.vpn)
+          text = {text, $sformatf(", own request %0d response %0d", tlb_requests[n].accept,
+                                  tlb_requests[n].response_cycle)};
+      if (p.note != "") text = {text, " ", p.note};
+      if (p.line_known) begin
+        text = {text, $sformatf(" line %h", p.line)};
+        if (p.has_fill)
+          text = {text, $sformatf(" %s fill offered %0d last beat %0d%s",
+                                  p.own_fill ? "own" : "older", fills[p.fill].offer,
+                                  fills[p.fill].last, fills[p.fill].error ? " error" : "")};
+        else text = {text, " cache hit"};
+        if (!p.own_fill)
+          foreach (fills[n])
+            if (fills[n].line == p.line && fills[n].offer > p.lookup + 1 && fills[n].offer < cycle)
+              text = {text, $sformatf(", late fill offered %0d last beat %0d", fills[n].offer,
+                                      fills[n].last)};
+      end
+      text = {text, "; "};
+      if (part == 0 && p.fault) break;
+    end
+    foreach (fills[n])
+      if (fills[n].done && fills[n].last + 8 >= backend.parts[0].lookup && fills[n].last < cycle)
+        beats.push_back(fills[n].last);
+    beats.sort();
+    text = {text, "last beats at"};
+    foreach (beats[n]) text = {text, $sformatf(" %0d", beats[n])};
+    return text;
   endfunction
 
   function void report();
+    if (backend_active && vif.cycle > backend.start + 1000)
+      fail(vif.cycle, $sformatf("back-end redirect at cycle %0d to %h: no micro-op in 1000 cycles",
+                                backend.start, backend.target));
     $display("cost_checker: %0d errors, %0d cycles with P1 held by a full FTQ", errors,
              ftq_full_cycles);
     for (int i = 0; i < COST_CLASSES; i++) begin
@@ -433,6 +757,8 @@ class dif_cost_checker;
       $display("cost_checker: %s %0d events, %0d bubbles", kind.name(), class_count[i],
                class_bubbles[i]);
     end
+    $display("cost_checker: %0d back-end redirects to a fault, %0d joined an earlier fill",
+             fault_count, joined_count);
   endfunction
 
 endclass
