@@ -28,9 +28,13 @@ FTQ_SEEDS    ?= 1 2 3
 DECODE_SEEDS ?= 1 2
 TEST_TIMEOUT ?= 900
 
-CI_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(CI_LIST) 2>/dev/null)
+KNOWN_LIST   := dv/tests/known_failures.txt
+
+CI_RUNS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(CI_LIST) 2>/dev/null)
+KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(KNOWN_LIST) 2>/dev/null)
 ifeq ($(TEST),)
-TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS)) $(addprefix decode_unit.,$(DECODE_SEEDS))
+TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS)) $(addprefix decode_unit.,$(DECODE_SEEDS)) \
+             $(KNOWN_RUNS)
 else
 TEST_RUNS := $(TEST).$(SEED)
 endif
@@ -157,12 +161,21 @@ $(TEST_DIR)/%.log: FORCE $(TEST_DEPS)
 	  grep -m 5 -E 'Error|error|FAILED|Assertion|fatal' $@ | sed 's/^/  /' || true; \
 	fi
 
+# Runs in the known-failure list are reported apart and do not fail the target
 test: $(TEST_LOGS)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(TEST_RUNS); do \
 	  if [ "$$(cat $(TEST_DIR)/$$run.result 2>/dev/null)" = PASS ]; then \
-	    passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "failed: $${run/./ seed }"; fi; \
+	    passed=$$((passed + 1)); \
+	    case " $(KNOWN_RUNS) " in *" $$run "*) echo "known failure now passes: $${run/./ seed }";; esac; \
+	  else \
+	    case " $(KNOWN_RUNS) " in \
+	      *" $$run "*) known=$$((known + 1)); echo "known failure: $${run/./ seed }";; \
+	      *) failed=$$((failed + 1)); echo "failed: $${run/./ seed }";; \
+	    esac; \
+	  fi; \
 	done; \
+	echo "test: $$known known failures, listed with their reasons in $(KNOWN_LIST)"; \
 	if [ -z "$(TEST)" ] && [ $(words $(CI_RUNS)) -eq 0 ]; then \
 	  echo "test: $(CI_LIST) lists no tests"; failed=$$((failed + 1)); fi; \
 	echo "$$passed passed, $$failed failed"; \
