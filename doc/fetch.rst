@@ -101,19 +101,22 @@ it. A flush with ``all`` set, or one that names an older block, drops the
 F2 block and any request offered in the same cycle. The named block itself
 is kept.
 
-In a flush cycle the F2 block neither reads the arrays again nor takes a
-fill buffer, and ``fetch_req_ready`` is high only if F2 is empty, its block
-is taken, or the flush has ``all`` set. A block that the flush keeps goes
-on in the next cycle. This keeps the age compare of the flush off the array
-enables.
+In a flush cycle with ``all`` set, the F2 block neither reads the arrays
+again nor takes a fill buffer. Under a flush that names a block, the F2
+block reads the arrays again as in any other cycle, and the read is lost if
+the flush drops the block. It takes a fill buffer only if the flush keeps
+it. This keeps the age compare of the flush off the array enables, while a
+block that the flush keeps loses no cycle. In a flush cycle
+``fetch_req_ready`` is high only if F2 is empty, its block is taken, or the
+flush has ``all`` set.
 
 Miss costs
 ----------
 
 Cycle ``t`` is the cycle in which a redirect is accepted and ``flush`` is
 valid. The first block after it is accepted in F1 at ``t+1``. The formulas
-hold when delivery takes the block at once, the TLB port and AR channel
-are ready, and no fill install was forced in the same cycles.
+hold when delivery takes the block at once and the TLB port and AR channel
+are ready.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +149,9 @@ the line that completes later, and the second line's address follows the
 first one's by one cycle. A TLB response with a fault gives the block at
 ``r+2`` with the fault. A translation installed in the cycle in which the
 block is in F1 counts as a response at that cycle, and the block is offered
-at ``r+2`` as well. If a TLB request of a flushed block is still
+at ``r+2`` as well. A response with a fault in that cycle is installed
+nowhere, but it serves the block in the same way when it is for the
+block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
 following cycle, unless it is for the same page and no SFENCE.VMA came in
 between, in which case the outstanding response serves the new block.
@@ -252,9 +257,10 @@ Array arbitration
 Each cycle the arrays serve one of these, in this order:
 
 #. A fill install that has waited 4 cycles, except in the cycle after a
-   flush. ``fetch_req_ready`` is low in that cycle.
-#. A prefetch probe that has waited 8 cycles, except in the cycle after a
-   flush. ``fetch_req_ready`` is low in that cycle.
+   flush and in an urgent replay cycle. ``fetch_req_ready`` is low in that
+   cycle.
+#. A prefetch probe that has waited 8 cycles, with the same exceptions.
+   ``fetch_req_ready`` is low in that cycle.
 #. An F2 replay.
 #. The F1 read of an offered request, unless F2 holds a block that waits on
    a translation or a fill and no flush is valid.
@@ -266,7 +272,12 @@ frees up in the same cycle, so that the array enables do not wait for the
 tag compare. A read whose request is not taken is simply lost.
 
 Neither an install nor a probe ever takes the cycle after a flush, which
-is the F1 cycle of the first block after a redirect.
+is the F1 cycle of the first block after a redirect. An urgent replay is
+the F2 replay in the cycle after a part takes its translation from the miss
+port, or in the first F2 cycle of a block whose translation counted as a
+response in its F1 cycle. A forced install or probe waits one more cycle for it, so a TLB miss keeps
+its cost of ``r+2``. Urgent replays are never in consecutive cycles, which
+bounds that wait.
 
 Prefetch
 --------

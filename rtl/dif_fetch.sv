@@ -325,6 +325,9 @@ module dif_fetch
   logic lo_faults;
   logic resp_fire;
   logic replay_req;
+  logic translated;
+  logic xlat_new_q;
+  logic urgent_replay;
 
   assign hit[Lo] = hit_lo;
   assign hit[Hi] = hit_hi;
@@ -349,7 +352,7 @@ module dif_fetch
       from_done[part] = evaluate[part] && !xlat_now[part].fault.valid && !hit[part] &&
           done_hit[part];
       fill_req_valid[part] = evaluate[part] && !xlat_now[part].fault.valid && !hit[part] &&
-          !done_hit[part] && !flush_i.valid;
+          !done_hit[part] && !f2_kill;
       touch[part] = evaluate[part] && !xlat_now[part].fault.valid;
       new_fault[part] = '0;
       new_fault[part].cause = EXC_FETCH_ACCESS;
@@ -445,10 +448,34 @@ module dif_fetch
   assign miss_valid = f2_valid_q && |needs_xlat;
   assign miss_vpn = needs_xlat[Lo] ? f2_vpn[Lo] : f2_vpn[Hi];
 
-  // Read the arrays again once a part has its translation. Flush cycles are skipped to keep the
-  // age compare of the flush off the array enables.
-  assign replay_req = f2_valid_q && !flush_i.valid && (!f2_lookup_q || |late) &&
+  // Read the arrays again once a part has its translation. A flush that names a block replays
+  // without its age compare, which keeps that compare off the array enables. A dropped block
+  // loses the read, and fetch could not take the arrays in that cycle anyway.
+  assign replay_req = f2_valid_q && !flush_i.all && (!f2_lookup_q || |late) &&
       (part_state_q[Lo] == PART_LOOKUP || part_state_q[Hi] == PART_LOOKUP);
+
+  // Note a translation from the miss port for the replay that follows it
+  always_comb begin
+    translated = 1'b0;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      if (needs_xlat[part] && miss_done && f2_vpn[part] == miss_vpn) begin
+        translated = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlat_new_q <= 1'b0;
+    end else begin
+      xlat_new_q <= translated && !f2_kill;
+    end
+  end
+
+  // A replay right after a translation goes ahead of a forced install or probe, which then waits
+  // one more cycle. This keeps the TLB miss cost at r+2. Translations arrive at most every other
+  // cycle, so the install wait stays bounded.
+  assign urgent_replay = replay_req && (|late || xlat_new_q);
 
   // Array arbitration
 
@@ -464,8 +491,9 @@ module dif_fetch
   logic probe_port;
 
   // Fills and probes take the arrays by force after their wait, never right after a flush
-  assign fill_force = fill_wr_req && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q;
-  assign probe_forced = probe_req && probe_force && !flush_q && !fill_force;
+  assign fill_force = fill_wr_req && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q &&
+      !urgent_replay;
+  assign probe_forced = probe_req && probe_force && !flush_q && !urgent_replay && !fill_force;
   assign fetch_blocked = fill_force || probe_forced;
   assign replay_go = replay_req && !fetch_blocked;
 
@@ -653,9 +681,12 @@ module dif_fetch
   `DIF_ASSERT(SecondPartIdle_A, f2_valid_q && !f2_second_q |-> part_state_q[Hi] == PART_DONE,
               clk_i, rst_ni)
   `DIF_ASSERT(CrossNeedsSecond_A, f2_cross_q |-> f2_second_q, clk_i, rst_ni)
-  `DIF_ASSERT(FillWaitBounded_A,
-              fill_wr_req && !flush_q && fill_wait_q == FillWaitW'(FillWaitLimit) |-> fill_go,
-              clk_i, rst_ni)
+  `DIF_ASSERT(FlushAllValid_A, flush_i.all |-> flush_i.valid, clk_i, rst_ni)
+  `DIF_ASSERT(
+      FillWaitBounded_A,
+      fill_wr_req && !flush_q && !urgent_replay && fill_wait_q == FillWaitW'(FillWaitLimit) |-> fill_go,
+      clk_i, rst_ni)
+  `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RespValidKnown_A, resp_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FetchReadyKnown_A, fetch_req_ready_o, clk_i, rst_ni)
 

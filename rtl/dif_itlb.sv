@@ -84,6 +84,8 @@ module dif_itlb
 
   logic resp_taken;
   logic resp_install;
+  logic resp_fault;
+  fetch_fault_t resp_fault_q;
   logic [ITLB_ENTRIES-1:0] overlap;
   logic [ITLB_ENTRIES-1:0] sfence_hit;
   logic [ITLB_IDX_W-1:0] victim;
@@ -119,7 +121,9 @@ module dif_itlb
     logic [ITLB_ENTRIES-1:0] hit;
     logic [ITLB_ENTRIES-1:0] hit_q;
     logic new_match;
+    logic fault_match;
     logic late_q;
+    logic fault_late_q;
     logic [PageW-1:0] page_q;
     logic [VPN_W-1:0] vpn_q;
     logic translate_q;
@@ -150,17 +154,22 @@ module dif_itlb
         tlb_resp_i.level
     )) == '0 && (tlb_resp_i.g || req_q.asid == asid);
 
+    // A fault response is never installed, so hand it to a lookup of its page at the same edge
+    assign fault_match = resp_fault && hit == '0 && vpn == req_q.vpn && req_q.asid == asid;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hit_q <= '0;
         late_q <= 1'b0;
+        fault_late_q <= 1'b0;
         page_q <= '0;
         translate_q <= 1'b0;
         sv48_q <= 1'b0;
       end else begin
         hit_q <= !resp_install ? hit : new_match ? ITLB_ENTRIES'(1) << victim
                : hit & ~overlap & ~(ITLB_ENTRIES'(1) << victim);
-        late_q <= new_match;
+        late_q <= new_match || fault_match;
+        fault_late_q <= fault_match;
         page_q <= page;
         translate_q <= translate;
         sv48_q <= sv48;
@@ -187,6 +196,8 @@ module dif_itlb
         lookup_o[port].ppn = PPN_W'(vpn_q);
       end else if (!canonical_q) begin
         lookup_o[port].fault.valid = 1'b1;
+      end else if (fault_late_q) begin
+        lookup_o[port].fault = resp_fault_q;
       end else if (hit_q == '0) begin
         lookup_o[port].miss = 1'b1;
       end else begin
@@ -203,6 +214,7 @@ module dif_itlb
 
   assign resp_taken   = miss_state_q == MissWait && tlb_resp_valid_i;
   assign resp_install = resp_taken && !tainted_q && !sfence_i && tlb_resp_i.status == TLB_OK;
+  assign resp_fault   = resp_taken && !tainted_q && !sfence_i && tlb_resp_i.status != TLB_OK;
 
   // Serve the waiting fetch
   always_comb begin
@@ -221,6 +233,15 @@ module dif_itlb
 
   assign miss_done_o = resp_taken && !tainted_q && miss_valid_i && miss_vpn_i == req_q.vpn &&
       req_q.asid == asid;
+
+  // Keep the fault of a response for the lookups that it serves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_fault_q <= '0;
+    end else if (resp_fault) begin
+      resp_fault_q <= miss_xlat_o.fault;
+    end
+  end
 
   // Send one request at a time
   always_comb begin
