@@ -133,6 +133,10 @@ Tests
        offsets, commits between them.
      - Oldest-first arbitration, redirect and commit of one entry in one
        cycle.
+   * - ``prefetch_ahead``
+     - 3,000 instructions without branches, AXI latency of 40 to 80
+       cycles.
+     - At least one prefetch fill while fetch waits on its own fills.
    * - ``ftq_full_redirect``
      - Long commit stall that fills the FTQ, then a mispredict at the
        youngest block, then a second one.
@@ -322,8 +326,136 @@ transfer during it, and sends a redirect in the first cycle after it ends.
 Formal proofs
 -------------
 
-Formal proofs are not built yet. They will run at small sizes, each
-property also written as concurrent SVA and checked in all simulations.
+``make formal`` runs SymbiYosys on the FTQ in ``build/formal``. The harness
+``dv/formal/ftq_formal.sv`` drives every input of ``dif_ftq`` freely and
+keeps a shadow of the queue written from the Fetch target queue chapter:
+one held bit per entry and the oldest entry, moved by allocations, commits
+and winners as that chapter states. The properties are immediate
+assertions, because Yosys reads no implications or sequences.
+``dv/formal/ftq_props.sv`` holds the same shadow and the same properties as
+concurrent SVA. It is bound into ``dif_ftq`` in the FTQ testbench, so every
+``ftq_unit`` run checks them in the simulator and in Verilator and prints
+how many allocations, commits and flushed entries they saw.
+
+The quick tasks run at a reduced size, set by the ``DIF_FTQ_ENTRIES``
+define that only the formal build gives. At 5 entries the ring wraps, the
+indices 5 to 7 do not exist, and the spare entry is the fifth. A second
+task proves the same properties at 4 entries, where the index wraps at a
+power of two. The metadata RAM is read as written, with its macro models at
+65 entries, but no property depends on its data, so it drops out of the
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 22 14 10 28
+
+   * - Task
+     - Entries
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``prove``
+     - 5
+     - abc pdr
+     - unbounded
+     - pass
+     - about 5 s
+   * - ``induct``
+     - 5
+     - smtbmc with Yices, k-induction
+     - 2
+     - pass
+     - about 4 s
+   * - ``prove4``
+     - 4
+     - abc pdr
+     - unbounded
+     - pass
+     - about 4 s
+   * - ``cover``
+     - 5
+     - smtbmc with Yices
+     - 16
+     - all 5 reached
+     - about 3 s
+   * - ``full``
+     - 65
+     - smtbmc with Yices, k-induction
+     - 2
+     - pass
+     - about 7 min
+
+The properties hold after reset in every cycle, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``HeldMatches_A``, ``CountMatches_A``, ``HeadMatches_A``
+     - ``held_o``, ``count_o`` and ``head_o`` equal the shadow, so a flush
+       frees exactly the entries younger than the winner's block, and the
+       block too for a cut before offset 0.
+   * - ``Contiguous_A``, ``HeadInRange_A``
+     - The held entries are the ``count_o`` entries that follow the head
+       around the ring.
+   * - ``AllocFree_A``, ``AllocAtTail_A``
+     - An allocation takes the entry after the youngest, and that entry is
+       free.
+   * - ``AllocReady_A``, ``RedirectReady_A``
+     - ``alloc_ready_o`` keeps the spare entry for a restart, and
+       ``redirect_ready_o`` holds off a redirect at the youngest block of a
+       full queue.
+   * - ``CommitOldest_A``, ``CommitFire_A``, ``CommitProgress_A``
+     - Every taken commit names the oldest held entry, and a commit of the
+       oldest held entry is taken in its own cycle.
+   * - ``CommitNotFlushed_A``, ``KeepMatches_A``, ``RetireOnce_A``
+     - No entry is committed and flushed in one cycle, ``keep_o`` follows
+       the rule for a winner that meets a commit, and each taken commit
+       retires once in the next cycle.
+   * - ``AtMostOnce_A``, ``HeldNotEnded_A``, ``FreedOnce_A``
+     - Counted from its allocation, every entry is committed or flushed
+       once before it is allocated again, and never while it is held.
+
+The inputs are constrained only by what the prediction side and the back
+end must do. Each constraint is an ``assume``, which the simulator checks
+as an assertion on the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Rule
+   * - ``ResetFirst_M``
+     - Reset is asserted in the first cycle. It may also come at any time
+       later.
+   * - ``KnownSource_M``
+     - A winner comes from the back end, predecode, P2 or the reset. The
+       Fetch target queue chapter does not say what a P3 or P4
+       winner does, so those are left out.
+   * - ``WinnerHeld_M``
+     - A back-end or predecode winner names a held entry when the queue is
+       not empty.
+   * - ``KnownCause_M``
+     - A back-end cut carries one of the six defined causes.
+   * - ``OverrideYoungest_M``
+     - A P2 override names the youngest entry when the queue is not empty.
+
+Commits are not constrained. A commit that names any other entry, an
+index past the last entry included, must be ignored, and the proof covers
+that. The back end is also free to redirect when ``redirect_ready_o`` is
+low, because the ordering holds either way.
+
+``make formal`` runs the first four tasks, which take about 15 s in all.
+The ``full`` task proves the same properties at the shipped size of 65
+entries and is left out of the default run and of CI because of its time.
+You can run it with ``make formal FORMAL_TASKS=full``. At 65 entries abc pdr
+did not finish in 15 minutes.
+
+The other planned proofs are not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -334,24 +466,172 @@ property also written as concurrent SVA and checked in all simulations.
    * - Each fold equals the fold of the true history after any sequence
        of blocks, overrides and redirects
      - Unbounded, by induction
-   * - Each FTQ entry is committed or flushed exactly once
-     - Unbounded, by induction
    * - The repaired return stack equals the stack at the checkpoint
      - Bounded, 24 cycles
 
-Coverage and mutants
---------------------
+Coverage
+--------
 
-Line and branch coverage comes from Verilator and must reach 90%, with a reason
-for each exclusion. The coverage run is not built yet.
+Line and branch coverage is measured in Verilator, because the simulator
+counts neither. ``make coverage`` builds the three testbenches with line and
+user coverage in ``build/coverage``, runs every test of ``make test`` on
+them and merges the runs that pass. It prints the lines and branches of each
+RTL file and in total, checks the cover points and writes annotated sources
+to ``build/coverage/annotated``, where a line marked ``%000000`` never ran.
+``build/coverage/report.txt`` also lists every line and branch arm that was
+never reached. The target fails when a test fails, when the lines or the
+branches of the RTL stay below 90%, or when a cover point is not reached.
+
+A line counts as run when a point that spans it was hit, and a branch is
+one arm of an ``if``, ``else``, ``case`` item or ``?:``. An arm counts when
+any instance of its module takes it. Verilator places points in procedural
+code and on ``?:`` only, so continuous assignments without ``?:`` and the
+functions in ``dif_pkg.sv`` are not measured, and ``dif_ifu_top.sv`` carries
+no point. A failing run writes no coverage data.
+
+Each exclusion is a line of ``lint/coverage_exclusions.txt`` that names the
+file, the first and last source line by pattern, and the reason. Only code
+that cannot run in simulation, or that Verilator cannot count, is excluded.
+A pattern that no longer matches fails the run, so you must update the
+entry when you edit the code that it names.
+
+``dv/tests/cover_points.txt`` names the tests that must reach each cover
+point of the table above. A test reaches a point when one of its passing
+runs prints ``cover: <name> <count>`` with a count above zero, or hits a
+cover property with that label (``DIF_COVER``).
+
+The coverage run is not part of CI yet. It gave these figures on the
+current test list, with 36 of 37 runs passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Target
+     - Measured
+   * - Lines of the RTL
+     - 90%
+     - 99.5% (2,075 of 2,086)
+   * - Branches of the RTL
+     - 90%
+     - 99.2% (939 of 947)
+   * - Cover points reached
+     - 18
+     - 1 (``split_branch_itlb_miss``)
+   * - Run time of ``make coverage`` on 8 cores
+     - none
+     - 4 min 10 s, of which the build takes about 3 min
+
+Mutants
+-------
 
 Mutation testing applies 30 one-line faults, drawn across the units and
 half of them in control logic, each to a copy of the RTL, and runs the test
 that the table names. The table (``dv/mutants.tsv``) holds the old text,
 the new text and that test, and is committed before any run. A build error
-is not a kill. A surviving mutant gets a new test or a proof that it is
+is not a kill, and neither is a wall-clock time-out, but the testbench
+watchdog is. A surviving mutant gets a new test or a proof that it is
 equivalent, and at most two are waived, each with a reason. ``make
-mutants`` runs the table.
+mutants MUTANT_JOBS=4`` runs the table four rows at a time. The runner
+counts every failed run as a kill, so you must check that no kill came
+from a time-out.
+
+The runner copies ``rtl/`` from the working tree for every row, so you
+must run it on a clean checkout. An RTL edit made while it runs ends up in
+some rows and not in the baseline.
+
+The first rows cover the units below, one line each, seven in control
+logic and six in data paths. The eight units that were still changing
+(``dif_bpu``, ``dif_ibuf``, ``dif_decode``, ``dif_ftq``, ``dif_predict``,
+``dif_aligner``, ``dif_predecode`` and ``dif_uop_queue``) get their rows in
+a later draw.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 20 22 32
+
+   * - Row
+     - Unit
+     - Operator
+     - Test and seed
+     - Result
+   * - m001
+     - ``dif_fag``
+     - stuck at zero
+     - ``smoke`` 1
+     - Waived. The reset value of ``restart_q`` is never observed.
+   * - m002
+     - ``dif_l0_btb``
+     - inverted condition
+     - ``loops`` 1
+     - Killed by the predictor model
+   * - m003
+     - ``dif_btb_l1``
+     - off by one
+     - ``rvc_split`` 1
+     - Killed by the predictor model
+   * - m004
+     - ``dif_bimodal``
+     - stuck at zero
+     - ``loops`` 1
+     - Killed by the predictor model
+   * - m005
+     - ``dif_bpu_train``
+     - off by one
+     - ``smoke`` 1
+     - Killed by assertions
+   * - m006
+     - ``dif_itlb``
+     - stuck at zero
+     - ``faults`` 1
+     - Killed by the back-end model
+   * - m007
+     - ``dif_icache``
+     - swapped logic
+     - ``straight_line_rate`` 1
+     - Killed by the back-end model
+   * - m008
+     - ``dif_icache_fill``
+     - stuck at zero
+     - ``fence_i`` 1
+     - Killed by the back-end model
+   * - m009
+     - ``dif_prefetch``
+     - stuck at zero
+     - ``prefetch_ahead`` 1
+     - Killed by the prefetch check
+   * - m010
+     - ``dif_fetch``
+     - off by one
+     - ``reset_mid_traffic`` 1
+     - Waived. The reset value of ``f2_fresh_q`` is never observed.
+   * - m011
+     - ``dif_rvc_expand``
+     - inverted condition
+     - ``decode_unit`` 1
+     - Killed by the decode model
+   * - m012
+     - ``dif_decoder``
+     - off by one
+     - ``decode_unit`` 1
+     - Killed by the decode model
+   * - m013
+     - ``dif_ifu_top``
+     - stuck at zero
+     - ``fence_i`` 1
+     - Killed by the back-end model
+
+Four rows survived the tests first named for them and were given other
+tests after the first run: m003 (was ``ftq_flush_storm``), m007 (was
+``loops``), m009 (was ``loops``, now the new ``prefetch_ahead``) and m013
+(was ``ftq_flush_storm``). Rows m001 and m010 only change the reset value
+of a register. In the assembled block that value is never read, because
+the prediction side offers no block until its sweep has ended, and the
+redirect that ends the sweep sets ``restart_q`` again. Neither is
+equivalent at the ports of its own unit, where a block can arrive in the
+first cycle after reset, and no equivalence run covers the assembled block.
+Both are therefore waived, and they use up the table's two waivers.
 
 Targets
 -------

@@ -4,3 +4,4 @@ dv/env/dif_mem_pkg.sv
 -f dv/model.f
 dv/env/dif_env_pkg.sv
 dv/tb/tb.sv
+dv/formal/ftq_props.sv

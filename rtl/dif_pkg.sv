@@ -19,9 +19,13 @@ package dif_pkg;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned SLOTS = 2;
 
-  // Fetch target queue
+  // Fetch target queue, resized only by the formal build
+`ifdef DIF_FTQ_ENTRIES
+  localparam int unsigned FTQ_ENTRIES = `DIF_FTQ_ENTRIES;
+`else
   localparam int unsigned FTQ_ENTRIES = 65;
-  localparam int unsigned FTQ_IDX_W = 7;
+`endif
+  localparam int unsigned FTQ_IDX_W = $clog2(FTQ_ENTRIES);
 
   // Decode and rename bus
   localparam int unsigned DECODE_WIDTH = 6;
