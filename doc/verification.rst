@@ -628,10 +628,15 @@ tests after the first run: m003 (was ``ftq_flush_storm``), m007 (was
 (was ``ftq_flush_storm``). Rows m001 and m010 only change the reset value
 of a register. In the assembled block that value is never read, because
 the prediction side offers no block until its sweep has ended, and the
-redirect that ends the sweep sets ``restart_q`` again. Neither is
-equivalent at the ports of its own unit, where a block can arrive in the
-first cycle after reset, and no equivalence run covers the assembled block.
-Both are therefore waived, and they use up the table's two waivers.
+redirect that ends the sweep sets ``restart_q`` again. Row m001 is not
+equivalent at the ports of ``dif_fag`` alone. For m010 the equivalence run
+on ``dif_fetch`` did not finish, and a bounded miter of two copies of
+``dif_fetch`` fails even without the mutant, because their unreset arrays
+start from different values. Both rows are therefore waived, and they use
+up the table's two waivers.
+
+With four jobs, ``make mutants`` runs these 13 rows and their baselines in
+about 20 seconds.
 
 Targets
 -------

@@ -129,6 +129,25 @@ def shuffled(items, count, generator):
     return [items[int(line)] for line in result.stdout.split()]
 
 
+def draw_per_unit(candidates, files, generator):
+    """One line of each file; shuf picks which files give a control line, to make half of them control."""
+    pools = {path: {"control": [], "data": []} for path in files if not EXCLUDED.search(path)}
+    for kind in ("control", "data"):
+        for candidate in candidates[kind]:
+            pools[candidate[0]][kind].append(candidate)
+    units = list(pools)
+    fixed_control = [unit for unit in units if not pools[unit]["data"]]
+    fixed_data = [unit for unit in units if not pools[unit]["control"]]
+    free = [unit for unit in units if unit not in fixed_control and unit not in fixed_data]
+    order = shuffled(free, len(free), generator)
+    need = (len(units) + 1) // 2 - len(fixed_control)
+    classes = {unit: "control" for unit in fixed_control}
+    classes.update({unit: "data" for unit in fixed_data})
+    for index, unit in enumerate(order):
+        classes[unit] = "control" if index < need else "data"
+    return [shuffled(pools[unit][classes[unit]], 1, generator)[0] for unit in units if pools[unit][classes[unit]]]
+
+
 def read_table(path):
     rows = []
     if os.path.exists(path):
@@ -146,6 +165,7 @@ def main():
     parser.add_argument("--test", required=True, help="test that should catch these faults")
     parser.add_argument("--seed", required=True, help="seed of that test")
     parser.add_argument("--draw-seed", type=int, default=1, help="seed of the draw itself")
+    parser.add_argument("--per-unit", action="store_true", help="one row for each file, half of them in control logic")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -169,12 +189,16 @@ def main():
                 kind = "control" if CONTROL.search(text) else "data"
                 candidates[kind].append((path, number, text, operators))
     print(f"mutants_draw: {len(candidates['control'])} control and {len(candidates['data'])} data lines")
+    generator = random.Random(args.draw_seed)
+    if args.per_unit:
+        drawn = draw_per_unit(candidates, args.files, generator)
+        args.count = len(drawn)
 
     # Draw half of the lines from control logic
-    generator = random.Random(args.draw_seed)
     control_count = (args.count + 1) // 2
-    drawn = shuffled(candidates["control"], control_count, generator)
-    drawn += shuffled(candidates["data"], args.count - len(drawn), generator)
+    if not args.per_unit:
+        drawn = shuffled(candidates["control"], control_count, generator)
+        drawn += shuffled(candidates["data"], args.count - len(drawn), generator)
     if len(drawn) < args.count:
         print("mutants_draw: too few data lines, filling from control logic")
         rest = [candidate for candidate in candidates["control"] if candidate not in drawn]

@@ -69,7 +69,10 @@ def run_row(root, work, row):
     status, log = run_test(folder, row)
     with open(os.path.join(folder, "test.log"), "w") as handle:
         handle.write(log)
+    # A wall-clock time-out is no kill, while the testbench's cycle watchdog is
     if status != 0:
+        if "exit 124" in log:
+            return row, "timed out", time.time() - start
         return row, "killed", time.time() - start
     return row, "waived" if row["waiver"] != "-" else "survived", time.time() - start
 
@@ -110,14 +113,14 @@ def main():
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} {outcome} ({elapsed:.0f} s)")
 
     # Summary
-    counts = {outcome: 0 for outcome in ["killed", "survived", "waived", "not built", "line gone"]}
+    counts = {outcome: 0 for outcome in ["killed", "survived", "waived", "timed out", "not built", "line gone"]}
     for row, outcome in results:
         counts[outcome] += 1
     for row, outcome in sorted(results, key=lambda item: item[0]["id"]):
         if outcome not in ("killed", "waived"):
             print(f"mutants: {outcome}: {row['id']} {row['file']}:{row['line']} {row['old'].strip()}")
     print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
-    failed = counts["survived"] + counts["not built"] + counts["line gone"]
+    failed = counts["survived"] + counts["timed out"] + counts["not built"] + counts["line gone"]
     if counts["waived"] > MAX_WAIVED:
         print(f"mutants: {counts['waived']} rows are waived, at most {MAX_WAIVED} may be")
         failed += 1

@@ -72,6 +72,9 @@ class dif_cfg;
   // Resets in mid-traffic
   int mid_resets = 0;
 
+  // Fewest prefetch fills the test must see
+  int min_prefetches = 0;
+
   // Rate measurement
   bit measure_rate = 1'b0;
   real rate_target = 6.0;
@@ -149,6 +152,16 @@ class dif_cfg;
         same_cycle_commit = 1'b1;
         redirect_delay_max = 1;
         commit_delay_max = 2;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "prefetch_ahead": begin
+        instructions = 6000;
+        segments = 1;
+        straight_min = 3000;
+        straight_max = 3000;
+        axi_latency_min = 40;
+        axi_latency_max = 80;
+        min_prefetches = 1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "ftq_full_redirect": begin

@@ -11,6 +11,7 @@ class dif_env;
   dif_backend backend;
   dif_pred_model pred;
   dif_cost_checker cost;
+  dif_cover cover_monitor;
 
   int errors;
   int reset_cycles_left;
@@ -88,6 +89,7 @@ class dif_env;
     backend = new(vif, cfg, oracle, mem, axi, tlb);
     pred = new(vif, mem);
     cost = new(vif, mem);
+    cover_monitor = new(vif);
     return 1'b1;
   endfunction
 
@@ -139,6 +141,8 @@ class dif_env;
     if (events.icache_miss) event_count["icache_miss"]++;
     if (events.itlb_access) event_count["itlb_access"]++;
     if (events.itlb_miss) event_count["itlb_miss"]++;
+    if (events.fill_issued) event_count["fill_issued"]++;
+    if (events.prefetch_issued) event_count["prefetch_issued"]++;
     if (events.override_p2) event_count["override_p2"]++;
     if (events.redirect_predecode) event_count["redirect_predecode"]++;
     if (events.redirect_backend) event_count["redirect_backend"]++;
@@ -187,6 +191,7 @@ class dif_env;
                  backend.bubble_max[i]);
     end
     $display("cover: split_branch_itlb_miss %0d", backend.split_branch_itlb_miss);
+    cover_monitor.report();
     if (count_of("uop_cache_access") == 0)
       $display("stats: micro-op cache not built (no lookup event)");
     else
@@ -196,6 +201,8 @@ class dif_env;
     $display("stats: icache %0d lookups %0d misses, itlb %0d lookups %0d misses, %0d P2 overrides, %0d predecode redirects",
              count_of("icache_access"), count_of("icache_miss"), count_of("itlb_access"),
              count_of("itlb_miss"), count_of("override_p2"), count_of("redirect_predecode"));
+    $display("stats: %0d demand fills, %0d prefetch fills", count_of("fill_issued"),
+             count_of("prefetch_issued"));
   endfunction
 
   task run();
@@ -213,6 +220,7 @@ class dif_env;
     fork
       pred.run();
       cost.run();
+      cover_monitor.run();
     join_none
 
     // Run the cycle loop from the reset at time zero
@@ -286,6 +294,9 @@ class dif_env;
       cost.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
+      if (count_of("prefetch_issued") < cfg.min_prefetches)
+        fail($sformatf("%0d prefetch fills, at least %0d expected while fetch waits on long fills",
+                       count_of("prefetch_issued"), cfg.min_prefetches));
       if (cfg.measure_rate) begin
         real rate;
         rate = 0.0;

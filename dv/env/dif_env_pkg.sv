@@ -81,6 +81,7 @@ package dif_env_pkg;
   `include "dif_axi_model.svh"
   `include "dif_tlb_model.svh"
   `include "dif_backend.svh"
+  `include "dif_cover.svh"
   `include "dif_env.svh"
 
 endpackage

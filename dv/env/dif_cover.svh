@@ -1,0 +1,578 @@
+// Cover-point monitor
+
+class dif_cover;
+
+  localparam int LINE_W = PADDR_W - 6;
+  localparam int IDS = 1 << AXI_ID_W;
+  localparam int PAGE_KEY_W = VPN_W + 2;
+
+  // Cycles after a demand miss in which its own burst must appear, and the longest wait
+  // while the AR channel is busy
+  localparam int OWN_BURST_CYCLES = 3;
+  localparam int OWN_BURST_LIMIT = 64;
+
+  // Demand miss waiting to learn whether it sends a burst of its own
+  typedef struct {
+    longint unsigned cycle;
+    bit              placed;
+    bit              flushed;
+    longint unsigned serial;
+  } miss_t;
+
+  virtual dif_ifu_if vif;
+
+  // FTQ contents as the trace shows them
+  bit                 held_any;
+  bit [FTQ_IDX_W-1:0] youngest;
+  bit [VADDR_W-1:0]   block_start[FTQ_ENTRIES];
+  bit                 start_known[FTQ_ENTRIES];
+  block_pred_t        final_pred[FTQ_ENTRIES];
+  bit                 final_known[FTQ_ENTRIES];
+  bit                 delivered[FTQ_ENTRIES];
+  bit [LINE_W-1:0]    block_line[FTQ_ENTRIES][2];
+  bit                 line_known[FTQ_ENTRIES][2];
+
+  // Predecode redirects waiting for the corrected block on the bus
+  bit                 pd_pending[FTQ_ENTRIES];
+  bit                 pd_branch_at_old_end[FTQ_ENTRIES];
+
+  // Open bursts by AXI ID
+  bit                 burst_open[IDS];
+  bit [LINE_W-1:0]    burst_line[IDS];
+  bit                 burst_data[IDS];
+  longint unsigned    burst_serial[IDS];
+  longint unsigned    next_serial;
+  miss_t              misses[$];
+  bit                 merged_burst[longint unsigned];
+
+  // Translations seen on the TLB port, keyed by level and page number at that level
+  bit [PPN_W-1:0]     page_map[bit [PAGE_KEY_W-1:0]];
+  bit                 tlb_open;
+  bit [VPN_W-1:0]     tlb_vpn;
+
+  // Stalled group in a cycle that a redirect was accepted
+  bit                   withdraw_check;
+  logic [BUS_SLOTS-1:0] stalled_valid;
+  uop_t [BUS_SLOTS-1:0] stalled_uops;
+
+  bit was_in_reset;
+  bit verbose;
+
+  // Points and their details
+  bit              cause_offset_seen[8][PARCELS];
+  longint unsigned redirect_commit_same;
+  longint unsigned winner_count[8];
+  longint unsigned competing_cycles;
+  longint unsigned ftq_65_held;
+  longint unsigned ftq_65_ready_low;
+  longint unsigned predecode_redirects;
+  longint unsigned predecode_missed_jump;
+  longint unsigned predecode_no_branch;
+  longint unsigned predecode_wrong_target;
+  longint unsigned predecode_other;
+  longint unsigned predecode_unresolved;
+  longint unsigned l0_taken_hit;
+  longint unsigned p2_override;
+  longint unsigned carried;
+  longint unsigned carry_in_block;
+  longint unsigned carry_in_line;
+  longint unsigned carry_in_page;
+  longint unsigned merged_misses;
+  longint unsigned unplaced_misses;
+  longint unsigned flushed_misses;
+  longint unsigned duplicate_bursts;
+  longint unsigned axi_error_first;
+  longint unsigned axi_error_second;
+  longint unsigned fence_i_open_fill;
+  longint unsigned fence_i_open_with_data;
+  bit              sfence_form_seen[4];
+  longint unsigned sfence_tlb_in_flight;
+  bit              exception_cause_seen[32];
+  longint unsigned exception_uops;
+  longint unsigned second_page_tval;
+  longint unsigned bus_withdrawn;
+  longint unsigned reset_in_traffic;
+  longint unsigned reset_with_fills;
+
+  function new(virtual dif_ifu_if vif);
+    this.vif = vif;
+    verbose = $test$plusargs("COVER_TRACE");
+    clear_state();
+  endfunction
+
+  function void clear_state();
+    held_any = 1'b0;
+    youngest = '0;
+    foreach (start_known[i]) begin
+      start_known[i] = 1'b0;
+      final_known[i] = 1'b0;
+      delivered[i] = 1'b0;
+      line_known[i][0] = 1'b0;
+      line_known[i][1] = 1'b0;
+      pd_pending[i] = 1'b0;
+    end
+    foreach (burst_open[i]) burst_open[i] = 1'b0;
+    misses.delete();
+    page_map.delete();
+    tlb_open = 1'b0;
+    withdraw_check = 1'b0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      sample();
+    end
+  endtask
+
+  function void sample();
+    trace_t tr;
+
+    // Count a reset that lands on blocks in flight
+    if (!vif.rst_n) begin
+      if (!was_in_reset && held_any) begin
+        reset_in_traffic++;
+        foreach (burst_open[i])
+          if (burst_open[i]) begin
+            reset_with_fills++;
+            break;
+          end
+      end
+      was_in_reset = 1'b1;
+      clear_state();
+      return;
+    end
+    was_in_reset = 1'b0;
+    tr = vif.trace;
+
+    if (verbose) print_cycle(tr);
+    watch_bus();
+    watch_redirect_port();
+    watch_memory();
+    watch_tlb();
+    watch_trace(tr);
+  endfunction
+
+  // One line per cycle of fetch-side activity, for debugging a point
+  function void print_cycle(trace_t tr);
+    string text;
+    text = "";
+    if (tr.alloc_valid) text = {text, $sformatf(" alloc %0d %h", tr.alloc_idx, tr.alloc_pred.start)};
+    if (tr.redirect_valid)
+      text = {text, $sformatf(" win %s %0d", tr.redirect_src.name(), tr.redirect_idx)};
+    if (tr.train_valid) text = {text, $sformatf(" train %0d", tr.train_idx)};
+    if (vif.redirect_valid && vif.redirect_ready)
+      text = {text, $sformatf(" redirect %s %0d/%0d", vif.redirect.cause.name(),
+                              vif.redirect.ftq_idx, vif.redirect.offset)};
+    if (vif.events.icache_access) text = {text, " lookup"};
+    if (vif.events.icache_miss) text = {text, " miss"};
+    if (vif.events.fill_issued) text = {text, " fill"};
+    if (vif.events.prefetch_issued) text = {text, " prefetch"};
+    if (vif.axi_ar_valid && vif.axi_ar_ready)
+      text = {text, $sformatf(" ar %0d line %h", vif.axi_ar.id, vif.axi_ar.addr >> 6)};
+    if (vif.axi_r_valid && vif.axi_r_ready && vif.axi_r.last)
+      text = {text, $sformatf(" last %0d", vif.axi_r.id)};
+    if (vif.uop_ready && vif.uop_valid[0])
+      text = {text, $sformatf(" uop %0d %h", vif.uop[0].ftq_idx, vif.uop[0].pc)};
+    if (text != "")
+      $display("cover_trace %0d head %0d held %0d young %0d%s", vif.cycle, tr.head, held_any,
+               youngest, text);
+  endfunction
+
+  // Translate a virtual line through the responses seen so far
+  function automatic bit physical_line(bit [VADDR_W-1:0] address, output bit [LINE_W-1:0] line);
+    bit [VPN_W-1:0] vpn;
+    bit [PPN_W-1:0] ppn;
+    bit translating;
+    translating = vif.priv != PRIV_M && vif.satp[63:60] inside {SATP_SV39, SATP_SV48};
+    if (!translating) begin
+      line = LINE_W'(address >> 6);
+      return 1'b1;
+    end
+    vpn = address[VADDR_W-1:PAGE_OFFSET_W];
+    for (int level = 0; level < 4; level++) begin
+      bit [PAGE_KEY_W-1:0] key;
+      bit [VPN_W-1:0] low_mask;
+      key = {2'(level), vpn >> (PAGE_LEVEL_BITS * level)};
+      if (page_map.exists(key)) begin
+        low_mask = (VPN_W'(1) << (PAGE_LEVEL_BITS * level)) - 1'b1;
+        ppn = (page_map[key] & ~PPN_W'(low_mask)) | PPN_W'(vpn & low_mask);
+        line = {ppn, address[PAGE_OFFSET_W-1:6]};
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Block in the FTQ at the start of this cycle
+  function automatic bit held(bit [FTQ_IDX_W-1:0] idx, bit [FTQ_IDX_W-1:0] head);
+    return held_any && ftq_age(idx, head) <= ftq_age(youngest, head);
+  endfunction
+
+  // Micro-ops that rename takes, and groups that a redirect withdraws
+  function void watch_bus();
+    bit redirect_taken;
+
+    if (withdraw_check && group_changed()) bus_withdrawn++;
+    redirect_taken = vif.redirect_valid && vif.redirect_ready;
+    withdraw_check = redirect_taken && |vif.uop_valid && !vif.uop_ready;
+    stalled_valid = vif.uop_valid;
+    stalled_uops = vif.uop;
+
+    if (!vif.uop_ready) return;
+    for (int slot = 0; slot < BUS_SLOTS; slot++) begin
+      uop_t uop;
+      if (!vif.uop_valid[slot]) continue;
+      uop = vif.uop[slot];
+      delivered[uop.ftq_idx] = 1'b1;
+
+      // Carried instructions start in the parcel before their block
+      if (!uop.rvc && uop.offset == '0 && start_known[uop.ftq_idx] &&
+          uop.pc + VADDR_W'(2) == block_start[uop.ftq_idx]) begin
+        carried++;
+        if (uop.pc[4:0] == 5'h1e) carry_in_block++;
+        if (uop.pc[5:0] == 6'h3e) carry_in_line++;
+        if (uop.pc[11:0] == 12'hffe) carry_in_page++;
+      end
+
+      if (uop.exc_valid) begin
+        exception_uops++;
+        exception_cause_seen[uop.exc_cause] = 1'b1;
+        if (uop.exc_cause inside {EXC_FETCH_ACCESS, EXC_FETCH_PAGE} &&
+            uop.exc_tval[VADDR_W-1:0] != uop.pc)
+          second_page_tval++;
+      end
+
+      if (pd_pending[uop.ftq_idx]) classify_predecode(uop);
+    end
+  endfunction
+
+  function automatic bit group_changed();
+    if (vif.uop_valid != stalled_valid) return 1'b1;
+    for (int slot = 0; slot < BUS_SLOTS; slot++)
+      if (stalled_valid[slot] && vif.uop[slot] != stalled_uops[slot]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Name the correction from the old final prediction and the corrected block's micro-ops
+  function void classify_predecode(uop_t uop);
+    block_pred_t old;
+    bit old_taken;
+    bit direct_taken;
+    int idx;
+    idx = int'(uop.ftq_idx);
+    old = final_pred[idx];
+    old_taken = final_known[idx] && old.taken;
+    if (old_taken && uop.offset == old.end_offset && uop.br_kind != BR_NONE)
+      pd_branch_at_old_end[idx] = 1'b1;
+    if (!uop.block_last || uop.exc_valid) return;
+    direct_taken = uop.pred_taken && uop.br_kind inside {BR_JUMP, BR_CALL};
+    if (direct_taken && old_taken && old.end_offset == uop.offset) predecode_wrong_target++;
+    else if (direct_taken) predecode_missed_jump++;
+    else if (old_taken && !pd_branch_at_old_end[idx]) predecode_no_branch++;
+    else predecode_other++;
+    pd_pending[idx] = 1'b0;
+  endfunction
+
+  // Bursts, error beats and demand misses that join an open burst
+  function void watch_memory();
+    watch_misses();
+
+    if (vif.axi_r_valid && vif.axi_r_ready) begin
+      int id;
+      id = int'(vif.axi_r.id);
+      if (vif.axi_r.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}) begin
+        if (vif.axi_r.last) axi_error_second++;
+        else axi_error_first++;
+      end
+      if (burst_open[id]) begin
+        burst_data[id] = 1'b1;
+        if (vif.axi_r.last) burst_open[id] = 1'b0;
+      end
+    end
+
+    if (vif.axi_ar_valid && vif.axi_ar_ready) begin
+      int id;
+      id = int'(vif.axi_ar.id);
+      foreach (burst_open[other])
+        if (burst_open[other] && burst_line[other] == vif.axi_ar.addr[PADDR_W-1:6])
+          duplicate_bursts++;
+      burst_open[id] = 1'b1;
+      burst_line[id] = vif.axi_ar.addr[PADDR_W-1:6];
+      burst_data[id] = 1'b0;
+      burst_serial[id] = next_serial++;
+      if (verbose) $display("cover_trace %0d burst %0d on id %0d", vif.cycle, burst_serial[id], id);
+    end
+  endfunction
+
+  // A demand fill pulses its event in the cycle after its burst is accepted, so each event
+  // retires the oldest waiting miss. A miss that sends no burst while the AR channel is idle
+  // has joined an open burst, which is taken to be one whose line a block still waits on.
+  function void watch_misses();
+    int open;
+    bit redirect_won;
+    if (vif.events.fill_issued && misses.size() > 0) void'(misses.pop_front());
+
+    // A redirect can cancel the burst of a miss, so its misses prove nothing
+    redirect_won = vif.trace.redirect_valid;
+    if (redirect_won) foreach (misses[n]) misses[n].flushed = 1'b1;
+
+    while (misses.size() > 0 && vif.cycle >= misses[0].cycle + OWN_BURST_CYCLES &&
+           (!vif.axi_ar_valid || vif.cycle >= misses[0].cycle + OWN_BURST_LIMIT)) begin
+      miss_t miss;
+      miss = misses.pop_front();
+      if (miss.flushed) begin
+        flushed_misses++;
+        continue;
+      end
+      if (!miss.placed) begin
+        unplaced_misses++;
+        continue;
+      end
+      merged_misses++;
+      merged_burst[miss.serial] = 1'b1;
+      if (verbose) $display("cover_trace %0d miss of cycle %0d joined burst %0d", vif.cycle, miss.cycle,
+                            miss.serial);
+    end
+
+    // Skip a miss that found every fill buffer busy, which cannot send a burst yet
+    if (!vif.events.icache_miss) return;
+    open = 0;
+    foreach (burst_open[i]) if (burst_open[i]) open++;
+    if (open < FILL_BUFFERS) begin
+      miss_t miss;
+      int oldest;
+      miss.cycle = vif.cycle;
+      miss.placed = 1'b0;
+      miss.flushed = redirect_won;
+      oldest = FTQ_ENTRIES;
+      foreach (burst_open[i]) begin
+        int age;
+        if (!burst_open[i]) continue;
+        age = oldest_waiting(burst_line[i]);
+        if (age < oldest) begin
+          oldest = age;
+          miss.placed = 1'b1;
+          miss.serial = burst_serial[i];
+        end
+      end
+      misses.push_back(miss);
+    end
+  endfunction
+
+  // Age of the oldest block held in the FTQ that needs the line and has delivered nothing yet
+  function automatic int oldest_waiting(bit [LINE_W-1:0] line);
+    int oldest;
+    oldest = FTQ_ENTRIES;
+    for (int idx = 0; idx < FTQ_ENTRIES; idx++) begin
+      int age;
+      if (!held(FTQ_IDX_W'(idx), vif.trace.head) || delivered[idx]) continue;
+      if (!((line_known[idx][0] && block_line[idx][0] == line) ||
+            (line_known[idx][1] && block_line[idx][1] == line)))
+        continue;
+      age = int'(ftq_age(FTQ_IDX_W'(idx), vif.trace.head));
+      if (age < oldest) oldest = age;
+    end
+    return oldest;
+  endfunction
+
+  function void watch_tlb();
+    if (vif.tlb_resp_valid && tlb_open) begin
+      tlb_resp_t response;
+      response = vif.tlb_resp;
+      tlb_open = 1'b0;
+      if (response.status == TLB_OK)
+        page_map[{response.level, tlb_vpn >> (PAGE_LEVEL_BITS * int'(response.level))}] =
+            response.ppn;
+    end
+    if (vif.tlb_req_valid && vif.tlb_req_ready) begin
+      tlb_open = 1'b1;
+      tlb_vpn = vif.tlb_req.vpn;
+    end
+  endfunction
+
+  function bit any_burst_open(output bit with_data);
+    bit open;
+    open = 1'b0;
+    with_data = 1'b0;
+    foreach (burst_open[i])
+      if (burst_open[i]) begin
+        open = 1'b1;
+        if (burst_data[i]) with_data = 1'b1;
+      end
+    return open;
+  endfunction
+
+  // Accepted back-end redirects
+  function void watch_redirect_port();
+    redirect_t redirect;
+    bit with_data;
+    if (!(vif.redirect_valid && vif.redirect_ready)) return;
+    redirect = vif.redirect;
+    cause_offset_seen[redirect.cause][redirect.offset] = 1'b1;
+    if (vif.commit_valid && vif.commit.ftq_idx == redirect.ftq_idx) redirect_commit_same++;
+
+    if (redirect.cause == CAUSE_FENCE_I && any_burst_open(with_data)) begin
+      fence_i_open_fill++;
+      if (with_data) fence_i_open_with_data++;
+    end
+
+    if (redirect.cause == CAUSE_SFENCE_VMA) begin
+      sfence_form_seen[{redirect.sfence_addr_valid, redirect.sfence_asid_valid}] = 1'b1;
+      if (tlb_open) sfence_tlb_in_flight++;
+      page_map.delete();
+    end
+  endfunction
+
+  // Winners, allocations, final predictions and commits on the trace
+  function void watch_trace(trace_t tr);
+    int sources;
+    int idx;
+
+    if (held_any && ftq_age(youngest, tr.head) == FTQ_ENTRIES - 1) begin
+      ftq_65_held++;
+      if (vif.redirect_valid && !vif.redirect_ready) ftq_65_ready_low++;
+    end
+
+    // Redirect sources that asked in this cycle, as far as the ports show them
+    sources = 0;
+    if (vif.redirect_valid && vif.redirect_ready) sources++;
+    if (vif.events.redirect_predecode) sources++;
+    if (vif.events.override_p2) sources++;
+    if (vif.events.override_p3) sources++;
+    if (vif.events.override_p4) sources++;
+    if (sources >= 2) competing_cycles++;
+
+    if (tr.final_valid) begin
+      final_pred[tr.final_idx] = tr.final_pred;
+      final_known[tr.final_idx] = 1'b1;
+    end
+
+    if (tr.alloc_valid) begin
+      idx = int'(tr.alloc_idx);
+      block_start[idx] = tr.alloc_pred.start;
+      start_known[idx] = 1'b1;
+      final_known[idx] = 1'b0;
+      delivered[idx] = 1'b0;
+      if (pd_pending[idx]) predecode_unresolved++;
+      pd_pending[idx] = 1'b0;
+      line_known[idx][0] = physical_line(tr.alloc_pred.start, block_line[idx][0]);
+      line_known[idx][1] = physical_line(tr.alloc_pred.start + VADDR_W'(BLOCK_BYTES - 1),
+                                         block_line[idx][1]);
+      if (tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) l0_taken_hit++;
+      youngest = tr.alloc_idx;
+      held_any = 1'b1;
+    end
+
+    if (tr.redirect_valid) begin
+      winner_count[tr.redirect_src]++;
+      case (tr.redirect_src)
+        RSRC_RESET: held_any = 1'b0;
+        RSRC_BACKEND: backend_win(tr);
+        default: begin
+          youngest = tr.redirect_idx;
+          held_any = 1'b1;
+        end
+      endcase
+      if (tr.redirect_src == RSRC_P2) p2_override++;
+      if (tr.redirect_src == RSRC_PREDECODE) begin
+        predecode_redirects++;
+        pd_pending[tr.redirect_idx] = 1'b1;
+        pd_branch_at_old_end[tr.redirect_idx] = 1'b0;
+      end
+    end
+
+    // The commit retires the oldest entry, which empties the queue when it was the youngest
+    if (tr.train_valid && held_any && tr.train_idx == youngest) held_any = 1'b0;
+  endfunction
+
+  // The named block stays, except for the causes that cut before offset zero
+  function void backend_win(trace_t tr);
+    redirect_t redirect;
+    redirect = vif.redirect;
+    if (!held_any) return;
+    if (redirect.cause inside {CAUSE_EXCEPTION, CAUSE_TRAP_RETURN, CAUSE_REPLAY} &&
+        redirect.offset == '0) begin
+      if (tr.redirect_idx == tr.head) begin
+        held_any = 1'b0;
+      end else begin
+        youngest = tr.redirect_idx == '0 ? FTQ_IDX_W'(FTQ_ENTRIES - 1) : tr.redirect_idx - 1'b1;
+      end
+    end else begin
+      youngest = tr.redirect_idx;
+    end
+  endfunction
+
+  function void report();
+    int pairs;
+    int sources;
+    int forms;
+    int causes;
+    int kinds;
+    string offsets;
+
+    pairs = 0;
+    offsets = "";
+    for (int cause = 0; cause < 6; cause++) begin
+      int low, middle, high;
+      low = cause_offset_seen[cause][0];
+      high = cause_offset_seen[cause][PARCELS-1];
+      middle = 0;
+      for (int offset = 0; offset < PARCELS; offset++) begin
+        if (cause_offset_seen[cause][offset]) pairs++;
+        if (offset > 0 && offset < PARCELS - 1 && cause_offset_seen[cause][offset]) middle = 1;
+      end
+      offsets = {offsets, $sformatf(" %s %0d%0d%0d", dif_backend::cause_name(cause), low, middle,
+                                    high)};
+    end
+
+    sources = 0;
+    foreach (winner_count[src])
+      if (src != RSRC_RESET && winner_count[src] > 0) sources++;
+
+    forms = 0;
+    foreach (sfence_form_seen[i]) if (sfence_form_seen[i]) forms++;
+    causes = 0;
+    foreach (exception_cause_seen[i]) if (exception_cause_seen[i]) causes++;
+    kinds = (predecode_missed_jump > 0) + (predecode_no_branch > 0) + (predecode_wrong_target > 0);
+
+    $display("cover: redirect_cause_offset %0d", pairs);
+    $display("cover: redirect_commit_same %0d", redirect_commit_same);
+    $display("cover: arbitration_sources %0d", sources);
+    $display("cover: ftq_65_held %0d", ftq_65_held);
+    $display("cover: predecode_kinds %0d", kinds);
+    $display("cover: l0_taken_hit %0d", l0_taken_hit);
+    $display("cover: p2_override %0d", p2_override);
+    $display("cover: carry_in_block %0d", carry_in_block);
+    $display("cover: carry_in_line %0d", carry_in_line);
+    $display("cover: carry_in_page %0d", carry_in_page);
+    $display("cover: fill_merge %0d", merged_burst.num());
+    $display("cover: axi_error_beat %0d", axi_error_first + axi_error_second);
+    $display("cover: fence_i_open_fill %0d", fence_i_open_fill);
+    $display("cover: sfence_forms %0d", forms);
+    $display("cover: exception_causes %0d", causes);
+    $display("cover: bus_withdrawn %0d", bus_withdrawn);
+    $display("cover: reset_in_traffic %0d", reset_in_traffic);
+
+    $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
+    $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
+             winner_count[RSRC_BACKEND], winner_count[RSRC_PREDECODE], winner_count[RSRC_P2],
+             winner_count[RSRC_P3], winner_count[RSRC_P4], competing_cycles);
+    $display("stats: %0d cycles with 65 blocks held, %0d of them with a redirect waiting",
+             ftq_65_held, ftq_65_ready_low);
+    $display("stats: %0d predecode redirects, %0d missed jumps, %0d without a branch, %0d wrong targets, %0d unclassified, %0d not seen on the bus",
+             predecode_redirects, predecode_missed_jump, predecode_no_branch,
+             predecode_wrong_target, predecode_other, predecode_unresolved);
+    $display("stats: %0d carried instructions, %0d across a window, %0d a line, %0d a page",
+             carried, carry_in_block, carry_in_line, carry_in_page);
+    $display("stats: %0d misses joined %0d open bursts, %0d sent no burst and matched no waiting block, %0d met a redirect, %0d bursts for a line already open",
+             merged_misses, merged_burst.num(), unplaced_misses, flushed_misses, duplicate_bursts);
+    $display("stats: error beats %0d first, %0d second, FENCE.I with bursts open %0d (%0d with data)",
+             axi_error_first, axi_error_second, fence_i_open_fill, fence_i_open_with_data);
+    $display("stats: SFENCE.VMA forms %0d, %0d with a TLB request in flight, %0d exception micro-ops, %0d with a second-half tval",
+             forms, sfence_tlb_in_flight, exception_uops, second_page_tval);
+    $display("stats: %0d resets with blocks in flight, %0d with bursts open", reset_in_traffic,
+             reset_with_fills);
+  endfunction
+
+endclass
