@@ -526,30 +526,71 @@ current test list, with 36 of 37 runs passing.
 Mutants
 -------
 
-Mutation testing applies 30 one-line faults, drawn across the units and
-half of them in control logic, each to a copy of the RTL, and runs the test
-that the table names. The table (``dv/mutants.tsv``) holds the old text,
-the new text and that test, and is committed before any run. A build error
-is not a kill, and neither is a wall-clock time-out, but the testbench
-watchdog is. A surviving mutant gets a new test or a proof that it is
-equivalent, and at most two are waived, each with a reason. ``make
-mutants MUTANT_JOBS=4`` runs the table four rows at a time. The runner
-counts every failed run as a kill, so you must check that no kill came
-from a time-out.
+Mutation testing applies one-line faults to copies of the RTL and runs
+each against the test that the table names. The table
+(``dv/mutants.tsv``) holds one row per fault with its unit, file, line,
+class, operator, test, seed, waiver and the old and new text of the line.
+It is committed before any run, and a row leaves it only if its mutant
+does not build or its line is gone. Later draws only add rows.
 
-The runner copies ``rtl/`` from the working tree for every row, so you
-must run it on a clean checkout. An RTL edit made while it runs ends up in
-some rows and not in the baseline.
+``make mutants MUTANT_JOBS=3`` runs every test of the table on the
+unchanged design first and stops if one fails, because no row can be
+judged against a broken baseline. It then copies ``rtl/`` for each row
+into ``build/mutants/<row>``, applies the row and runs its test there. A
+row is killed when a check, an assertion or the testbench watchdog fails
+the test. A build error is reported as ``not built`` and a wall-clock
+time-out as ``timed out``, and neither counts as a kill. A surviving row
+must get a new test or a proof of equivalence, and at most two rows may be
+waived, each with a reason. You should read the log of every kill in
+``build/mutants/<row>/build/test`` to confirm that the first error comes
+from the fault.
 
-The first rows cover the units below, one line each, seven in control
-logic and six in data paths. The eight units that were still changing
-(``dif_bpu``, ``dif_ibuf``, ``dif_decode``, ``dif_ftq``, ``dif_predict``,
-``dif_aligner``, ``dif_predecode`` and ``dif_uop_queue``) get their rows in
-a later draw.
+The runner copies ``rtl/`` from the working tree, so you must run it on a
+clean checkout. An RTL edit made while it runs ends up in some rows and
+not in the baseline. The rest of the tree is linked, so a testbench edit
+reaches every row.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``scripts/mutants_draw.py`` reads the RTL files that it is given, skips
+declarations, assertions and reset branches, and sorts the remaining lines
+into control and data lines. It draws with ``shuf``, fed from a seeded
+generator so that a draw can be repeated, and picks the fault of each line
+from a fixed list of operators (swapped equality, swapped logic, inverted
+condition, off by one, swapped add, dropped term, stuck at zero). Lines
+already in the table are not drawn again.
+
+The first 13 rows (m001 to m013) were drawn by a one-off wrapper over the
+same filter, operators and ``shuf``, one line per unit, seven in control
+logic and six in data paths. The next 9 rows (m014 to m022) cover the units
+that were still changing at that time. They were drawn by the script's
+``--per-unit`` mode, which takes one line from each file and lets ``shuf``
+choose which files give a control line, so that five are control and four
+are data lines.
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit --count 9 \
+     --draw-seed 2 --test smoke --seed 1 rtl/dif_bpu.sv rtl/dif_ibuf.sv \
+     rtl/dif_decode.sv rtl/dif_ftq.sv rtl/dif_predict.sv rtl/dif_aligner.sv \
+     rtl/dif_predecode.sv rtl/dif_uop_queue.sv rtl/dif_deliver.sv
+
+The script still requires ``--count``, which the ``--per-unit`` mode
+replaces by the number of files. Before the table was committed, the test
+and seed of each new row were set to the test most likely to reach the
+faulty line.
+
+Results
+~~~~~~~
+
+The table must reach 30 rows. The 22 rows drawn so far cover 22 units,
+12 in control logic and 10 in data paths, and the other 8 rows are not
+drawn yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 18 20 22 32
+   :widths: 8 18 18 22 34
 
    * - Row
      - Unit
@@ -621,22 +662,91 @@ a later draw.
      - stuck at zero
      - ``fence_i`` 1
      - Killed by the back-end model
+   * - m014
+     - ``dif_bpu``
+     - stuck at zero
+     - ``calls_returns`` 1
+     - Killed by the event check of the cost checker
+       (``redirect_predecode``)
+   * - m015
+     - ``dif_ibuf``
+     - swapped add
+     - ``straight_line_rate`` 1
+     - Killed by the back-end model
+   * - m016
+     - ``dif_decode``
+     - swapped add
+     - ``smoke`` 1
+     - Killed by the back-end model (``pred_target`` of a not-taken
+       micro-op)
+   * - m017
+     - ``dif_ftq``
+     - stuck at zero
+     - ``ftq_unit`` 1
+     - Killed by the FTQ assertion ``PrefetchPtrMatches_A``
+   * - m018
+     - ``dif_predict``
+     - stuck at zero
+     - ``reset_mid_traffic`` 1
+     - Killed by the cost checker
+   * - m019
+     - ``dif_aligner``
+     - stuck at zero
+     - ``smoke`` 1
+     - Killed by the back-end model
+   * - m020
+     - ``dif_predecode``
+     - swapped logic
+     - ``rvc_split`` 1
+     - Killed by the back-end model
+   * - m021
+     - ``dif_uop_queue``
+     - stuck at zero
+     - ``backpressure`` 1
+     - Killed by the back-end model and ``BusHeld_A``
+   * - m022
+     - ``dif_deliver``
+     - dropped term
+     - ``backpressure`` 1
+     - Killed by the event check of the cost checker (``bus_stall``)
 
-Four rows survived the tests first named for them and were given other
-tests after the first run: m003 (was ``ftq_flush_storm``), m007 (was
-``loops``), m009 (was ``loops``, now the new ``prefetch_ahead``) and m013
-(was ``ftq_flush_storm``). Rows m001 and m010 only change the reset value
-of a register. In the assembled block that value is never read, because
-the prediction side offers no block until its sweep has ended, and the
-redirect that ends the sweep sets ``restart_q`` again. Row m001 is not
-equivalent at the ports of ``dif_fag`` alone. For m010 the equivalence run
-on ``dif_fetch`` did not finish, and a bounded miter of two copies of
-``dif_fetch`` fails even without the mutant, because their unreset arrays
-start from different values. Both rows are therefore waived, and they use
-up the table's two waivers.
+In all, 20 rows are killed and 2 are waived. No row timed out, failed to
+build or lost its line.
 
-With four jobs, ``make mutants`` runs these 13 rows and their baselines in
-about 20 seconds.
+Four rows of the first draw survived the tests first named for them and
+were given other tests after the first run: m003 (was ``ftq_flush_storm``),
+m007 (was ``loops``), m009 (was ``loops``, now the new ``prefetch_ahead``)
+and m013 (was ``ftq_flush_storm``). The rows of the second draw kept the
+tests set before their commit.
+
+Rows m001 and m010 only change the reset value of a register. In the
+assembled block that value is never read, because the prediction side
+offers no block until its sweep has ended, and the redirect that ends the
+sweep sets ``restart_q`` again. Row m001 is not equivalent at the ports of
+``dif_fag`` alone. For m010 the equivalence run on ``dif_fetch`` did not
+finish, and a bounded miter of two copies of ``dif_fetch`` fails even
+without the mutant, because their unreset arrays start from different
+values. Both rows are therefore waived, and they use up the table's two
+waivers.
+
+Rows m014 and m022 survived their first run, because no check read the
+performance events. Neither is equivalent, because each changes a bit of
+``events_o`` in cycles that the tests reach. The cost checker now checks
+five bits of ``events_o`` in every cycle out of reset, as the Performance
+events section of :doc:`interface` defines them. ``redirect_backend``,
+``redirect_predecode`` and ``override_p2`` must be set exactly when
+``trace_o`` reports a winner from that source, ``bus_stall`` when a
+micro-op is valid and ``uop_ready_i`` is low, and ``bus_empty`` when slot 0
+is not valid. The check runs in every top-level test, and the whole test
+list passes with it. It kills both rows with their original tests.
+
+Row m017 is killed only by the FTQ's own invariant that the prefetch
+pointer equals the head plus ``ahead_q``. The FTQ testbench's check of
+``prefetch_req_o`` passes on this mutant, so the wrong pointer has not
+been shown at the ports.
+
+With three jobs on 8 cores, ``make mutants`` runs the 22 rows and their 12
+baselines in 28 to 42 s.
 
 Targets
 -------

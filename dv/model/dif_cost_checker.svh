@@ -183,6 +183,7 @@ class dif_cost_checker;
     if (vif.events.ftq_full) ftq_full_cycles++;
 
     if (verbose) print_ports(cycle);
+    check_events(cycle, tr);
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -217,6 +218,29 @@ class dif_cost_checker;
         install(tlb_requests[install_request]);
     end
     if (cycle % 256 == 0) prune(cycle);
+  endfunction
+
+  // Redirect and bus bits of the performance events
+  function void check_events(longint unsigned cycle, trace_t tr);
+    perf_events_t events;
+    bit           expected[string];
+    bit           seen[string];
+    events = vif.events;
+    expected["redirect_backend"] = tr.redirect_valid && tr.redirect_src == RSRC_BACKEND;
+    expected["redirect_predecode"] = tr.redirect_valid && tr.redirect_src == RSRC_PREDECODE;
+    expected["override_p2"] = tr.redirect_valid && tr.redirect_src == RSRC_P2;
+    expected["bus_stall"] = |vif.uop_valid && !vif.uop_ready;
+    expected["bus_empty"] = !vif.uop_valid[0];
+    seen["redirect_backend"] = events.redirect_backend;
+    seen["redirect_predecode"] = events.redirect_predecode;
+    seen["override_p2"] = events.override_p2;
+    seen["bus_stall"] = events.bus_stall;
+    seen["bus_empty"] = events.bus_empty;
+    foreach (expected[name]) begin
+      if (seen[name] != expected[name]) begin
+        fail(cycle, $sformatf("event %s is %0d, expected %0d", name, seen[name], expected[name]));
+      end
+    end
   endfunction
 
   // P1 of the successor block
