@@ -161,13 +161,15 @@ def read_table(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--count", type=int, help="rows to draw, not needed with --per-unit")
     parser.add_argument("--test", required=True, help="test that should catch these faults")
     parser.add_argument("--seed", required=True, help="seed of that test")
     parser.add_argument("--draw-seed", type=int, default=1, help="seed of the draw itself")
     parser.add_argument("--per-unit", action="store_true", help="one row for each file, half of them in control logic")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
+    if args.count is None and not args.per_unit:
+        parser.error("--count is needed unless --per-unit is given")
 
     rows = read_table(args.table)
     taken = {(row[2], row[3]) for row in rows}
