@@ -34,7 +34,7 @@ CI_RUNS    := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(CI_L
 KNOWN_RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 "." $$2 }' $(KNOWN_LIST) 2>/dev/null)
 ifeq ($(TEST),)
 TEST_RUNS := $(CI_RUNS) $(addprefix ftq_unit.,$(FTQ_SEEDS)) $(addprefix decode_unit.,$(DECODE_SEEDS)) \
-             $(KNOWN_RUNS)
+             $(filter-out $(CI_RUNS),$(KNOWN_RUNS))
 else
 TEST_RUNS := $(TEST).$(SEED)
 endif

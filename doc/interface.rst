@@ -46,7 +46,8 @@ Ports
    * - ``hart_id_i``
      - in
      - ``[XLEN-1:0]``
-     - Hart ID. Seeds the predictor LFSRs, see :doc:`predictors`.
+     - Hart ID. It will seed the TAGE allocation LFSR (see
+       :doc:`predictors`), which is not built yet, and is unused until then.
    * - ``reset_vector_i``
      - in
      - ``[VADDR_W-1:0]``

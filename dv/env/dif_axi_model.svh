@@ -66,6 +66,12 @@ class dif_axi_model;
     vif.axi_r_valid <= 1'b0;
   endtask
 
+  // A burst with no beat due in the next cycles
+  function bit burst_waiting(int cycles);
+    foreach (bursts[i]) if (bursts[i].ready_cycle > vif.cycle + cycles) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void check_request(axi_ar_t ar);
     if (ar.len != 8'd1) fail($sformatf("len %0d, expected 1", ar.len));
     if (ar.size != 3'd5) fail($sformatf("size %0d, expected 5", ar.size));

@@ -147,6 +147,8 @@ class dif_cfg;
         w_loop = 2;
         w_call = 2;
         w_indirect = 1;
+        w_fence_i = 2;
+        w_sfence = 2;
         inject_percent = 6;
         inject_mispredict_percent = 3;
         same_cycle_commit = 1'b1;
@@ -232,11 +234,14 @@ class dif_cfg;
       end
       "reset_mid_traffic": begin
         instructions = 9000;
+        segments = 500;
         w_straight = 4;
         w_cond = 2;
         w_loop = 2;
         w_call = 1;
         mid_resets = 2;
+        axi_latency_min = 20;
+        axi_latency_max = 80;
         add_regime(PRIV_S, SATP_SV39, 16'h55);
       end
       "replay": begin

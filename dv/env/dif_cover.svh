@@ -91,12 +91,21 @@ class dif_cover;
   longint unsigned exception_uops;
   longint unsigned second_page_tval;
   longint unsigned bus_withdrawn;
+  longint unsigned resets_with_blocks;
   longint unsigned reset_in_traffic;
-  longint unsigned reset_with_fills;
+  longint unsigned redirect_last_parcel;
+  int              last_parcel_bubble_min;
+  int              last_parcel_bubble_max;
+
+  // Back-end redirect waiting for its first micro-op
+  bit                 first_uop_pending;
+  bit [VADDR_W-1:0]   first_uop_target;
+  longint unsigned    first_uop_accept_cycle;
 
   function new(virtual dif_ifu_if vif);
     this.vif = vif;
     verbose = $test$plusargs("COVER_TRACE");
+    last_parcel_bubble_min = 1 << 30;
     clear_state();
   endfunction
 
@@ -116,6 +125,7 @@ class dif_cover;
     page_map.delete();
     tlb_open = 1'b0;
     withdraw_check = 1'b0;
+    first_uop_pending = 1'b0;
   endfunction
 
   task run();
@@ -128,13 +138,13 @@ class dif_cover;
   function void sample();
     trace_t tr;
 
-    // Count a reset that lands on blocks in flight
+    // Count a reset that lands on blocks in flight and open bursts
     if (!vif.rst_n) begin
       if (!was_in_reset && held_any) begin
-        reset_in_traffic++;
+        resets_with_blocks++;
         foreach (burst_open[i])
           if (burst_open[i]) begin
-            reset_with_fills++;
+            reset_in_traffic++;
             break;
           end
       end
@@ -214,6 +224,7 @@ class dif_cover;
     bit redirect_taken;
 
     if (withdraw_check && group_changed()) bus_withdrawn++;
+    if (first_uop_pending && vif.uop_valid[0]) first_uop_after_redirect(vif.uop[0]);
     redirect_taken = vif.redirect_valid && vif.redirect_ready;
     withdraw_check = redirect_taken && |vif.uop_valid && !vif.uop_ready;
     stalled_valid = vif.uop_valid;
@@ -245,6 +256,18 @@ class dif_cover;
 
       if (pd_pending[uop.ftq_idx]) classify_predecode(uop);
     end
+  endfunction
+
+  // First micro-op after a back-end redirect to a 32-bit instruction in parcel 15 of its
+  // aligned window, which needs two windows and maybe two lines or pages
+  function void first_uop_after_redirect(uop_t uop);
+    int bubble;
+    first_uop_pending = 1'b0;
+    if (uop.pc != first_uop_target || uop.rvc || uop.exc_valid || uop.pc[4:0] != 5'h1e) return;
+    redirect_last_parcel++;
+    bubble = int'(vif.cycle - first_uop_accept_cycle);
+    if (bubble < last_parcel_bubble_min) last_parcel_bubble_min = bubble;
+    if (bubble > last_parcel_bubble_max) last_parcel_bubble_max = bubble;
   endfunction
 
   function automatic bit group_changed();
@@ -410,6 +433,9 @@ class dif_cover;
     if (!(vif.redirect_valid && vif.redirect_ready)) return;
     redirect = vif.redirect;
     cause_offset_seen[redirect.cause][redirect.offset] = 1'b1;
+    first_uop_pending = 1'b1;
+    first_uop_target = redirect.target;
+    first_uop_accept_cycle = vif.cycle;
     if (vif.commit_valid && vif.commit.ftq_idx == redirect.ftq_idx) redirect_commit_same++;
 
     if (redirect.cause == CAUSE_FENCE_I && any_burst_open(with_data)) begin
@@ -508,10 +534,12 @@ class dif_cover;
     int sources;
     int forms;
     int causes;
-    int kinds;
+    longint unsigned kinds;
+    bit all_offsets;
     string offsets;
 
     pairs = 0;
+    all_offsets = 1'b1;
     offsets = "";
     for (int cause = 0; cause < 6; cause++) begin
       int low, middle, high;
@@ -522,6 +550,7 @@ class dif_cover;
         if (cause_offset_seen[cause][offset]) pairs++;
         if (offset > 0 && offset < PARCELS - 1 && cause_offset_seen[cause][offset]) middle = 1;
       end
+      if (!(low && middle && high)) all_offsets = 1'b0;
       offsets = {offsets, $sformatf(" %s %0d%0d%0d", dif_backend::cause_name(cause), low, middle,
                                     high)};
     end
@@ -534,9 +563,12 @@ class dif_cover;
     foreach (sfence_form_seen[i]) if (sfence_form_seen[i]) forms++;
     causes = 0;
     foreach (exception_cause_seen[i]) if (exception_cause_seen[i]) causes++;
-    kinds = (predecode_missed_jump > 0) + (predecode_no_branch > 0) + (predecode_wrong_target > 0);
+    // Report the rarest kind, so that the point needs all three
+    kinds = predecode_missed_jump;
+    if (predecode_no_branch < kinds) kinds = predecode_no_branch;
+    if (predecode_wrong_target < kinds) kinds = predecode_wrong_target;
 
-    $display("cover: redirect_cause_offset %0d", pairs);
+    $display("cover: redirect_cause_offset %0d", all_offsets ? pairs : 0);
     $display("cover: redirect_commit_same %0d", redirect_commit_same);
     $display("cover: arbitration_sources %0d", sources);
     $display("cover: ftq_65_held %0d", ftq_65_held);
@@ -553,6 +585,7 @@ class dif_cover;
     $display("cover: exception_causes %0d", causes);
     $display("cover: bus_withdrawn %0d", bus_withdrawn);
     $display("cover: reset_in_traffic %0d", reset_in_traffic);
+    $display("cover: redirect_last_parcel %0d", redirect_last_parcel);
 
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
@@ -571,8 +604,12 @@ class dif_cover;
              axi_error_first, axi_error_second, fence_i_open_fill, fence_i_open_with_data);
     $display("stats: SFENCE.VMA forms %0d, %0d with a TLB request in flight, %0d exception micro-ops, %0d with a second-half tval",
              forms, sfence_tlb_in_flight, exception_uops, second_page_tval);
-    $display("stats: %0d resets with blocks in flight, %0d with bursts open", reset_in_traffic,
-             reset_with_fills);
+    $display("stats: %0d resets with blocks in flight, %0d with bursts open", resets_with_blocks,
+             reset_in_traffic);
+    if (redirect_last_parcel > 0)
+      $display("stats: %0d back-end redirects to a split 32-bit target, first micro-op after %0d to %0d cycles",
+               redirect_last_parcel, last_parcel_bubble_min, last_parcel_bubble_max);
+    else $display("stats: no back-end redirect to a split 32-bit target");
   endfunction
 
 endclass

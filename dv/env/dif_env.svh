@@ -162,12 +162,15 @@ class dif_env;
       reset_cycles_left--;
       return reset_cycles_left == 0;
     end
+    // Hold the reset for a burst that stays open past the reset edge, or give up after a
+    // quarter of a step and reset anyway
     step = cfg.instructions / (cfg.mid_resets + 1);
-    if (resets_done < cfg.mid_resets && backend.checked >= longint'(step * (resets_done + 1))) begin
+    if (resets_done < cfg.mid_resets && backend.checked >= longint'(step * (resets_done + 1)) &&
+        (axi.burst_waiting(2) || backend.checked >= longint'(step * (resets_done + 1) + step / 4))) begin
       resets_done++;
       reset_cycles_left = $urandom_range(2, 6);
-      $display("[%0d] env: reset %0d of %0d in mid-traffic for %0d cycles", vif.cycle,
-               resets_done, cfg.mid_resets, reset_cycles_left);
+      $display("[%0d] env: reset %0d of %0d in mid-traffic for %0d cycles, %0d bursts open", vif.cycle,
+               resets_done, cfg.mid_resets, reset_cycles_left, axi.bursts.size());
       return 1'b0;
     end
     return 1'b1;

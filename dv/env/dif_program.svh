@@ -324,36 +324,74 @@ class dif_program;
     place(merge);
   endfunction
 
-  // Place a 32-bit instruction across a block, line or page boundary
+  // Emit plain instructions up to an address
+  function void fill_to(bit [63:0] address);
+    while (cursor + 4 <= address) emit_plain();
+    if (cursor < address) emit16(dif_isa::random_plain16());
+  endfunction
+
+  // Jump to a 32-byte aligned target one or more windows before the next boundary and run
+  // straight code up to the given number of bytes before it. Every block on the way then falls
+  // through from the aligned target, so an instruction placed in parcel 15 is carried.
+  function bit [63:0] approach_boundary(int boundary, int distance, int windows = 3);
+    bit [63:0] boundary_end;
+    int over;
+    boundary_end = (cursor + 4 + 32 * 3 + boundary - 1) / boundary * boundary;
+    over = new_label();
+    emit_jump(over, 1'b0);
+    cursor = boundary_end - 32 * $urandom_range(1, windows);
+    place(over);
+    fill_to(boundary_end - distance);
+    return boundary_end;
+  endfunction
+
+  // Place a 32-bit instruction across a window, line or page boundary
   function void seg_split();
     int boundary;
-    int target_gap;
-    int over;
+    int skip;
+    int split;
+    bit [63:0] boundary_end;
     case ($urandom_range(0, 2))
       0: boundary = 32;
       1: boundary = 64;
       default: boundary = 4096;
     endcase
-    target_gap = boundary - int'(cursor % boundary) - 2;
-    if (target_gap < 0) target_gap += boundary;
-    if (target_gap > 48) begin
-      over = new_label();
-      emit_jump(over, 1'b0);
-      cursor = cursor + ((boundary - 2 - int'(cursor % boundary) + boundary) % boundary);
-      place(over);
-    end else begin
-      while (cursor % boundary != boundary - 2) emit16(dif_isa::random_plain16());
-    end
-    if ($urandom_range(0, 2) == 0) begin
-      int skip;
-      skip = new_label();
-      emit_cond_forward(skip, random_cond_rule(), 1'b0);
-      emit_plains($urandom_range(1, 3));
-      place(skip);
-    end else begin
-      emit32(dif_isa::random_plain32());
-    end
+    case ($urandom_range(0, 3))
+      // Split conditional branch
+      0: begin
+        void'(approach_boundary(boundary, 2));
+        skip = new_label();
+        emit_cond_forward(skip, random_cond_rule(), 1'b0);
+        emit_plains($urandom_range(1, 3));
+        place(skip);
+      end
+
+      // Conditional branch whose target is the split instruction
+      1: begin
+        boundary_end = approach_boundary(boundary, 18);
+        split = new_label();
+        emit_cond_forward(split, random_cond_rule(), 1'b1);
+        fill_to(boundary_end - 2);
+        place(split);
+        emit32(dif_isa::random_plain32());
+      end
+
+      default: begin
+        void'(approach_boundary(boundary, 2));
+        emit32(dif_isa::random_plain32());
+      end
+    endcase
     emit_plains($urandom_range(0, 4));
+  endfunction
+
+  // Place a fence at a free offset, carried into offset 0, or ending in parcel 15. The aligned
+  // target is the fence's own window, so that few injected redirects fall in between.
+  function void place_fence();
+    case ($urandom_range(0, 2))
+      0: void'(approach_boundary(32, 2, 1));
+      1: void'(approach_boundary(32, 4, 1));
+      default: emit_plains($urandom_range(0, 4));
+    endcase
   endfunction
 
   function void add_patch(bit [63:0] fence_pc);
@@ -367,12 +405,37 @@ class dif_program;
     emit32(patch.variants[0]);
   endfunction
 
+  // Patch a direct jump that a fence turns into a jump elsewhere or a plain instruction, so
+  // that the next fetch finds a BTB entry whose code has changed
+  function void add_jump_patch(bit [63:0] fence_pc, bit two_targets);
+    patch_t patch;
+    bit [63:0] near;
+    bit [63:0] far;
+    patch.pc = cursor;
+    cursor += 4;
+    emit_plains($urandom_range(1, 2));
+    near = cursor;
+    emit_plains($urandom_range(1, 3));
+    far = cursor;
+    patch.variants[0] = dif_isa::enc_jal(5'd0, 21'(far - patch.pc));
+    patch.variants[1] = two_targets ? dif_isa::enc_jal(5'd0, 21'(near - patch.pc)) :
+                                      dif_isa::random_plain32();
+    patch.current = 0;
+    fence_patch[fence_pc] = patches.size();
+    patches.push_back(patch);
+    put32(patch.pc, patch.variants[0]);
+  endfunction
+
   function void seg_fence_i();
     bit [63:0] fence_pc;
-    emit_plains($urandom_range(0, 4));
+    place_fence();
     fence_pc = cursor;
     emit32(32'h0000_100f);
-    add_patch(fence_pc);
+    case ($urandom_range(0, 3))
+      0: add_jump_patch(fence_pc, 1'b1);
+      1: add_jump_patch(fence_pc, 1'b0);
+      default: add_patch(fence_pc);
+    endcase
     emit_plains($urandom_range(0, 4));
   endfunction
 
@@ -382,7 +445,7 @@ class dif_program;
     bit [4:0] rs2;
     rs1 = $urandom_range(0, 1) ? 5'd10 : 5'd0;
     rs2 = $urandom_range(0, 1) ? 5'd11 : 5'd0;
-    emit_plains($urandom_range(0, 4));
+    place_fence();
     fence_pc = cursor;
     emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, rs1, rs2));
     add_patch(fence_pc);

@@ -31,37 +31,42 @@ vector differ between instances.
 ## Features
 
 - Decoupled front end: prediction runs ahead of fetch through a 65-entry
-  fetch target queue with prediction metadata for every block.
+  fetch target queue (64 blocks in flight and one spare) that holds the
+  prediction and training metadata of every block.
 - Unaligned 32-byte fetch blocks with up to two branch slots each, so the
   target of every redirect is fetched whole in the first block.
 - 32-entry fully associative L0 BTB with a zero-bubble taken branch, and a
   1,024-entry 4-way L1 BTB with an 8,192-counter bimodal table that
   override in P2 at one bubble.
 - Training of one committed block per cycle that never stalls prediction,
-  with forwarding of its own recent writes.
+  with forwarding of its own recent writes, and a post-reset sweep of the
+  predictor tables.
 - 32 KiB 8-way virtually indexed, physically tagged instruction cache with
-  ten outstanding fills on AXI4, fetch-directed prefetch and a 48-entry
-  ITLB for Sv39 and Sv48 with ASIDs.
-- Predecode that repairs missed direct jumps and calls, and decode of six
-  RV64GC instructions per cycle with compressed expansion.
-- Fixed redirect costs, checked on every event by the testbench: 0
-  bubbles for an L0 hit, 1 for a P2 override, and 6 cycles from a back-end
-  redirect to the first micro-op from the instruction cache.
+  ten fill buffers on AXI4, fetch-directed prefetch, and a 48-entry ITLB
+  for Sv39 and Sv48 with ASIDs, SFENCE.VMA and FENCE.I.
+- Predecode that repairs missed direct jumps and calls, false branch slots
+  and wrong direct targets, joins 32-bit instructions split across blocks,
+  lines and pages, and decode of six RV64GC instructions per cycle with
+  compressed expansion.
+- Fixed redirect costs, measured by the testbench on every event: 0
+  bubbles for an L0 hit, 1 for a P2 override, and 6 cycles from a
+  back-end redirect to the first micro-op from the instruction cache.
 
-The TAGE tagged tables, statistical corrector, loop predictor, ITTAGE,
-return stack, history manager, L2 BTB and micro-op cache are specified in
-`doc/predictors.rst` and `doc/design.rst` but not built yet.
+The history manager, the TAGE tagged tables, the statistical corrector,
+the loop predictor, ITTAGE, the return stack, the L2 BTB and the micro-op
+cache are specified in `doc/predictors.rst` and `doc/design.rst` but not
+built yet.
 
 ## Using it
 
 | Command | Does |
 |---|---|
-| `make lint test elab` | The CI checks: lint of every shipped build, the test list, and the design rule check of the whole design |
+| `make lint elab test formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list, the FTQ proofs and the mutant table |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
-| `make test SIM=verilator` | The test list under Verilator |
-| `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator and replays it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
-| `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider, altpred and allocation |
-| `make mutants` | Runs the mutant table against its tests |
+| `make test SIM=verilator` | The test list in Verilator |
+| `make coverage` | Line and branch coverage of the RTL over the test list, and the test plan's cover points |
+| `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
+| `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider and training |
 | `make synth` | Synthesizes the whole design to ASAP7 |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
@@ -72,37 +77,58 @@ from the build machines, so QEMU (`qemu-system-riscv64` from Debian's
 gives the committed path of `make run`. Programs are compiled with Debian's
 `gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf`.
 
-The specification is in `doc/` (start at `doc/index.rst`), the register
-header for software in `include/dif_ifu_events.h`, the RTL and its file
-lists in `rtl/`, the testbench and reference models in `dv/`, and the
-constraints in `syn/`.
+The specification is in `doc/` (start at `doc/index.rst`, and see
+`doc/interface.rst` for the ports), the register header for software in
+`include/dif_ifu_events.h`, the RTL and its file lists in `rtl/`, the
+testbench, reference models, formal harness and mutant table in `dv/`, and
+the constraints in `syn/`.
 
 ## Measured results
 
-| Result | Target | Measured |
-|---|---|---|
-| Instructions per cycle, decode path, straight-line code | 6 | not measured yet |
-| Micro-ops per cycle, micro-op cache, loop kernels | 8 | not measured yet |
-| Micro-op cache hit rate, loop kernels | at least 85% | not measured yet |
-| Redirect and override events off their stated cost | 0 | not measured yet |
-| MPKI, `sw/interp_dispatch.c` | none | not measured yet |
-| Tests passing in `make test` | all | not measured yet |
-| Line and branch coverage | 90% | not measured yet |
-| Mutants killed | 30, at most 2 waived | not measured yet |
-| Worst setup slack at 384 MHz, `make synth` | at least 0 | not measured yet |
-| Cell area, `make synth` | none | not measured yet |
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 | `make test TEST=straight_line_rate SEED=1` |
+| Micro-ops per cycle from the micro-op cache, loop kernels | 8 | not built | |
+| Micro-op cache hit rate, loop kernels | at least 85% | not built | |
+| Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
+| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (1,810 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `interp_dispatch.c` | none | 38.3 (35.9 from indirect targets, which wait for ITTAGE) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.3, 18.5, 28.9 | `make run PROG=sw/loop_*.c` |
+| Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
+| Tests passing | all | TEST_COUNT | `make test` |
+| Line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
+| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
+| Mutants killed | 30, at most 2 waived | 20 of 22 drawn rows killed, 2 waived | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -329 ps (estimate before layout) | `make synth` |
+| Cells and area | none | 435,573 cells, 105,670 um2 | `make synth` |
 
 ## Known issues
 
 - The history manager, TAGE tagged tables, statistical corrector, loop
-  predictor, ITTAGE, return stack and L2 BTB are not built yet. The build
-  order puts them after the front end runs end to end, so P3 and P4 pass
-  the P2 prediction through and no P3 or P4 override occurs.
-- The micro-op cache is not built yet, for the same reason. The targets of
-  eight micro-ops per cycle, the 85% hit rate and the three-cycle redirect
-  from the micro-op cache cannot be measured until it is.
+  predictor, ITTAGE, return stack and L2 BTB are not built yet. P3 and P4
+  pass the P2 prediction through, and no P3 or P4 override occurs.
+- The micro-op cache is not built yet. The targets of eight micro-ops per
+  cycle, the 85% hit rate and the three-cycle redirect from the micro-op
+  cache cannot be measured until it is.
+- Timing is not met: synthesis estimates a worst slack of -329 ps against
+  the 2.60 ns clock, on paths from P2 of the prediction side into the
+  instruction buffer's lane selects and the FTQ's prediction store. Two
+  passes over the RTL improved it from -630 ps. Layout (`make pnr`),
+  equivalence of the layout and the gate-level test are not run.
 - `hart_id_i` is unused until the TAGE allocation LFSR, which it seeds, is
   built.
-- Formal proofs, the coverage run and `make pnr` are not built yet.
+- The mutant table holds 22 of its 30 rows. The other 8 are drawn with the
+  units that are not built yet. Both waivers are used, by m001 and m010,
+  whose mutants change a reset value that no test can observe and which no
+  equivalence run could decide.
+- Only the FTQ ordering is proved formally. The folded-history and
+  return-stack proofs wait for those units.
+- Coverage counts only procedural code and conditional operators, so plain
+  continuous assignments are not measured.
+- Bare-mode fetch is limited to addresses below 2^48, because fetch
+  addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
+  an access fault.
+- The RAM wrappers' registered read row has no reset, so a wrapper's output
+  is unknown until its first read.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
