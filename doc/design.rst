@@ -172,7 +172,8 @@ once history is built.
      - One block per accepted fetch request. A block is offered in its P1
        cycle when no older block waits.
    * - Prefetch
-     - Ahead of fetch, pulled back to it by each flush.
+     - Ahead of fetch, pulled back to the block after the fetch pointer
+       by each winner.
    * - Head
      - One committed block per cycle, into training.
 
@@ -229,9 +230,11 @@ state are flops.
 Ten fill buffers, each with its own AXI ID, fetch lines as two-beat bursts.
 A miss merges into a fill already open for its line. Responses may return
 in any order with interleaved beats. A fill writes its line in a cycle that
-fetch does not use, or takes the array after a bounded wait. The
-prefetcher walks the FTQ ahead of fetch, probes the tags in free cycles and
-translates through the ITLB's second port.
+fetch does not use, or takes the array after waiting 4 cycles. The
+prefetcher walks the FTQ ahead of fetch and probes the tags in free cycles,
+or after waiting 8 cycles, translating through the ITLB's second port. It
+prefetches only the first line of a block and keeps two fill buffers free
+for demand misses.
 
 The ITLB holds 48 entries in flops for pages of 4 KiB to 512 GiB, with
 ASIDs and global bits. It translates in S and U mode under Sv39 or Sv48 and
@@ -250,14 +253,18 @@ Predecode also writes the block's branch positions and kinds into the FTQ
 for training.
 
 The aligner joins a parcel carried from one block to the next sequential
-block, whatever line or page that block is in. Decode takes up to six
-instructions per cycle from the instruction buffer, expands compressed
-instructions and decodes all of RV64GC. Illegal encodings and
+block, whatever line or page that block is in. The instruction buffer
+holds 24 instructions in six banks of four rows, one bank per decode lane,
+so the six oldest entries always lie in different banks. Decode takes up
+to six instructions per cycle from it, expands compressed instructions and
+decodes all of RV64GC. Illegal encodings and
 fetch faults become exception micro-ops.
 
-The micro-op queue holds groups of up to eight micro-ops in FTQ order and
-issues eight per cycle across group boundaries. Rename takes a whole group
-at once, and a group waits unchanged while ``uop_ready_i`` is low.
+The micro-op queue holds 12 micro-ops in FTQ order. Its output register
+drives the bus and is refilled with up to eight micro-ops whenever it is
+empty or rename takes it, first from the queue and then straight from the
+decode group, across block boundaries. Rename takes a whole group at once,
+and a group waits unchanged while ``uop_ready_i`` is low.
 
 Micro-op cache
 ~~~~~~~~~~~~~~
@@ -292,8 +299,8 @@ It builds the block's BTB entry from the predecode information and the
 commit outcome, and computes each counter update from the values recorded
 at prediction. Its own recent writes are forwarded to later updates of the
 same entry. A training write is seen by all predictions whose P1 is three
-cycles or more after the commit. After reset a sweep writes all
-predictor tables to its reset value before the first prediction.
+cycles or more after the commit. After reset a sweep writes every
+predictor table to its reset value before the first prediction.
 
 Flow control
 ------------
@@ -325,9 +332,11 @@ Ordering
 --------
 
 Blocks keep FTQ order through all stages, on both paths. When back-end
-redirects, predecode redirects and overrides meet in one cycle, the one
-that names the oldest instruction wins, compared by FTQ age and then by
-offset. A winner flushes everything younger than itself on all sides in
+redirects, predecode redirects and overrides meet in one cycle, an
+accepted back-end redirect always wins, and a predecode redirect wins over
+an override. No age compare is needed, because a block reaches rename only
+once its prediction is final, so this fixed order always picks the oldest
+instruction. A winner flushes everything younger than itself on all sides in
 the same cycle. A back-end redirect flushes the whole fetch side.
 
 Fences and errors
@@ -343,9 +352,11 @@ made before it serves the waiting fetch without being installed.
 Fetch faults become exception micro-ops with the cause and ``tval`` given
 in :doc:`interface`. A fault in the second line or page of a block matters
 only to the instructions that use its bytes. An AXI error response on a
-prefetch that no demand joined is dropped. A redirect or commit that names
-an entry the FTQ does not hold is a protocol error, which an assertion
-reports and the block ignores.
+prefetch that no demand joined is dropped. A redirect that names an entry
+the FTQ does not hold while it holds some, and a commit that names any
+entry other than the oldest, are protocol errors, which an assertion
+reports and the block ignores. A redirect into an empty FTQ restarts
+fetch at its target.
 
 While ``rst_ni`` is low each control register is reset and no port
 accepts or offers a transfer. After reset the predictor sweep runs, and

@@ -5,9 +5,9 @@ Before design work began, the plan was given, with the requirements, to
 reviewers who had no part in it. They worked concrete cases through it,
 recomputed its budgets and reported only faults that they could show. A
 second review of the revised plan found six more cases. Each row below
-gives the failing
-case, its severity, the fix now in the design and the test or run that
-covers it. Tests are described in :doc:`verification`.
+gives the failing case, its severity, the fix now in the design and the
+test, cover point or proof that covers it. Tests and cover points are
+described in :doc:`verification`.
 
 First review
 ------------
@@ -43,7 +43,9 @@ First review
        and ID. FENCE.I and SFENCE.VMA cancel pending micro-op cache fills.
        A prefetch that a demand joins takes demand status, so its error
        raises the access fault.
-     - ``fence_i``, ``faults``. The micro-op cache part is not built yet.
+     - ``fence_i`` (cover point ``fence_i_open_fill``) and ``faults``.
+       The micro-op cache part is not built yet. Planned test
+       ``uop_cache_fence_i``.
    * - 3
      - All 64 entries are in flight and the back end redirects at the
        youngest block. No entry is freed, so the target waits for a commit
@@ -51,7 +53,8 @@ First review
      - high
      - The FTQ has one spare entry, and P1 allocates normally only while
        two entries are free.
-     - ``ftq_full_redirect``, ``ftq_unit``
+     - ``ftq_full_redirect`` (cover point ``ftq_65_held``), ``ftq_unit``
+       and the FTQ proof (``AllocReady_A``)
    * - 4
      - A five-instruction loop runs one block per cycle on the decode
        path. Every cycle has a lookup, so a waiting fill never gets the
@@ -60,10 +63,11 @@ First review
      - high
      - A waiting fill takes the arrays from the next lookup, whose block
        goes through decode without being filled again. Cache fills wait at
-       most 4 cycles and probes take free cycles. Neither takes the first
+       most 4 cycles and prefetch probes at most 8. Neither takes the first
        cycle after a redirect.
-     - ``loops``, ``fence_i`` (cache fills). The micro-op cache part is
-       not built yet.
+     - ``loops`` and ``fence_i`` for cache fills, ``prefetch_ahead`` for
+       probes. The micro-op cache part is not built yet. Planned test
+       ``uop_cache_loop``.
    * - 5
      - A loop of twelve 32-bit instructions gives blocks of 8 and 4, so 6
        micro-ops per cycle. A 16-instruction body that starts 16 bytes
@@ -88,8 +92,9 @@ First review
        selection, and other blocks take their end and branch fields from
        the FTQ once final. Predecode checks a block only once it is final.
        Redirects are ordered by FTQ age and offset.
-     - ``loops``, ``ftq_flush_storm`` and the predictor model. The P3 and
-       P4 predictors are not built yet.
+     - ``loops`` (cover point ``p2_override``), ``ftq_flush_storm`` and
+       the predictor model. The P3 and P4 predictors are not built yet.
+       Planned test ``late_predictors``.
    * - 7
      - Block A hits in the micro-op cache and ends with the first half of a
        32-bit load. Block B misses and goes to predecode without the
@@ -97,8 +102,9 @@ First review
      - high
      - A line keeps the first parcel of an instruction that it leaves
        unfinished and hands it to the aligner when the next block misses.
-     - Not built yet (micro-op cache). ``rvc_split`` covers the carry-in
-       on the decode path.
+     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+       ``rvc_split`` covers the carry-in on the decode path (cover points
+       ``carry_in_block``, ``carry_in_line`` and ``carry_in_page``).
    * - 8
      - A redirect to byte 30 of an aligned window that holds a 32-bit
        instruction gives a first block with no instruction in it. The
@@ -107,7 +113,8 @@ First review
      - A fetch block covers the 32 bytes after its start, so the first
        block after a redirect holds the target whole. The cache reads both
        half lines in one cycle, and the ITLB has two lookup ports.
-     - ``rvc_split``, with the cost checker in all tests
+     - ``rvc_split`` and ``ftq_flush_storm`` (cover point
+       ``redirect_last_parcel``), with the cost checker in all tests
    * - 9
      - The committed stack holds X1 to X32. A call C and 32 returns are in
        flight, and block B's checkpoint points at X1. C commits and its
@@ -198,7 +205,9 @@ Second review
      - The redirect carries ``target_hi`` (bits 63 to 48). The first block
        after the redirect uses it for its canonical and range checks and
        for ``tval``.
-     - ``faults``, ``faults_bare``
+     - ``faults``, with targets whose bits 63 to 48 alone are
+       non-canonical, and ``faults_bare`` (cover point
+       ``exception_causes``)
    * - 18
      - A first redirect leaves the FTQ with the spare entry in use. A second
        redirect that names the new youngest block then finds no free entry
@@ -206,7 +215,8 @@ Second review
      - high
      - ``redirect_ready_o`` is low only while all 65 entries are held and
        the redirect names the youngest, until a commit frees an entry.
-     - ``ftq_full_redirect``, ``ftq_unit``
+     - ``ftq_full_redirect`` (cover point ``ftq_65_held``), ``ftq_unit``
+       and the FTQ proof (``RedirectReady_A``)
    * - 19
      - A block served by the micro-op cache never passes predecode, so its
        FTQ entry has no branch positions or kinds, and repair and training
