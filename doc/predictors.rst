@@ -138,7 +138,9 @@ slots take their decoded target. The taken slot takes the commit's
 target. Other indirect slots keep the target of the same slot in the entry
 that the block used at prediction when its offset matches, and zero
 otherwise. The entry's end offset is the offset of slot 1
-when predecode recorded a further branch after it, and 15 otherwise.
+when predecode recorded a further branch after it, and 15 otherwise. That
+further branch may lie past ``L``: it is any branch of the block's
+predecode information, which runs to the block's corrected end.
 
 Each conditional slot of the new entry updates its T0 counter with its
 outcome, taken when the commit's taken mask has its offset. When the

@@ -342,6 +342,44 @@ class dif_pred_model;
     return b;
   endfunction
 
+  // Find the last parcel that predecode records. Predecode information covers the block up to
+  // its corrected end, so the final prediction is corrected here first.
+  static function automatic int predecode_end(block_record_t b);
+    block_pred_t p;
+    int final_end;
+    if (!b.final_got) return PARCELS - 1;
+    p = b.final_seen;
+    final_end = int'(p.end_offset);
+
+    // Find the first error in parcel order
+    for (int e = 0; e <= final_end; e++) begin
+      br_kind_e decoded;
+      int slot;
+      decoded = b.inst_end[e] ? b.br_kind[e] : BR_NONE;
+      slot = -1;
+      for (int i = 0; i < SLOTS; i++)
+        if (p.slots[i].valid && int'(p.slots[i].offset) == e) slot = i;
+
+      // Missed direct jump or call
+      if (decoded inside {BR_JUMP, BR_CALL} &&
+          !(slot >= 0 && p.taken && e == final_end && p.slots[slot].kind == decoded))
+        return e;
+
+      // Wrong slot, removed
+      if (slot >= 0 && p.slots[slot].kind != decoded) begin
+        for (int n = e + 1; n < PARCELS; n++) begin
+          if (p.taken && n > final_end && final_end > e) return final_end;
+          if (b.inst_end[n] && b.br_kind[n] inside {BR_JUMP, BR_CALL}) return n;
+        end
+        if (p.taken && final_end > e) return final_end;
+        return PARCELS - 1;
+      end
+    end
+
+    // A wrong target keeps the end
+    return final_end;
+  endfunction
+
   // Writes become visible to P1 three cycles after their commit
   function void apply_pending(longint unsigned cycle);
     while (pending.size() > 0 && pending[0].cycle + 3 <= cycle) begin
@@ -616,8 +654,19 @@ class dif_pred_model;
         new_entry.slots[i].target = old_entry.slots[i].target;
       else new_entry.slots[i].target = '0;
     end
-    new_entry.end_offset = (branch_offsets.size() > SLOTS && new_entry.slots[SLOTS-1].valid) ?
-        OFFSET_W'(branch_offsets[SLOTS-1]) : OFFSET_W'(PARCELS - 1);
+
+    // End at slot 1 when predecode recorded any branch after it, committed or not
+    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    if (new_entry.slots[SLOTS-1].valid) begin
+      int pd_end;
+      pd_end = predecode_end(b);
+      for (int n = int'(new_entry.slots[SLOTS-1].offset) + 1; n <= pd_end; n++) begin
+        if (b.inst_end[n] && b.br_kind[n] != BR_NONE) begin
+          new_entry.end_offset = new_entry.slots[SLOTS-1].offset;
+          break;
+        end
+      end
+    end
 
     // Pick the L1 way
     if (!old_hit) begin
