@@ -709,7 +709,7 @@ drawn yet.
    * - m003
      - ``dif_btb_l1``
      - off by one
-     - ``rvc_split`` 1
+     - ``rvc_split`` 17
      - Killed by the predictor model
    * - m004
      - ``dif_bimodal``
@@ -815,8 +815,10 @@ build or lost its line.
 Four rows of the first draw survived the tests first named for them and
 were given other tests after the first run: m003 (was ``ftq_flush_storm``),
 m007 (was ``loops``), m009 (was ``loops``, now the new ``prefetch_ahead``)
-and m013 (was ``ftq_flush_storm``). The rows of the second draw kept the
-tests set before their commit.
+and m013 (was ``ftq_flush_storm``). When the ``rvc_split`` stimulus was
+changed to carry every split instruction, seed 1 no longer reached m003's
+fault, which needs a full L1 set, so m003 moved to seed 17 of the same
+test. The rows of the second draw kept the tests set before their commit.
 
 Rows m001 and m010 only change the reset value of a register. In the
 assembled block that value is never read, because the prediction side
