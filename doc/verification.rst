@@ -111,8 +111,9 @@ Running tests
        altpred and allocation.
 
 CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
-``formal`` and ``mutants`` in that order and fails if any of them fails.
-``make coverage``, ``make synth`` and ``make run`` are not part of CI.
+``coverage``, ``formal`` and ``mutants`` in that order and fails if any of
+them fails.
+``make synth`` and ``make run`` are not part of CI.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -596,9 +597,9 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-The coverage run is not part of CI. In the last run of ``make coverage``
-on the current test list, all 41 runs passed under Verilator, with the
-exclusions of ``lint/coverage_exclusions.txt``.
+CI runs ``make coverage`` after the test list. In its last run, all 41
+runs passed under Verilator, with the exclusions of
+``lint/coverage_exclusions.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -615,12 +616,12 @@ exclusions of ``lint/coverage_exclusions.txt``.
      - 98.8% (982 of 994)
    * - Cover points reached
      - 19
-     - 18
+     - 19
 
-Every cover point was reached except ``redirect_cause_offset``. Each
-Verilator run of ``ftq_flush_storm`` missed one or two pairs of cause and
-offset, so no single run reached every pair, and ``make coverage`` fails
-on that point.
+``redirect_cause_offset`` needs every cause at offset 0, a middle offset
+and offset 15 in one run. It is reached by seed 17 of ``ftq_flush_storm``
+under Verilator and by seed 1 under the simulator, and seeds 1 and 29
+under Verilator each miss one or two pairs.
 
 Mutants
 -------

@@ -141,7 +141,7 @@ class dif_cfg;
         add_regime(PRIV_S, SATP_SV39, 16'h22);
       end
       "ftq_flush_storm": begin
-        instructions = 8000;
+        instructions = 16000;
         w_straight = 4;
         w_cond = 3;
         w_loop = 2;
