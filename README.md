@@ -125,6 +125,16 @@ the constraints in `syn/`.
   return-stack proofs wait for those units.
 - Coverage counts only procedural code and conditional operators, so plain
   continuous assignments are not measured.
+- The case of three redirect sources meeting in one cycle is not observed:
+  the trace shows only the winner, so its cover point counts the sources
+  that won at least once.
+- Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
+  not by a check at the ports.
+- The predictor model ignores the fetch-fault limit of the predecode
+  information, so a faulting block with a third branch after the fault
+  could make it disagree with the RTL.
+- One `make run` of `sw/straight_line.S` under heavy machine load found an
+  incomplete QEMU log and stopped, and passed when run again.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
