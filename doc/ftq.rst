@@ -11,8 +11,11 @@ redirect or override wins.
 
 Every entry holds the block's prediction, its final flag, its predecode
 information, the upper address bits and restart flag of its fetch request,
-and a metadata record for training. The metadata goes through
-``dif_ram_1r1w``, everything else is in flops.
+its history checkpoint and a metadata record for training. The
+checkpoint, the metadata and the predecode information are arrays in
+``dif_ram_1r1w``. The prediction stays in flops, because fetch requests,
+prefetch requests, cuts and the final read index it in the same cycle.
+Flags, pointers and the other per-entry control are flops.
 
 All inputs are sampled at the rising edge of ``clk_i``, and every output
 named combinational below depends on inputs of the same cycle. The module
@@ -37,9 +40,10 @@ Ports
      - in
      - logic
      - P1 offers a block. A winner in the same cycle (``win_i.valid``)
-       cancels the allocation, but a bypassed fetch request for the block
-       is still offered, and the fetch side drops it under the flush of
-       that cycle.
+       other than ``RSRC_P2`` cancels the allocation, but a bypassed fetch
+       request for the block is still offered, and the fetch side drops
+       it under the flush of that cycle. With an ``RSRC_P2`` winner the
+       block is allocated after the cut, see Winners and cuts.
    * - ``alloc_restart_i``
      - in
      - logic
@@ -53,17 +57,33 @@ Ports
      - in
      - ``block_pred_t``
      - P1 prediction of the block.
+   * - ``alloc_ckpt_i``
+     - in
+     - ``hist_ckpt_t``
+     - History checkpoint of the block, written with the allocation.
+   * - ``ckpt_rd_idx_i``
+     - in
+     - ``[FTQ_IDX_W-1:0]``
+     - Entry whose checkpoint is read in this cycle.
+   * - ``ckpt_rd_o``
+     - out
+     - ``hist_ckpt_t``
+     - Registered. The checkpoint of the entry that ``ckpt_rd_idx_i``
+       named in the previous cycle. A checkpoint written in a cycle is
+       read from the next cycle on.
    * - ``alloc_ready_o``
      - out
      - logic
      - Combinational. High while at least two entries are free, or at
-       least one when ``alloc_restart_i`` is high. The block is allocated
+       least one when ``alloc_restart_i`` is high, counted after the cut
+       of an ``RSRC_P2`` winner in the same cycle. The block is allocated
        in a cycle with ``alloc_valid_i`` and ``alloc_ready_o`` high and
-       ``win_i.valid`` low.
+       ``win_i.valid`` low or naming ``RSRC_P2``.
    * - ``alloc_idx_o``
      - out
      - ``[FTQ_IDX_W-1:0]``
-     - The tail, which is the index an allocation in this cycle takes.
+     - The index an allocation in this cycle takes: the tail, or
+       ``ftq_next(win_i.ftq_idx)`` with an ``RSRC_P2`` winner.
    * - ``p2_write_i``, ``p2_idx_i``, ``p2_pred_i``
      - in
      - logic, index, ``block_pred_t``
@@ -176,20 +196,26 @@ block takes the last entry, 65 are held, and ``redirect_ready_o`` then
 holds off a redirect that names the youngest.
 
 A commit is taken only for the head of a non-empty queue, and it frees the
-head at the end of the cycle. The metadata RAM is read in the commit cycle,
-so ``retire_o`` appears one cycle later. A commit that names another entry
+head at the end of the cycle. The metadata and predecode arrays are read
+in the commit cycle, so ``retire_o`` appears one cycle later. Predecode
+information is written before the block's first micro-op reaches the bus,
+so it is always in its array before the commit. A commit that names another entry
 is a protocol error. An assertion reports it, and the queue ignores it.
 
 Winners and cuts
 ----------------
 
 ``win_i`` carries the redirect or override that won arbitration in the
-cycle. With a non-empty queue and source ``RSRC_BACKEND`` or
-``RSRC_PREDECODE``, the named entry ``W`` is kept, every younger entry is
-freed, and the tail becomes ``ftq_next(W)``. The source decides what
-happens to ``W`` itself. An override (``RSRC_P2``) must name the youngest
-entry, which it always does because the P2 block is the last one
-allocated, so it frees nothing here. ``RSRC_RESET`` changes nothing.
+cycle. With a non-empty queue and source ``RSRC_BACKEND``,
+``RSRC_PREDECODE`` or ``RSRC_P2``, the named entry ``W`` is kept, every
+younger entry is freed, and the tail becomes ``ftq_next(W)``. The source
+decides what happens to ``W`` itself. An override (``RSRC_P2``) names the
+youngest entry or the one before it, because it wins in the cycle after
+the block's P2 cycle, in which P1 may have allocated one more block. In
+the same cycle the block offered on ``alloc_valid_i`` may take the entry
+``ftq_next(W)``, and the tail then becomes the entry after that. The
+freed entry and the new block can be the same entry, which is then freed
+and allocated again in one cycle. ``RSRC_RESET`` changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -209,8 +235,8 @@ allocated, so it frees nothing here. ``RSRC_RESET`` changes nothing.
    * - ``RSRC_PREDECODE``
      - The prediction is replaced by ``pd_pred_i``.
    * - ``RSRC_P2``
-     - Nothing here. The P2 stage rewrites the entry on ``p2_write_i``, and
-       an assertion checks that the entry is the youngest.
+     - Nothing here. The P2 stage has already rewritten the entry on
+       ``p2_write_i``.
 
 Only ``end_offset``, ``taken`` and ``target`` change on a back-end cut.
 The slots, sources and final flag stay. When a back-end cut and
@@ -227,7 +253,10 @@ Fetch and prefetch
 The fetch pointer is the oldest block not yet sent to fetch. When it has
 caught up with the tail, the block that P1 offers in the same cycle is
 offered directly (the bypass), with ``ftq_idx`` equal to ``alloc_idx_o``,
-whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. When a winner
+whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. With an
+``RSRC_P2`` winner, the fetch pointer and the bypass decision are taken
+as they stand after the cut, so the new block is offered directly when
+every kept block has been sent. When a winner
 cancels the allocation, a transfer of that request does not count and the
 fetch pointer stays. An offered request stays valid until it is taken,
 unless a winner frees it. After a winner, the fetch pointer moves back to
@@ -250,5 +279,6 @@ The module checks that an allocated entry is free, that a committed entry
 is held, that the count equals the number of held entries, that the head
 is held and the tail free whenever that applies, that an offered fetch
 request stays valid until taken, that the fetch and prefetch pointers
-agree with their counts, that an override names the youngest entry, and
+agree with their counts, that an override names one of the two youngest
+entries, and
 the protocol errors above.

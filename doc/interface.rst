@@ -24,6 +24,13 @@ in the cycle after the sweep ends. The redirect port is ready from the first
 cycle after reset. A redirect accepted during the sweep replaces the reset
 vector, and fetch then starts at its target when the sweep ends.
 
+Parameter
+---------
+
+``dif_ifu_top`` has one parameter, ``U_RESET_PERIOD``, the number of TAGE
+updates between useful-counter resets (262,144 by default). A test build
+may lower it to no less than 128.
+
 Ports
 -----
 
@@ -46,8 +53,8 @@ Ports
    * - ``hart_id_i``
      - in
      - ``[XLEN-1:0]``
-     - Hart ID. It will seed the TAGE allocation LFSR (see
-       :doc:`predictors`), which is not built yet, and is unused until then.
+     - Hart ID. Its low 8 bits seed the TAGE allocation LFSR (see
+       :doc:`predictors`).
    * - ``reset_vector_i``
      - in
      - ``[VADDR_W-1:0]``
@@ -509,7 +516,9 @@ became final with that prediction (``final_*``), the redirect or override
 that won arbitration with its source, block and next fetch address
 (``redirect_*``), the committed block that training took (``train_*``),
 the FTQ's oldest entry (``head``) and whether the post-reset sweep is
-running. The exact cycle of each is given in :doc:`predictors`.
+running. With them come the block's history checkpoint, each slot's TAGE
+altpred, and the allocations, decays and useful-counter resets of TAGE
+training. The exact cycle of each is given in :doc:`predictors`.
 
 Collisions
 ----------

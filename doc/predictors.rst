@@ -62,13 +62,15 @@ value is 1.
 
 The P2 prediction uses the L1 entry on an L1 hit (``SRC_L1``), else the L0
 entry on an L0 hit (``SRC_L0``), else no entry (``SRC_NONE``).
-Conditional slots take their direction from T0 and report ``DIR_BASE``.
-Unconditional slots report ``DIR_NONE``. P2 overrides P1 when the end
-offset, taken flag or target differ. Whether or not it overrides, P2
-writes its prediction to the block's FTQ entry.
+Conditional slots take TAGE's direction and report its ``dir_src`` (see
+TAGE prediction). Unconditional slots report ``DIR_NONE``. P2 overrides
+P1 when the end offset, taken flag or target differ, or when the history
+that the block adds (see Global history and Path history) differs in the
+number of bits, their values or the path bits. Whether or not it
+overrides, P2 writes its prediction to the block's FTQ entry.
 
-The L1 valid bits, the L1 RAM and T0 are read in the block's P1 cycle, so
-P2 uses the table state as it was in that cycle. The entry that P2 used
+The L1 valid bits, the L1 RAM, T0 and the tagged tables are read in the
+block's P1 cycle, so P2 uses the table state as it was in that cycle. The entry that P2 used
 (the hitting L1 way, else the L0 entry, else none), the way, the T0 row
 and the P2 slots are kept with the block for training.
 
@@ -85,11 +87,25 @@ Redirects and overrides
 Back-end redirects, predecode redirects and overrides meet in one
 arbiter. An accepted back-end redirect always wins. Otherwise a predecode
 redirect wins over an override. The winner's block keeps its FTQ entry,
-every younger entry is freed, and P1 runs at the winner's next fetch
-address in the following cycle, marked as a restart. The block that was
-in P1 in the winning cycle takes no entry. A redirect or predecode
-redirect that names an entry the FTQ does not hold, while it holds some,
-takes no part. A back-end redirect into an empty FTQ always wins.
+and every younger entry is freed. A redirect or predecode redirect that
+names an entry the FTQ does not hold, while it holds some, takes no part.
+A back-end redirect into an empty FTQ always wins.
+
+After a back-end or predecode win, P1 runs at the winner's next fetch
+address in the following cycle, marked as a restart, and the block that
+was in P1 in the winning cycle takes no entry.
+
+A P2 override is registered at the end of the block's P2 cycle ``t`` and
+requests in cycle ``t+1``, the override cycle, so that no predictor RAM
+output reaches the arbiter, the flush or the FTQ's entry control in the
+cycle it is read. The block that P1 handled in cycle ``t`` is not held
+back and may take an entry, which the override frees. P1 runs at the
+corrected successor in the override cycle itself, marked as a restart.
+When the override wins, that block may take the entry after the
+overriding block in the same cycle, which no other winner allows. When a
+back-end or predecode redirect wins in cycle ``t`` or ``t+1``, the
+override is dropped, and the block that P1 handled in ``t+1`` takes no
+entry.
 
 This order is the oldest-first rule without its age compares. Micro-ops
 of a block reach rename only after the block has left predecode and its
@@ -104,8 +120,9 @@ source that breaks it is reported.
 
 The flush that goes with a back-end win has ``all`` set, and its
 ``ftq_idx`` is then unused. It carries the index of a predecode redirect
-or of the P2 block instead of the back-end index, which keeps the
-back-end port out of the flush compares of the fetch and delivery sides.
+or of the registered override instead of the back-end index, which keeps
+the back-end port out of the flush compares of the fetch and delivery
+sides.
 
 A back-end redirect rewrites the named block's entry: for the causes that
 keep the named instruction, the end offset becomes the redirect's offset,
@@ -197,10 +214,19 @@ FTQ metadata is not swept, because it is always written before it is read.
 Trace timing
 ------------
 
-``alloc_*`` reports a block in its P1 cycle. ``final_*`` reports it in its
-P3 cycle with the final prediction. ``redirect_*`` reports the winner of
-arbitration in the cycle it wins. ``train_*`` reports a commit in the cycle
-it is taken.
+``alloc_*`` reports a block in its P1 cycle, with ``alloc_hist`` the
+history before its own update, which is the block's checkpoint.
+``final_*`` reports it in its P3 cycle with the final prediction, and
+``final_alt`` and ``final_alt_used`` give each conditional slot's altpred
+and whether TAGE's direction came from it (``DIR_NONE`` and 0 for other
+slots). ``redirect_*`` reports the winner of arbitration in the cycle it
+wins, which for a P2 override is the override cycle. ``alloc_*`` can then
+report the corrected successor in the same cycle. ``train_valid`` and
+``train_idx`` report a commit in the cycle ``c`` it is taken.
+``train_tage_valid`` is set in cycle ``c + 2`` when that commit trains at
+least one TAGE slot, with ``train_alloc`` (table 1 to 8 allocated for
+each slot, 0 for none) and ``train_decay`` (the slot found no candidate).
+``u_reset`` is set in the cycle that the row flags are set.
 
 A block freed by a winner in its P2 or P3 cycle is not reported on
 ``final_*``. ``redirect_target`` is the next fetch address: the redirect's
@@ -210,7 +236,7 @@ target, the corrected prediction's target, or the P2 prediction's target.
 Global history
 --------------
 
-The global history is not built yet. It is a circular buffer ``G`` of
+The global history is a circular buffer ``G`` of
 2,048 bits with an 11-bit head pointer ``H``, both zero after reset. The
 buffer is longer than the longest history (1,000 bits) plus the 130 bits
 that the 65 blocks in flight can add, so the wrong path never overwrites a
@@ -228,7 +254,7 @@ block's own predictions use the history before its own bits.
 Path history
 ------------
 
-The path history is not built yet. It is a 16-bit register ``P``, zero
+The path history is a 16-bit register ``P``, zero
 after reset. A block that ends taken shifts in two bits of the address of
 its taken slot's last parcel ``A = S + 2 * o`` (``o`` the slot's end
 offset)::
@@ -241,7 +267,7 @@ together with the global history.
 Folded histories
 ----------------
 
-The folded histories are not built yet. The fold of the newest ``L`` history
+The fold of the newest ``L`` history
 bits into ``w`` bits is
 
 .. math::
@@ -259,13 +285,19 @@ rotates left by one within ``w`` bits::
 A block that adds two bits applies this twice, older slot first. For a
 block whose history starts at head ``H``, the leaving bit of its ``m``-th
 added bit (``m`` = 0 or 1) is ``G[(H - L + m) mod 2048]``. All tables take
-their lengths from one series, so one pair of leaving bits per length
+their lengths from one series, so one set of leaving bits per length
 serves every fold of that length.
+
+A checkpoint keeps the four bits ``G[(H - L + m) mod 2048]``, ``m`` = 0 to
+3, of every length. The first two serve the block's own update at repair,
+and the others the update of the block that follows it in the repair
+cycle, which starts at most two bits later. None of these bits can change
+while the block is in flight, because they lie before ``H``.
 
 TAGE tagged tables
 ------------------
 
-The tagged tables T1 to T8 are not built yet. With T0 they form a TAGE
+The tagged tables T1 to T8 and T0 form a TAGE
 predictor as introduced in Seznec and Michaud, *A case for (partially)
 TAgged GEometric history length branch prediction*, section 1. Their
 history lengths form a geometric series from 6 to 1,000:
@@ -357,6 +389,16 @@ TAGE trains slot ``s`` of a committed block when the new entry's slot
 slot ``s`` at the same offset, using the values that the block read at
 prediction (with forwarding and the reset rules below). T0 is trained for
 every conditional slot as given under Training, whatever the provider.
+
+The provider and altpred are the tables found at prediction, which the
+block records. The values that training uses are their ``ctr``, and the
+``u`` of bank ``s`` in every table, as read at prediction, each replaced
+by the newest forwarded write of the same table, row, bank and field, and
+then set to 0 where the reset rules below say so. An altpred of T0 uses
+the T0 counter as T0 training uses it, forwarding included. A direction
+is taken when its counter is at least 0 (tagged) or at least 2 (T0).
+TAGE's direction is the one that the block recorded at prediction, and it
+is wrong when it differs from the outcome. Training never compares tags.
 With ``t`` the outcome:
 
 #. The provider's ``ctr`` moves by one towards ``t`` and saturates.
@@ -391,7 +433,7 @@ The allocation LFSR is a 16-bit Fibonacci register with polynomial
 
    LFSR = {LFSR[14:0], LFSR[15] ^ LFSR[13] ^ LFSR[12] ^ LFSR[10]}
 
-It is loaded with ``16'hACE1 ^ {8'h00, hart_id_i[7:0]}`` in the first cycle
+It is loaded with ``16'hACE1 ^ {8'h00, hart_id_i[7:0]}`` in every cycle
 of the sweep, so every hart of a cluster draws a different sequence and the
 value is never zero. It steps once at the end of every training cycle in
 which a TAGE slot or ITTAGE made an allocation attempt (a misprediction
@@ -421,9 +463,10 @@ falls within the life of a block.
      - The ``u`` of both banks read as 0, at prediction and for the
        candidates of allocation.
    * - Write to a flagged row
-     - Writes the trained bank as computed and writes the ``u`` of the
-       other bank as 0, then clears the flag. This keeps an old useful
-       counter of the untouched bank from reappearing.
+     - Writes the fields as computed and writes 0 to every ``u`` of the
+       row that the write does not set itself, then clears the flag. This
+       keeps an old useful counter from reappearing, in the untouched bank
+       and in a bank whose ``ctr`` alone is written.
    * - Reset epoch
      - A 1-bit epoch toggles at every reset. Each block records the epoch
        in its P1 cycle, and each forwarding buffer entry records the epoch
@@ -750,9 +793,11 @@ redirect, is final in P3, and any other block in P4.
 Checkpoints and repair
 ----------------------
 
-Checkpoints are not built yet. Every block's checkpoint holds the state
-before its own update. The tracker part is written in the block's P3 cycle
-and the rest in its P1 cycle.
+Every block's checkpoint holds the history state before its own update,
+and P1 writes it into the FTQ's checkpoint array with the allocation. The
+return stack and the loop trackers will add their fields to it, the
+tracker part written in the block's P3 cycle. Each fold is stored at the
+widest width of its kind, with the bits above a table's own width zero.
 
 .. list-table::
    :header-rows: 1
@@ -767,29 +812,28 @@ and the rest in its P1 cycle.
    * - Path history ``P``
      - 16
      -
-   * - TAGE folds ``FI``, ``FT``, ``FU`` of T1 to T8
-     - 224
-     -
-   * - Corrector folds of C1 to C3
-     - 27
-     -
-   * - ITTAGE folds of I1 to I6
-     - 168
-     - Row, tag and shortened tag folds
+   * - Folds of the 8 lengths
+     - 248
+     - Per length, a 10-bit row fold, an 11-bit tag fold and a 10-bit
+       shortened tag fold. TAGE uses ``fold_10``, ``fold_W`` and
+       ``fold_(W-1)`` of them.
    * - Leaving bits
-     - 16
-     - ``G[(H - L + m) mod 2048]`` for the 8 lengths and ``m`` = 0, 1
-   * - Return stack
-     - 27
-     - Top reference (8), ``pos`` (6), ``d`` (6), ``nseq`` (7)
-   * - Loop trackers and pointer
-     - 122
-     - Four trackers of 30 bits
+     - 32
+     - ``G[(H - L + m) mod 2048]`` for the 8 lengths and ``m`` = 0 to 3
+
+The corrector's and ITTAGE's folds of the same lengths will be added with
+those predictors.
 
 A redirect or override names a block ``B`` and gives its corrected
-outcome. The repair loads ``B``'s checkpoint and applies the outcome with
-the stored leaving bits in place of the buffer, and P1 of the next fetch
-address uses the result. The corrected outcome is:
+outcome. The repair loads ``B``'s checkpoint, applies the outcome with the
+stored leaving bits in place of the buffer and writes the corrected bits
+into ``G`` at ``B``'s positions, and P1 of the next fetch address uses the
+result in the same cycle. The FTQ's checkpoint array is read in the cycle
+that a back-end or predecode redirect wins, and the repair is made in the
+next cycle, when P1 runs the successor. For a P2 override the array is
+read in the block's P2 cycle, and the repair is made in the override
+cycle. A back-end redirect into an empty FTQ, and any redirect during the
+sweep, leaves the history as it is. The corrected outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -800,15 +844,19 @@ address uses the result. The corrected outcome is:
    * - Override or predecode redirect
      - Those of the corrected prediction, by the ordinary rules.
    * - Back-end mispredict at offset ``o``
-     - The final prediction's conditional slots before ``o`` as not taken,
-       then, when a conditional slot ends at ``o``, the redirect's
-       ``taken`` bit. The stack operation is that of the slot ending at
-       ``o``. Without such a slot, a call or return at ``o`` among the
-       block's first two predecoded branches gives the operation.
+     - The conditional slots before ``o`` of the prediction in ``B``'s FTQ
+       entry as not taken, then, when a conditional slot ends at ``o``, the
+       redirect's ``taken`` bit. The block ends taken when ``taken`` is
+       set, and the path bits are then those of ``S + 2 * o``. The stack
+       operation is that of the slot ending at ``o``. Without such a slot,
+       a call or return at ``o`` among the block's first two predecoded
+       branches gives the operation.
    * - FENCE.I or SFENCE.VMA at ``o``
-     - The conditional slots before ``o`` as not taken. No stack operation.
+     - The conditional slots before ``o`` as not taken, and not taken at
+       the end. No stack operation.
    * - Exception, trap return or replay at ``o``
-     - The conditional slots before ``o`` as not taken. No stack operation.
+     - The conditional slots before ``o`` as not taken, and not taken at
+       the end. No stack operation.
 
 A block never adds more than two history bits after repair, because
 branches that the prediction did not know add none.
@@ -816,8 +864,8 @@ branches that the prediction did not know add none.
 Trace fields of the later predictors
 ------------------------------------
 
-These fields are added to ``trace_t`` with the predictors that they
-describe. None of them exists yet.
+These fields will be added to ``trace_t`` with the predictors that they
+describe.
 
 .. list-table::
    :header-rows: 1
@@ -825,22 +873,10 @@ describe. None of them exists yet.
 
    * - Field
      - Meaning, reported in the cycle of the existing group
-   * - ``final_alt[s]``
-     - Altpred of slot ``s`` (``DIR_T1`` to ``DIR_T7`` or ``DIR_BASE``).
-   * - ``final_alt_used[s]``
-     - TAGE's direction of slot ``s`` came from altpred.
    * - ``final_it_provider``
      - ITTAGE provider, 0 for the base entry, 1 to 6 for I1 to I6, 7 for
        none.
-   * - ``final_head``
-     - Head pointer ``H`` before the block's bits.
-   * - ``train_alloc[s]``
-     - Table allocated for slot ``s`` (1 to 8), 0 for none.
-   * - ``train_decay[s]``
-     - Slot ``s`` found no candidate and decayed.
    * - ``train_it_alloc``
      - ITTAGE table allocated (1 to 6), 0 for none.
-   * - ``u_reset``
-     - Set in the cycle that the row flags are set.
    * - ``l2_write``
      - Set in the cycle that training writes the L2 BTB.

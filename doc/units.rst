@@ -13,7 +13,8 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
      - Job
    * - ``dif_predict``
      - ``dif_bpu``, ``dif_fag``, ``dif_l0_btb``, ``dif_btb_l1``,
-       ``dif_bimodal``, ``dif_ftq``, ``dif_bpu_train``
+       ``dif_bimodal``, ``dif_hist``, ``dif_tage``, ``dif_tage_train``,
+       ``dif_ftq``, ``dif_bpu_train``
      - Prediction P1 to P4, redirect arbitration, FTQ, training
    * - ``dif_fetch``
      - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
@@ -135,3 +136,140 @@ for the first of these, in parcel order:
 
 Conditional branches that the BTB missed, returns and indirect jumps are
 left to the back end. A corrected block is marked ``SRC_PREDECODE``.
+
+History and TAGE units
+----------------------
+
+The history manager and the two TAGE units sit inside ``dif_predict`` and
+talk to ``dif_bpu``, ``dif_ftq`` and ``dif_bpu_train`` through the ports
+below. Their rules are given in :doc:`predictors`.
+
+``dif_hist`` holds ``G``, ``H``, ``P`` and the folds of every length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``repair_i``
+     - in
+     - logic
+     - P1 runs the first block after a winner in this cycle, so the state
+       is first rebuilt from ``repair_ckpt_i`` and ``repair_update_i``.
+   * - ``repair_ckpt_i``
+     - in
+     - ``hist_ckpt_t``
+     - Checkpoint of the block that the winner named.
+   * - ``repair_update_i``
+     - in
+     - ``hist_update_t``
+     - Corrected history of that block.
+   * - ``p1_fire_i``
+     - in
+     - logic
+     - The block in P1 takes an FTQ entry, and its history is added at
+       the end of the cycle.
+   * - ``p1_update_i``
+     - in
+     - ``hist_update_t``
+     - History of the P1 prediction.
+   * - ``ckpt_o``
+     - out
+     - ``hist_ckpt_t``
+     - State before the P1 block's own update, after any repair in the
+       same cycle. It is the block's checkpoint and the input of every
+       predictor hash.
+
+``dif_tage`` holds T1 to T8 and their row flags, hashes rows and tags in
+P1 and decides directions in P2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_en_i``, ``rd_start_i``, ``rd_hist_i``
+     - in
+     - logic, address, ``hist_ckpt_t``
+     - P1 lookup of a block start with the history before its update.
+   * - ``epoch_i``, ``use_alt_i``
+     - in
+     - logic, ``[USE_ALT_W-1:0]``
+     - Reset epoch and ``USE_ALT``, sampled with the P1 lookup.
+   * - ``t0_ctr_i``
+     - in
+     - ``t0_row_t``
+     - T0 counters of the block in P2, from ``dif_bimodal``.
+   * - ``p2_taken_o``, ``p2_dir_src_o``
+     - out
+     - ``[SLOTS-1:0]``, ``dir_src_e [SLOTS-1:0]``
+     - P2 direction of each slot index and the table that gave it.
+   * - ``p2_meta_o``
+     - out
+     - ``tage_meta_t``
+     - Rows, tags, reads, provider, altpred and direction of the block in
+       P2, for its FTQ metadata.
+   * - ``wr_i``
+     - in
+     - ``tage_write_t [TAGE_TABLES-1:0]``
+     - One training write per table and cycle. The flag rule is applied
+       here.
+   * - ``u_reset_i``
+     - in
+     - logic
+     - Sets every row flag at the end of the cycle.
+   * - ``sweep_i``, ``sweep_row_i``
+     - in
+     - logic, ``[TAGE_ROW_W-1:0]``
+     - Post-reset sweep, writing every entry of the row to zero.
+
+``dif_tage_train`` computes the TAGE updates of one committed block per
+cycle, keeps the forwarding buffers, ``USE_ALT``, the allocation LFSR and
+the useful-reset counter. Its parameter ``U_RESET_PERIOD`` is ``N``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``hart_id_i``, ``sweep_i``
+     - in
+     - ``[XLEN-1:0]``, logic
+     - The LFSR is loaded from the hart ID while the sweep runs.
+   * - ``train_i``
+     - in
+     - ``tage_train_t``
+     - The block committed in the previous cycle, from ``dif_bpu_train``
+       in its T2 stage, with the slots that TAGE trains, their outcomes,
+       the T0 counters as T0 training uses them and the FTQ metadata.
+   * - ``wr_o``
+     - out
+     - ``tage_write_t [TAGE_TABLES-1:0]``
+     - Registered writes, one cycle after ``train_i``.
+   * - ``u_reset_o``, ``epoch_o``, ``use_alt_o``
+     - out
+     - logic, logic, ``[USE_ALT_W-1:0]``
+     - Registered. ``u_reset_o`` is high in the cycle of the N-th
+       update's writes, and ``epoch_o`` and ``use_alt_o`` change at the end
+       of the cycle in which the writes of their update are made.
+   * - ``alloc_o``, ``decay_o``
+     - out
+     - ``[SLOTS-1:0][3:0]``, ``[SLOTS-1:0]``
+     - Registered, with ``wr_o``. Table allocated and decay of each slot,
+       for the trace.
+   * - ``train_valid_o``
+     - out
+     - logic
+     - Registered, with ``wr_o``. The block trained at least one slot.
+
+``dif_bpu_train`` adds the output ``tage_train_o`` (``tage_train_t``) in
+its T2 stage, the cycle after a commit.

@@ -220,6 +220,7 @@ module dif_bpu
   assign p2_meta_o.entry = p2_entry;
   assign p2_meta_o.t0_ctr = t0_ctr_i;
   assign p2_meta_o.slots = p2_pred.slots;
+  assign p2_meta_o.tage = '0;
 
   // Make the P2 prediction final in P3. The FTQ mark does not wait for the
   // arbiter, because a block freed in this cycle leaves delivery by the same

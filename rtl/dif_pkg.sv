@@ -438,24 +438,6 @@ package dif_pkg;
     RSRC_RESET     = 3'd5
   } redirect_src_e;
 
-  // Verification trace of the prediction side
-  typedef struct packed {
-    logic                 alloc_valid;
-    logic [FTQ_IDX_W-1:0] alloc_idx;
-    block_pred_t          alloc_pred;
-    logic                 final_valid;
-    logic [FTQ_IDX_W-1:0] final_idx;
-    block_pred_t          final_pred;
-    logic                 redirect_valid;
-    redirect_src_e        redirect_src;
-    logic [FTQ_IDX_W-1:0] redirect_idx;
-    logic [VADDR_W-1:0]   redirect_target;
-    logic                 train_valid;
-    logic [FTQ_IDX_W-1:0] train_idx;
-    logic [FTQ_IDX_W-1:0] head;
-    logic                 sweep_busy;
-  } trace_t;
-
   // Position of an FTQ index counted from the oldest entry
   function automatic logic [FTQ_IDX_W-1:0] ftq_age(logic [FTQ_IDX_W-1:0] idx,
                                                    logic [FTQ_IDX_W-1:0] head);
@@ -516,6 +498,169 @@ package dif_pkg;
   // Two bimodal counters of one T0 row, indexed by slot
   typedef logic [SLOTS-1:0][CTR_W-1:0] t0_row_t;
 
+  // ---------------------------------------------------------------------------
+  // History, checkpoints and the tagged tables
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned GHIST_BITS = 2048;
+  localparam int unsigned GHIST_PTR_W = $clog2(GHIST_BITS);
+  localparam int unsigned PHIST_W = 16;
+  localparam int unsigned HIST_LENGTHS = 8;
+  localparam int unsigned LEAVE_BITS = 4;
+  localparam int unsigned TAGE_ROW_W = $clog2(TAGE_ROWS);
+  localparam int unsigned TAGE_TAG_MAX_W = 11;
+  localparam int unsigned TAGE_CTR_W = 3;
+  localparam int unsigned TAGE_U_W = 2;
+  localparam int unsigned USE_ALT_W = 4;
+  localparam int unsigned LFSR_W = 16;
+  localparam int unsigned U_RESET_PERIOD_DEFAULT = 262144;
+  localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+
+  // History length of series entry i, shared by every history-indexed table
+  function automatic int unsigned hist_length(int unsigned i);
+    case (i)
+      0: return 6;
+      1: return 12;
+      2: return 26;
+      3: return 54;
+      4: return 112;
+      5: return 232;
+      6: return 481;
+      default: return 1000;
+    endcase
+  endfunction
+
+  // Partial tag width of tagged table T(i+1)
+  function automatic int unsigned tage_tag_w(int unsigned i);
+    case (i)
+      0, 1: return 8;
+      2, 3: return 9;
+      4, 5: return 10;
+      default: return 11;
+    endcase
+  endfunction
+
+  // Path history bits hashed into the row of tagged table T(i+1)
+  function automatic int unsigned tage_path_bits(int unsigned i);
+    case (i)
+      0: return 4;
+      1: return 8;
+      default: return 10;
+    endcase
+  endfunction
+
+  // Folds of one history length. Bits above a table's own width are zero.
+  typedef struct packed {
+    logic [TAGE_ROW_W-1:0]     index;
+    logic [TAGE_TAG_MAX_W-1:0] tag;
+    logic [TAGE_TAG_MAX_W-2:0] tag_short;
+  } hist_fold_t;
+
+  // Speculative history before a block's own update, kept per FTQ entry
+  typedef struct packed {
+    logic [GHIST_PTR_W-1:0]                  head;
+    logic [PHIST_W-1:0]                      path;
+    hist_fold_t [HIST_LENGTHS-1:0]           folds;
+    logic [HIST_LENGTHS-1:0][LEAVE_BITS-1:0] leave;
+  } hist_ckpt_t;
+
+  // History bits and path bits that one block adds
+  typedef struct packed {
+    logic [1:0] count;
+    logic [1:0] bits;
+    logic       taken;
+    logic [1:0] path_bits;
+  } hist_update_t;
+
+  // History added by a block's prediction, older slot in bits[0]
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hist_update_t hist_update_of(block_pred_t pred);
+    hist_update_t update;
+    logic [1:0] end_low;
+    update = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (pred.slots[slot].valid && (pred.slots[slot].kind == BR_COND)) begin
+        update.bits[update.count[0]] = pred.slots[slot].taken;
+        update.count = update.count + 1'b1;
+      end
+    end
+    end_low          = pred.end_offset[1:0];
+    update.taken     = pred.taken;
+    update.path_bits = pred.taken ? (pred.start[2:1] + end_low) : 2'b00;
+    return update;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // One bank of a tagged table row
+  typedef struct packed {
+    logic [TAGE_CTR_W-1:0]     ctr;
+    logic [TAGE_TAG_MAX_W-1:0] tag;
+    logic [TAGE_U_W-1:0]       u;
+  } tage_entry_t;
+
+  // What one slot read from the tagged tables at prediction
+  typedef struct packed {
+    logic [TAGE_TABLES-1:0]                 hit;
+    logic [TAGE_TABLES-1:0][TAGE_CTR_W-1:0] ctr;
+    logic [TAGE_TABLES-1:0][TAGE_U_W-1:0]   u;
+    dir_src_e                               provider;
+    dir_src_e                               alt;
+    logic                                   alt_used;
+    logic                                   taken;
+  } tage_slot_meta_t;
+
+  // Rows, tags and reads of a block, kept for training
+  typedef struct packed {
+    logic [TAGE_TABLES-1:0][TAGE_ROW_W-1:0]     row;
+    logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_W-1:0] tag;
+    logic                                       epoch;
+    tage_slot_meta_t [SLOTS-1:0]                slots;
+  } tage_meta_t;
+
+  // Training write of one tagged table row, with field enables per bank
+  typedef struct packed {
+    logic                    valid;
+    logic [TAGE_ROW_W-1:0]   row;
+    logic [SLOTS-1:0]        ctr_we;
+    logic [SLOTS-1:0]        tag_we;
+    logic [SLOTS-1:0]        u_we;
+    tage_entry_t [SLOTS-1:0] data;
+  } tage_write_t;
+
+  // Committed block handed from the BTB and T0 training to TAGE training
+  typedef struct packed {
+    logic             valid;
+    logic [SLOTS-1:0] train;
+    logic [SLOTS-1:0] outcome;
+    t0_row_t          t0_ctr;
+    tage_meta_t       meta;
+  } tage_train_t;
+
+  // Verification trace of the prediction side
+  typedef struct packed {
+    logic                  alloc_valid;
+    logic [FTQ_IDX_W-1:0]  alloc_idx;
+    block_pred_t           alloc_pred;
+    hist_ckpt_t            alloc_hist;
+    logic                  final_valid;
+    logic [FTQ_IDX_W-1:0]  final_idx;
+    block_pred_t           final_pred;
+    dir_src_e [SLOTS-1:0]  final_alt;
+    logic [SLOTS-1:0]      final_alt_used;
+    logic                  redirect_valid;
+    redirect_src_e         redirect_src;
+    logic [FTQ_IDX_W-1:0]  redirect_idx;
+    logic [VADDR_W-1:0]    redirect_target;
+    logic                  train_valid;
+    logic [FTQ_IDX_W-1:0]  train_idx;
+    logic                  train_tage_valid;
+    logic [SLOTS-1:0][3:0] train_alloc;
+    logic [SLOTS-1:0]      train_decay;
+    logic                  u_reset;
+    logic [FTQ_IDX_W-1:0]  head;
+    logic                  sweep_busy;
+  } trace_t;
+
   // What training needs from the prediction of a block
   typedef struct packed {
     logic                   l1_hit;
@@ -523,6 +668,7 @@ package dif_pkg;
     btb_entry_t             entry;
     t0_row_t                t0_ctr;
     slot_pred_t [SLOTS-1:0] slots;
+    tage_meta_t             tage;
   } pred_meta_t;
 
   // Retired block handed from the FTQ to training
