@@ -371,7 +371,8 @@ TAGE prediction
 For each conditional slot ``s``, the provider is the hitting table with
 the highest number, and altpred is the next lower hitting table, or T0
 when there is none. With no hit, T0 gives the direction and there is no
-provider.
+provider. The metadata and the trace name a missing provider, and an
+altpred of T0, as ``DIR_BASE``.
 
 A provider entry is new when its ``ctr`` is 0 or -1 and its ``u`` reads
 as 0. A 4-bit signed counter ``USE_ALT`` (-8 to 7, reset 0) decides such
@@ -435,10 +436,10 @@ The allocation LFSR is a 16-bit Fibonacci register with polynomial
 
 It is loaded with ``16'hACE1 ^ {8'h00, hart_id_i[7:0]}`` in every cycle
 of the sweep, so every hart of a cluster draws a different sequence and the
-value is never zero. It steps once at the end of every training cycle in
-which a TAGE slot or ITTAGE made an allocation attempt (a misprediction
-with a provider below the longest table), and that cycle's choices use the
-value before the step.
+value is never zero. It steps once for every training update in which a
+TAGE slot or ITTAGE made an allocation attempt (a misprediction with a
+provider below the longest table), after that update's choices. Each
+update therefore draws on the value that every earlier update left.
 
 Useful-counter reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -471,7 +472,10 @@ falls within the life of a block.
      - A 1-bit epoch toggles at every reset. Each block records the epoch
        in its P1 cycle, and each forwarding buffer entry records the epoch
        of its write. A ``u`` taken from a block or a forwarded write of
-       another epoch is treated as 0.
+       another epoch than the one in force for the update is treated as 0.
+       The epoch in force for an update is the one that every earlier
+       update left, including the toggle of a reset made by the update
+       just before it.
 
 The reset and the epoch are seen by exactly the predictions that see the
 writes of the N-th update. Training never waits for the reset, and the
@@ -485,8 +489,9 @@ buffer of the last 8 writes of each table. A forwarded write supplies only
 the fields that it wrote, and the newest such write wins. The registers
 that training updates (``USE_ALT``, ``theta``, ``TC``, the loop entries and
 the region table) change together with the table writes of the same commit
-and are seen by the same predictions. Training reads them as they are in
-its own cycle.
+and are seen by the same predictions. Training uses them as every earlier
+commit left them, so a commit always sees the change of the one before
+it, although that change reaches the predictions one cycle later.
 
 Statistical corrector
 ---------------------
