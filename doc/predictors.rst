@@ -372,7 +372,8 @@ For each conditional slot ``s``, the provider is the hitting table with
 the highest number, and altpred is the next lower hitting table, or T0
 when there is none. With no hit, T0 gives the direction and there is no
 provider. The metadata and the trace name a missing provider, and an
-altpred of T0, as ``DIR_BASE``.
+altpred of T0, as ``DIR_BASE``. With no provider, altpred is T0 and
+``final_alt_used`` is 0.
 
 A provider entry is new when its ``ctr`` is 0 or -1 and its ``u`` reads
 as 0. A 4-bit signed counter ``USE_ALT`` (-8 to 7, reset 0) decides such
