@@ -471,12 +471,16 @@ falls within the life of a block.
        and in a bank whose ``ctr`` alone is written.
    * - Reset epoch
      - A 1-bit epoch toggles at every reset. Each block records the epoch
-       in its P1 cycle, and each forwarding buffer entry records the epoch
-       of its write. A ``u`` taken from a block or a forwarded write of
-       another epoch than the one in force for the update is treated as 0.
-       The epoch in force for an update is the one that every earlier
-       update left, including the toggle of a reset made by the update
-       just before it.
+       in its P1 cycle, and a ``u`` taken from a block of another epoch
+       than the one in force for the update is treated as 0. The epoch in
+       force for an update is the one that every earlier update left,
+       including the toggle of a reset made by the update just before it.
+       A block lives through at most one reset, so one bit suffices.
+   * - Stale forwarded ``u``
+     - Each forwarding buffer entry has a stale bit, clear when the write
+       enters the buffer and set by every later reset. A ``u`` taken from
+       a stale entry is treated as 0. A buffer entry can outlive several
+       resets, which an epoch compare would miss.
 
 The reset and the epoch are seen by exactly the predictions that see the
 writes of the N-th update. Training never waits for the reset, and the
