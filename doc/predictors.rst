@@ -478,7 +478,8 @@ falls within the life of a block.
        A block lives through at most one reset, so one bit suffices.
    * - Stale forwarded ``u``
      - Each forwarding buffer entry has a stale bit, clear when the write
-       enters the buffer and set by every later reset. A ``u`` taken from
+       enters the buffer and set by every reset, including the reset that
+       the writing update itself makes. A ``u`` taken from
        a stale entry is treated as 0. A buffer entry can outlive several
        resets, which an epoch compare would miss.
 
