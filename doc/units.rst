@@ -227,7 +227,8 @@ P1 and decides directions in P2.
    * - ``sweep_i``, ``sweep_row_i``
      - in
      - logic, ``[TAGE_ROW_W-1:0]``
-     - Post-reset sweep, writing every entry of the row to zero.
+     - Post-reset sweep, writing both banks of the row, and of the row
+       that shares its array word, to zero.
 
 ``dif_tage_train`` computes the TAGE updates of one committed block per
 cycle, keeps the forwarding buffers, ``USE_ALT``, the allocation LFSR and
