@@ -125,7 +125,9 @@ for the first of these, in parcel order:
 
 * A direct jump or call (``BR_JUMP`` or ``BR_CALL``) that ends at or before
   the predicted end and is not the predicted taken slot. The block is cut
-  after it, predicted taken with its decoded target.
+  after it, predicted taken with its decoded target. The jump takes a
+  slot, so when two predicted conditional slots lie before it only the
+  first is kept, and the second adds no history.
 * The predicted taken slot is a direct jump, call or conditional branch
   whose decoded target differs from the predicted target. The target is
   replaced.
