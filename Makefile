@@ -241,7 +241,7 @@ $(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py
 	  || { echo "run: $(PROG) did not exit cleanly in the ISA simulator"; exit 1; }
 	@python3 scripts/commit_trace.py --elf $< --hex $(@D)/prog.vhx --log $(@D)/qemu.log \
 	  --image $(@D)/image.hex --trace $@ \
-	  --halt $$(riscv64-unknown-elf-nm $< | awk '$$3 == "halt" { print $$1 }')
+	  --finish $$(riscv64-unknown-elf-nm $< | awk '$$3 == "finish" { print $$1 }')
 
 run: $(RUN_DIR)/trace.txt $(VERILATOR_TB)
 	@echo "run: replaying $(PROG) in Verilator"

@@ -7,6 +7,7 @@ import struct
 import sys
 
 TRACE_LINE = re.compile(r"^Trace \d+: 0x[0-9a-f]+ \[[0-9a-f]+/([0-9a-f]+)/[0-9a-f]+/[0-9a-f]+\](?: \S+)?\s*$")
+STOPPED_LINE = re.compile(r"^Stopped execution of TB chain before 0x[0-9a-f]+ \[([0-9a-f]+)\](?: \S+)?\s*$")
 STORE_OPCODES = (0x23, 0x27)
 
 
@@ -70,31 +71,39 @@ def main():
     parser.add_argument("--log", required=True)
     parser.add_argument("--image", required=True)
     parser.add_argument("--trace", required=True)
-    parser.add_argument("--halt", required=True, help="address where the committed path ends")
+    parser.add_argument("--finish", required=True, help="address of the store that ends the program")
     args = parser.parse_args()
 
     entry = read_entry(args.elf)
-    halt = int(args.halt, 16)
+    finish = int(args.finish, 16)
     memory = read_hex(args.hex)
     write_image(memory, args.image)
     print(f"commit_trace: image of {len(memory)} bytes, entry {entry:#x}")
 
-    # Walk the log from the entry point
-    count = 0
+    # Walk the log from the entry point to the finishing store
+    path = []
     started = False
-    halted = False
-    previous = None
-    with open(args.log) as log, open(args.trace, "w") as trace:
+    finished = False
+    with open(args.log) as log:
         for number, line in enumerate(log, 1):
             if not line.strip():
                 continue
+
+            # Drop a block that QEMU logged and then left unrun on an exit request.
+            # It is logged again if it runs later.
+            stopped = STOPPED_LINE.match(line)
+            if stopped:
+                pc = int(stopped.group(1), 16)
+                if started and (not path or path[-1][0] != pc):
+                    sys.exit(f"commit_trace: {args.log}:{number}: stop before {pc:#x}, which was not logged last")
+                if path:
+                    path.pop()
+                continue
+
             match = TRACE_LINE.match(line)
             if not match:
                 sys.exit(f"commit_trace: {args.log}:{number}: unparsed line: {line.strip()}")
             pc = int(match.group(1), 16)
-            if started and pc == halt:
-                halted = True
-                break
             if not started:
                 if pc != entry:
                     continue
@@ -106,17 +115,24 @@ def main():
 
             # QEMU executes a store to a device again after recompiling its block,
             # and a store can never follow itself on the committed path.
-            if pc == previous and len(text) == 8 and raw & 0x7F in STORE_OPCODES:
+            if path and pc == path[-1][0] and len(text) == 8 and raw & 0x7F in STORE_OPCODES:
                 continue
-            trace.write(f"{pc:x} {text}\n")
-            previous = pc
-            count += 1
+            path.append((pc, text))
 
-    if count == 0:
+            # End the path at the store to the test device. QEMU may stop the
+            # hart at any point after it, so nothing later is read.
+            if pc == finish:
+                finished = True
+                break
+
+    if not path:
         sys.exit(f"commit_trace: the log never reaches the entry point {entry:#x}")
-    if not halted:
-        sys.exit(f"commit_trace: the log never reaches the halt loop at {halt:#x}")
-    print(f"commit_trace: {count} committed instructions")
+    if not finished:
+        sys.exit(f"commit_trace: the log never reaches the finishing store at {finish:#x}")
+    with open(args.trace, "w") as trace:
+        for pc, text in path:
+            trace.write(f"{pc:x} {text}\n")
+    print(f"commit_trace: {len(path)} committed instructions")
 
 
 if __name__ == "__main__":

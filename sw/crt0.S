@@ -36,13 +36,16 @@ _start:
 exit:
   li t0, TEST_DEVICE
   li t1, EXIT_PASS
-  beqz a0, 3f
+  beqz a0, finish
   slli a0, a0, 16
   li t1, EXIT_FAIL
   or t1, t1, a0
-3:
+
+  # The committed path ends with this store, because the ISA simulator can
+  # stop the hart at any point after it.
+  .globl finish
+finish:
   sw t1, 0(t0)
-  .globl halt
 halt:
   j halt
 

@@ -133,8 +133,6 @@ the constraints in `syn/`.
 - The predictor model ignores the fetch-fault limit of the predecode
   information, so a faulting block with a third branch after the fault
   could make it disagree with the RTL.
-- One `make run` of `sw/straight_line.S` under heavy machine load found an
-  incomplete QEMU log and stopped, and passed when run again.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
