@@ -50,6 +50,7 @@ help:
 	@echo "make elab                      design rule check of the whole design"
 	@echo "make formal                    FTQ ordering proofs at a reduced size"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
+	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
 
@@ -176,6 +177,13 @@ test: $(TEST_LOGS)
 	    esac; \
 	  fi; \
 	done; \
+	for run in $(PROGRAM_RUNS); do \
+	  if [ "$$(cat $(TEST_DIR)/program.$$run.result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "failed: program $$run"; \
+	  fi; \
+	done; \
 	echo "test: $$known known failures, listed with their reasons in $(KNOWN_LIST)"; \
 	if [ -z "$(TEST)" ] && [ $(words $(CI_RUNS)) -eq 0 ]; then \
 	  echo "test: $(CI_LIST) lists no tests"; failed=$$((failed + 1)); fi; \
@@ -229,12 +237,35 @@ QEMU_FLAGS := -M virt -smp 1 -m 64M -bios none -display none -serial null -monit
               -accel tcg,one-insn-per-tb=on -d exec,nochain
 RUN_DIR    := $(BUILD)/run/$(basename $(notdir $(PROG)))
 
-$(RUN_DIR)/prog.elf: $(PROG) sw/crt0.S sw/link.ld
+# Debian packages of the programs' tools, as command:package
+RUN_TOOLS := $(RISCV_CC):gcc-riscv64-unknown-elf \
+             riscv64-unknown-elf-objcopy:binutils-riscv64-unknown-elf \
+             riscv64-unknown-elf-nm:binutils-riscv64-unknown-elf \
+             $(QEMU):qemu-system-riscv
+RUN_LIBC  := picolibc-riscv64-unknown-elf
+
+.PHONY: run-tools
+run-tools:
+	@missing=""; \
+	for tool in $(RUN_TOOLS); do \
+	  command -v $${tool%%:*} > /dev/null || missing="$$missing $${tool##*:}"; \
+	done; \
+	if command -v $(RISCV_CC) > /dev/null \
+	   && [ "$$($(RISCV_CC) -print-file-name=picolibc.specs)" = picolibc.specs ]; then \
+	  missing="$$missing $(RUN_LIBC)"; \
+	fi; \
+	if [ -n "$$missing" ]; then \
+	  echo "run: the programs' compiler, C library or ISA simulator is missing"; \
+	  echo "run: install them with: apt-get install$$(echo $$missing | tr ' ' '\n' | sort -u | sed 's/^/ /' | tr -d '\n')"; \
+	  exit 1; \
+	fi
+
+$(RUN_DIR)/prog.elf: $(PROG) sw/crt0.S sw/link.ld | run-tools
 	@mkdir -p $(@D)
 	@echo "run: compiling $(PROG)"
 	@$(RISCV_CC) $(SW_CFLAGS) sw/crt0.S $(PROG) -o $@
 
-$(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py
+$(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py | run-tools
 	@echo "run: committed path from the ISA simulator"
 	@riscv64-unknown-elf-objcopy -O verilog --verilog-data-width=1 $< $(@D)/prog.vhx
 	@timeout 300 $(QEMU) $(QEMU_FLAGS) -D $(@D)/qemu.log -kernel $< \
@@ -243,11 +274,46 @@ $(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py
 	  --image $(@D)/image.hex --trace $@ \
 	  --finish $$(riscv64-unknown-elf-nm $< | awk '$$3 == "finish" { print $$1 }')
 
-run: $(RUN_DIR)/trace.txt $(VERILATOR_TB)
-	@echo "run: replaying $(PROG) in Verilator"
-	@$(VERILATOR_TB) +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
-	  +verilator+seed+$(SEED) $(if $(DUMP),+DUMP=$(DUMP)) 2>&1 | tee $(RUN_DIR)/sim.log
-	@grep -q '^TEST PASSED' $(RUN_DIR)/sim.log || { echo "run: the replay of $(PROG) did not pass"; exit 1; }
+# Replay in the chosen simulator; RUN_COVERAGE names a coverage file for Verilator
+RUN_ARGS := +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
+            $(if $(DUMP),+DUMP=$(DUMP))
+ifeq ($(SIM),verilator)
+RUN_DEPS   := $(VERILATOR_TB)
+run_replay := $(VERILATOR_TB) $(RUN_ARGS) +verilator+seed+$(SEED) \
+              $(if $(RUN_COVERAGE),+verilator+coverage+file+$(RUN_COVERAGE))
+else
+RUN_DEPS   :=
+run_replay := $(call sim_run,$(TB_LISTS),tb,$(SEED),$(TOP),$(RUN_ARGS))
+endif
+
+run: $(RUN_DIR)/trace.txt $(RUN_DEPS)
+	@echo "run: replaying $(PROG)"
+	@status=0; $(run_replay) 2>&1 | tee $(RUN_DIR)/sim.log || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(RUN_DIR)/sim.log; then \
+	  echo "run: the replay of $(PROG) did not pass"; exit 1; \
+	fi
+
+# One short program goes through make run with the test list
+TEST_PROGRAMS := sw/rvc_split.S
+PROGRAM_RUNS  := $(if $(TEST),,$(basename $(notdir $(TEST_PROGRAMS))))
+PROGRAM_LOGS  := $(PROGRAM_RUNS:%=$(TEST_DIR)/program.%.log)
+
+test: $(PROGRAM_LOGS)
+
+$(PROGRAM_LOGS): $(TEST_DIR)/program.%.log: FORCE $(if $(filter verilator,$(SIM)),$(VERILATOR_TB))
+	@mkdir -p $(@D)
+	@echo "test: program $* started"; start=$$(date +%s); \
+	status=0; timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory run SIM=$(SIM) SEED=1 \
+	  PROG=$(filter %/$*.S %/$*.c,$(TEST_PROGRAMS)) \
+	  $(if $(COVERAGE_DATA),RUN_COVERAGE=$(abspath $(@:.log=.dat))) > $@ 2>&1 || status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then \
+	  echo PASS > $(@:.log=.result); echo "test: program $* PASSED ($${elapsed} s)"; \
+	else \
+	  echo FAIL > $(@:.log=.result); \
+	  echo "test: program $* FAILED ($${elapsed} s, exit $$status, log $@)"; \
+	  tail -n 5 $@ | sed 's/^/  /'; \
+	fi
 
 # Formal proofs
 

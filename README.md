@@ -71,11 +71,26 @@ built yet.
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
 The tools that run each step, and their versions, are listed in
-`tools/README.rst`. Spike is not served by any package registry reachable
-from the build machines, so QEMU (`qemu-system-riscv64` from Debian's
-`qemu-system-misc`) stands in for it: its per-instruction execution log
-gives the committed path of `make run`. Programs are compiled with Debian's
-`gcc-riscv64-unknown-elf` and `picolibc-riscv64-unknown-elf`.
+`tools/README.rst`. `make run` also needs a RISC-V compiler, its C library
+and an ISA simulator, and so does `make test`, which takes
+`sw/rvc_split.S` through `make run` with the test list. You can install
+them from Debian's packages:
+
+```
+apt-get install gcc-riscv64-unknown-elf binutils-riscv64-unknown-elf \
+  picolibc-riscv64-unknown-elf qemu-system-riscv
+```
+
+`make run-tools` tells you which of these packages are missing, and
+`make run` stops with the same message. Debian 12 has no
+`qemu-system-riscv` package and ships `qemu-system-riscv64` in
+`qemu-system-misc`. `.ci/run` installs all of them.
+
+Spike is not served by any package registry reachable from the build
+machines, so QEMU stands in for it: its per-instruction execution log gives
+the committed path of `make run`. The path ends with the program's store to
+QEMU's test device, which reports the exit status of `main`. The replay runs
+in the simulator, or in Verilator with `SIM=verilator`.
 
 The specification is in `doc/` (start at `doc/index.rst`, and see
 `doc/interface.rst` for the ports), the register header for software in
