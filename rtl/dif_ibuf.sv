@@ -280,12 +280,16 @@ module dif_ibuf
   logic [  IBUF_CNT_W-1:0] taken;
 
   always_comb begin
-    logic [IBUF_PTR_W:0] slot;
+    logic [  IBUF_PTR_W:0] slot;
+    logic [IBUF_PTR_W-1:0] entry;
     for (int unsigned j = 0; j < IBUF_ENTRIES; j++) begin
       slot = {1'b0, head} + (IBUF_PTR_W + 1)'(j);
       if (slot >= (IBUF_PTR_W + 1)'(IBUF_ENTRIES)) slot = slot - (IBUF_PTR_W + 1)'(IBUF_ENTRIES);
-      kept_mask[j] = valid[IBUF_PTR_W'(slot)] && !(flush_i.valid &&
-                                                  (flush_i.all || dropped[IBUF_PTR_W'(slot)]));
+      entry = IBUF_PTR_W'(slot);
+
+      // Guard the reads, which only a head past the last entry could take past the end
+      kept_mask[j] = (entry < IBUF_PTR_W'(IBUF_ENTRIES)) ?
+          valid[entry] && !(flush_i.valid && (flush_i.all || dropped[entry])) : 1'b0;
     end
   end
 

@@ -53,14 +53,14 @@ module dif_uop_queue
   logic [UOPQ_CNT_W-1:0] kept;
 
   always_comb begin
+    logic [UOPQ_PTR_W-1:0] age;
     for (int j = 0; j < BUS_SLOTS; j++) begin
       out_keep[j] = out_valid_q[j] && !flush_drops(flush_i, ftq_head_i, out_q[j].ftq_idx);
     end
     kept = '0;
-    for (int j = 0; j < UOPQ_ENTRIES; j++) begin
-      if (UOPQ_CNT_W'(j) < count_q && !flush_drops(
-              flush_i, ftq_head_i, mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))].ftq_idx
-          )) begin
+    for (int m = 0; m < UOPQ_ENTRIES; m++) begin
+      age = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, head_q});
+      if (age < count_q && !flush_drops(flush_i, ftq_head_i, mem_q[m].ftq_idx)) begin
         kept = kept + 1'b1;
       end
     end
@@ -99,8 +99,13 @@ module dif_uop_queue
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
         out_valid_d[j] = BUS_CNT_W'(j) < fill;
-        out_d[j] = (UOPQ_CNT_W'(j) < kept) ? mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))] :
-            bus_input[j];
+        out_d[j]       = bus_input[j];
+
+        // Guard the read, which only a head past the last entry could take past the end
+        if (UOPQ_CNT_W'(j) < kept) begin
+          out_d[j] = (wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(j)) < UOPQ_PTR_W'(UOPQ_ENTRIES)) ?
+              mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))] : '0;
+        end
       end
     end
   end
