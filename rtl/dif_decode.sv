@@ -29,18 +29,18 @@ module dif_decode
   decoded_t [DECODE_WIDTH-1:0]       dec;
 
   for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
-    logic [31:0] inst;
-
     dif_rvc_expand u_rvc_expand (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .parcel_i (ibuf_entries_i[lane].raw[15:0]),
         .inst_o   (expanded[lane]),
         .illegal_o(rvc_illegal[lane])
     );
 
-    assign inst = ibuf_entries_i[lane].rvc ? expanded[lane] : ibuf_entries_i[lane].raw;
-
     dif_decoder u_decoder (
-        .inst_i(inst),
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .inst_i(ibuf_entries_i[lane].rvc ? expanded[lane] : ibuf_entries_i[lane].raw),
         .dec_o (dec[lane])
     );
   end
@@ -150,5 +150,12 @@ module dif_decode
   `DIF_ASSERT(SkipSameBlock_A,
               skip_q && ibuf_take_o != '0 |-> ibuf_entries_i[0].ftq_idx == skip_idx_q, clk_i,
               rst_ni)
+
+  // Check that legal compressed instructions expand to legal ones
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane_check
+    `DIF_ASSERT(ExpandedLegal_A,
+                ibuf_entries_i[lane].rvc && !rvc_illegal[lane] |-> !dec[lane].illegal, clk_i,
+                rst_ni)
+  end
 
 endmodule

@@ -5,6 +5,8 @@
 module dif_decoder
   import dif_pkg::*;
 (
+    input  logic            clk_i,
+    input  logic            rst_ni,
     input  logic     [31:0] inst_i,
     output decoded_t        dec_o
 );
@@ -60,32 +62,30 @@ module dif_decoder
     ImmFence
   } imm_sel_e;
 
-  logic      [ 6:0] opcode;
-  logic      [ 2:0] funct3;
-  logic      [ 6:0] funct7;
-  logic      [ 4:0] funct5;
-  logic      [ 1:0] fmt;
-  logic      [ 4:0] rd;
-  logic      [ 4:0] rs1;
-  logic      [ 4:0] rs2;
-  logic      [ 4:0] rs3;
-  logic             fmt_valid;
-  logic             is_double;
+  logic      [6:0] opcode;
+  logic      [2:0] funct3;
+  logic      [6:0] funct7;
+  logic      [4:0] funct5;
+  logic      [1:0] fmt;
+  logic      [4:0] rd;
+  logic      [4:0] rs1;
+  logic      [4:0] rs2;
+  logic      [4:0] rs3;
+  logic            fmt_valid;
+  logic            is_double;
 
-  logic             legal;
-  uop_op_e          op;
-  fu_e              fu;
-  reg_type_e        rd_type;
-  reg_type_e        rs1_type;
-  reg_type_e        rs2_type;
-  reg_type_e        rs3_type;
-  imm_sel_e         imm_sel;
-  logic             has_rm;
-  logic             fp_opcode;
-  logic             atomic;
-  logic      [31:0] imm;
-  br_kind_e         br_kind;
-  reg_type_e        rd_type_final;
+  logic            legal;
+  uop_op_e         op;
+  fu_e             fu;
+  reg_type_e       rd_type;
+  reg_type_e       rs1_type;
+  reg_type_e       rs2_type;
+  reg_type_e       rs3_type;
+  imm_sel_e        imm_sel;
+  logic            has_rm;
+  logic            fp_opcode;
+  logic            atomic;
+  reg_type_e       rd_type_final;
 
   // Split the instruction into fields
   assign opcode = inst_i[6:0];
@@ -596,6 +596,8 @@ module dif_decoder
   end
 
   // Build the immediate
+  logic [31:0] imm;
+
   always_comb begin
     case (imm_sel)
       ImmI: imm = {{20{inst_i[31]}}, inst_i[31:20]};
@@ -611,6 +613,8 @@ module dif_decoder
   end
 
   // Classify control transfers by link registers
+  br_kind_e br_kind;
+
   always_comb begin
     case (op)
       OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU: br_kind = BR_COND;
@@ -679,5 +683,26 @@ module dif_decoder
     end
   end
 `endif
+
+  // Assertions
+  function automatic logic operand_ok(reg_type_e kind, logic [4:0] index, logic [4:0] field);
+    return kind inside {REG_NONE, REG_INT, REG_FP} && index == (kind == REG_NONE ? 5'd0 : field);
+  endfunction
+
+  `DIF_ASSERT(DecodeKnownSampled_A, !$isunknown(inst_i) |-> !$isunknown(dec_o), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeOneOutcome_A, $onehot({dec_o.illegal, dec_o.op != OP_EXCEPTION}), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeUnit_A, dec_o.illegal == (dec_o.fu == FU_NONE), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeBranchUnit_A,
+              (dec_o.br_kind != BR_NONE) == (dec_o.fu inside {FU_BRANCH, FU_JUMP}), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeRdField_A, operand_ok(dec_o.rd_type, dec_o.rd, rd), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeRs1Field_A, operand_ok(dec_o.rs1_type, dec_o.rs1, rs1), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeRs2Field_A, operand_ok(dec_o.rs2_type, dec_o.rs2, rs2), clk_i, rst_ni)
+  `DIF_ASSERT(DecodeRs3Field_A, operand_ok(dec_o.rs3_type, dec_o.rs3, rs3), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(DecodeWritesX0_A, dec_o.rd_type == REG_INT && dec_o.rd == 5'd0, clk_i, rst_ni)
+  `DIF_ASSERT(DecodeThirdSource_A, dec_o.rs3_type != REG_NONE |-> dec_o.fu == FU_FMA, clk_i, rst_ni)
+  `DIF_ASSERT(DecodeRoundingMode_A,
+              dec_o.rm != 3'b000 |-> dec_o.fu inside {FU_FPU, FU_FMA, FU_FDIV}, clk_i, rst_ni)
+  `DIF_ASSERT(DecodeOrdering_A, dec_o.aq || dec_o.rl |-> dec_o.fu inside {FU_AMO, FU_LOAD}, clk_i,
+              rst_ni)
 
 endmodule

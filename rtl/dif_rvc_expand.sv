@@ -3,6 +3,8 @@
 `include "dif_assert.svh"
 
 module dif_rvc_expand (
+    input  logic        clk_i,
+    input  logic        rst_ni,
     input  logic [15:0] parcel_i,
     output logic [31:0] inst_o,
     output logic        illegal_o
@@ -27,7 +29,7 @@ module dif_rvc_expand (
   localparam logic [4:0] RegSp = 5'd2;
 
   logic [ 1:0] quadrant;
-  logic [ 2:0] funct3;
+  logic [ 4:0] selector;
   logic [ 4:0] rd;
   logic [ 4:0] rs2;
   logic [ 4:0] rd_prime;
@@ -51,7 +53,7 @@ module dif_rvc_expand (
 
   // Split the parcel into fields
   assign quadrant = parcel_i[1:0];
-  assign funct3 = parcel_i[15:13];
+  assign selector = {quadrant, parcel_i[15:13]};
   assign rd = parcel_i[11:7];
   assign rs2 = parcel_i[6:2];
   assign rd_prime = {2'b01, parcel_i[4:2]};
@@ -90,9 +92,7 @@ module dif_rvc_expand (
     inst = '0;
     illegal = 1'b0;
 
-    case ({
-      quadrant, funct3
-    })
+    case (selector)
       // Quadrant 0
       5'b00_000: begin
         inst = {addi4spn_imm, RegSp, 3'b000, rd_prime, OpcOpImm};
@@ -224,5 +224,31 @@ module dif_rvc_expand (
     end
   end
 `endif
+
+  // Assertions
+  function automatic logic expanded_opcode(logic [6:0] opcode);
+    return opcode inside {OpcLoad, OpcLoadFp, OpcOpImm, OpcOpImm32, OpcStore, OpcStoreFp, OpcOp,
+                          OpcLui, OpcOp32, OpcBranch, OpcJalr, OpcJal, OpcSystem};
+  endfunction
+
+  logic expanded_store;
+
+  assign expanded_store = inst_o[6:0] inside {OpcStore, OpcStoreFp};
+
+  `DIF_ASSERT(ExpandKnownSampled_A, !$isunknown(parcel_i) |-> !$isunknown({inst_o, illegal_o}),
+              clk_i, rst_ni)
+  `DIF_ASSERT(ExpandFullParcel_A, quadrant == 2'b11 |-> illegal_o, clk_i, rst_ni)
+  `DIF_ASSERT(ExpandIllegalZero_A, illegal_o |-> inst_o == '0, clk_i, rst_ni)
+  `DIF_ASSERT(ExpandOpcode_A, !illegal_o |-> expanded_opcode(inst_o[6:0]), clk_i, rst_ni)
+  `DIF_ASSERT(ExpandPrimeDest_A,
+              quadrant == 2'b00 && !illegal_o && !expanded_store |-> inst_o[11:10] == 2'b01, clk_i,
+              rst_ni)
+  `DIF_ASSERT(ExpandPrimeSource_A,
+              quadrant == 2'b00 && !illegal_o && expanded_store |-> inst_o[24:23] == 2'b01, clk_i,
+              rst_ni)
+  `DIF_ASSERT(
+      ExpandStackBase_A,
+      quadrant == 2'b10 && parcel_i[14:13] != 2'b00 && !illegal_o |-> inst_o[19:15] == RegSp,
+      clk_i, rst_ni)
 
 endmodule
