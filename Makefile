@@ -250,15 +250,16 @@ run-tools:
 	for tool in $(RUN_TOOLS); do \
 	  command -v $${tool%%:*} > /dev/null || missing="$$missing $${tool##*:}"; \
 	done; \
-	if command -v $(RISCV_CC) > /dev/null \
-	   && [ "$$($(RISCV_CC) -print-file-name=picolibc.specs)" = picolibc.specs ]; then \
+	if ! command -v $(RISCV_CC) > /dev/null \
+	   || [ "$$($(RISCV_CC) -print-file-name=picolibc.specs)" = picolibc.specs ]; then \
 	  missing="$$missing $(RUN_LIBC)"; \
 	fi; \
 	if [ -n "$$missing" ]; then \
 	  echo "run: the programs' compiler, C library or ISA simulator is missing"; \
 	  echo "run: install them with: apt-get install$$(echo $$missing | tr ' ' '\n' | sort -u | sed 's/^/ /' | tr -d '\n')"; \
 	  exit 1; \
-	fi
+	fi; \
+	echo "run: compiler, C library and ISA simulator found"
 
 $(RUN_DIR)/prog.elf: $(PROG) sw/crt0.S sw/link.ld | run-tools
 	@mkdir -p $(@D)
