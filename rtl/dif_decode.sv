@@ -74,9 +74,9 @@ module dif_decode
   always_comb begin
     skip_d     = skip_q;
     skip_idx_d = skip_idx_q;
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      skip_d     = (ibuf_take_o == DECODE_CNT_W'(k + 1)) ? dead_after[k] : skip_d;
-      skip_idx_d = (ibuf_take_o == DECODE_CNT_W'(k + 1)) ? ibuf_entries_i[k].ftq_idx : skip_idx_d;
+    if (ibuf_take_o != '0) begin
+      skip_d = (ibuf_take_o - 1'b1 < DECODE_CNT_W'(DECODE_WIDTH)) ? dead_after[ibuf_take_o-1'b1] : skip_d;
+      skip_idx_d = (ibuf_take_o - 1'b1 < DECODE_CNT_W'(DECODE_WIDTH)) ? ibuf_entries_i[ibuf_take_o-1'b1].ftq_idx : skip_idx_d;
     end
     if (flush_drops(flush_i, ftq_head_i, skip_idx_d)) skip_d = 1'b0;
   end

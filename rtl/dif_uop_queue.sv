@@ -101,13 +101,10 @@ module dif_uop_queue
         out_valid_d[j] = BUS_CNT_W'(j) < fill;
         out_d[j]       = bus_input[j];
 
-        // Select the stored entry by compare, so that no head can read past the end
+        // Guard the read, which only a head past the last entry could take past the end
         if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j] = '0;
-          for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-            out_d[j] = out_d[j] |
-                ((wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(j)) == UOPQ_PTR_W'(m)) ? mem_q[m] : '0);
-          end
+          out_d[j] = (wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(j)) < UOPQ_PTR_W'(UOPQ_ENTRIES)) ?
+              mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))] : '0;
         end
       end
     end
