@@ -36,13 +36,29 @@ module decode_tb;
 
   assign inst = compressed ? expanded : word;
 
+  // Clock the units' checks once between two applied encodings
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #0.5 clk = !clk;
+
+  initial begin
+    rst_n = 1'b0;
+    #2 rst_n = 1'b1;
+  end
+
   dif_rvc_expand expand (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
       .parcel_i (parcel),
       .inst_o   (expanded),
       .illegal_o(expand_illegal)
   );
 
   dif_decoder decoder (
+      .clk_i (clk),
+      .rst_ni(rst_n),
       .inst_i(inst),
       .dec_o (decoded)
   );
