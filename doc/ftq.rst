@@ -70,13 +70,15 @@ Ports
      - ``hist_ckpt_t``
      - Registered. The checkpoint of the entry that ``ckpt_rd_idx_i``
        named in the previous cycle. A checkpoint written in a cycle is
-       read from the next cycle on.
+       read from the next cycle on, and a read in the cycle of the write
+       returns the entry's earlier content.
    * - ``alloc_ready_o``
      - out
      - logic
      - Combinational. High while at least two entries are free, or at
        least one when ``alloc_restart_i`` is high, counted after the cut
-       of an ``RSRC_P2`` winner in the same cycle. The block is allocated
+       of an ``RSRC_P2`` winner in the same cycle and before the commit of
+       the same cycle. The block is allocated
        in a cycle with ``alloc_valid_i`` and ``alloc_ready_o`` high and
        ``win_i.valid`` low or naming ``RSRC_P2``.
    * - ``alloc_idx_o``
@@ -195,6 +197,9 @@ an entry, even when the redirect names the youngest block. Once that
 block takes the last entry, 65 are held, and ``redirect_ready_o`` then
 holds off a redirect that names the youngest.
 
+After reset the queue is empty, and the head, the tail and the fetch
+pointer are at entry 0.
+
 A commit is taken only for the head of a non-empty queue, and it frees the
 head at the end of the cycle. The metadata and predecode arrays are read
 in the commit cycle, so ``retire_o`` appears one cycle later. Predecode
@@ -216,6 +221,11 @@ the same cycle the block offered on ``alloc_valid_i`` may take the entry
 ``ftq_next(W)``, and the tail then becomes the entry after that. The
 freed entry and the new block can be the same entry, which is then freed
 and allocated again in one cycle. ``RSRC_RESET`` changes nothing.
+An ``RSRC_P2`` winner always names a held entry, so it never meets an
+empty queue. In its cycle, ``p2_write_i``, ``final_set_i`` and
+``pd_info_valid_i`` never name an entry that it frees, because the
+prediction side drops the P2 write of a block that the winner frees and
+the freed block has not reached P3 or predecode.
 
 .. list-table::
    :header-rows: 1
