@@ -97,9 +97,14 @@ module dif_tage_train
   logic          [      SLOTS-1:0]                      decay_q;
   logic                                                 train_valid_q;
 
-  // Last writes of each table, the one made in T3 included
-  tage_forward_t [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] forward_q;
-  logic          [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] forward_valid_q;
+  // Writes made before the one in T3
+  logic                                                 t3_epoch_q;
+  tage_forward_t [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] history_q;
+  logic          [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] history_valid_q;
+
+  // Compare the T3 write and the history as one buffer
+  tage_forward_t [TAGE_TABLES-1:0][  TRAIN_FWD_DEPTH:0] forward;
+  logic          [TAGE_TABLES-1:0][  TRAIN_FWD_DEPTH:0] forward_valid;
 
   // Qualify the trained slots
   logic          [      SLOTS-1:0]                      slot_train;
@@ -111,6 +116,27 @@ module dif_tage_train
   logic [SLOTS-1:0][TAGE_TABLES-1:0][TAGE_CTR_W-1:0] ctr_read;
   logic [SLOTS-1:0][TAGE_TABLES-1:0][  TAGE_U_W-1:0] u_read;
 
+  // Drop the oldest history entry while T3 holds a write of the table, to keep the compare at the last 8 writes.
+  always_comb begin
+    for (int unsigned table_index = 0; table_index < TAGE_TABLES; table_index++) begin
+      forward_valid[table_index][0]  = wr_q[table_index].valid;
+      forward[table_index][0].row    = wr_q[table_index].row;
+      forward[table_index][0].ctr_we = wr_q[table_index].ctr_we;
+      forward[table_index][0].u_we   = wr_q[table_index].u_we;
+      forward[table_index][0].epoch  = t3_epoch_q;
+      for (int unsigned bank = 0; bank < SLOTS; bank++) begin
+        forward[table_index][0].ctr[bank] = wr_q[table_index].data[bank].ctr;
+        forward[table_index][0].u[bank]   = wr_q[table_index].data[bank].u;
+      end
+      for (int unsigned depth = 1; depth <= TRAIN_FWD_DEPTH; depth++) begin
+        forward[table_index][depth]       = history_q[table_index][depth-1];
+        forward_valid[table_index][depth] = history_valid_q[table_index][depth-1];
+      end
+      forward_valid[table_index][TRAIN_FWD_DEPTH] = history_valid_q[table_index][TRAIN_FWD_DEPTH-1] &&
+                                                    !wr_q[table_index].valid;
+    end
+  end
+
   // Forward the newest write of each table, row, bank and field
   always_comb begin
     for (int unsigned bank = 0; bank < SLOTS; bank++) begin
@@ -120,11 +146,11 @@ module dif_tage_train
         ctr_read[bank][table_index] = train_i.meta.slots[bank].ctr[table_index];
         u_value = train_i.meta.slots[bank].u[table_index];
         u_epoch = train_i.meta.epoch;
-        for (int depth = TRAIN_FWD_DEPTH - 1; depth >= 0; depth--) begin
+        for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
           tage_forward_t entry;
           logic          row_match;
-          entry = forward_q[table_index][depth];
-          row_match = forward_valid_q[table_index][depth] && (entry.row == train_i.meta.row[table_index]);
+          entry = forward[table_index][depth];
+          row_match = forward_valid[table_index][depth] && (entry.row == train_i.meta.row[table_index]);
           if (row_match && entry.ctr_we[bank]) begin
             ctr_read[bank][table_index] = entry.ctr[bank];
           end
@@ -329,12 +355,14 @@ module dif_tage_train
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_q          <= '0;
+      t3_epoch_q    <= 1'b0;
       u_reset_q     <= 1'b0;
       alloc_q       <= '0;
       decay_q       <= '0;
       train_valid_q <= 1'b0;
     end else begin
       wr_q          <= wr_d;
+      t3_epoch_q    <= epoch_q;
       u_reset_q     <= u_reset_d;
       alloc_q       <= alloc_table;
       decay_q       <= decay;
@@ -342,32 +370,19 @@ module dif_tage_train
     end
   end
 
-  // Shift each table's buffer with its write
-  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_forward
-    tage_forward_t newest;
-
-    always_comb begin
-      newest.row    = wr_d[table_index].row;
-      newest.ctr_we = wr_d[table_index].ctr_we;
-      newest.u_we   = wr_d[table_index].u_we;
-      newest.epoch  = epoch_q;
-      for (int unsigned bank = 0; bank < SLOTS; bank++) begin
-        newest.ctr[bank] = wr_d[table_index].data[bank].ctr;
-        newest.u[bank]   = wr_d[table_index].data[bank].u;
-      end
-    end
-
+  // Shift each table's history when its T3 write is made
+  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_history
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        forward_valid_q[table_index] <= '0;
-      end else if (wr_d[table_index].valid) begin
-        forward_valid_q[table_index] <= {forward_valid_q[table_index][TRAIN_FWD_DEPTH-2:0], 1'b1};
+        history_valid_q[table_index] <= '0;
+      end else if (wr_q[table_index].valid) begin
+        history_valid_q[table_index] <= forward_valid[table_index][TRAIN_FWD_DEPTH-1:0];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (wr_d[table_index].valid) begin
-        forward_q[table_index] <= {forward_q[table_index][TRAIN_FWD_DEPTH-2:0], newest};
+      if (wr_q[table_index].valid) begin
+        history_q[table_index] <= forward[table_index][TRAIN_FWD_DEPTH-1:0];
       end
     end
   end
