@@ -33,11 +33,22 @@ module dif_tage
     input logic                          u_reset_i,
 
     // Reset sweep
-    input logic                  sweep_i,
+    // The sweep clears both rows of a RAM word, so the low bit of its row is
+    // not used.
+    input logic sweep_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [TAGE_ROW_W-1:0] sweep_row_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef tage_entry_t [SLOTS-1:0] tage_row_t;
+
+  // Two rows per RAM word, the even row in the low half
+  localparam int unsigned RowsPerWord = 2;
+  localparam int unsigned Words = TAGE_ROWS / RowsPerWord;
+  localparam int unsigned WordAddrW = TAGE_ROW_W - 1;
+
+  typedef tage_row_t [RowsPerWord-1:0] tage_word_t;
 
   localparam int unsigned DirSrcW = $bits(dir_src_e);
 
@@ -58,6 +69,7 @@ module dif_tage
   logic      [TAGE_TABLES-1:0]                     p2_flag_q;
   logic                                            p2_epoch_q;
   logic                                            p2_use_alt_q;
+  logic      [TAGE_TABLES-1:0]                     p2_half_q;
   tage_row_t [TAGE_TABLES-1:0]                     p2_rows;
 
   // Row flags and writes
@@ -73,13 +85,16 @@ module dif_tage
     localparam int unsigned PathBits = tage_path_bits(t);
     localparam logic [TAGE_ROW_W-1:0] PathMask = TAGE_ROW_W'((1 << PathBits) - 1);
 
-    hist_fold_t                  fold;
-    logic       [      TagW-1:0] tag_hash;
-    logic       [     SLOTS-1:0] bank_we;
-    logic                        wr_en;
-    logic       [TAGE_ROW_W-1:0] wr_addr;
-    tage_row_t                   wr_data;
-    tage_row_t                   wr_mask;
+    hist_fold_t                 fold;
+    logic       [     TagW-1:0] tag_hash;
+    logic       [    SLOTS-1:0] bank_we;
+    logic                       wr_en;
+    logic       [WordAddrW-1:0] wr_word;
+    tage_row_t                  wr_data;
+    tage_row_t                  wr_mask;
+    tage_word_t                 word_data;
+    tage_word_t                 word_mask;
+    tage_word_t                 rd_word_data;
 
     // Hash row and tag
     assign fold = rd_hist_i.folds[t];
@@ -121,29 +136,40 @@ module dif_tage
           wr_data[slot].u = '0;
         end
       end
+    end
+
+    // Mask off the other row of the word
+    always_comb begin
+      for (int unsigned half = 0; half < RowsPerWord; half++) begin
+        word_data[half] = wr_data;
+        word_mask[half] = (wr_i[t].row[0] == half[0]) ? wr_mask : '0;
+      end
       if (sweep_i) begin
-        wr_data = '0;
-        wr_mask = '1;
+        word_data = '0;
+        word_mask = '1;
       end
     end
 
     // Share the write port with the sweep
     assign wr_en   = sweep_i || wr_i[t].valid;
-    assign wr_addr = sweep_i ? sweep_row_i : wr_i[t].row;
+    assign wr_word = sweep_i ? sweep_row_i[TAGE_ROW_W-1:1] : wr_i[t].row[TAGE_ROW_W-1:1];
 
     dif_ram_1r1w #(
-        .DEPTH(TAGE_ROWS),
-        .WIDTH($bits(tage_row_t))
+        .DEPTH(Words),
+        .WIDTH($bits(tage_word_t))
     ) u_ram (
         .clk_i    (clk_i),
         .rd_en_i  (rd_en_i),
-        .rd_addr_i(rd_row[t]),
-        .rd_data_o(p2_rows[t]),
+        .rd_addr_i(rd_row[t][TAGE_ROW_W-1:1]),
+        .rd_data_o(rd_word_data),
         .wr_en_i  (wr_en),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(wr_data),
-        .wr_mask_i(wr_mask)
+        .wr_addr_i(wr_word),
+        .wr_data_i(word_data),
+        .wr_mask_i(word_mask)
     );
+
+    // Select the row in P2
+    assign p2_rows[t] = rd_word_data[p2_half_q[t]];
 
     // Update the row flags
     // The useful reset is applied after the write clear, so a flag set in the
@@ -195,6 +221,17 @@ module dif_tage
       p2_read_q <= 1'b0;
     end else begin
       p2_read_q <= rd_en_i;
+    end
+  end
+
+  // Keep the half of the last read
+  // The RAM holds its last word over cycles without a read, so the half that
+  // picks from it is held too.
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        p2_half_q[t] <= rd_row[t][0];
+      end
     end
   end
 
