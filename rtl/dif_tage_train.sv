@@ -116,7 +116,8 @@ module dif_tage_train
   logic [SLOTS-1:0][TAGE_TABLES-1:0][TAGE_CTR_W-1:0] ctr_read;
   logic [SLOTS-1:0][TAGE_TABLES-1:0][  TAGE_U_W-1:0] u_read;
 
-  // Drop the oldest history entry while T3 holds a write of the table, to keep the compare at the last 8 writes.
+  // Drop the oldest history entry while T3 holds a write of the table, to keep
+  // the compare at the last 8 writes.
   always_comb begin
     for (int unsigned table_index = 0; table_index < TAGE_TABLES; table_index++) begin
       forward_valid[table_index][0]  = wr_q[table_index].valid;
@@ -132,8 +133,8 @@ module dif_tage_train
         forward[table_index][depth]       = history_q[table_index][depth-1];
         forward_valid[table_index][depth] = history_valid_q[table_index][depth-1];
       end
-      forward_valid[table_index][TRAIN_FWD_DEPTH] = history_valid_q[table_index][TRAIN_FWD_DEPTH-1] &&
-                                                    !wr_q[table_index].valid;
+      forward_valid[table_index][TRAIN_FWD_DEPTH] =
+          history_valid_q[table_index][TRAIN_FWD_DEPTH-1] && !wr_q[table_index].valid;
     end
   end
 
@@ -150,7 +151,8 @@ module dif_tage_train
           tage_forward_t entry;
           logic          row_match;
           entry = forward[table_index][depth];
-          row_match = forward_valid[table_index][depth] && (entry.row == train_i.meta.row[table_index]);
+          row_match = forward_valid[table_index][depth] &&
+                      (entry.row == train_i.meta.row[table_index]);
           if (row_match && entry.ctr_we[bank]) begin
             ctr_read[bank][table_index] = entry.ctr[bank];
           end
@@ -228,7 +230,8 @@ module dif_tage_train
         provider_u_next[slot] = (provider_u[slot] == UsefulMax) ?
                                 provider_u[slot] : provider_u[slot] + 1'b1;
       end else begin
-        provider_u_next[slot] = (provider_u[slot] == '0) ? provider_u[slot] : provider_u[slot] - 1'b1;
+        provider_u_next[slot] = (provider_u[slot] == '0) ?
+                                provider_u[slot] : provider_u[slot] - 1'b1;
       end
 
       // Train USE_ALT on a new provider
@@ -237,7 +240,8 @@ module dif_tage_train
       use_alt_up[slot] = (alt_taken[slot] == outcome);
 
       // Find the candidates above the provider
-      attempt[slot] = slot_train[slot] && (train_i.meta.slots[slot].taken != outcome) && (provider != DIR_T8);
+      attempt[slot] = slot_train[slot] && (train_i.meta.slots[slot].taken != outcome) &&
+                      (provider != DIR_T8);
       for (int unsigned table_index = 0; table_index < TAGE_TABLES; table_index++) begin
         candidate[slot][table_index] = above[slot][table_index] &&
                                        (u_read[slot][table_index] == '0);
