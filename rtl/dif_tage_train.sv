@@ -48,7 +48,7 @@ module dif_tage_train
     logic [SLOTS-1:0]                 u_we;
     logic [SLOTS-1:0][TAGE_CTR_W-1:0] ctr;
     logic [SLOTS-1:0][TAGE_U_W-1:0]   u;
-    logic                             epoch;
+    logic                             stale;
   } tage_forward_t;
 
   // Move a signed counter one step toward the outcome
@@ -98,9 +98,9 @@ module dif_tage_train
   logic                                                 train_valid_q;
 
   // Writes made before the one in T3
-  logic                                                 t3_epoch_q;
   tage_forward_t [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] history_q;
   logic          [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] history_valid_q;
+  logic          [TAGE_TABLES-1:0][TRAIN_FWD_DEPTH-1:0] history_stale_q;
 
   // Compare the T3 write and the history as one buffer
   tage_forward_t [TAGE_TABLES-1:0][  TRAIN_FWD_DEPTH:0] forward;
@@ -124,13 +124,14 @@ module dif_tage_train
       forward[table_index][0].row    = wr_q[table_index].row;
       forward[table_index][0].ctr_we = wr_q[table_index].ctr_we;
       forward[table_index][0].u_we   = wr_q[table_index].u_we;
-      forward[table_index][0].epoch  = t3_epoch_q;
+      forward[table_index][0].stale  = u_reset_q;
       for (int unsigned bank = 0; bank < SLOTS; bank++) begin
         forward[table_index][0].ctr[bank] = wr_q[table_index].data[bank].ctr;
         forward[table_index][0].u[bank]   = wr_q[table_index].data[bank].u;
       end
       for (int unsigned depth = 1; depth <= TRAIN_FWD_DEPTH; depth++) begin
         forward[table_index][depth]       = history_q[table_index][depth-1];
+        forward[table_index][depth].stale = history_stale_q[table_index][depth-1] || u_reset_q;
         forward_valid[table_index][depth] = history_valid_q[table_index][depth-1];
       end
       forward_valid[table_index][TRAIN_FWD_DEPTH] =
@@ -143,10 +144,10 @@ module dif_tage_train
     for (int unsigned bank = 0; bank < SLOTS; bank++) begin
       for (int unsigned table_index = 0; table_index < TAGE_TABLES; table_index++) begin
         logic [TAGE_U_W-1:0] u_value;
-        logic                u_epoch;
+        logic                u_cleared;
         ctr_read[bank][table_index] = train_i.meta.slots[bank].ctr[table_index];
         u_value = train_i.meta.slots[bank].u[table_index];
-        u_epoch = train_i.meta.epoch;
+        u_cleared = train_i.meta.epoch != epoch_q;
         for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
           tage_forward_t entry;
           logic          row_match;
@@ -157,13 +158,13 @@ module dif_tage_train
             ctr_read[bank][table_index] = entry.ctr[bank];
           end
           if (row_match && entry.u_we[bank]) begin
-            u_value = entry.u[bank];
-            u_epoch = entry.epoch;
+            u_value   = entry.u[bank];
+            u_cleared = entry.stale;
           end
         end
 
-        // A u of another epoch than the one in force was cleared by the reset, so it reads as 0.
-        u_read[bank][table_index] = (u_epoch == epoch_q) ? u_value : '0;
+        // A u read before the last reset, or forwarded from before any reset since, reads as 0.
+        u_read[bank][table_index] = u_cleared ? '0 : u_value;
       end
     end
   end
@@ -359,14 +360,12 @@ module dif_tage_train
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_q          <= '0;
-      t3_epoch_q    <= 1'b0;
       u_reset_q     <= 1'b0;
       alloc_q       <= '0;
       decay_q       <= '0;
       train_valid_q <= 1'b0;
     end else begin
       wr_q          <= wr_d;
-      t3_epoch_q    <= epoch_q;
       u_reset_q     <= u_reset_d;
       alloc_q       <= alloc_table;
       decay_q       <= decay;
@@ -379,8 +378,14 @@ module dif_tage_train
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         history_valid_q[table_index] <= '0;
+        history_stale_q[table_index] <= '0;
       end else if (wr_q[table_index].valid) begin
         history_valid_q[table_index] <= forward_valid[table_index][TRAIN_FWD_DEPTH-1:0];
+        for (int depth = 0; depth < TRAIN_FWD_DEPTH; depth++) begin
+          history_stale_q[table_index][depth] <= forward[table_index][depth].stale;
+        end
+      end else if (u_reset_q) begin
+        history_stale_q[table_index] <= '1;
       end
     end
 
