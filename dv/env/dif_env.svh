@@ -88,6 +88,9 @@ class dif_env;
     tlb = new(vif, cfg, mem);
     backend = new(vif, cfg, oracle, mem, axi, tlb);
     pred = new(vif, mem);
+    pred.seed = cfg.seed;
+    pred.u_reset_period = u_reset_period;
+    pred.dump = cfg.dump_ftq;
     cost = new(vif, mem);
     cover_monitor = new(vif);
     return 1'b1;
@@ -186,6 +189,7 @@ class dif_env;
     foreach (backend.mispredicts[provider])
       $display("stats:   %s %6d mispredicts, %0.2f MPKI", provider,
                backend.mispredicts[provider], 1000.0 * backend.mispredicts[provider] / instructions);
+    pred.print_mpki();
     for (int i = 0; i < 6; i++) begin
       if (backend.bubble_count[i] > 0)
         $display("stats: %s redirects %6d, first micro-op %0.2f cycles after (min %0d, max %0d)",

@@ -9,6 +9,9 @@ package dif_env_pkg;
   import dif_mem_pkg::*;
   import dif_model_pkg::*;
 
+  // TAGE updates between useful-counter resets, as the testbench builds the design
+  int unsigned u_reset_period = 262144;
+
   // Control-flow class of an instruction on the path
   typedef enum int {
     K_PLAIN,

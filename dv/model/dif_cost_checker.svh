@@ -184,6 +184,10 @@ class dif_cost_checker;
 
     if (verbose) print_ports(cycle);
     check_events(cycle, tr);
+
+    // An override requests in the cycle after its P2 cycle, and its successor may enter P1 at once
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P2)
+      p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -191,13 +195,12 @@ class dif_cost_checker;
 
     // New events of this cycle
     if (tr.alloc_valid && tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) begin
-      if (tr.redirect_valid) count(COST_SQUASHED, 0);
+      if (tr.redirect_valid && tr.redirect_src != RSRC_P2) count(COST_SQUASHED, 0);
       else p1_waits.push_back('{COST_L0_TAKEN, cycle, cycle + 1, tr.alloc_pred.target});
     end
     if (tr.redirect_valid) begin
       case (tr.redirect_src)
-        RSRC_P2:
-          p1_waits.push_back('{COST_P2, cycle - 1, cycle + 1, tr.redirect_target});
+        RSRC_P2: ;
         RSRC_PREDECODE:
           p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target});
         RSRC_RESET:
@@ -255,8 +258,8 @@ class dif_cost_checker;
       end
       if (tr.alloc_valid && tr.alloc_pred.start == w.target) begin
         count(w.kind, w.due - w.start - 1);
-      end else if (!tr.alloc_valid && tr.redirect_valid) begin
-        // P1 never allocates in a cycle that a redirect wins, and the winner replaces the successor
+      end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle)) begin
+        // The winner replaces the successor, and only an override lets P1 allocate with it
         count(COST_SQUASHED, 0);
       end else if (!tr.alloc_valid && vif.events.ftq_full) begin
         count(COST_FTQ_FULL, 0);

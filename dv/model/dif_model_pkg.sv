@@ -87,6 +87,68 @@ package dif_model_pkg;
     logic [SLOTS-1:0][1:0] ctr;
   } t0_forward_t;
 
+  // History series and tag widths of T1 to T8
+  localparam int TAGE_LENGTH[TAGE_TABLES] = '{6, 12, 26, 54, 112, 232, 481, 1000};
+  localparam int TAGE_TAG_WIDTH[TAGE_TABLES] = '{8, 8, 9, 9, 10, 10, 11, 11};
+  localparam int TAGE_PATH_BITS[TAGE_TABLES] = '{4, 8, 10, 10, 10, 10, 10, 10};
+  localparam int TAGE_ROW_COUNT = 1024;
+  localparam int TAGE_FORWARD_DEPTH = 8;
+
+  // History bits and path bits that one block adds
+  typedef struct {
+    int       count;
+    bit [1:0] bits;
+    bit       taken;
+    bit [1:0] path_bits;
+  } model_hist_update_t;
+
+  // What one slot read from T1 to T8 at prediction
+  typedef struct {
+    bit       hit[TAGE_TABLES];
+    int       ctr[TAGE_TABLES];
+    int       u[TAGE_TABLES];
+    int       provider;
+    int       alt;
+    bit       alt_used;
+    bit       taken;
+    dir_src_e dir_src;
+  } tage_slot_read_t;
+
+  // Training write of one tagged table row
+  typedef struct {
+    bit valid;
+    int row;
+    bit epoch;
+    bit ctr_we[SLOTS];
+    bit tag_we[SLOTS];
+    bit u_we[SLOTS];
+    int ctr[SLOTS];
+    int tag[SLOTS];
+    int u[SLOTS];
+  } tage_row_write_t;
+
+  // TAGE update of one commit
+  typedef struct {
+    longint unsigned cycle;
+    int              idx;
+    bit [VADDR_W-1:0] start;
+    tage_row_write_t writes[TAGE_TABLES];
+    bit              u_reset;
+    int              use_alt;
+    bit              epoch;
+    int              alloc[SLOTS];
+    bit              decay[SLOTS];
+  } tage_update_t;
+
+  // Committed block waiting for its allocation to be printed
+  typedef struct {
+    longint unsigned cycle;
+    int              idx;
+    block_pred_t     pred;
+    dir_src_e        alt[SLOTS];
+    bit              alt_used[SLOTS];
+  } dump_entry_t;
+
   // One predicted block and what the model worked out for it
   typedef struct {
     bit                 valid;
@@ -115,6 +177,14 @@ package dif_model_pkg;
     br_kind_e           br_kind[PARCELS];
     bit                 br_rvc[PARCELS];
     bit [VADDR_W-1:0]   br_target[PARCELS];
+    block_pred_t        ftq_pred;
+    bit [GHIST_PTR_W-1:0] ckpt_head;
+    bit [PHIST_W-1:0]   ckpt_path;
+    int                 tage_row[TAGE_TABLES];
+    int                 tage_tag[TAGE_TABLES];
+    bit                 tage_epoch;
+    int                 tage_use_alt;
+    tage_slot_read_t    tage[SLOTS];
   } block_record_t;
 
   // Predictor indexes

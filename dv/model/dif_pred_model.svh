@@ -9,6 +9,9 @@ class dif_pred_model;
   int max_messages = 40;
   int messages;
   bit verbose;
+  bit dump;
+  int unsigned seed;
+  int unsigned u_reset_period = U_RESET_PERIOD_DEFAULT;
 
   // L0 BTB, both views
   model_l0_t l0_pred[L0_ENTRIES];
@@ -23,6 +26,28 @@ class dif_pred_model;
   // Bimodal T0
   bit [1:0] t0_pred[T0_ROWS][SLOTS];
 
+  // Tagged tables as predictions see them
+  byte      tage_ctr[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
+  shortint  tage_tag[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
+  byte      tage_u[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
+  bit       tage_flag[TAGE_TABLES][TAGE_ROW_COUNT];
+  int       use_alt_pred;
+  bit       epoch_pred;
+
+  // Training state of TAGE
+  int              use_alt_train;
+  bit              epoch_train;
+  bit [15:0]       lfsr;
+  int unsigned     update_count;
+  tage_row_write_t tage_forward[TAGE_TABLES][$];
+  tage_update_t    tage_pending[$];
+  tage_update_t    tage_expected[$];
+
+  // Global history, head and path history
+  bit [GHIST_BITS-1:0]  ghist;
+  bit [GHIST_PTR_W-1:0] ghead;
+  bit [PHIST_W-1:0]     phist;
+
   // Writes waiting to become visible to P1
   pending_write_t pending[$];
 
@@ -30,10 +55,12 @@ class dif_pred_model;
   l1_forward_t l1_forward[$];
   t0_forward_t t0_forward[$];
 
-  // Blocks by FTQ index, and the blocks in P2 and P3
+  // Blocks by FTQ index, the blocks in P2 and P3 and a registered override
   block_record_t blocks[FTQ_ENTRIES];
   bit  in_p2, in_p3;
   int  p2_idx, p3_idx;
+  bit  override_pending;
+  int  override_idx;
 
   // Expected start of the next block
   bit               next_known;
@@ -41,12 +68,21 @@ class dif_pred_model;
   block_record_t    last_block;
   bit               have_last;
 
+  // Committed blocks waiting to be printed
+  dump_entry_t dumps[$];
+
   // Statistics
   longint unsigned blocks_predicted;
   longint unsigned blocks_final;
   longint unsigned blocks_committed;
   longint unsigned insts_committed;
   longint unsigned overrides_p2;
+  longint unsigned overrides_dropped;
+  longint unsigned repairs[6];
+  longint unsigned tage_updates;
+  longint unsigned tage_allocs[TAGE_TABLES];
+  longint unsigned tage_decays;
+  longint unsigned useful_resets;
   longint unsigned mispredicts_by_src[5];
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
@@ -56,7 +92,9 @@ class dif_pred_model;
     mem = image;
     errors = 0;
     messages = 0;
+    seed = 0;
     verbose = $test$plusargs("PRED_TRACE");
+    dump = 0;
     clear_stats();
     reset_state();
   endfunction
@@ -67,6 +105,12 @@ class dif_pred_model;
     blocks_committed = 0;
     insts_committed = 0;
     overrides_p2 = 0;
+    overrides_dropped = 0;
+    tage_updates = 0;
+    tage_decays = 0;
+    useful_resets = 0;
+    foreach (repairs[i]) repairs[i] = 0;
+    foreach (tage_allocs[i]) tage_allocs[i] = 0;
     foreach (mispredicts_by_src[i]) mispredicts_by_src[i] = 0;
     foreach (mispredicts_by_dir[i]) mispredicts_by_dir[i] = 0;
     foreach (branches_by_dir[i]) branches_by_dir[i] = 0;
@@ -89,19 +133,48 @@ class dif_pred_model;
       t0_pred[r][0] = 2'd1;
       t0_pred[r][1] = 2'd1;
     end
+
+    // Swept tagged tables and cleared TAGE registers
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      for (int r = 0; r < TAGE_ROW_COUNT; r++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          tage_ctr[t][r][s] = 0;
+          tage_tag[t][r][s] = 0;
+          tage_u[t][r][s] = 0;
+        end
+        tage_flag[t][r] = 0;
+      end
+      tage_forward[t].delete();
+    end
+    use_alt_pred = 0;
+    epoch_pred = 0;
+    use_alt_train = 0;
+    epoch_train = 0;
+    update_count = 0;
+    lfsr = LFSR_SEED ^ {8'h00, vif.hart_id[7:0]};
+    tage_pending.delete();
+    tage_expected.delete();
+    dumps.delete();
+
+    ghist = '0;
+    ghead = '0;
+    phist = '0;
+
     pending.delete();
     l1_forward.delete();
     t0_forward.delete();
     foreach (blocks[i]) blocks[i].valid = 0;
     in_p2 = 0;
     in_p3 = 0;
+    override_pending = 0;
     next_known = 0;
     have_last = 0;
   endfunction
 
   function void fail(longint unsigned cycle, string text);
     errors++;
-    if (messages < max_messages) $error("pred_model cycle %0d: %s", cycle, text);
+    if (messages < max_messages)
+      $error("pred_model seed %0d cycle %0d: %s", seed, cycle, text);
     else if (messages == max_messages) $error("pred_model: further mismatches counted only");
     messages++;
   endfunction
@@ -135,7 +208,8 @@ class dif_pred_model;
   // Work out one block's prediction from a BTB entry and slot directions
   static function automatic block_pred_t make_pred(bit [VADDR_W-1:0] start, bit has_entry,
                                                    model_entry_t entry, bit [SLOTS-1:0] dirs,
-                                                   btb_src_e src, dir_src_e cond_src);
+                                                   btb_src_e src,
+                                                   dir_src_e [SLOTS-1:0] cond_src);
     block_pred_t p;
     p = '0;
     p.start = start;
@@ -146,29 +220,22 @@ class dif_pred_model;
     p.target = start + VADDR_W'(BLOCK_BYTES);
     if (!has_entry) return p;
 
-    // Fill the slots
-    for (int i = 0; i < SLOTS; i++) begin
-      p.slots[i].valid = entry.slots[i].valid;
-      p.slots[i].kind = entry.slots[i].kind;
-      p.slots[i].offset = entry.slots[i].offset;
-      p.slots[i].rvc = entry.slots[i].rvc;
-      p.slots[i].taken = 0;
-      p.dir_src[i] = DIR_NONE;
-      if (entry.slots[i].valid) begin
-        if (entry.slots[i].kind == BR_COND) begin
-          p.slots[i].taken = dirs[i];
-          p.dir_src[i] = cond_src;
-        end else begin
-          p.slots[i].taken = 1;
-        end
-      end
-    end
-
-    // End at the first taken slot, else at the entry's end
+    // Fill the slots up to the first taken one
     p.end_offset = entry.end_offset;
     p.target = start + {{(VADDR_W - OFFSET_W - 1) {1'b0}}, entry.end_offset, 1'b0} + VADDR_W'(2);
     for (int i = 0; i < SLOTS; i++) begin
-      if (p.slots[i].valid && p.slots[i].taken) begin
+      if (!entry.slots[i].valid) continue;
+      p.slots[i].valid = 1;
+      p.slots[i].kind = entry.slots[i].kind;
+      p.slots[i].offset = entry.slots[i].offset;
+      p.slots[i].rvc = entry.slots[i].rvc;
+      if (entry.slots[i].kind == BR_COND) begin
+        p.slots[i].taken = dirs[i];
+        p.dir_src[i] = cond_src[i];
+      end else begin
+        p.slots[i].taken = 1;
+      end
+      if (p.slots[i].taken) begin
         p.end_offset = p.slots[i].offset;
         p.taken = 1;
         p.target = entry.slots[i].target;
@@ -227,8 +294,208 @@ class dif_pred_model;
     return text;
   endfunction
 
+  // History bits and path bits that a prediction adds, older slot in bit 0
+  static function automatic model_hist_update_t history_of(block_pred_t p);
+    model_hist_update_t update;
+    bit [VADDR_W-1:0] last_parcel;
+    update.count = 0;
+    update.bits = '0;
+    update.taken = p.taken;
+    update.path_bits = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!p.slots[i].valid) continue;
+      if (p.taken && p.slots[i].offset > p.end_offset) break;
+      if (p.slots[i].kind == BR_COND) begin
+        update.bits[update.count] = p.slots[i].taken;
+        update.count++;
+      end
+      if (p.slots[i].taken) break;
+    end
+    if (p.taken) begin
+      last_parcel = p.start + {{(VADDR_W - OFFSET_W - 1) {1'b0}}, p.end_offset, 1'b0};
+      update.path_bits = last_parcel[2:1];
+    end
+    return update;
+  endfunction
+
+  static function automatic bit history_differs(model_hist_update_t a, model_hist_update_t b);
+    if (a.count != b.count || a.taken != b.taken) return 1;
+    for (int m = 0; m < a.count; m++) if (a.bits[m] != b.bits[m]) return 1;
+    return a.taken && a.path_bits != b.path_bits;
+  endfunction
+
+  static function automatic string describe_history(model_hist_update_t u);
+    string text;
+    text = $sformatf("%0d bits", u.count);
+    for (int m = 0; m < u.count; m++) text = {text, $sformatf(" %0d", u.bits[m])};
+    if (u.taken) text = {text, $sformatf(" path %0d", u.path_bits)};
+    return text;
+  endfunction
+
+  // P2 overrides P1 when the end, the target or the added history differ
   static function automatic bit pred_differs(block_pred_t a, block_pred_t b);
-    return a.end_offset != b.end_offset || a.taken != b.taken || a.target != b.target;
+    if (a.end_offset != b.end_offset || a.taken != b.taken || a.target != b.target) return 1;
+    return history_differs(history_of(a), history_of(b));
+  endfunction
+
+  // Global history
+
+  // Add a block's bits at the head and shift its path bits in
+  function void add_history(model_hist_update_t update);
+    for (int m = 0; m < update.count; m++) begin
+      ghist[ghead] = update.bits[m];
+      ghead = ghead + 1'b1;
+    end
+    if (update.taken) phist = {phist[PHIST_W-3:0], update.path_bits};
+  endfunction
+
+  // Fold the newest bits of the buffer directly, as the true history gives them
+  function automatic hist_ckpt_t checkpoint();
+    hist_ckpt_t ckpt;
+    ckpt = '0;
+    ckpt.head = ghead;
+    ckpt.path = phist;
+    for (int k = 0; k < HIST_LENGTHS; k++) begin
+      int length, width;
+      int a, b, c;
+      bit [TAGE_ROW_W-1:0] index_fold;
+      bit [TAGE_TAG_MAX_W-1:0] tag_fold;
+      bit [TAGE_TAG_MAX_W-2:0] short_fold;
+      length = TAGE_LENGTH[k];
+      width = TAGE_TAG_WIDTH[k];
+      index_fold = '0;
+      tag_fold = '0;
+      short_fold = '0;
+      a = 0;
+      b = 0;
+      c = 0;
+      for (int j = 0; j < length; j++) begin
+        bit [GHIST_PTR_W-1:0] position;
+        position = ghead - GHIST_PTR_W'(unsigned'(j)) - 1'b1;
+        if (ghist[position]) begin
+          index_fold[a] = !index_fold[a];
+          tag_fold[b] = !tag_fold[b];
+          short_fold[c] = !short_fold[c];
+        end
+        a = (a == TAGE_ROW_W - 1) ? 0 : a + 1;
+        b = (b == width - 1) ? 0 : b + 1;
+        c = (c == width - 2) ? 0 : c + 1;
+      end
+      ckpt.folds[k].index = index_fold;
+      ckpt.folds[k].tag = tag_fold;
+      ckpt.folds[k].tag_short = short_fold;
+      for (int m = 0; m < LEAVE_BITS; m++) begin
+        bit [GHIST_PTR_W-1:0] position;
+        position = ghead - GHIST_PTR_W'(unsigned'(length - m));
+        ckpt.leave[k][m] = ghist[position];
+      end
+    end
+    return ckpt;
+  endfunction
+
+  static function automatic string diff_checkpoint(hist_ckpt_t expected, hist_ckpt_t seen);
+    string text;
+    text = "";
+    if (expected.head != seen.head)
+      text = {text, $sformatf(" head %0d/%0d", expected.head, seen.head)};
+    if (expected.path != seen.path)
+      text = {text, $sformatf(" path %h/%h", expected.path, seen.path)};
+    for (int k = 0; k < HIST_LENGTHS; k++) begin
+      if (expected.folds[k].index != seen.folds[k].index)
+        text = {text, $sformatf(" L%0d index fold %h/%h", TAGE_LENGTH[k],
+                                expected.folds[k].index, seen.folds[k].index)};
+      if (expected.folds[k].tag != seen.folds[k].tag)
+        text = {text, $sformatf(" L%0d tag fold %h/%h", TAGE_LENGTH[k], expected.folds[k].tag,
+                                seen.folds[k].tag)};
+      if (expected.folds[k].tag_short != seen.folds[k].tag_short)
+        text = {text, $sformatf(" L%0d short fold %h/%h", TAGE_LENGTH[k],
+                                expected.folds[k].tag_short, seen.folds[k].tag_short)};
+      if (expected.leave[k] != seen.leave[k])
+        text = {text, $sformatf(" L%0d leaving %b/%b", TAGE_LENGTH[k], expected.leave[k],
+                                seen.leave[k])};
+    end
+    return text;
+  endfunction
+
+  // Rebuild the history from a block's checkpoint and its corrected bits
+  function void repair(int idx, model_hist_update_t update, redirect_src_e src);
+    ghead = blocks[idx].ckpt_head;
+    phist = blocks[idx].ckpt_path;
+    add_history(update);
+    repairs[src]++;
+    if (verbose)
+      $display("pred_repair %s idx %0d start %h head %0d: %s", src.name(), idx,
+               blocks[idx].start, blocks[idx].ckpt_head, describe_history(update));
+  endfunction
+
+  // Tagged tables
+
+  static function automatic int tage_row_of(bit [VADDR_W-1:0] start, hist_ckpt_t ckpt, int t);
+    bit [TAGE_ROW_W-1:0] row;
+    bit [PHIST_W-1:0] path;
+    path = ckpt.path & PHIST_W'((1 << TAGE_PATH_BITS[t]) - 1);
+    row = start[10:1] ^ start[20:11] ^ ckpt.folds[t].index ^ path[TAGE_ROW_W-1:0];
+    return int'(row);
+  endfunction
+
+  static function automatic int tage_tag_of(bit [VADDR_W-1:0] start, hist_ckpt_t ckpt, int t);
+    bit [TAGE_TAG_MAX_W-1:0] tag;
+    bit [TAGE_TAG_MAX_W-1:0] mask;
+    mask = TAGE_TAG_MAX_W'((1 << TAGE_TAG_WIDTH[t]) - 1);
+    tag = TAGE_TAG_MAX_W'(start >> 11) ^ ckpt.folds[t].tag ^
+          {ckpt.folds[t].tag_short, 1'b0};
+    return int'(tag & mask);
+  endfunction
+
+  static function automatic dir_src_e table_src(int t);
+    return t < 0 ? DIR_BASE : dir_src_e'(int'(DIR_T1) + t);
+  endfunction
+
+  static function automatic bit fresh_ctr(int ctr);
+    return ctr == 0 || ctr == -1;
+  endfunction
+
+  // Read T1 to T8 in P1 and decide each slot index as P2 does
+  function void tage_predict(ref block_record_t b, input hist_ckpt_t ckpt);
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      b.tage_row[t] = tage_row_of(b.start, ckpt, t);
+      b.tage_tag[t] = tage_tag_of(b.start, ckpt, t);
+    end
+    b.tage_epoch = epoch_pred;
+    b.tage_use_alt = use_alt_pred;
+    for (int s = 0; s < SLOTS; s++) begin
+      tage_slot_read_t r;
+      bit base_taken;
+      bit alt_taken;
+      r.provider = -1;
+      r.alt = -1;
+      for (int t = TAGE_TABLES - 1; t >= 0; t--) begin
+        int row;
+        row = b.tage_row[t];
+        r.ctr[t] = tage_ctr[t][row][s];
+        r.u[t] = tage_flag[t][row] ? 0 : tage_u[t][row][s];
+        r.hit[t] = tage_tag[t][row][s] == b.tage_tag[t];
+        if (r.hit[t]) begin
+          if (r.provider < 0) r.provider = t;
+          else if (r.alt < 0) r.alt = t;
+        end
+      end
+      base_taken = b.t0_ctr[s] >= 2;
+      alt_taken = r.alt >= 0 ? r.ctr[r.alt] >= 0 : base_taken;
+      r.alt_used = 0;
+      if (r.provider < 0) begin
+        r.taken = base_taken;
+        r.dir_src = DIR_BASE;
+      end else if (fresh_ctr(r.ctr[r.provider]) && r.u[r.provider] == 0 && use_alt_pred >= 0) begin
+        r.taken = alt_taken;
+        r.dir_src = table_src(r.alt);
+        r.alt_used = 1;
+      end else begin
+        r.taken = r.ctr[r.provider] >= 0;
+        r.dir_src = table_src(r.provider);
+      end
+      b.tage[s] = r;
+    end
   endfunction
 
   // Instruction boundaries and branches of one block
@@ -339,6 +606,15 @@ class dif_pred_model;
       b.br_rvc[n] = 0;
       b.br_target[n] = '0;
     end
+    b.ftq_pred = '0;
+    b.ckpt_head = '0;
+    b.ckpt_path = '0;
+    b.tage_epoch = 0;
+    b.tage_use_alt = 0;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      b.tage_row[t] = 0;
+      b.tage_tag[t] = 0;
+    end
     return b;
   endfunction
 
@@ -380,6 +656,115 @@ class dif_pred_model;
     return final_end;
   endfunction
 
+
+  // Correction that predecode raises for a block, against its final prediction
+  function automatic bit predecode_correct(block_record_t b, output block_pred_t fixed);
+    block_pred_t p;
+    int final_end;
+    p = b.final_seen;
+    fixed = p;
+    fixed.btb_src = SRC_PREDECODE;
+    final_end = int'(p.end_offset);
+    for (int e = 0; e <= final_end; e++) begin
+      br_kind_e decoded;
+      int slot;
+      decoded = b.inst_end[e] ? b.br_kind[e] : BR_NONE;
+      slot = -1;
+      for (int i = 0; i < SLOTS; i++)
+        if (p.slots[i].valid && int'(p.slots[i].offset) == e) slot = i;
+
+      // Cut after a direct jump or call that is not the taken slot
+      if (decoded inside {BR_JUMP, BR_CALL} &&
+          !(slot >= 0 && p.taken && e == final_end && p.slots[slot].kind == decoded)) begin
+        cut_taken(fixed, p, e, b.br_target[e]);
+        return 1;
+      end
+
+      // Replace a wrong direct target of the taken slot
+      if (slot >= 0 && p.taken && e == final_end && p.slots[slot].kind == decoded &&
+          decoded inside {BR_COND, BR_JUMP, BR_CALL}) begin
+        if (b.br_target[e] == p.target) return 0;
+        fixed.target = b.br_target[e];
+        return 1;
+      end
+
+      // Remove a slot where no instruction of its kind ends
+      if (slot >= 0 && p.slots[slot].kind != decoded) begin
+        remove_slot(fixed, b, p, slot, e);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Keep the conditional slots before the cut and end taken at offset e
+  static function automatic void cut_taken(ref block_pred_t fixed, input block_pred_t p,
+                                           input int e, input bit [VADDR_W-1:0] target);
+    int n;
+    n = 0;
+    for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
+    fixed.dir_src = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (p.slots[i].valid && p.slots[i].kind == BR_COND && int'(p.slots[i].offset) < e) begin
+        fixed.slots[n] = p.slots[i];
+        fixed.slots[n].taken = 0;
+        n++;
+      end
+    end
+    fixed.end_offset = OFFSET_W'(e);
+    fixed.taken = 1;
+    fixed.target = target;
+  endfunction
+
+  // Drop one slot and run on to the taken slot, the next direct jump or call, or parcel 15
+  function automatic void remove_slot(ref block_pred_t fixed, input block_record_t b,
+                                      input block_pred_t p, input int slot, input int e);
+    int final_end;
+    int new_end;
+    bit ends_taken;
+    bit [VADDR_W-1:0] target;
+    int n;
+    final_end = int'(p.end_offset);
+    new_end = PARCELS - 1;
+    ends_taken = 0;
+    target = p.start + VADDR_W'(BLOCK_BYTES);
+    for (int k = e + 1; k < PARCELS; k++) begin
+      if (p.taken && k > final_end && final_end > e) begin
+        new_end = final_end;
+        ends_taken = 1;
+        target = p.target;
+        break;
+      end
+      if (b.inst_end[k] && b.br_kind[k] inside {BR_JUMP, BR_CALL}) begin
+        new_end = k;
+        ends_taken = 1;
+        target = b.br_target[k];
+        break;
+      end
+    end
+    if (!ends_taken && p.taken && final_end > e) begin
+      new_end = final_end;
+      ends_taken = 1;
+      target = p.target;
+    end
+
+    // Remaining conditional slots up to the new end, as predicted
+    for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
+    fixed.dir_src = '0;
+    n = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (i == slot || !p.slots[i].valid || int'(p.slots[i].offset) > new_end) continue;
+      if (p.slots[i].kind != BR_COND) continue;
+      fixed.slots[n] = p.slots[i];
+      fixed.slots[n].taken = ends_taken && int'(p.slots[i].offset) == new_end &&
+                             p.slots[i].taken;
+      n++;
+    end
+    fixed.end_offset = OFFSET_W'(new_end);
+    fixed.taken = ends_taken;
+    fixed.target = target;
+  endfunction
+
   // Writes become visible to P1 three cycles after their commit
   function void apply_pending(longint unsigned cycle);
     while (pending.size() > 0 && pending[0].cycle + 3 <= cycle) begin
@@ -395,6 +780,29 @@ class dif_pred_model;
         default: ;
       endcase
     end
+    while (tage_pending.size() > 0 && tage_pending[0].cycle + 3 <= cycle)
+      apply_tage(tage_pending.pop_front());
+  endfunction
+
+  // Tagged table writes, the row flag rule, then the useful reset
+  function void apply_tage(tage_update_t update);
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      tage_row_write_t w;
+      w = update.writes[t];
+      if (!w.valid) continue;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (w.ctr_we[s]) tage_ctr[t][w.row][s] = byte'(w.ctr[s]);
+        if (w.tag_we[s]) tage_tag[t][w.row][s] = shortint'(w.tag[s]);
+        if (w.u_we[s]) tage_u[t][w.row][s] = byte'(w.u[s]);
+        else if (tage_flag[t][w.row]) tage_u[t][w.row][s] = 0;
+      end
+      tage_flag[t][w.row] = 0;
+    end
+    if (update.u_reset)
+      for (int t = 0; t < TAGE_TABLES; t++)
+        for (int r = 0; r < TAGE_ROW_COUNT; r++) tage_flag[t][r] = 1;
+    use_alt_pred = update.use_alt;
+    epoch_pred = update.epoch;
   endfunction
 
   // P1 of a block: the L0 result, and the P2 result read in the same cycle
@@ -402,15 +810,19 @@ class dif_pred_model;
     block_record_t b;
     int l0_hit_idx, l1_way;
     bit l0_hit, l1_hit;
-    model_entry_t entry;
     bit [SLOTS-1:0] dirs;
+    dir_src_e [SLOTS-1:0] srcs;
     string text;
     int row;
+    hist_ckpt_t ckpt;
 
     blocks_predicted++;
     if (next_known && tr.alloc_pred.start != next_start)
       fail(cycle, $sformatf("alloc idx %0d start %h, expected %h", tr.alloc_idx,
                             tr.alloc_pred.start, next_start));
+    if (blocks[tr.alloc_idx].valid)
+      fail(cycle, $sformatf("alloc idx %0d start %h into an entry that holds start %h",
+                            tr.alloc_idx, tr.alloc_pred.start, blocks[tr.alloc_idx].start));
 
     b = empty_record();
     b.valid = 1;
@@ -418,6 +830,15 @@ class dif_pred_model;
     b.start = tr.alloc_pred.start;
     b.p1_cycle = cycle;
     b.carry_in = carries_in(b.start);
+
+    // Checkpoint before the block's own bits
+    ckpt = checkpoint();
+    b.ckpt_head = ghead;
+    b.ckpt_path = phist;
+    text = diff_checkpoint(ckpt, tr.alloc_hist);
+    if (text != "")
+      fail(cycle, $sformatf("alloc_hist of idx %0d start %h (expected/seen):%s", b.idx, b.start,
+                            text));
 
     // P1 from the L0 hints
     l0_hit = l0_lookup(b.start, l0_hit_idx);
@@ -428,9 +849,10 @@ class dif_pred_model;
     end else begin
       dirs = '0;
     end
-    b.p1 = make_pred(b.start, l0_hit, b.l0_entry, dirs, SRC_L0, DIR_L0);
+    srcs = {DIR_L0, DIR_L0};
+    b.p1 = make_pred(b.start, l0_hit, b.l0_entry, dirs, SRC_L0, srcs);
 
-    // P2 from the L1 and T0
+    // P2 from the L1, T0 and the tagged tables
     l1_hit = l1_lookup(b.start, l1_way);
     b.l1_hit = l1_hit;
     b.l1_way = l1_hit ? l1_way : 0;
@@ -438,17 +860,22 @@ class dif_pred_model;
     row = t0_row(b.start);
     b.t0_ctr[0] = t0_pred[row][0];
     b.t0_ctr[1] = t0_pred[row][1];
-    dirs = {b.t0_ctr[1][1], b.t0_ctr[0][1]};
+    tage_predict(b, ckpt);
+    for (int s = 0; s < SLOTS; s++) begin
+      dirs[s] = b.tage[s].taken;
+      srcs[s] = b.tage[s].dir_src;
+    end
     if (l1_hit) begin
       b.used_entry = b.l1_entry;
-      b.p2 = make_pred(b.start, 1, b.l1_entry, dirs, SRC_L1, DIR_BASE);
+      b.p2 = make_pred(b.start, 1, b.l1_entry, dirs, SRC_L1, srcs);
     end else if (l0_hit) begin
       b.used_entry = b.l0_entry;
-      b.p2 = make_pred(b.start, 1, b.l0_entry, dirs, SRC_L0, DIR_BASE);
+      b.p2 = make_pred(b.start, 1, b.l0_entry, dirs, SRC_L0, srcs);
     end else begin
       b.used_entry = '0;
-      b.p2 = make_pred(b.start, 0, b.l0_entry, dirs, SRC_NONE, DIR_BASE);
+      b.p2 = make_pred(b.start, 0, b.l0_entry, dirs, SRC_NONE, srcs);
     end
+    b.ftq_pred = b.p1;
 
     text = diff_pred(b.p1, tr.alloc_pred);
     if (text != "")
@@ -460,65 +887,80 @@ class dif_pred_model;
     have_last = 1;
     next_start = b.p1.target;
     next_known = 1;
+
+    // History of the P1 prediction
+    add_history(history_of(b.p1));
   endfunction
 
-  // Check the P2 override decision of the block now in P2
+  // A winner in this cycle frees every block younger than the one it names
+  function automatic bit freed_now(trace_t tr, int idx);
+    if (!tr.redirect_valid || tr.redirect_src == RSRC_RESET) return 0;
+    return ftq_age(FTQ_IDX_W'(idx), tr.head) > ftq_age(tr.redirect_idx, tr.head);
+  endfunction
+
+  // P2 of the block allocated in the previous cycle
   function void check_p2(longint unsigned cycle, trace_t tr);
     block_record_t b;
-    bit differs;
     if (!in_p2) return;
+    in_p2 = 0;
     b = blocks[p2_idx];
-    differs = pred_differs(b.p1, b.p2);
-    in_p3 = 0;
-    if (tr.redirect_valid && tr.redirect_src == RSRC_P2) begin
-      if (int'(tr.redirect_idx) != b.idx)
-        fail(cycle, $sformatf("P2 override names idx %0d, block in P2 is idx %0d start %h",
-                              tr.redirect_idx, b.idx, b.start));
-      else if (!differs)
-        fail(cycle, $sformatf("P2 override of idx %0d start %h where P1 and P2 agree",
-                              b.idx, b.start));
+    if (!b.valid || freed_now(tr, p2_idx)) return;
+
+    // P2 writes its prediction to the entry whether or not it overrides
+    blocks[p2_idx].ftq_pred = b.p2;
+    in_p3 = 1;
+    p3_idx = p2_idx;
+    if (!pred_differs(b.p1, b.p2)) return;
+    if (tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) begin
+      overrides_dropped++;
+      return;
+    end
+    override_pending = 1;
+    override_idx = p2_idx;
+  endfunction
+
+  // The override registered in the previous cycle requests now
+  function void check_override(longint unsigned cycle, trace_t tr);
+    block_record_t b;
+    bit is_p2;
+    is_p2 = tr.redirect_valid && tr.redirect_src == RSRC_P2;
+    if (!override_pending) begin
+      if (is_p2)
+        fail(cycle, $sformatf("P2 override of idx %0d target %h, but no block differed in its P2 cycle %0d",
+                              tr.redirect_idx, tr.redirect_target, cycle - 1));
+      return;
+    end
+    override_pending = 0;
+    b = blocks[override_idx];
+    if (is_p2) begin
+      overrides_p2++;
+      if (int'(tr.redirect_idx) != override_idx)
+        fail(cycle, $sformatf("P2 override names idx %0d, expected idx %0d start %h",
+                              tr.redirect_idx, override_idx, b.start));
       else if (tr.redirect_target != b.p2.target)
         fail(cycle, $sformatf("P2 override of idx %0d start %h target %h, expected %h",
-                              b.idx, b.start, tr.redirect_target, b.p2.target));
-      overrides_p2++;
-      in_p3 = 1;
-      p3_idx = b.idx;
-    end else if (tr.redirect_valid) begin
-      // An older redirect wins and flushes this block
-      if (ftq_age(FTQ_IDX_W'(b.idx), tr.head) <= ftq_age(tr.redirect_idx, tr.head)) begin
-        in_p3 = 1;
-        p3_idx = b.idx;
-
-        // On a tie the back-end and predecode redirects win over the override
-        if (differs && int'(tr.redirect_idx) != b.idx)
-          fail(cycle, $sformatf("P2 override of idx %0d start %h lost to a younger redirect",
-                                b.idx, b.start));
-      end
+                              override_idx, b.start, tr.redirect_target, b.p2.target));
+    end else if (tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) begin
+      overrides_dropped++;
     end else begin
-      if (differs)
-        fail(cycle, $sformatf("missing P2 override of idx %0d start %h (P1 end %0d taken %0d %h, P2 end %0d taken %0d %h)",
-                              b.idx, b.start, b.p1.end_offset, b.p1.taken, b.p1.target,
-                              b.p2.end_offset, b.p2.taken, b.p2.target));
-      in_p3 = 1;
-      p3_idx = b.idx;
+      fail(cycle, $sformatf("missing P2 override of idx %0d start %h (P1 end %0d taken %0d %h %s, P2 end %0d taken %0d %h %s)",
+                            override_idx, b.start, b.p1.end_offset, b.p1.taken, b.p1.target,
+                            describe_history(history_of(b.p1)), b.p2.end_offset, b.p2.taken,
+                            b.p2.target, describe_history(history_of(b.p2))));
     end
-    in_p2 = 0;
   endfunction
 
   // Compare the final prediction of the block now in P3
   function void check_final(longint unsigned cycle, trace_t tr, bit expect_final, int idx);
     string text;
-    if (!expect_final) begin
+    if (!expect_final || !blocks[idx].valid || freed_now(tr, idx)) begin
       if (tr.final_valid)
         fail(cycle, $sformatf("final idx %0d start %h without a block in P3", tr.final_idx,
                               tr.final_pred.start));
       return;
     end
     if (!tr.final_valid) begin
-      // A block that an older redirect flushes in its P3 cycle may go unreported
-      if (!(tr.redirect_valid &&
-            ftq_age(FTQ_IDX_W'(idx), tr.head) > ftq_age(tr.redirect_idx, tr.head)))
-        fail(cycle, $sformatf("no final prediction for idx %0d start %h", idx, blocks[idx].start));
+      fail(cycle, $sformatf("no final prediction for idx %0d start %h", idx, blocks[idx].start));
       return;
     end
     if (int'(tr.final_idx) != idx) begin
@@ -530,13 +972,53 @@ class dif_pred_model;
     blocks[idx].final_seen = tr.final_pred;
     blocks[idx].final_got = 1;
     text = diff_pred(blocks[idx].p2, tr.final_pred);
+
+    // Altpred of each listed conditional slot
+    for (int s = 0; s < SLOTS; s++) begin
+      dir_src_e alt;
+      bit alt_used;
+      alt = DIR_NONE;
+      alt_used = 0;
+      if (listed_cond(blocks[idx].p2, s)) begin
+        alt = table_src(blocks[idx].tage[s].alt);
+        alt_used = blocks[idx].tage[s].alt_used;
+      end
+      if (tr.final_alt[s] != alt)
+        text = {text, $sformatf(" slot%0d.alt %s/%s", s, alt.name(), tr.final_alt[s].name())};
+      if (tr.final_alt_used[s] != alt_used)
+        text = {text, $sformatf(" slot%0d.alt_used %0d/%0d", s, alt_used,
+                                tr.final_alt_used[s])};
+    end
     if (text != "")
-      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s", idx, blocks[idx].start,
-                            text));
+      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s", idx, blocks[idx].start,
+                            text, describe_tage(blocks[idx])));
+  endfunction
+
+  // A conditional slot that the prediction lists, up to the taken one
+  static function automatic bit listed_cond(block_pred_t p, int s);
+    for (int i = 0; i < s; i++) if (p.slots[i].valid && p.slots[i].taken) return 0;
+    return p.slots[s].valid && p.slots[s].kind == BR_COND;
+  endfunction
+
+  // Hits and counters behind a block's TAGE decision, for messages
+  function automatic string describe_tage(block_record_t b);
+    string text;
+    text = $sformatf("; epoch %0d use_alt %0d", b.tage_epoch, b.tage_use_alt);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!listed_cond(b.p2, s)) continue;
+      text = {text, $sformatf("; slot%0d t0 %0d", s, b.t0_ctr[s])};
+      for (int t = 0; t < TAGE_TABLES; t++)
+        if (b.tage[s].hit[t])
+          text = {text, $sformatf(" T%0d row %0d ctr %0d u %0d", t + 1, b.tage_row[t],
+                                  b.tage[s].ctr[t], b.tage[s].u[t])};
+    end
+    return text;
   endfunction
 
   // Winner of redirect arbitration
   function void on_redirect(longint unsigned cycle, trace_t tr);
+    bit empty;
+    int idx;
     next_start = tr.redirect_target;
     next_known = 1;
     if (tr.redirect_src == RSRC_BACKEND) begin
@@ -550,13 +1032,95 @@ class dif_pred_model;
       have_last = 0;
       return;
     end
-    if (blocks[tr.redirect_idx].valid) begin
-      if (tr.redirect_src == RSRC_BACKEND) rewrite_backend(int'(tr.redirect_idx));
-      last_block = blocks[tr.redirect_idx];
-      have_last = blocks[tr.redirect_idx].valid;
+
+    // Free the younger blocks
+    empty = 1;
+    foreach (blocks[i]) if (blocks[i].valid) empty = 0;
+    idx = int'(tr.redirect_idx);
+    if (!empty) free_younger(cycle, tr);
+    if (!empty && !blocks[idx].valid) begin
+      fail(cycle, $sformatf("%s redirect names idx %0d, which the model does not hold",
+                            tr.redirect_src.name(), idx));
+      have_last = 0;
+      return;
+    end
+
+    // Repair the history from the named block
+    case (tr.redirect_src)
+      RSRC_BACKEND: begin
+        if (!empty && !tr.sweep_busy) begin
+          repair(idx, backend_history(blocks[idx], vif.redirect), RSRC_BACKEND);
+          rewrite_backend(idx);
+        end
+      end
+      RSRC_PREDECODE: begin
+        block_pred_t fixed;
+        if (!blocks[idx].final_got) begin
+          fail(cycle, $sformatf("predecode redirect of idx %0d start %h before its final prediction",
+                                idx, blocks[idx].start));
+        end else if (!predecode_correct(blocks[idx], fixed)) begin
+          fail(cycle, $sformatf("predecode redirect of idx %0d start %h to %h, where the model finds no correction",
+                                idx, blocks[idx].start, tr.redirect_target));
+        end else if (fixed.target != tr.redirect_target) begin
+          fail(cycle, $sformatf("predecode redirect of idx %0d start %h to %h, expected %h (end %0d taken %0d)",
+                                idx, blocks[idx].start, tr.redirect_target, fixed.target,
+                                fixed.end_offset, fixed.taken));
+        end
+        blocks[idx].ftq_pred = fixed;
+        repair(idx, history_of(fixed), RSRC_PREDECODE);
+      end
+      RSRC_P2: repair(idx, history_of(blocks[idx].p2), RSRC_P2);
+      default: fail(cycle, $sformatf("redirect from %s, which no built stage raises",
+                                     tr.redirect_src.name()));
+    endcase
+
+    if (blocks[idx].valid) begin
+      last_block = blocks[idx];
+      have_last = 1;
     end else begin
       have_last = 0;
     end
+  endfunction
+
+  // Drop the blocks younger than the winner's
+  function void free_younger(longint unsigned cycle, trace_t tr);
+    foreach (blocks[i]) begin
+      if (!blocks[i].valid || !freed_now(tr, i)) continue;
+      if (dump && blocks[i].final_got)
+        $display("[%0d] ftq block %0d start %h flushed by %s of %0d%s", cycle, i, blocks[i].start,
+                 tr.redirect_src.name(), tr.redirect_idx, describe_block(blocks[i]));
+      blocks[i].valid = 0;
+    end
+  endfunction
+
+  // Corrected history of a block cut by the back end at its named instruction
+  static function automatic model_hist_update_t backend_history(block_record_t b, redirect_t r);
+    model_hist_update_t update;
+    block_pred_t p;
+    bit keeps;
+    bit [VADDR_W-1:0] last_parcel;
+    p = b.ftq_pred;
+    keeps = r.cause == CAUSE_MISPREDICT;
+    update.count = 0;
+    update.bits = '0;
+    update.taken = 0;
+    update.path_bits = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!p.slots[i].valid || p.slots[i].kind != BR_COND) continue;
+      if (p.slots[i].offset < r.offset) begin
+        update.bits[update.count] = 0;
+        update.count++;
+      end else if (keeps && p.slots[i].offset == r.offset) begin
+        update.bits[update.count] = r.taken;
+        update.count++;
+      end
+    end
+    if (keeps && r.taken) begin
+      update.taken = 1;
+      last_parcel = b.start + {{(VADDR_W - OFFSET_W - 1) {1'b0}}, r.offset, 1'b0};
+      update.path_bits = last_parcel[2:1];
+    end
+    return update;
   endfunction
 
   // A back-end redirect cuts its block at the named instruction
@@ -603,6 +1167,7 @@ class dif_pred_model;
     pending_write_t w;
 
     b = blocks[c.ftq_idx];
+    if (dump) note_dump(cycle, b);
     if (!b.valid) begin
       fail(cycle, $sformatf("commit of idx %0d, which the model does not hold", c.ftq_idx));
       return;
@@ -747,6 +1312,22 @@ class dif_pred_model;
       if (t0_forward.size() > 8) void'(t0_forward.pop_front());
     end
 
+    // Tagged tables, for the slots whose final prediction was conditional at the same offset
+    begin
+      bit [SLOTS-1:0] train;
+      bit [SLOTS-1:0] outcome;
+      train = '0;
+      outcome = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (!(new_entry.slots[i].valid && new_entry.slots[i].kind == BR_COND)) continue;
+        train[i] = b.final_got && b.final_seen.slots[i].valid &&
+                   b.final_seen.slots[i].kind == BR_COND &&
+                   b.final_seen.slots[i].offset == new_entry.slots[i].offset;
+        outcome[i] = c.taken[new_entry.slots[i].offset];
+      end
+      if (train != '0) tage_train(cycle, b, train, outcome, old_ctr);
+    end
+
     // L0 entry with this commit's outcomes as hints
     begin
       int slot_l0;
@@ -785,6 +1366,179 @@ class dif_pred_model;
       w.l0 = line;
       pending.push_back(w);
     end
+  endfunction
+
+  // Newest forwarded write of one field of a table row and bank, -1 when none
+  function automatic int forwarded_ctr(int t, int row, int s);
+    for (int n = tage_forward[t].size() - 1; n >= 0; n--)
+      if (tage_forward[t][n].row == row && tage_forward[t][n].ctr_we[s])
+        return n;
+    return -1;
+  endfunction
+
+  function automatic int forwarded_u(int t, int row, int s);
+    for (int n = tage_forward[t].size() - 1; n >= 0; n--)
+      if (tage_forward[t][n].row == row && tage_forward[t][n].u_we[s])
+        return n;
+    return -1;
+  endfunction
+
+  static function automatic int saturate(int value, int low, int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // TAGE update of one committed block
+  function void tage_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
+                           bit [SLOTS-1:0] outcome, bit [1:0] t0_ctr[SLOTS]);
+    tage_update_t update;
+    bit attempt;
+    update.cycle = cycle;
+    update.idx = b.idx;
+    update.start = b.start;
+    update.u_reset = 0;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      update.writes[t] = '{default: 0};
+      update.writes[t].row = b.tage_row[t];
+      update.writes[t].epoch = epoch_train;
+    end
+    attempt = 0;
+
+    for (int s = 0; s < SLOTS; s++) begin
+      tage_slot_read_t r;
+      int ctr[TAGE_TABLES];
+      int u[TAGE_TABLES];
+      int p, a;
+      bit t;
+      bit provider_taken, alt_taken;
+      update.alloc[s] = 0;
+      update.decay[s] = 0;
+      if (!train[s]) continue;
+      r = b.tage[s];
+      t = outcome[s];
+      p = r.provider;
+      a = r.alt;
+
+      // Values read at prediction, then forwarded, then aged by the epoch
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        int n;
+        ctr[k] = r.ctr[k];
+        n = forwarded_ctr(k, b.tage_row[k], s);
+        if (n >= 0) ctr[k] = tage_forward[k][n].ctr[s];
+        n = forwarded_u(k, b.tage_row[k], s);
+        if (n >= 0) u[k] = tage_forward[k][n].epoch == epoch_train ? tage_forward[k][n].u[s] : 0;
+        else u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
+      end
+      alt_taken = a >= 0 ? ctr[a] >= 0 : t0_ctr[s] >= 2;
+
+      // Provider counter, useful counter and USE_ALT
+      if (p >= 0) begin
+        provider_taken = ctr[p] >= 0;
+        update.writes[p].valid = 1;
+        update.writes[p].ctr_we[s] = 1;
+        update.writes[p].ctr[s] = saturate(ctr[p] + (t ? 1 : -1), -4, 3);
+        if (provider_taken != alt_taken) begin
+          update.writes[p].u_we[s] = 1;
+          update.writes[p].u[s] = saturate(u[p] + (provider_taken == t ? 1 : -1), 0, 3);
+          if (fresh_ctr(ctr[p]) && u[p] == 0)
+            use_alt_train = saturate(use_alt_train + (alt_taken == t ? 1 : -1), -8, 7);
+        end
+      end
+
+      // Allocate above the provider on a wrong TAGE direction
+      if (r.taken != t && p < TAGE_TABLES - 1) begin
+        int candidates[$];
+        attempt = 1;
+        for (int k = p + 1; k < TAGE_TABLES; k++) if (u[k] == 0) candidates.push_back(k);
+        if (candidates.size() > 0) begin
+          int z, pick, chosen;
+          z = s == 0 ? int'(lfsr[1:0]) : int'(lfsr[3:2]);
+          pick = z < 2 ? 0 : z - 1;
+          if (pick > candidates.size() - 1) pick = candidates.size() - 1;
+          chosen = candidates[pick];
+          update.writes[chosen].valid = 1;
+          update.writes[chosen].ctr_we[s] = 1;
+          update.writes[chosen].tag_we[s] = 1;
+          update.writes[chosen].u_we[s] = 1;
+          update.writes[chosen].ctr[s] = t ? 0 : -1;
+          update.writes[chosen].tag[s] = b.tage_tag[chosen];
+          update.writes[chosen].u[s] = 0;
+          update.alloc[s] = chosen + 1;
+          tage_allocs[chosen]++;
+        end else begin
+          for (int k = p + 1; k < TAGE_TABLES; k++) begin
+            update.writes[k].valid = 1;
+            update.writes[k].u_we[s] = 1;
+            update.writes[k].u[s] = saturate(u[k] - 1, 0, 3);
+          end
+          update.decay[s] = 1;
+          tage_decays++;
+        end
+      end
+    end
+
+    // Step the LFSR after an allocation attempt
+    if (attempt) lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+
+    // Keep the last 8 writes of each table
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      if (!update.writes[t].valid) continue;
+      tage_forward[t].push_back(update.writes[t]);
+      if (tage_forward[t].size() > TAGE_FORWARD_DEPTH) void'(tage_forward[t].pop_front());
+    end
+
+    // Count the update and reset the useful counters every N
+    tage_updates++;
+    update_count++;
+    if (update_count >= u_reset_period) begin
+      update_count = 0;
+      update.u_reset = 1;
+      epoch_train = !epoch_train;
+      useful_resets++;
+    end
+    update.use_alt = use_alt_train;
+    update.epoch = epoch_train;
+    if (verbose)
+      $display("pred_tage %0d idx %0d start %h train %b outcome %b alloc %0d/%0d decay %b lfsr %h use_alt %0d count %0d%s",
+               cycle, b.idx, b.start, train, outcome, update.alloc[0], update.alloc[1],
+               {update.decay[1], update.decay[0]}, lfsr, use_alt_train, update_count,
+               update.u_reset ? " u_reset" : "");
+    tage_pending.push_back(update);
+    tage_expected.push_back(update);
+  endfunction
+
+  // Training results of the commit two cycles back
+  function void check_train_trace(longint unsigned cycle, trace_t tr);
+    bit expected_valid;
+    bit expected_reset;
+    tage_update_t update;
+    expected_valid = 0;
+    expected_reset = 0;
+    while (tage_expected.size() > 0 && tage_expected[0].cycle + 2 < cycle) begin
+      update = tage_expected.pop_front();
+      fail(cycle, $sformatf("TAGE update of idx %0d start %h committed in %0d was not checked",
+                            update.idx, update.start, update.cycle));
+    end
+    if (tage_expected.size() > 0 && tage_expected[0].cycle + 2 == cycle) begin
+      update = tage_expected.pop_front();
+      expected_valid = 1;
+      expected_reset = update.u_reset;
+    end
+    if (tr.train_tage_valid != expected_valid) begin
+      fail(cycle, expected_valid ?
+           $sformatf("no train_tage_valid for idx %0d start %h committed in %0d", update.idx,
+                     update.start, update.cycle) :
+           "train_tage_valid without a TAGE update two cycles back");
+    end else if (expected_valid) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (int'(tr.train_alloc[s]) != update.alloc[s] || tr.train_decay[s] != update.decay[s])
+          fail(cycle, $sformatf("TAGE update of idx %0d start %h committed in %0d slot %0d: alloc %0d decay %0d, seen alloc %0d decay %0d",
+                                update.idx, update.start, update.cycle, s, update.alloc[s],
+                                update.decay[s], tr.train_alloc[s], tr.train_decay[s]));
+      end
+    end
+    if (tr.u_reset != expected_reset)
+      fail(cycle, $sformatf("u_reset %0d, expected %0d (update %0d of period %0d)", tr.u_reset,
+                            expected_reset, update_count, u_reset_period));
   endfunction
 
   // Outcome of the committed block against its final prediction
@@ -826,28 +1580,37 @@ class dif_pred_model;
     end
     cycle = vif.cycle;
     tr = vif.trace;
+    if (tr.sweep_busy) lfsr = LFSR_SEED ^ {8'h00, vif.hart_id[7:0]};
     apply_pending(cycle);
     if (verbose) print_trace(cycle, tr);
+    check_train_trace(cycle, tr);
+    if (dump) print_dumps(cycle, tr);
 
     // P3 final of the block that passed P2 last cycle
     expect_final = in_p3;
     final_idx = p3_idx;
-    check_final(cycle, tr, expect_final, final_idx);
     in_p3 = 0;
+    check_final(cycle, tr, expect_final, final_idx);
 
-    // P2 override decision
+    // The override registered last cycle, then P2 of the block allocated last cycle
+    check_override(cycle, tr);
     check_p2(cycle, tr);
 
-    // New block in P1 moves to P2 unless a redirect wins now
+    // The winner frees and repairs before P1 allocates the corrected successor
+    if (tr.redirect_valid) on_redirect(cycle, tr);
     if (tr.alloc_valid) begin
-      on_alloc(cycle, tr);
-      if (!tr.redirect_valid) begin
+      if (tr.redirect_valid && tr.redirect_src != RSRC_P2) begin
+        fail(cycle, $sformatf("alloc idx %0d start %h in a cycle that %s wins", tr.alloc_idx,
+                              tr.alloc_pred.start, tr.redirect_src.name()));
+      end else begin
+        if (tr.redirect_valid && tr.alloc_idx != ftq_next(tr.redirect_idx))
+          fail(cycle, $sformatf("alloc idx %0d after the P2 override of idx %0d", tr.alloc_idx,
+                                tr.redirect_idx));
+        on_alloc(cycle, tr);
         in_p2 = 1;
         p2_idx = int'(tr.alloc_idx);
       end
     end
-
-    if (tr.redirect_valid) on_redirect(cycle, tr);
 
     // Training sees the commit in the cycle it is taken
     if (tr.train_valid != vif.commit_valid)
@@ -859,42 +1622,133 @@ class dif_pred_model;
     if (vif.commit_valid) on_commit(cycle, vif.commit);
   endfunction
 
+  // Fetch block log
+
+  function automatic string describe_block(block_record_t b);
+    string text;
+    block_pred_t p;
+    p = b.final_seen;
+    text = $sformatf(" end %0d taken %0d target %h %s", p.end_offset, p.taken, p.target,
+                     p.btb_src.name());
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!listed_cond(p, s)) continue;
+      text = {text, $sformatf(" | slot%0d @%0d %s by %s alt %s%s", s, p.slots[s].offset,
+                              p.slots[s].taken ? "taken" : "not-taken", p.dir_src[s].name(),
+                              table_src(b.tage[s].alt).name(),
+                              b.tage[s].alt_used ? " used" : "")};
+    end
+    return text;
+  endfunction
+
+  function void note_dump(longint unsigned cycle, block_record_t b);
+    dump_entry_t entry;
+    if (!b.valid) return;
+    entry.cycle = cycle;
+    entry.idx = b.idx;
+    entry.pred = b.final_seen;
+    for (int s = 0; s < SLOTS; s++) begin
+      entry.alt[s] = table_src(b.tage[s].alt);
+      entry.alt_used[s] = b.tage[s].alt_used;
+    end
+    dumps.push_back(entry);
+  endfunction
+
+  // Print each committed block with the allocation that its training reports
+  function void print_dumps(longint unsigned cycle, trace_t tr);
+    while (dumps.size() > 0 && dumps[0].cycle + 2 <= cycle) begin
+      dump_entry_t entry;
+      block_pred_t p;
+      string text;
+      entry = dumps.pop_front();
+      p = entry.pred;
+      text = $sformatf("[%0d] ftq block %0d start %h committed %0d end %0d taken %0d target %h %s",
+                       cycle, entry.idx, p.start, entry.cycle, p.end_offset, p.taken, p.target,
+                       p.btb_src.name());
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!listed_cond(p, s)) continue;
+        text = {text, $sformatf(" | slot%0d @%0d %s by %s alt %s%s", s, p.slots[s].offset,
+                                p.slots[s].taken ? "taken" : "not-taken", p.dir_src[s].name(),
+                                entry.alt[s].name(), entry.alt_used[s] ? " used" : "")};
+        if (entry.cycle + 2 == cycle && tr.train_tage_valid) begin
+          if (tr.train_alloc[s] != 0) text = {text, $sformatf(" alloc T%0d", tr.train_alloc[s])};
+          else if (tr.train_decay[s]) text = {text, " decay"};
+        end
+      end
+      if (entry.cycle + 2 == cycle && tr.u_reset) text = {text, " | useful reset"};
+      $display("%s", text);
+    end
+  endfunction
+
   // One line per cycle of trace activity, for debugging a mismatch
   function void print_trace(longint unsigned cycle, trace_t tr);
     string text;
     text = "";
     if (tr.alloc_valid)
-      text = {text, $sformatf(" alloc %0d %h end %0d t%0d %h %s", tr.alloc_idx,
+      text = {text, $sformatf(" alloc %0d %h end %0d t%0d %h %s head %0d", tr.alloc_idx,
                               tr.alloc_pred.start, tr.alloc_pred.end_offset, tr.alloc_pred.taken,
-                              tr.alloc_pred.target, tr.alloc_pred.btb_src.name())};
+                              tr.alloc_pred.target, tr.alloc_pred.btb_src.name(),
+                              tr.alloc_hist.head)};
     if (tr.final_valid)
-      text = {text, $sformatf(" final %0d %h end %0d t%0d %h %s", tr.final_idx,
+      text = {text, $sformatf(" final %0d %h end %0d t%0d %h %s %s/%s", tr.final_idx,
                               tr.final_pred.start, tr.final_pred.end_offset, tr.final_pred.taken,
-                              tr.final_pred.target, tr.final_pred.btb_src.name())};
+                              tr.final_pred.target, tr.final_pred.btb_src.name(),
+                              tr.final_pred.dir_src[0].name(), tr.final_pred.dir_src[1].name())};
     if (tr.redirect_valid)
       text = {text, $sformatf(" redirect %s %0d %h", tr.redirect_src.name(), tr.redirect_idx,
                               tr.redirect_target)};
     if (tr.train_valid) text = {text, $sformatf(" train %0d", tr.train_idx)};
+    if (tr.train_tage_valid)
+      text = {text, $sformatf(" tage alloc %0d/%0d decay %b", tr.train_alloc[0],
+                              tr.train_alloc[1], tr.train_decay)};
+    if (tr.u_reset) text = {text, " u_reset"};
     if (vif.events.ftq_full) text = {text, " ftq_full"};
     if (text != "") $display("pred_trace %0d head %0d%s", cycle, tr.head, text);
   endfunction
 
   function void report();
-    $display("pred_model: %0d blocks predicted, %0d final, %0d committed, %0d P2 overrides, %0d errors",
-             blocks_predicted, blocks_final, blocks_committed, overrides_p2, errors);
+    $display("pred_model: %0d blocks predicted, %0d final, %0d committed, %0d P2 overrides (%0d dropped), %0d errors",
+             blocks_predicted, blocks_final, blocks_committed, overrides_p2, overrides_dropped,
+             errors);
+    $display("pred_model: history repairs: %0d back-end, %0d predecode, %0d P2", repairs[RSRC_BACKEND],
+             repairs[RSRC_PREDECODE], repairs[RSRC_P2]);
+    $display("pred_model: %0d TAGE updates, allocations T1..T8 %0d %0d %0d %0d %0d %0d %0d %0d, %0d decays, %0d useful resets",
+             tage_updates, tage_allocs[0], tage_allocs[1], tage_allocs[2], tage_allocs[3],
+             tage_allocs[4], tage_allocs[5], tage_allocs[6], tage_allocs[7], tage_decays,
+             useful_resets);
     $display("pred_model: %0d instructions committed", insts_committed);
+  endfunction
+
+  // Mispredicts per thousand committed instructions, by the table that gave each direction
+  function void print_mpki();
+    longint unsigned tage_branches, tage_wrong;
+    $display("stats: MPKI by predictor over %0d committed instructions", insts_committed);
     for (int s = 0; s < 5; s++) begin
       btb_src_e src;
       src = btb_src_e'(s);
       if (mispredicts_by_src[s] != 0)
-        $display("pred_model: target mispredicts by %s %0d (%.2f MPKI)", src.name(),
+        $display("stats:   end or target by %s %0d wrong, %6.2f MPKI", src.name(),
                  mispredicts_by_src[s], mpki(mispredicts_by_src[s]));
     end
-    for (int d = 0; d < 13; d++) begin
+    $display("stats:   direction by bimodal T0  %6d of %6d wrong, %6.2f MPKI",
+             mispredicts_by_dir[DIR_BASE], branches_by_dir[DIR_BASE],
+             mpki(mispredicts_by_dir[DIR_BASE]));
+    tage_branches = 0;
+    tage_wrong = 0;
+    for (int d = DIR_T1; d <= DIR_T8; d++) begin
+      tage_branches += branches_by_dir[d];
+      tage_wrong += mispredicts_by_dir[d];
+    end
+    $display("stats:   direction by TAGE T1..T8 %6d of %6d wrong, %6.2f MPKI", tage_wrong,
+             tage_branches, mpki(tage_wrong));
+    for (int d = DIR_T1; d <= DIR_T8; d++)
+      if (branches_by_dir[d] != 0)
+        $display("stats:     T%0d %6d of %6d wrong, %6.2f MPKI", d - DIR_T1 + 1,
+                 mispredicts_by_dir[d], branches_by_dir[d], mpki(mispredicts_by_dir[d]));
+    for (int d = DIR_SC; d < 13; d++) begin
       dir_src_e src;
       src = dir_src_e'(d);
       if (branches_by_dir[d] != 0)
-        $display("pred_model: direction by %s %0d of %0d wrong (%.2f MPKI)", src.name(),
+        $display("stats:   direction by %s %0d of %6d wrong, %6.2f MPKI", src.name(),
                  mispredicts_by_dir[d], branches_by_dir[d], mpki(mispredicts_by_dir[d]));
     end
   endfunction
