@@ -14,6 +14,9 @@ TOP          := dif_ifu_top
 RTL_LIST     := rtl/ifu.f
 MACRO_LIST   := rtl/macros.f
 TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/tb.f
+# Test builds lower the useful-counter reset period, so that runs reach several resets
+TEST_DEFINES := +define+DIF_U_RESET_PERIOD=1024
+TB_TEST_LISTS := $(TB_LISTS) $(TEST_DEFINES)
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 DECODE_LISTS := -f dv/decode/decode_tb.f
@@ -107,12 +110,20 @@ elab:
 VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl \
                    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
+VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
 VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "build: testbench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(TB_TEST_LISTS) --top-module tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+# Programs run with the shipped useful-counter reset period
+$(VERILATOR_RUN): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: testbench in Verilator with the shipped reset period"
 	@verilator $(VERILATOR_FLAGS) $(TB_LISTS) --top-module tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
@@ -143,7 +154,7 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
@@ -243,9 +254,9 @@ $(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py
 	  --image $(@D)/image.hex --trace $@ \
 	  --halt $$(riscv64-unknown-elf-nm $< | awk '$$3 == "halt" { print $$1 }')
 
-run: $(RUN_DIR)/trace.txt $(VERILATOR_TB)
+run: $(RUN_DIR)/trace.txt $(VERILATOR_RUN)
 	@echo "run: replaying $(PROG) in Verilator"
-	@$(VERILATOR_TB) +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
+	@$(VERILATOR_RUN) +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
 	  +verilator+seed+$(SEED) $(if $(DUMP),+DUMP=$(DUMP)) 2>&1 | tee $(RUN_DIR)/sim.log
 	@grep -q '^TEST PASSED' $(RUN_DIR)/sim.log || { echo "run: the replay of $(PROG) did not pass"; exit 1; }
 

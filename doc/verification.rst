@@ -110,6 +110,15 @@ Running tests
      - As above, and also logs each fetch block with its provider,
        altpred and allocation.
 
+Test builds set the ``U_RESET_PERIOD`` parameter of ``dif_ifu_top`` to
+1,024 with the define ``DIF_U_RESET_PERIOD``, so that a run of a few
+thousand TAGE updates meets several useful-counter resets. ``make test``
+and ``make coverage`` use this build in the simulator and in Verilator.
+``make run`` builds its own Verilator testbench in ``build/verilator/run``
+with the shipped period of 262,144. The testbench top passes the period in
+force to the environment in ``dif_env_pkg::u_reset_period``, which the
+checks and the predictor model read.
+
 CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
 ``coverage``, ``formal`` and ``mutants`` in that order and fails if any of
 them fails.
@@ -153,6 +162,9 @@ Common checks
 * The cost checker finds each redirect and override at its stated cost,
   and the checked performance events agree with the trace.
 * The AXI and TLB models find no protocol error.
+* Each useful-counter reset on the trace (``u_reset``) falls in the cycle
+  that reports a TAGE update (``train_tage_valid``) whose count since reset
+  is a multiple of the period, and every such update has one.
 * All RTL assertions hold. The FTQ properties of the formal harness are
   bound into ``dif_ftq`` in the top-level testbench as well as in the FTQ
   testbench, so every run checks that each entry is committed or flushed
@@ -242,6 +254,33 @@ Tests
        and an AXI burst is open, with AXI latency of 20 to 80 cycles. A
        redirect is sent in the first cycle after each reset ends.
      - Ports quiet during reset, the redirect replaces the reset vector.
+   * - ``history_repair``
+     - Conditional branches alone and in pairs within one window, loops,
+       calls, indirect jumps, FENCE.I and SFENCE.VMA. The back end injects
+       exceptions, trap returns, replays and forced mispredicts with at
+       most one cycle of delay, and sends 30% of its mispredict, FENCE.I
+       and SFENCE.VMA redirects a second time, one or two cycles after the
+       first is accepted, while the named block is still held.
+     - The checkpoint of every block against the predictor model. Repairs
+       of every cause and source, a winner right after a repair, and a
+       winner that meets a P2 request (cover points).
+   * - ``tage_useful_reset``
+     - Conditional branches alone and in pairs, 60% of them with random
+       outcomes, and loops, for 60,000 instructions at the test period of
+       1,024 updates.
+     - At least four useful-counter resets. Allocation in a reset cycle,
+       a write to one bank of a flagged row, and blocks predicted before a
+       reset that train after it (cover points).
+   * - ``tage_alloc``
+     - A loop with one random branch and four copies of its outcome, run
+       for 60 passes. Each copy lies 80, 170, 350 and 700 history bits
+       after the branch before it, which is beyond the length of the table
+       below T5, T6, T7 and T8 in turn. Between them run loops of branches
+       with fixed outcomes, with more than five taken branches, so the path
+       history keeps no trace of the random outcome.
+     - T5 to T8 each provide a final prediction and take an allocation.
+       After the first half of its runs, each copy mispredicts at most 10%
+       of its remaining runs.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -255,6 +294,18 @@ Tests
      - Expansion and decoded fields against the decode model, and every
        micro-op operation decoded at least once.
 
+The bound of ``tage_alloc`` follows from its stimulus. Each copy equals a
+random outcome, so a predictor without a table long enough to see the
+branch before it mispredicts the copy half of the time. In a table that
+sees it, a copy has two contexts, one per outcome. A mispredict allocates
+in one of the three lowest candidates above its provider, so a context
+reaches a table that sees the outcome after at most eight mispredicts, and
+``USE_ALT`` can add one more while the new entry is weak. The first 30
+passes give each context about 15 runs, enough for that climb. After them a
+mispredict needs an aliased hit or an entry that another branch took over,
+so the test allows 10% of the last 30 runs, which is 3 mispredicts per
+copy.
+
 These tests are planned for units that are not built yet.
 
 .. list-table::
@@ -263,16 +314,6 @@ These tests are planned for units that are not built yet.
 
    * - Test
      - Stimulus and check
-   * - ``history_repair``
-     - Redirects and overrides of all sources after blocks that add 0, 1
-       and 2 history bits. Each fold equals the fold of the true history.
-   * - ``tage_alloc``
-     - Correlated branches that need long histories. Provider, altpred and
-       allocation agree with the model.
-   * - ``tage_useful_reset``
-     - Reset period lowered to 256. Allocation in the reset cycle, writes
-       to one bank of a flagged row, blocks predicted before the reset and
-       trained after it.
    * - ``late_predictors``
      - Corrector, loop and ITTAGE overrides, including on the first block
        after a back-end redirect.
@@ -313,7 +354,8 @@ Corner cases
    * - FENCE.I while the micro-op cache supplies that line
      - ``uop_cache_fence_i``, not built yet
    * - Allocation in the same cycle as the periodic useful reset
-     - ``tage_useful_reset``, not built yet
+     - ``tage_useful_reset`` (cover points ``alloc_on_u_reset`` and
+       ``tage_alloc_on_reset``)
    * - A call and a return in one fetch block, followed by a mispredict
      - ``calls_returns`` for fetch and predecode. The return stack is not
        built yet (``call_return_block``).
@@ -405,11 +447,49 @@ coverage``.
      - First micro-op after a back-end redirect to a 32-bit instruction in
        parcel 15 of its aligned window
      - ``ftq_flush_storm``, ``rvc_split``
+   * - ``repair_mispredict``, ``repair_exception``,
+       ``repair_trap_return``, ``repair_replay``, ``repair_fence_i``,
+       ``repair_sfence_vma``
+     - History repair after a back-end redirect of each cause, which wins
+       with the named block held and outside the sweep
+     - ``history_repair``
+   * - ``repair_predecode``, ``repair_p2``
+     - History repair after a predecode redirect and after a P2 override
+     - ``history_repair``
+   * - ``repair_back_to_back``
+     - A winner in the cycle after a repair. The repair is made in the
+       cycle after a back-end or predecode win, and in the override cycle
+       of a P2 win.
+     - ``history_repair``
+   * - ``repair_sources_meet``
+     - A back-end or predecode winner in a cycle in which a P2 request was
+       due, as described below
+     - ``history_repair``
+   * - ``alloc_on_u_reset``
+     - ``train_alloc`` not zero in a cycle with ``u_reset``
+     - ``tage_useful_reset``
+   * - ``u_reset_in_flight``
+     - A block allocated in or before a ``u_reset`` cycle whose TAGE
+       training is reported after it
+     - ``tage_useful_reset``
+   * - ``tage_alloc_on_reset``, ``tage_flagged_one_bank``
+     - Cover properties of the TAGE unit: allocation in the reset cycle,
+       and a write to one bank of a flagged row
+     - ``tage_useful_reset``
+   * - ``alloc_long_tables``
+     - Allocations in each of T5 to T8 (the count of the rarest)
+     - ``tage_alloc``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the
-sources that won at least once, and no cycle with two competing sources
-has been observed. The run also prints details that the points leave out
+sources that won at least once. ``repair_sources_meet`` counts two sources
+in one cycle where they can be told. A dropped P2 request never shows on
+the trace, so the monitor takes it from the predictor model, which
+predicts the P2 result of each block from its P1 cycle. A P2 request is due
+two cycles after a block's allocation when no winner came in between and
+the model's P2 prediction differs from the P1 prediction on the trace in
+end offset, taken flag, target or added history. A predecode or P2 winner
+while the back-end port holds a request that is not accepted also counts. The run also prints details that the points leave out
 (offsets by cause, FENCE.I with data arrived, SFENCE.VMA with a TLB
 request in flight, second-page ``tval``) as ``stats:`` lines.
 

@@ -55,6 +55,8 @@ class dif_backend;
   redirect_cause_e accept_cause;
   bit ready_low_seen;
   longint unsigned ready_low_since;
+  bit repeating;
+  int repeats;
 
   // Rename stall check
   bit bus_stalled;
@@ -95,6 +97,13 @@ class dif_backend;
   longint unsigned rate_start_count;
   longint unsigned rate_end_cycle;
   longint unsigned rate_end_count;
+
+  // TAGE as the trace shows it
+  longint unsigned tage_updates;
+  int u_resets;
+  longint unsigned providers[16];
+  longint unsigned allocations[16];
+  bit copy_missed[int][$];
 
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
                dif_axi_model axi, dif_tlb_model tlb);
@@ -156,6 +165,8 @@ class dif_backend;
     full_next_start = 600;
     commit_hold = 1'b0;
     release_commit_cycle = 0;
+    repeating = 1'b0;
+    tage_updates = 0;
     foreach (start_known[i]) start_known[i] = 1'b0;
     foreach (final_known[i]) final_known[i] = 1'b0;
     oracle.reset();
@@ -227,6 +238,20 @@ class dif_backend;
     accept_cycle = vif.cycle;
     accept_cause = request.cause;
     ready_low_seen = 1'b0;
+
+    // Send the same redirect again in one of the next two cycles, while its block is still held
+    if (!repeating && ftq_used && position >= 0 && !frees_block &&
+        request.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA} &&
+        $urandom_range(0, 99) < cfg.repeat_redirect_percent) begin
+      pending = 1'b1;
+      discard = 1'b1;
+      request_delay = $urandom_range(0, 1);
+      tlb_wait = 0;
+      repeating = 1'b1;
+      repeats++;
+    end else begin
+      repeating = 1'b0;
+    end
   endfunction
 
   // Block bookkeeping for one correct-path micro-op
@@ -542,6 +567,8 @@ class dif_backend;
 
     // Redirect on a mispredict, or force one that repeats the outcome
     predicted = sign_extend(uop.pred_target);
+    foreach (oracle.copy_pcs[i])
+      if (expected.pc == oracle.copy_pcs[i]) copy_missed[i].push_back(predicted != expected.next_pc);
     if (predicted != expected.next_pc) begin
       if (expected.kind == K_COND && !expected.rvc && expected.pc[11:0] == 12'hffe &&
           tlb.last_request.exists(expected.pc[VADDR_W-1:12] + 1) &&
@@ -603,6 +630,72 @@ class dif_backend;
     end
     if (cfg.dump_ftq && trace.train_valid)
       $display("[%0d] ftq train %0d", vif.cycle, trace.train_idx);
+    watch_tage(trace);
+  endfunction
+
+  // Providers, allocations and the useful-counter reset, which must fall on every N-th update
+  function void watch_tage(trace_t trace);
+    if (trace.final_valid)
+      for (int s = 0; s < SLOTS; s++)
+        if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND &&
+            !trace.final_alt_used[s])
+          providers[trace.final_pred.dir_src[s]]++;
+    if (trace.train_tage_valid) begin
+      tage_updates++;
+      for (int s = 0; s < SLOTS; s++) allocations[trace.train_alloc[s]]++;
+    end
+    if (trace.u_reset) begin
+      u_resets++;
+      if (!trace.train_tage_valid || tage_updates % u_reset_period != 0)
+        fail($sformatf("useful reset after %0d TAGE updates (update reported now %0d), period %0d",
+                       tage_updates, trace.train_tage_valid, u_reset_period));
+    end else if (trace.train_tage_valid && tage_updates % u_reset_period == 0) begin
+      fail($sformatf("no useful reset at TAGE update %0d, period %0d", tage_updates,
+                     u_reset_period));
+    end
+  endfunction
+
+  // Long tables used, and copied branches learned after their warm-up
+  function void check_tage();
+    for (int table_number = 5; table_number <= 8; table_number++) begin
+      dir_src_e source;
+      source = dir_src_e'(DIR_T1 + table_number - 1);
+      $display("tage: T%0d provided %0d final slots and took %0d allocations", table_number,
+               providers[source], allocations[table_number]);
+      if (cfg.check_long_tables && (providers[source] == 0 || allocations[table_number] == 0))
+        fail($sformatf("T%0d never provided (%0d) or was never allocated (%0d)", table_number,
+                       providers[source], allocations[table_number]));
+    end
+    foreach (oracle.copy_pcs[i]) begin
+      int runs;
+      int warmup;
+      int late;
+      int missed_early;
+      int missed_late;
+      runs = copy_missed.exists(i) ? copy_missed[i].size() : 0;
+      warmup = runs * cfg.copy_warmup_percent / 100;
+      late = runs - warmup;
+      missed_early = 0;
+      missed_late = 0;
+      for (int n = 0; n < runs; n++) begin
+        if (n < warmup) missed_early += copy_missed[i][n];
+        else missed_late += copy_missed[i][n];
+      end
+      $display("tage: copy %0d at %h for T%0d, %0d of %0d mispredicted in warm-up, %0d of %0d after (bound %0d%%)",
+               i, oracle.copy_pcs[i], oracle.copy_tables[i], missed_early, warmup, missed_late,
+               late, cfg.copy_bound_percent);
+      if (late < 20)
+        fail($sformatf("copy at %h ran %0d times after warm-up, 20 needed", oracle.copy_pcs[i],
+                       late));
+      else if (missed_late * 100 > cfg.copy_bound_percent * late)
+        fail($sformatf("copy at %h for T%0d mispredicted %0d of %0d times after warm-up, bound %0d%%",
+                       oracle.copy_pcs[i], oracle.copy_tables[i], missed_late, late,
+                       cfg.copy_bound_percent));
+    end
+    $display("tage: %0d updates, %0d useful resets (period %0d)", tage_updates, u_resets,
+             u_reset_period);
+    if (u_resets < cfg.min_u_resets)
+      fail($sformatf("%0d useful resets, at least %0d expected", u_resets, cfg.min_u_resets));
   endfunction
 
   // Ready of the rename bus for the next cycle
@@ -795,6 +888,8 @@ class dif_backend;
   endtask
 
   function void report();
+    check_tage();
+    if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);
     $display("backend: %0d block ends checked against the final prediction", block_ends_checked);

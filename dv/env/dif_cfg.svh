@@ -35,6 +35,8 @@ class dif_cfg;
   int rvc_percent = 40;
   int w_straight = 10;
   int w_cond = 0;
+  int w_cond_pair = 0;
+  int w_chain = 0;
   int w_loop = 0;
   int w_call = 0;
   int w_call_return_window = 0;
@@ -49,6 +51,8 @@ class dif_cfg;
   int w_fault = 0;
   int straight_min = 4;
   int straight_max = 24;
+  int random_cond_percent = 0;
+  int chain_iterations = 0;
 
   // Back end
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -59,6 +63,7 @@ class dif_cfg;
   bit ftq_full_mode = 1'b0;
   bit same_cycle_commit = 1'b0;
   int sfence_wait_tlb = 0;
+  int repeat_redirect_percent = 0;
 
   // L2 and walker
   int axi_latency_min = 4;
@@ -74,6 +79,12 @@ class dif_cfg;
 
   // Fewest prefetch fills the test must see
   int min_prefetches = 0;
+
+  // Predictor checks of the TAGE tests
+  int min_u_resets = 0;
+  bit check_long_tables = 1'b0;
+  int copy_warmup_percent = 50;
+  int copy_bound_percent = 10;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -243,6 +254,42 @@ class dif_cfg;
         axi_latency_min = 20;
         axi_latency_max = 80;
         add_regime(PRIV_S, SATP_SV39, 16'h55);
+      end
+      "history_repair": begin
+        instructions = 30000;
+        w_straight = 2;
+        w_cond = 3;
+        w_cond_pair = 4;
+        w_loop = 2;
+        w_call = 2;
+        w_indirect = 1;
+        w_fence_i = 1;
+        w_sfence = 1;
+        inject_percent = 5;
+        inject_mispredict_percent = 4;
+        repeat_redirect_percent = 30;
+        same_cycle_commit = 1'b1;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "tage_useful_reset": begin
+        instructions = 60000;
+        w_straight = 1;
+        w_cond = 3;
+        w_cond_pair = 5;
+        w_loop = 2;
+        random_cond_percent = 60;
+        min_u_resets = 4;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "tage_alloc": begin
+        segments = 1;
+        w_straight = 0;
+        w_chain = 1;
+        chain_iterations = 60;
+        check_long_tables = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
       end
       "replay": begin
         instructions = 0;

@@ -21,6 +21,9 @@ class dif_cover;
 
   virtual dif_ifu_if vif;
 
+  // Predictor model, for the P2 prediction of a block that a winner flushes
+  dif_pred_model pred;
+
   // FTQ contents as the trace shows them
   bit                 held_any;
   bit [FTQ_IDX_W-1:0] youngest;
@@ -97,6 +100,32 @@ class dif_cover;
   int              last_parcel_bubble_min;
   int              last_parcel_bubble_max;
 
+  // History repairs
+  longint unsigned repaired_cause[8];
+  longint unsigned repaired_predecode;
+  longint unsigned repaired_p2;
+  longint unsigned repair_back_to_back;
+  longint unsigned winner_in_repair_cycle;
+  longint unsigned sources_meet;
+  bit              repair_known;
+  longint unsigned last_repair_cycle;
+
+  // P2 request of the block allocated in the last cycle or the one before
+  bit                 last_alloc_valid;
+  bit [FTQ_IDX_W-1:0] last_alloc_idx;
+  block_pred_t        last_alloc_pred;
+  bit                 p2_due_next;
+
+  // Useful-counter resets and the blocks that live across one
+  longint unsigned alloc_cycle[FTQ_ENTRIES];
+  bit              u_reset_seen;
+  longint unsigned last_u_reset_cycle;
+  longint unsigned alloc_on_u_reset;
+  longint unsigned u_reset_in_flight;
+  longint unsigned train_due[$];
+  longint unsigned train_alloc_cycle[$];
+  longint unsigned table_allocations[16];
+
   // Back-end redirect waiting for its first micro-op
   bit                 first_uop_pending;
   bit [VADDR_W-1:0]   first_uop_target;
@@ -126,6 +155,12 @@ class dif_cover;
     tlb_open = 1'b0;
     withdraw_check = 1'b0;
     first_uop_pending = 1'b0;
+    repair_known = 1'b0;
+    last_alloc_valid = 1'b0;
+    p2_due_next = 1'b0;
+    u_reset_seen = 1'b0;
+    train_due.delete();
+    train_alloc_cycle.delete();
   endfunction
 
   task run();
@@ -160,7 +195,81 @@ class dif_cover;
     watch_redirect_port();
     watch_memory();
     watch_tlb();
+    watch_repairs(tr);
+    watch_useful_reset(tr);
     watch_trace(tr);
+  endfunction
+
+  // History and path bits that a prediction adds, as P2 compares them
+  static function bit adds_other_history(block_pred_t first, block_pred_t second);
+    return hist_update_of(first) != hist_update_of(second);
+  endfunction
+
+  // Repairs by source and cause, winners right behind a repair, and winners that meet a
+  // P2 request in their cycle
+  function void watch_repairs(trace_t tr);
+    bit p2_due;
+    bit was_held;
+
+    p2_due = p2_due_next;
+    p2_due_next = 1'b0;
+    if (last_alloc_valid && !tr.redirect_valid && pred != null &&
+        pred.blocks[last_alloc_idx].valid &&
+        pred.blocks[last_alloc_idx].start == last_alloc_pred.start) begin
+      block_pred_t p2;
+      p2 = pred.blocks[last_alloc_idx].p2;
+      p2_due_next = p2.end_offset != last_alloc_pred.end_offset ||
+                    p2.taken != last_alloc_pred.taken || p2.target != last_alloc_pred.target ||
+                    adds_other_history(p2, last_alloc_pred);
+    end
+    last_alloc_valid = tr.alloc_valid;
+    last_alloc_idx = tr.alloc_idx;
+    last_alloc_pred = tr.alloc_pred;
+
+    if (!tr.redirect_valid || tr.redirect_src == RSRC_RESET) return;
+    if (p2_due && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) sources_meet++;
+    if (tr.redirect_src != RSRC_BACKEND && vif.redirect_valid && !vif.redirect_ready)
+      sources_meet++;
+    if (repair_known && vif.cycle == last_repair_cycle + 1) repair_back_to_back++;
+    if (repair_known && vif.cycle == last_repair_cycle) winner_in_repair_cycle++;
+
+    // A back-end win into an empty queue or during the sweep leaves the history alone
+    was_held = held_any;
+    if (tr.sweep_busy || (tr.redirect_src == RSRC_BACKEND && !was_held)) return;
+    case (tr.redirect_src)
+      RSRC_BACKEND: repaired_cause[vif.redirect.cause]++;
+      RSRC_PREDECODE: repaired_predecode++;
+      default: repaired_p2++;
+    endcase
+    last_repair_cycle = tr.redirect_src == RSRC_P2 ? vif.cycle : vif.cycle + 1;
+    repair_known = 1'b1;
+  endfunction
+
+  // Allocations in the reset cycle, and blocks predicted before a reset that train after it
+  function void watch_useful_reset(trace_t tr);
+    if (tr.alloc_valid) alloc_cycle[tr.alloc_idx] = vif.cycle;
+    if (tr.train_tage_valid)
+      for (int s = 0; s < SLOTS; s++) table_allocations[tr.train_alloc[s]]++;
+    if (tr.u_reset && (tr.train_alloc[0] != 0 || tr.train_alloc[1] != 0)) alloc_on_u_reset++;
+
+    // Training of a commit in cycle c is reported in c + 2
+    while (train_due.size() > 0 && train_due[0] <= vif.cycle) begin
+      longint unsigned due;
+      longint unsigned predicted;
+      due = train_due.pop_front();
+      predicted = train_alloc_cycle.pop_front();
+      if (due == vif.cycle && tr.train_tage_valid && u_reset_seen &&
+          predicted <= last_u_reset_cycle && last_u_reset_cycle < vif.cycle)
+        u_reset_in_flight++;
+    end
+    if (tr.train_valid) begin
+      train_due.push_back(vif.cycle + 2);
+      train_alloc_cycle.push_back(alloc_cycle[tr.train_idx]);
+    end
+    if (tr.u_reset) begin
+      u_reset_seen = 1'b1;
+      last_u_reset_cycle = vif.cycle;
+    end
   endfunction
 
   // One line per cycle of fetch-side activity, for debugging a point
@@ -586,6 +695,25 @@ class dif_cover;
     $display("cover: bus_withdrawn %0d", bus_withdrawn);
     $display("cover: reset_in_traffic %0d", reset_in_traffic);
     $display("cover: redirect_last_parcel %0d", redirect_last_parcel);
+    $display("cover: repair_mispredict %0d", repaired_cause[CAUSE_MISPREDICT]);
+    $display("cover: repair_exception %0d", repaired_cause[CAUSE_EXCEPTION]);
+    $display("cover: repair_trap_return %0d", repaired_cause[CAUSE_TRAP_RETURN]);
+    $display("cover: repair_replay %0d", repaired_cause[CAUSE_REPLAY]);
+    $display("cover: repair_fence_i %0d", repaired_cause[CAUSE_FENCE_I]);
+    $display("cover: repair_sfence_vma %0d", repaired_cause[CAUSE_SFENCE_VMA]);
+    $display("cover: repair_predecode %0d", repaired_predecode);
+    $display("cover: repair_p2 %0d", repaired_p2);
+    $display("cover: repair_back_to_back %0d", repair_back_to_back);
+    $display("cover: repair_sources_meet %0d", sources_meet);
+    $display("cover: alloc_on_u_reset %0d", alloc_on_u_reset);
+    $display("cover: u_reset_in_flight %0d", u_reset_in_flight);
+    begin
+      longint unsigned fewest;
+      fewest = table_allocations[5];
+      for (int table_number = 6; table_number <= 8; table_number++)
+        if (table_allocations[table_number] < fewest) fewest = table_allocations[table_number];
+      $display("cover: alloc_long_tables %0d", fewest);
+    end
 
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
@@ -606,6 +734,12 @@ class dif_cover;
              forms, sfence_tlb_in_flight, exception_uops, second_page_tval);
     $display("stats: %0d resets with blocks in flight, %0d with bursts open", resets_with_blocks,
              reset_in_traffic);
+    $display("stats: %0d winners in the cycle of a repair, %0d in the cycle after one",
+             winner_in_repair_cycle, repair_back_to_back);
+    $display("stats: TAGE allocations by table T1 to T8: %0d %0d %0d %0d %0d %0d %0d %0d",
+             table_allocations[1], table_allocations[2], table_allocations[3],
+             table_allocations[4], table_allocations[5], table_allocations[6],
+             table_allocations[7], table_allocations[8]);
     if (redirect_last_parcel > 0)
       $display("stats: %0d back-end redirects to a split 32-bit target, first micro-op after %0d to %0d cycles",
                redirect_last_parcel, last_parcel_bubble_min, last_parcel_bubble_max);

@@ -90,6 +90,7 @@ class dif_env;
     pred = new(vif, mem);
     cost = new(vif, mem);
     cover_monitor = new(vif);
+    cover_monitor.pred = pred;
     return 1'b1;
   endfunction
 

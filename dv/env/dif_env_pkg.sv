@@ -9,6 +9,9 @@ package dif_env_pkg;
   import dif_mem_pkg::*;
   import dif_model_pkg::*;
 
+  // Useful-counter reset period of the build under test, set by the testbench top
+  int unsigned u_reset_period = 262144;
+
   // Control-flow class of an instruction on the path
   typedef enum int {
     K_PLAIN,
@@ -48,7 +51,8 @@ package dif_env_pkg;
     DIR_BIAS,
     DIR_LOOP_FIXED,
     DIR_LOOP_VARYING,
-    DIR_RECURSE
+    DIR_RECURSE,
+    DIR_COPY
   } dir_rule_e;
 
   typedef struct {
@@ -59,6 +63,7 @@ package dif_env_pkg;
     int        trip_min;
     int        trip_max;
     int        depth;
+    bit [63:0] source;
   } cond_rule_t;
 
   // Target rule of one indirect jump or call

@@ -48,8 +48,14 @@ class dif_program;
   int function_labels[$];
   bit [63:0] far_functions[$];
 
+  // Copied branches and the tables that their distance needs
+  bit [63:0] copy_pcs[$];
+  int copy_tables[$];
+  int chain_length;
+
   // Oracle state
   bit [63:0] pc;
+  bit last_outcome[bit [63:0]];
   bit [63:0] return_stack[$];
   int cond_count[bit [63:0]];
   int loop_iteration[bit [63:0]];
@@ -156,6 +162,10 @@ class dif_program;
       2, 3: rule.rule = DIR_PATTERN;
       default: rule.rule = DIR_BIAS;
     endcase
+    if ($urandom_range(0, 99) < cfg.random_cond_percent) begin
+      rule.rule = DIR_BIAS;
+      rule.bias = 50;
+    end
     return rule;
   endfunction
 
@@ -210,6 +220,105 @@ class dif_program;
     emit_plains(body);
     place(skip);
     emit_plains($urandom_range(0, 3));
+  endfunction
+
+  // Two short forward branches, so that a block can add two history bits
+  function void seg_cond_pair();
+    int first_skip;
+    int second_skip;
+    first_skip = new_label();
+    second_skip = new_label();
+    emit_cond_forward(first_skip, random_cond_rule(), 1'b1);
+    emit_plains($urandom_range(1, 2));
+    place(first_skip);
+    emit_cond_forward(second_skip, random_cond_rule(), 1'b1);
+    emit_plains($urandom_range(1, 3));
+    place(second_skip);
+    emit_plains($urandom_range(0, 2));
+  endfunction
+
+  function cond_rule_t fixed_rule(dir_rule_e kind, int trip);
+    cond_rule_t rule;
+    rule = random_cond_rule();
+    rule.rule = kind;
+    rule.trip_min = trip;
+    rule.trip_max = trip;
+    return rule;
+  endfunction
+
+  // Taken jump over one instruction, which moves the path history and starts a new block
+  function void emit_hop();
+    int over;
+    over = new_label();
+    emit_jump(over, 1'b1);
+    emit16(dif_isa::random_plain16());
+    place(over);
+    chain_length += 1;
+  endfunction
+
+  // Branches with fixed outcomes that add exactly the given number of history bits: loops of
+  // two never-taken branches and a back edge, then single never-taken branches
+  function void emit_filler(int bits);
+    while (bits >= 6) begin
+      int trip;
+      int back;
+      bit [63:0] top;
+      bit [63:0] offset;
+      trip = bits / 3 > 40 ? 40 : bits / 3;
+      top = cursor;
+      back = new_label();
+      emit_cond_forward(back, fixed_rule(DIR_NEVER, 1), 1'b1);
+      emit_cond_forward(back, fixed_rule(DIR_NEVER, 1), 1'b1);
+      place(back);
+      cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, trip);
+      offset = top - cursor;
+      if ($urandom_range(0, 1)) emit16(dif_isa::enc_cb(1'b1, 3'd1, offset[8:0]));
+      else emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+      bits -= 3 * trip;
+      chain_length += 3 * trip;
+    end
+    repeat (bits) begin
+      int skip;
+      skip = new_label();
+      emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+      emit16(dif_isa::random_plain16());
+      place(skip);
+      chain_length += 2;
+    end
+  endfunction
+
+  // A random branch and four copies of its outcome, each one further from the copy before it
+  // in history bits than the table below its target covers, so that only T5, T6, T7 and T8
+  // can learn them. A hop before each branch starts its block there.
+  function void seg_chain();
+    int gaps[4];
+    cond_rule_t rule;
+    bit [63:0] source;
+    int skip;
+    gaps = '{80, 170, 350, 700};
+    emit_hop();
+    source = cursor;
+    rule = fixed_rule(DIR_BIAS, 1);
+    rule.bias = 50;
+    skip = new_label();
+    emit_cond_forward(skip, rule, 1'b1);
+    emit16(dif_isa::random_plain16());
+    place(skip);
+    chain_length += 2;
+    foreach (gaps[i]) begin
+      emit_filler(gaps[i] - 1);
+      emit_hop();
+      rule = fixed_rule(DIR_COPY, 1);
+      rule.source = source;
+      copy_pcs.push_back(cursor);
+      copy_tables.push_back(5 + i);
+      skip = new_label();
+      emit_cond_forward(skip, rule, 1'b1);
+      emit16(dif_isa::random_plain16());
+      place(skip);
+      chain_length += 2;
+    end
+    emit_filler(60);
   endfunction
 
   function void seg_loop();
@@ -630,12 +739,13 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[15];
+    int weights[16];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
                 cfg.w_recursion, cfg.w_indirect, cfg.w_split, cfg.w_fence_i, cfg.w_sfence,
-                cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, 0};
+                cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
+                cfg.w_chain};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -684,7 +794,9 @@ class dif_program;
         10: seg_satp();
         11: seg_system();
         12: seg_illegal();
-        default: seg_fault();
+        13: seg_fault();
+        14: seg_cond_pair();
+        default: seg_chain();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
@@ -699,6 +811,12 @@ class dif_program;
     foreach (function_labels[i]) emit_function(function_labels[i], i);
     resolve();
     reset();
+
+    // Run the chain for a fixed number of passes
+    if (cfg.chain_iterations > 0 && chain_length > 0) begin
+      cfg.instructions = cfg.chain_iterations * (chain_length + 1);
+      cfg.max_cycles = 6 * cfg.instructions + 50000;
+    end
   endfunction
 
   // Load a replayed path of "<pc> <raw>" lines
@@ -732,6 +850,7 @@ class dif_program;
     loop_trip.delete();
     loop_entries.delete();
     indirect_count.delete();
+    last_outcome.delete();
     replay_index = 0;
     resume_armed = 1'b0;
     have_peek = 1'b0;
@@ -784,6 +903,7 @@ class dif_program;
       DIR_PATTERN: return rule.pattern[count % rule.period];
       DIR_BIAS: return (mix(at ^ 64'(cfg.seed), count) % 100) < rule.bias;
       DIR_RECURSE: return return_stack.size() >= rule.depth;
+      DIR_COPY: return last_outcome.exists(rule.source) ? last_outcome[rule.source] : 1'b0;
       default: begin
         int iteration;
         iteration = loop_iteration.exists(at) ? loop_iteration[at] : 0;
@@ -930,6 +1050,7 @@ class dif_program;
             end
           end
           cond_count[entry.pc] = (cond_count.exists(entry.pc) ? cond_count[entry.pc] : 0) + 1;
+          last_outcome[entry.pc] = entry.taken;
         end
         K_CALL: return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
         K_ICALL: begin
