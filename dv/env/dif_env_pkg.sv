@@ -9,7 +9,7 @@ package dif_env_pkg;
   import dif_mem_pkg::*;
   import dif_model_pkg::*;
 
-  // Useful-counter reset period of the build under test, set by the testbench top
+  // TAGE updates between useful-counter resets, as the testbench builds the design
   int unsigned u_reset_period = 262144;
 
   // Control-flow class of an instruction on the path
