@@ -93,6 +93,7 @@ class dif_env;
     pred.dump = cfg.dump_ftq;
     cost = new(vif, mem);
     cover_monitor = new(vif);
+    cover_monitor.pred = pred;
     return 1'b1;
   endfunction
 

@@ -51,7 +51,8 @@ package dif_env_pkg;
     DIR_BIAS,
     DIR_LOOP_FIXED,
     DIR_LOOP_VARYING,
-    DIR_RECURSE
+    DIR_RECURSE,
+    DIR_COPY
   } dir_rule_e;
 
   typedef struct {
@@ -62,6 +63,7 @@ package dif_env_pkg;
     int        trip_min;
     int        trip_max;
     int        depth;
+    bit [63:0] source;
   } cond_rule_t;
 
   // Target rule of one indirect jump or call
