@@ -5,3 +5,4 @@ dv/env/dif_mem_pkg.sv
 dv/env/dif_env_pkg.sv
 dv/tb/tb.sv
 dv/formal/ftq_props.sv
+dv/formal/hist_props.sv

@@ -30,6 +30,13 @@ module dif_bpu
     output logic     [T0_ROW_W-1:0] t0_rd_row_o,
     input  t0_row_t                 t0_ctr_i,
 
+    // History update in P1 and repair after a winner
+    output logic                         p1_fire_o,
+    output hist_update_t                 p1_update_o,
+    output logic         [FTQ_IDX_W-1:0] ckpt_rd_idx_o,
+    output logic                         repair_o,
+    output hist_update_t                 repair_update_o,
+
     // FTQ allocation, rewrite and final mark
     output logic                         alloc_valid_o,
     output logic                         alloc_restart_o,
@@ -56,6 +63,7 @@ module dif_bpu
     // The pipeline needs neither the L0 tag nor the fence fields of a redirect.
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_t    redirect_i,
+    input  block_pred_t  redirect_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         pd_redirect_valid_i,
     input  pd_redirect_t pd_redirect_i,
@@ -72,64 +80,106 @@ module dif_bpu
   localparam logic [OFFSET_W-1:0] BlockEnd = OFFSET_W'(PARCELS - 1);
 
   // Check an index from another unit, which may lie outside the ring
-  function automatic logic held(logic [FTQ_IDX_W-1:0] idx);
-    return (idx < FTQ_IDX_W'(FTQ_ENTRIES)) && held_i[idx];
+  function automatic logic held(logic [FTQ_ENTRIES-1:0] held_vector, logic [FTQ_IDX_W-1:0] idx);
+    return (idx < FTQ_IDX_W'(FTQ_ENTRIES)) && held_vector[idx];
+  endfunction
+
+  // History that a back-end redirect leaves for the block it names
+  function automatic hist_update_t backend_update(slot_pred_t [SLOTS-1:0] slots,
+                                                  logic [1:0] start_low, redirect_cause_e cause,
+                                                  logic [OFFSET_W-1:0] offset, logic taken);
+    hist_update_t update;
+    logic         mispredict;
+    update     = '0;
+    mispredict = cause == CAUSE_MISPREDICT;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slots[slot].valid && (slots[slot].kind == BR_COND)) begin
+        if (slots[slot].offset < offset) begin
+          update.bits[update.count[0]] = 1'b0;
+          update.count = update.count + 1'b1;
+        end else if (mispredict && (slots[slot].offset == offset)) begin
+          update.bits[update.count[0]] = taken;
+          update.count = update.count + 1'b1;
+        end
+      end
+    end
+    if (mispredict && taken) begin
+      update.taken     = 1'b1;
+      update.path_bits = start_low + offset[1:0];
+    end
+    return update;
   endfunction
 
   // P1 state
-  logic        [   VADDR_W-1:0] p1_start;
-  logic        [VADDR_HI_W-1:0] p1_start_hi;
-  logic                         p1_restart;
-  logic                         p1_active;
-  logic                         p1_fire;
-  logic                         use_reset_vector;
-  block_pred_t                  p1_pred;
+  logic         [   VADDR_W-1:0] p1_start;
+  logic         [VADDR_HI_W-1:0] p1_start_hi;
+  logic                          p1_restart;
+  logic                          p1_active;
+  logic                          p1_fire;
+  logic                          use_reset_vector;
+  block_pred_t                   p1_pred;
 
   // P2 state
-  logic                         p2_valid_q;
-  logic        [ FTQ_IDX_W-1:0] p2_idx_q;
-  logic        [   VADDR_W-1:0] p2_start_q;
-  logic        [  OFFSET_W-1:0] p2_p1_end_q;
-  logic                         p2_p1_taken_q;
-  logic        [   VADDR_W-1:0] p2_p1_target_q;
-  logic                         p2_l0_hit_q;
-  btb_entry_t                   p2_l0_entry_q;
-  logic        [  L1_TAG_W-1:0] p2_tag_q;
-  logic                         p2_kill;
-  logic                         p2_override;
-  logic        [   L1_WAYS-1:0] way_hit;
-  logic                         l1_hit;
-  logic        [  L1_WAY_W-1:0] l1_way;
-  logic        [     SLOTS-1:0] t0_taken;
-  block_pred_t [   L1_WAYS-1:0] way_pred;
-  block_pred_t                  l0_pred;
-  block_pred_t                  p2_pred;
-  btb_entry_t                   p2_entry;
+  logic                          p2_valid_q;
+  logic         [ FTQ_IDX_W-1:0] p2_idx_q;
+  logic         [   VADDR_W-1:0] p2_start_q;
+  logic         [  OFFSET_W-1:0] p2_p1_end_q;
+  logic                          p2_p1_taken_q;
+  logic         [   VADDR_W-1:0] p2_p1_target_q;
+  hist_update_t                  p2_p1_update_q;
+  logic                          p2_l0_hit_q;
+  btb_entry_t                    p2_l0_entry_q;
+  logic         [  L1_TAG_W-1:0] p2_tag_q;
+  logic                          p2_kill;
+  logic                          p2_differs;
+  logic                          p2_override;
+  logic         [   L1_WAYS-1:0] way_hit;
+  logic                          l1_hit;
+  logic         [  L1_WAY_W-1:0] l1_way;
+  logic         [     SLOTS-1:0] cond_taken;
+  dir_src_e     [     SLOTS-1:0] cond_src;
+  block_pred_t  [   L1_WAYS-1:0] way_pred;
+  block_pred_t                   l0_pred;
+  block_pred_t                   p2_pred;
+  btb_entry_t                    p2_entry;
+
+  // Registered override
+  logic                          override_q;
+  logic         [ FTQ_IDX_W-1:0] override_idx_q;
+  logic         [   VADDR_W-1:0] override_target_q;
 
   // P3 state
-  logic                         p3_valid_q;
-  logic        [ FTQ_IDX_W-1:0] p3_idx_q;
-  block_pred_t                  p3_pred_q;
-  logic                         p3_kill;
+  logic                          p3_valid_q;
+  logic         [ FTQ_IDX_W-1:0] p3_idx_q;
+  block_pred_t                   p3_pred_q;
+  logic                          p3_kill;
 
   // Arbitration
-  logic                         empty;
-  logic                         backend_valid;
-  logic                         pd_valid;
-  logic                         p2_request;
-  logic        [      KeyW-1:0] backend_key;
-  logic        [      KeyW-1:0] pd_key;
-  logic        [      KeyW-1:0] p2_key;
-  logic                         backend_win;
-  logic                         pd_win;
-  logic                         p2_win;
-  logic                         reset_win;
+  logic                          empty;
+  logic                          backend_valid;
+  logic                          pd_valid;
+  logic         [      KeyW-1:0] backend_key;
+  logic         [      KeyW-1:0] pd_key;
+  logic         [      KeyW-1:0] p2_key;
+  logic         [      KeyW-1:0] override_key;
+  logic                          backend_win;
+  logic                          pd_win;
+  logic                          p2_win;
+  logic                          reset_win;
+
+  // History repair
+  logic                          repair_d;
+  hist_update_t                  repair_update_d;
+  logic                          repair_q;
+  hist_update_t                  repair_update_q;
 
   // Run P1 with the L0 lookup, RAM reads and allocation
   dif_fag u_fag (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .win_i             (win_o),
+      .override_i        (p2_override),
+      .override_target_i (p2_pred.target),
       .fire_i            (p1_fire),
       .pred_target_i     (p1_pred.target),
       .start_o           (p1_start),
@@ -142,7 +192,7 @@ module dif_bpu
 
   // Build the P1 prediction from the L0 entry
   always_comb begin
-    p1_pred = btb_predict(p1_start, 1'b0, '0, '0, SRC_NONE, DIR_NONE);
+    p1_pred = btb_predict(p1_start, 1'b0, '0, '0, SRC_NONE, {SLOTS{DIR_NONE}});
     if (l0_hit_i) begin
       p1_pred.end_offset = l0_entry_i.end_offset;
       p1_pred.taken      = l0_entry_i.taken;
@@ -163,11 +213,14 @@ module dif_bpu
   assign t0_rd_en_o       = p1_active;
   assign t0_rd_row_o      = t0_row(p1_start);
 
+  // Allocate unless a winner other than an override takes the cycle
   assign alloc_valid_o    = p1_active;
   assign alloc_restart_o  = p1_restart;
   assign alloc_start_hi_o = p1_start_hi;
   assign alloc_pred_o     = p1_pred;
-  assign p1_fire          = alloc_valid_o && alloc_ready_i && !win_o.valid;
+  assign p1_fire          = alloc_valid_o && alloc_ready_i && (!win_o.valid || p2_win);
+  assign p1_fire_o        = p1_fire;
+  assign p1_update_o      = hist_update_of(p1_pred);
 
   // Compare L1 tags and read T0 directions in P2
   always_comb begin
@@ -183,17 +236,20 @@ module dif_bpu
   assign l1_hit = |way_hit;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_t0_dir
-    assign t0_taken[slot] = t0_ctr_i[slot][CTR_W-1];
+    assign cond_taken[slot] = t0_ctr_i[slot][CTR_W-1];
+    assign cond_src[slot]   = DIR_BASE;
   end
 
   // Predict from every way and from L0 in parallel, then select
   for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_pred
     assign way_pred[way] = btb_predict(
-        p2_start_q, 1'b1, l1_lines_i[way].entry, t0_taken, SRC_L1, DIR_BASE
+        p2_start_q, 1'b1, l1_lines_i[way].entry, cond_taken, SRC_L1, cond_src
     );
   end
 
-  assign l0_pred = btb_predict(p2_start_q, p2_l0_hit_q, p2_l0_entry_q, t0_taken, SRC_L0, DIR_BASE);
+  assign l0_pred = btb_predict(
+      p2_start_q, p2_l0_hit_q, p2_l0_entry_q, cond_taken, SRC_L0, cond_src
+  );
 
   always_comb begin
     if (l1_hit) begin
@@ -205,9 +261,17 @@ module dif_bpu
     end
   end
 
-  assign p2_override = (p2_pred.end_offset != p2_p1_end_q) ||
-                       (p2_pred.taken != p2_p1_taken_q) ||
-                       (p2_pred.target != p2_p1_target_q);
+  assign p2_differs = (p2_pred.end_offset != p2_p1_end_q) ||
+                      (p2_pred.taken != p2_p1_taken_q) ||
+                      (p2_pred.target != p2_p1_target_q) ||
+                      (hist_update_of(
+      p2_pred
+  ) != p2_p1_update_q);
+
+  // Register the override for the next cycle. Any winner in this cycle frees
+  // the P2 block, or is an override of the block before it, so the P2 block
+  // then raises none. The next-address register alone takes the target now.
+  assign p2_override = p2_valid_q && p2_differs && !win_o.valid;
 
   // Write P2 back unless an older winner frees the block
   assign p2_kill = CountW'(ftq_age(p2_idx_q, head_i)) >= keep_i;
@@ -234,9 +298,11 @@ module dif_bpu
     if (!rst_ni) begin
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
+      override_q <= 1'b0;
     end else begin
       p2_valid_q <= p1_fire;
       p3_valid_q <= p2_write_o;
+      override_q <= p2_override;
     end
   end
 
@@ -247,6 +313,7 @@ module dif_bpu
       p2_p1_end_q    <= p1_pred.end_offset;
       p2_p1_taken_q  <= p1_pred.taken;
       p2_p1_target_q <= p1_pred.target;
+      p2_p1_update_q <= p1_update_o;
       p2_l0_hit_q    <= l0_hit_i;
       p2_l0_entry_q  <= l0_entry_i.entry;
       p2_tag_q       <= l1_tag(p1_start);
@@ -255,31 +322,31 @@ module dif_bpu
       p3_idx_q  <= p2_idx_q;
       p3_pred_q <= p2_pred;
     end
+    if (p2_override) begin
+      override_idx_q    <= p2_idx_q;
+      override_target_q <= p2_pred.target;
+    end
   end
 
   // Arbitrate by age from the head, then by offset
   assign empty = count_i == '0;
   assign backend_valid = redirect_valid_i && redirect_ready_i && (empty || held(
-      redirect_i.ftq_idx
+      held_i, redirect_i.ftq_idx
   ));
-  assign pd_valid = pd_redirect_valid_i && held(pd_redirect_i.ftq_idx);
-  assign p2_request = p2_valid_q && p2_override;
+  assign pd_valid = pd_redirect_valid_i && held(held_i, pd_redirect_i.ftq_idx);
 
   assign backend_key = {ftq_age(redirect_i.ftq_idx, head_i), redirect_i.offset};
   assign pd_key = {ftq_age(pd_redirect_i.ftq_idx, head_i), BlockEnd};
   assign p2_key = {ftq_age(p2_idx_q, head_i), BlockEnd};
+  assign override_key = {ftq_age(override_idx_q, head_i), BlockEnd};
 
-  // The P2 block is the youngest held entry and is not yet final, so a
-  // redirect never names a younger one. Leaving P2 out of the redirect
-  // compares keeps the RAM-to-override path off the FTQ cut.
-  //
   // An accepted back-end redirect wins without an age compare. Its block
   // reached rename, which happens only after that block left predecode, so
   // every block that a predecode correction or an override names is younger.
   // BackendOldest_A keeps the oldest-first rule checked.
   assign backend_win = backend_valid;
   assign pd_win = pd_valid && !backend_valid;
-  assign p2_win = p2_request && !backend_valid && !pd_valid;
+  assign p2_win = override_q && !backend_valid && !pd_valid;
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
 
   always_comb begin
@@ -299,23 +366,67 @@ module dif_bpu
     end else if (p2_win) begin
       win_o.valid     = 1'b1;
       win_o.src       = RSRC_P2;
-      win_o.ftq_idx   = p2_idx_q;
-      win_o.target    = p2_pred.target;
-      win_o.target_hi = {VADDR_HI_W{p2_pred.target[VADDR_W-1]}};
+      win_o.ftq_idx   = override_idx_q;
+      win_o.target    = override_target_q;
+      win_o.target_hi = {VADDR_HI_W{override_target_q[VADDR_W-1]}};
     end else if (reset_win) begin
-      win_o.valid   = 1'b1;
-      win_o.src     = RSRC_RESET;
-      win_o.ftq_idx = alloc_idx_i;
-      win_o.target  = reset_vector_i;
+      win_o.valid  = 1'b1;
+      win_o.src    = RSRC_RESET;
+      win_o.target = reset_vector_i;
     end
   end
 
-  // Flush in the winning cycle. The index is taken from predecode or P2
-  // alone, because a back-end win sets all and the index is then unused.
-  // This keeps redirect_i off the age compares of every flushed stage.
-  assign flush_o.valid   = win_o.valid && (win_o.src != RSRC_RESET);
-  assign flush_o.all     = backend_win;
-  assign flush_o.ftq_idx = pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
+  // Flush in the winning cycle. The index is taken from predecode or the
+  // registered override alone, because a back-end win sets all and the index
+  // is then unused. This keeps redirect_i off the age compares of every
+  // flushed stage.
+  assign flush_o.valid = win_o.valid && (win_o.src != RSRC_RESET);
+  assign flush_o.all = backend_win;
+  assign flush_o.ftq_idx = pd_valid ? pd_redirect_i.ftq_idx : override_idx_q;
+
+  // Read the checkpoint of the block that a winner names, or of the P2 block
+  // for its override in the next cycle. A redirect into an empty queue or
+  // during the sweep leaves the history as it is.
+  assign ckpt_rd_idx_o = backend_valid ? redirect_i.ftq_idx :
+                         pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
+
+  always_comb begin
+    repair_d        = 1'b0;
+    repair_update_d = '0;
+    if (backend_win) begin
+      repair_d = !empty && !sweep_busy_i;
+      repair_update_d = backend_update(
+        redirect_pred_i.slots,
+        redirect_pred_i.start[2:1],
+        redirect_i.cause,
+        redirect_i.offset,
+        redirect_i.taken
+      );
+    end else if (pd_win) begin
+      repair_d        = 1'b1;
+      repair_update_d = hist_update_of(pd_redirect_i.pred);
+    end else if (p2_override) begin
+      repair_d        = 1'b1;
+      repair_update_d = hist_update_of(p2_pred);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_q <= 1'b0;
+    end else begin
+      repair_q <= repair_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (repair_d) begin
+      repair_update_q <= repair_update_d;
+    end
+  end
+
+  assign repair_o        = repair_q;
+  assign repair_update_o = repair_update_q;
 
   // Events
   always_comb begin
@@ -324,7 +435,7 @@ module dif_bpu
     events_o.override_p2        = p2_win;
     events_o.redirect_backend   = backend_win;
     events_o.redirect_predecode = pd_win;
-    events_o.ftq_full           = p1_active && !win_o.valid && !alloc_ready_i;
+    events_o.ftq_full           = p1_active && (!win_o.valid || p2_win) && !alloc_ready_i;
   end
 
   // Trace of allocation, final prediction and winner
@@ -357,11 +468,19 @@ module dif_bpu
               clk_i, rst_ni)
   `DIF_ASSERT(BackendNotYounger_A, backend_valid && p2_valid_q && !empty |-> backend_key <= p2_key,
               clk_i, rst_ni)
+  `DIF_ASSERT(BackendBeforeOverride_A,
+              backend_valid && override_q && !empty |-> backend_key <= override_key, clk_i, rst_ni)
   `DIF_ASSERT(PredecodeOlder_A, pd_valid && p2_valid_q |-> pd_key < p2_key, clk_i, rst_ni)
+  `DIF_ASSERT(PredecodeBeforeOverride_A, pd_valid && override_q |-> pd_key < override_key, clk_i,
+              rst_ni)
   `DIF_ASSERT(P2Held_A, p2_valid_q |-> held_i[p2_idx_q], clk_i, rst_ni)
   `DIF_ASSERT(P3Held_A, p3_valid_q |-> held_i[p3_idx_q], clk_i, rst_ni)
-  `DIF_ASSERT(ResetWinAlone_A, reset_win |-> !pd_valid && !p2_request, clk_i, rst_ni)
+  `DIF_ASSERT(OverrideHeld_A, override_q |-> held_i[override_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT(OverrideBlockInP3_A, override_q |-> p3_valid_q && (p3_idx_q == override_idx_q),
+              clk_i, rst_ni)
+  `DIF_ASSERT(ResetWinAlone_A, reset_win |-> !pd_valid && !override_q, clk_i, rst_ni)
   `DIF_ASSERT(NoAllocInSweep_A, sweep_busy_i |-> !p1_fire, clk_i, rst_ni)
+  `DIF_ASSERT(NoRepairInSweep_A, sweep_busy_i |-> !repair_d, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FlushKnown_A, flush_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -249,7 +249,7 @@ module dif_bpu_train
   /* verilator lint_on UNUSEDSIGNAL */
   l0_entry_t   l0_entry;
 
-  assign l0_pred = btb_predict(retire_i.start, 1'b1, new_entry, hint, SRC_L0, DIR_L0);
+  assign l0_pred = btb_predict(retire_i.start, 1'b1, new_entry, hint, SRC_L0, {SLOTS{DIR_L0}});
 
   always_comb begin
     l0_entry            = '0;

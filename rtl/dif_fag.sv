@@ -8,10 +8,12 @@ module dif_fag
     input logic clk_i,
     input logic rst_ni,
 
-    // Next address sources, of which the winner's source and block are not used here
+    // Next address sources, of which the winner's block is not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input win_t               win_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic               override_i,
+    input logic [VADDR_W-1:0] override_target_i,
     input logic               fire_i,
     input logic [VADDR_W-1:0] pred_target_i,
 
@@ -26,19 +28,29 @@ module dif_fag
   logic [VADDR_HI_W-1:0] start_hi_q;
   logic                  restart_q;
   logic                  use_reset_vector_q;
+  logic                  redirect;
 
-  // Select the next start
+  // An override that wins has already moved P1 to its target in the cycle
+  // before, so only the other winners load an address here.
+  assign redirect = win_i.valid && (win_i.src != RSRC_P2);
+
+  // Select the next start. The P2 override comes late in the cycle and
+  // drives only this register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q            <= '0;
       start_hi_q         <= '0;
       restart_q          <= 1'b1;
       use_reset_vector_q <= 1'b1;
-    end else if (win_i.valid) begin
+    end else if (redirect) begin
       start_q            <= win_i.target;
       start_hi_q         <= win_i.target_hi;
       restart_q          <= 1'b1;
       use_reset_vector_q <= 1'b0;
+    end else if (override_i) begin
+      start_q    <= override_target_i;
+      start_hi_q <= {VADDR_HI_W{override_target_i[VADDR_W-1]}};
+      restart_q  <= 1'b1;
     end else if (fire_i) begin
       start_q   <= pred_target_i;
       restart_q <= 1'b0;
@@ -51,7 +63,8 @@ module dif_fag
   assign restart_o          = restart_q;
   assign use_reset_vector_o = use_reset_vector_q;
 
-  `DIF_ASSERT_NEVER(FireOnWin_A, fire_i && win_i.valid, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(FireOnRedirect_A, fire_i && redirect, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(OverrideOnWin_A, override_i && win_i.valid, clk_i, rst_ni)
   `DIF_ASSERT(StartEven_A, !start_q[0] || !restart_q, clk_i, rst_ni)
 
 endmodule

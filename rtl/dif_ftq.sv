@@ -13,8 +13,13 @@ module dif_ftq
     input  logic                         alloc_restart_i,
     input  logic        [VADDR_HI_W-1:0] alloc_start_hi_i,
     input  block_pred_t                  alloc_pred_i,
+    input  hist_ckpt_t                   alloc_ckpt_i,
     output logic                         alloc_ready_o,
     output logic        [ FTQ_IDX_W-1:0] alloc_idx_o,
+
+    // Checkpoint read for history repair
+    input  logic       [FTQ_IDX_W-1:0] ckpt_rd_idx_i,
+    output hist_ckpt_t                 ckpt_rd_o,
 
     // Prediction rewrite and metadata from P2
     input logic                        p2_write_i,
@@ -38,6 +43,7 @@ module dif_ftq
     // Redirect and override winner, of which only the block and the cut are used here
     input  logic        [FTQ_IDX_W-1:0] redirect_idx_i,
     output logic                        redirect_ready_o,
+    output block_pred_t                 redirect_pred_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  win_t                        win_i,
     input  redirect_t                   redirect_i,
@@ -87,14 +93,19 @@ module dif_ftq
     return (idx == '0) ? FTQ_IDX_W'(FTQ_ENTRIES - 1) : idx - 1'b1;
   endfunction
 
+  // Index inside the ring
+  function automatic logic in_ring(logic [FTQ_IDX_W-1:0] idx);
+    return idx < FTQ_IDX_W'(FTQ_ENTRIES);
+  endfunction
+
   // Entry storage
   block_pred_t [FTQ_ENTRIES-1:0]                 pred_q;
   logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0] start_hi_q;
   logic        [FTQ_ENTRIES-1:0]                 restart_q;
   logic        [FTQ_ENTRIES-1:0]                 final_q;
   logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
-  pd_info_t    [FTQ_ENTRIES-1:0]                 pd_info_q;
   logic        [FTQ_ENTRIES-1:0]                 held_q;
+  logic        [FTQ_ENTRIES-1:0]                 flushed;
 
   // Pointers and counts, the counts taken from the head
   logic [FTQ_IDX_W-1:0] head_q, head_d;
@@ -106,6 +117,7 @@ module dif_ftq
   logic [FTQ_IDX_W-1:0] prefetch_ptr_q, prefetch_ptr_d;
 
   logic alloc_fire;
+  logic alloc_ready_quiet;
   logic fetch_fire;
   logic prefetch_fire;
   logic from_queue;
@@ -113,21 +125,54 @@ module dif_ftq
   logic cut;
   logic cut_backend;
   logic cut_predecode;
+  logic cut_override;
   logic keep_named;
   logic cut_named;
   logic free_named;
   logic [FTQ_IDX_W-1:0] win_age;
+  logic [FTQ_IDX_W-1:0] win_next;
+  logic [FTQ_IDX_W-1:0] win_next2;
   logic [CountW-1:0] keep;
+  logic [CountW-1:0] count_cut;
   logic [CountW-1:0] count_next;
+  logic [CountW-1:0] sent_base;
   logic [CountW-1:0] sent_next;
   logic [CountW-1:0] ahead_next;
   logic [FTQ_IDX_W-1:0] youngest;
+  block_pred_t win_pred;
   block_pred_t cut_pred;
+  logic [VADDR_W-1:0] fetch_start;
+  logic [VADDR_W-1:0] prefetch_start;
 
-  // Allocation
-  assign alloc_ready_o = alloc_restart_i ? (count_q < Entries) : (count_q < Entries - 1'b1);
-  assign alloc_fire = alloc_valid_i && alloc_ready_o && !win_i.valid;
-  assign alloc_idx_o = tail_q;
+  // Count the entries that the winner keeps. An override names one of the two
+  // youngest entries and keeps it, freeing at most the block that P1 allocated
+  // in the override's P2 cycle.
+  assign cut = win_i.valid && (count_q != '0) &&
+               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
+                (win_i.src == RSRC_P2));
+  assign cut_backend = cut && (win_i.src == RSRC_BACKEND);
+  assign cut_predecode = cut && (win_i.src == RSRC_PREDECODE);
+  assign cut_override = cut && (win_i.src == RSRC_P2);
+  assign keep_named    = (redirect_i.cause == CAUSE_MISPREDICT) ||
+                         (redirect_i.cause == CAUSE_FENCE_I) ||
+                         (redirect_i.cause == CAUSE_SFENCE_VMA);
+  assign win_age = ftq_age(win_i.ftq_idx, head_q);
+  assign win_next = ftq_next(win_i.ftq_idx);
+  assign win_next2 = ftq_next(win_next);
+
+  // A commit of the named entry in the same cycle wins over freeing it, so
+  // the internal count keeps it for the commit to retire.
+  assign cut_named = cut_backend && !keep_named && (redirect_i.offset == '0);
+  assign free_named = cut_named && !(commit_fire_o && (win_age == '0));
+  assign keep = cut ? (CountW'(win_age) + CountW'(!free_named)) : count_q;
+  assign keep_o = cut ? (CountW'(win_age) + CountW'(!cut_named)) : count_q;
+  assign count_cut = cut_override ? keep : count_q;
+
+  // Allocate at the tail, or right after the block that an override keeps
+  assign alloc_ready_quiet = alloc_restart_i ? (count_q < Entries) : (count_q < Entries - 1'b1);
+  assign alloc_ready_o = alloc_restart_i ? (count_cut < Entries) : (count_cut < Entries - 1'b1);
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && (!win_i.valid || (win_i.src == RSRC_P2));
+  assign alloc_idx_o = cut_override ? win_next : tail_q;
 
   // Commit of the oldest entry
   assign commit_fire_o = commit_valid_i && (count_q != '0) && (commit_idx_i == head_q);
@@ -138,27 +183,15 @@ module dif_ftq
   assign youngest = ftq_prev(tail_q);
   assign redirect_ready_o = rst_ni && !((count_q == Entries) && (redirect_idx_i == youngest));
 
-  // Count the entries that the winner keeps. An override in P2 names the
-  // youngest entry, so it frees nothing here.
-  assign cut = win_i.valid && (count_q != '0) &&
-               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE));
-  assign cut_backend = cut && (win_i.src == RSRC_BACKEND);
-  assign cut_predecode = cut && (win_i.src == RSRC_PREDECODE);
-  assign keep_named    = (redirect_i.cause == CAUSE_MISPREDICT) ||
-                         (redirect_i.cause == CAUSE_FENCE_I) ||
-                         (redirect_i.cause == CAUSE_SFENCE_VMA);
-  assign win_age = ftq_age(win_i.ftq_idx, head_q);
-
-  // A commit of the named entry in the same cycle wins over freeing it, so
-  // the internal count keeps it for the commit to retire.
-  assign cut_named = cut_backend && !keep_named && (redirect_i.offset == '0);
-  assign free_named = cut_named && !(commit_fire_o && (win_age == '0));
-  assign keep = cut ? (CountW'(win_age) + CountW'(!free_named)) : count_q;
-  assign keep_o = cut ? (CountW'(win_age) + CountW'(!cut_named)) : count_q;
+  // Read the entries named by the ports and pointers
+  assign win_pred = in_ring(win_i.ftq_idx) ? pred_q[win_i.ftq_idx] : '0;
+  assign redirect_pred_o = in_ring(redirect_idx_i) ? pred_q[redirect_idx_i] : '0;
+  assign fetch_start = in_ring(fetch_ptr_q) ? pred_q[fetch_ptr_q].start : '0;
+  assign prefetch_start = in_ring(prefetch_ptr_q) ? pred_q[prefetch_ptr_q].start : '0;
 
   // Cut the named block per cause
   always_comb begin
-    cut_pred = pred_q[win_i.ftq_idx];
+    cut_pred = win_pred;
     if (keep_named) begin
       cut_pred.end_offset = redirect_i.offset;
       cut_pred.taken      = redirect_i.taken;
@@ -171,20 +204,24 @@ module dif_ftq
   end
 
   // Offer the block in P1 when no older block waits. The offer does not wait
-  // for the winner, which would make the valid late. A block that a winner
-  // cancels is dropped by the fetch side under the same flush and is not
-  // counted as sent.
-  assign from_queue = sent_q < count_q;
-  assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o;
+  // for a back-end or predecode winner, which would make the valid late. A
+  // block that such a winner cancels is dropped by the fetch side under the
+  // same flush and is not counted as sent. An override is decided from
+  // registers, so the queue is offered as it stands after the override's cut.
+  // The block that P1 allocates with an override is not offered in that cycle,
+  // because the fetch side drops every request younger than the flushed block,
+  // and it goes out from the queue in the next cycle.
+  assign from_queue = sent_q < count_cut;
+  assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o && !cut_override;
 
   always_comb begin
     if (from_queue) begin
       fetch_req_o.ftq_idx  = fetch_ptr_q;
-      fetch_req_o.start    = pred_q[fetch_ptr_q].start;
-      fetch_req_o.start_hi = start_hi_q[fetch_ptr_q];
-      fetch_req_o.restart  = restart_q[fetch_ptr_q];
+      fetch_req_o.start    = fetch_start;
+      fetch_req_o.start_hi = in_ring(fetch_ptr_q) ? start_hi_q[fetch_ptr_q] : '0;
+      fetch_req_o.restart  = in_ring(fetch_ptr_q) && restart_q[fetch_ptr_q];
     end else begin
-      fetch_req_o.ftq_idx  = tail_q;
+      fetch_req_o.ftq_idx  = alloc_idx_o;
       fetch_req_o.start    = alloc_pred_i.start;
       fetch_req_o.start_hi = alloc_start_hi_i;
       fetch_req_o.restart  = alloc_restart_i;
@@ -197,15 +234,16 @@ module dif_ftq
   // Prefetch request ahead of the fetch pointer
   assign prefetch_req_valid_o = ahead_q < count_q;
   assign prefetch_req_o.ftq_idx = prefetch_ptr_q;
-  assign prefetch_req_o.start = pred_q[prefetch_ptr_q].start;
-  assign prefetch_req_o.start_hi = start_hi_q[prefetch_ptr_q];
-  assign prefetch_req_o.restart = restart_q[prefetch_ptr_q];
+  assign prefetch_req_o.start = prefetch_start;
+  assign prefetch_req_o.start_hi = in_ring(prefetch_ptr_q) ? start_hi_q[prefetch_ptr_q] : '0;
+  assign prefetch_req_o.restart = in_ring(prefetch_ptr_q) && restart_q[prefetch_ptr_q];
   assign prefetch_fire = prefetch_req_valid_o && prefetch_req_ready_i;
 
   // Update counts, then retire the head
   always_comb begin
-    count_next = cut ? keep : count_q + CountW'(alloc_fire);
-    sent_next  = sent_q + CountW'(fetch_fire);
+    count_next = cut ? keep + CountW'(cut_override && alloc_fire) : count_q + CountW'(alloc_fire);
+    sent_base  = (sent_q > count_cut) ? count_cut : sent_q;
+    sent_next  = sent_base + CountW'(fetch_fire);
     if (sent_next > count_next) begin
       sent_next = count_next;
     end
@@ -233,8 +271,10 @@ module dif_ftq
     end
 
     tail_d = tail_q;
-    if (cut) begin
-      tail_d = free_named ? win_i.ftq_idx : ftq_next(win_i.ftq_idx);
+    if (cut_override) begin
+      tail_d = alloc_fire ? win_next2 : win_next;
+    end else if (cut) begin
+      tail_d = free_named ? win_i.ftq_idx : win_next;
     end else if (alloc_fire) begin
       tail_d = ftq_next(tail_q);
     end
@@ -263,8 +303,8 @@ module dif_ftq
 
   // Pointers without a winner
   always_comb begin
-    alloc_quiet    = alloc_valid_i && alloc_ready_o;
-    fetch_quiet    = fetch_req_valid_o && fetch_req_ready_i && (from_queue || alloc_quiet);
+    alloc_quiet    = alloc_valid_i && alloc_ready_quiet;
+    fetch_quiet    = fetch_req_valid_o && fetch_req_ready_i && ((sent_q < count_q) || alloc_quiet);
     count_quiet    = count_q + CountW'(alloc_quiet);
     sent_inc_quiet = sent_q + CountW'(fetch_quiet);
     sent_quiet     = (sent_inc_quiet > count_quiet) ? count_quiet : sent_inc_quiet;
@@ -292,27 +332,30 @@ module dif_ftq
   // Pointers after a winner, which always places the prefetch pointer right
   // after the fetch pointer
   logic                 fetch_won;
+  logic                 bypass_won;
   logic [   CountW-1:0] sent_inc_won;
   logic                 past_keep;
   logic                 sent_won_zero;
-  logic [FTQ_IDX_W-1:0] win_next;
   logic [FTQ_IDX_W-1:0] fetch_ptr_won;
   logic [FTQ_IDX_W-1:0] fetch_next_won;
 
   always_comb begin
     fetch_won = fetch_req_valid_o && fetch_req_ready_i && from_queue;
-    sent_inc_won = sent_q + CountW'(fetch_won);
+    bypass_won = fetch_fire && !from_queue;
+    sent_inc_won = sent_base + CountW'(fetch_fire);
     past_keep = free_named ? (sent_inc_won > CountW'(win_age)) :
                              (sent_inc_won > CountW'(win_age) + 1'b1);
     sent_won_zero = cut ? (sent_inc_won == '0 || (free_named && win_age == '0)) :
                           (sent_inc_won == '0 || count_q == '0);
-    win_next = ftq_next(win_i.ftq_idx);
 
     fetch_ptr_won = fetch_won ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
     fetch_next_won = fetch_won ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
-    if (cut && past_keep) begin
+    if (cut_override && !from_queue) begin
+      fetch_ptr_won  = bypass_won ? win_next2 : win_next;
+      fetch_next_won = bypass_won ? ftq_next(win_next2) : win_next2;
+    end else if (cut && !cut_override && past_keep) begin
       fetch_ptr_won  = free_named ? win_i.ftq_idx : win_next;
-      fetch_next_won = free_named ? win_next : ftq_next(win_next);
+      fetch_next_won = free_named ? win_next : win_next2;
     end
     if (commit_fire_o && sent_won_zero) begin
       fetch_ptr_won  = head_d;
@@ -344,27 +387,26 @@ module dif_ftq
     end
   end
 
-  // Keep per-entry state. The free entry at the tail is written every cycle,
-  // so only its held bit waits for the allocation decision, which comes late
-  // from P2.
+  // Keep per-entry state. The free entry at the allocation index is written
+  // every cycle, so only its held bit waits for the allocation decision.
   for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
     logic fill;
     logic allocate;
-    logic flushed;
     logic committed;
 
-    assign fill      = (tail_q == FTQ_IDX_W'(entry)) && !held_q[entry];
-    assign allocate  = alloc_fire && (tail_q == FTQ_IDX_W'(entry));
+    assign flushed[entry] = cut && (CountW'(ftq_age(FTQ_IDX_W'(entry), head_q)) >= keep);
+    assign fill = (alloc_idx_o == FTQ_IDX_W'(entry)) && (!held_q[entry] || flushed[entry]);
+    assign allocate = alloc_fire && (alloc_idx_o == FTQ_IDX_W'(entry));
     assign committed = commit_fire_o && (head_q == FTQ_IDX_W'(entry));
-    assign flushed   = cut && (CountW'(ftq_age(FTQ_IDX_W'(entry), head_q)) >= keep);
 
-    // Track ownership
+    // Track ownership. An entry that an override frees can be allocated
+    // again in the same cycle.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         held_q[entry] <= 1'b0;
       end else if (allocate) begin
         held_q[entry] <= 1'b1;
-      end else if (committed || flushed) begin
+      end else if (committed || flushed[entry]) begin
         held_q[entry] <= 1'b0;
       end
     end
@@ -389,7 +431,7 @@ module dif_ftq
       end
     end
 
-    // Write the prediction at the tail, then by the winner or P2
+    // Write the prediction at the allocation index, then by the winner or P2
     always_ff @(posedge clk_i) begin
       if (fill) begin
         pred_q[entry]     <= alloc_pred_i;
@@ -402,25 +444,43 @@ module dif_ftq
         pred_q[entry] <= p2_pred_i;
       end
     end
-
-    // Store predecode information
-    always_ff @(posedge clk_i) begin
-      if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
-        pd_info_q[entry] <= pd_info_i;
-      end
-    end
   end
 
   // Final prediction read, marked final in the P3 cycle itself
-  assign final_rd_o.valid = (final_rd_idx_i < FTQ_IDX_W'(FTQ_ENTRIES)) && held_q[final_rd_idx_i];
-  assign final_rd_o.final_pred = final_q[final_rd_idx_i] ||
-                                 (final_set_i && (final_idx_i == final_rd_idx_i));
-  assign final_rd_o.pred = pred_q[final_rd_idx_i];
+  always_comb begin
+    final_rd_o = '0;
+    if (in_ring(final_rd_idx_i)) begin
+      final_rd_o.valid = held_q[final_rd_idx_i];
+      final_rd_o.final_pred = final_q[final_rd_idx_i] ||
+                              (final_set_i && (final_idx_i == final_rd_idx_i));
+      final_rd_o.pred = pred_q[final_rd_idx_i];
+    end
+  end
 
-  // Prediction metadata for training
+  // History checkpoints, written with the allocation
+  dif_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(hist_ckpt_t))
+  ) u_ckpt (
+      .clk_i    (clk_i),
+      .rd_en_i  (in_ring(ckpt_rd_idx_i)),
+      .rd_addr_i(ckpt_rd_idx_i),
+      .rd_data_o(ckpt_rd_o),
+      .wr_en_i  (alloc_fire),
+      .wr_addr_i(alloc_idx_o),
+      .wr_data_i(alloc_ckpt_i),
+      .wr_mask_i('1)
+  );
+
+  // Prediction metadata and predecode information for training, both read
+  // in the commit cycle
   logic                       retire_valid_q;
   logic       [FTQ_IDX_W-1:0] retire_idx_q;
   pred_meta_t                 retire_meta;
+  pd_info_t                   retire_pd_info;
+  logic                       pd_info_write;
+
+  assign pd_info_write = pd_info_valid_i && (in_ring(pd_info_idx_i) ? held_q[pd_info_idx_i] : 1'b0);
 
   dif_ram_1r1w #(
       .DEPTH(FTQ_ENTRIES),
@@ -436,6 +496,20 @@ module dif_ftq
       .wr_mask_i('1)
   );
 
+  dif_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(pd_info_t))
+  ) u_pd_info (
+      .clk_i    (clk_i),
+      .rd_en_i  (commit_fire_o),
+      .rd_addr_i(commit_idx_i),
+      .rd_data_o(retire_pd_info),
+      .wr_en_i  (pd_info_write),
+      .wr_addr_i(pd_info_idx_i),
+      .wr_data_i(pd_info_i),
+      .wr_mask_i('1)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_valid_q <= 1'b0;
@@ -448,21 +522,23 @@ module dif_ftq
     end
   end
 
-  // The entry is read a cycle after its commit. Only a full wrap can reuse it,
-  // and that allocation writes at the end of this cycle.
-  assign retire_valid_o    = retire_valid_q;
-  assign retire_o.start    = pred_q[retire_idx_q].start;
-  assign retire_o.pd_valid = pd_valid_q[retire_idx_q];
-  assign retire_o.pd_info  = pd_info_q[retire_idx_q];
-  assign retire_o.meta     = retire_meta;
+  // The flops of the entry are read a cycle after its commit. Only a full wrap
+  // can reuse the entry, and that allocation writes at the end of this cycle.
+  assign retire_valid_o = retire_valid_q;
+  assign retire_o.start = in_ring(retire_idx_q) ? pred_q[retire_idx_q].start : '0;
+  assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
+  assign retire_o.pd_info = retire_pd_info;
+  assign retire_o.meta = retire_meta;
 
   // Occupancy
-  assign head_o            = head_q;
-  assign count_o           = count_q;
-  assign held_o            = held_q;
+  assign head_o = head_q;
+  assign count_o = count_q;
+  assign held_o = held_q;
 
   // Every entry allocated free, then committed or flushed exactly once
-  `DIF_ASSERT(AllocFree_A, alloc_fire |-> !held_q[tail_q], clk_i, rst_ni)
+  `DIF_ASSERT(AllocFree_A,
+              alloc_fire |-> !held_q[alloc_idx_o] || (cut_override && flushed[alloc_idx_o]), clk_i,
+              rst_ni)
   `DIF_ASSERT(CommitHeld_A, commit_fire_o |-> held_q[commit_idx_i], clk_i, rst_ni)
   `DIF_ASSERT(CountMatchesHeld_A, count_q == CountW'($countones(held_q)), clk_i, rst_ni)
   `DIF_ASSERT(HeadHeld_A, (count_q != '0) |-> held_q[head_q], clk_i, rst_ni)
@@ -470,21 +546,24 @@ module dif_ftq
   `DIF_ASSERT(SentInRange_A, sent_q <= count_q && ahead_q > sent_q, clk_i, rst_ni)
   `DIF_ASSERT(FetchPtrMatches_A, fetch_ptr_q == ftq_add(head_q, sent_q), clk_i, rst_ni)
   `DIF_ASSERT(PrefetchPtrMatches_A, prefetch_ptr_q == ftq_add(head_q, ahead_q), clk_i, rst_ni)
-  `DIF_ASSERT(NoAllocOnCut_A, !(cut && alloc_fire), clk_i, rst_ni)
+  `DIF_ASSERT(NoAllocOnCut_A, !(cut && !cut_override && alloc_fire), clk_i, rst_ni)
+  `DIF_ASSERT(OverrideFreesOne_A, cut_override |-> count_q - keep <= CountW'(1), clk_i, rst_ni)
 
   // Protocol errors at the ports, ignored by the logic
   `DIF_ASSERT(CommitOldest_A, commit_valid_i |-> commit_fire_o, clk_i, rst_ni)
   `DIF_ASSERT(PdInfoHeld_A, pd_info_valid_i |-> held_q[pd_info_idx_i], clk_i, rst_ni)
   `DIF_ASSERT(WinHeld_A, cut |-> held_q[win_i.ftq_idx], clk_i, rst_ni)
-  `DIF_ASSERT(OverrideYoungest_A,
-              win_i.valid && (win_i.src == RSRC_P2) |-> win_i.ftq_idx == youngest, clk_i, rst_ni)
+  `DIF_ASSERT(
+      OverrideYoung_A,
+      win_i.valid && (win_i.src == RSRC_P2) && (count_q != '0) |-> (win_i.ftq_idx == youngest) || ((count_q > CountW'(1)) && (win_next == youngest)),
+      clk_i, rst_ni)
   `DIF_ASSERT(P2WriteHeld_A, p2_write_i |-> held_q[p2_idx_i], clk_i, rst_ni)
 
   // Requests hold until taken or cut
   `DIF_ASSERT(FetchReqKnown_A, !$isunknown(fetch_req_valid_o), clk_i, rst_ni)
   `DIF_ASSERT(
       FetchReqHeld_A,
-      fetch_req_valid_o && !fetch_req_ready_i && !win_i.valid && !commit_fire_o |=> fetch_req_valid_o,
+      fetch_req_valid_o && !fetch_req_ready_i && !win_i.valid && !commit_fire_o |=> fetch_req_valid_o || win_i.valid,
       clk_i, rst_ni)
   `DIF_ASSERT(PrefetchBehindTail_A, prefetch_req_valid_o |-> held_q[prefetch_ptr_q], clk_i, rst_ni)
 

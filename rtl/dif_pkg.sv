@@ -819,7 +819,7 @@ package dif_pkg;
   // Block prediction from a BTB entry and the directions of its conditional slots
   function automatic block_pred_t btb_predict(logic [VADDR_W-1:0] start, logic hit,
                                               btb_entry_t entry, logic [SLOTS-1:0] cond_taken,
-                                              btb_src_e src, dir_src_e cond_src);
+                                              btb_src_e src, dir_src_e [SLOTS-1:0] cond_src);
     block_pred_t pred;
     logic        ended;
     pred         = '0;
@@ -843,7 +843,7 @@ package dif_pkg;
         pred.slots[slot].rvc    = entry.slots[slot].rvc;
         if (entry.slots[slot].kind == BR_COND) begin
           pred.slots[slot].taken = cond_taken[slot];
-          pred.dir_src[slot]     = cond_src;
+          pred.dir_src[slot]     = cond_src[slot];
         end else begin
           pred.slots[slot].taken = 1'b1;
         end

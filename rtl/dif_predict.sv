@@ -84,6 +84,15 @@ module dif_predict
   logic                           sweep_last;
   logic         [   T0_ROW_W-1:0] sweep_row;
 
+  // History
+  logic                           p1_fire;
+  hist_update_t                   p1_update;
+  hist_ckpt_t                     hist_ckpt;
+  logic         [  FTQ_IDX_W-1:0] ckpt_rd_idx;
+  hist_ckpt_t                     ckpt_rd;
+  logic                           repair;
+  hist_update_t                   repair_update;
+
   // FTQ
   logic                           alloc_valid;
   logic                           alloc_restart;
@@ -105,6 +114,7 @@ module dif_predict
   logic                           commit_fire;
   logic                           retire_valid;
   ftq_retire_t                    retire;
+  block_pred_t                    redirect_pred;
 
   // Pipeline outputs
   perf_events_t                   bpu_events;
@@ -126,6 +136,11 @@ module dif_predict
       .t0_rd_en_o         (t0_rd_en),
       .t0_rd_row_o        (t0_rd_row),
       .t0_ctr_i           (t0_ctr),
+      .p1_fire_o          (p1_fire),
+      .p1_update_o        (p1_update),
+      .ckpt_rd_idx_o      (ckpt_rd_idx),
+      .repair_o           (repair),
+      .repair_update_o    (repair_update),
       .alloc_valid_o      (alloc_valid),
       .alloc_restart_o    (alloc_restart),
       .alloc_start_hi_o   (alloc_start_hi),
@@ -145,6 +160,7 @@ module dif_predict
       .redirect_valid_i   (redirect_valid_i),
       .redirect_ready_i   (redirect_ready_o),
       .redirect_i         (redirect_i),
+      .redirect_pred_i    (redirect_pred),
       .pd_redirect_valid_i(pd_redirect_valid_i),
       .pd_redirect_i      (pd_redirect_i),
       .win_o              (win),
@@ -160,8 +176,11 @@ module dif_predict
       .alloc_restart_i     (alloc_restart),
       .alloc_start_hi_i    (alloc_start_hi),
       .alloc_pred_i        (alloc_pred),
+      .alloc_ckpt_i        (hist_ckpt),
       .alloc_ready_o       (alloc_ready),
       .alloc_idx_o         (alloc_idx),
+      .ckpt_rd_idx_i       (ckpt_rd_idx),
+      .ckpt_rd_o           (ckpt_rd),
       .p2_write_i          (p2_write),
       .p2_idx_i            (p2_idx),
       .p2_pred_i           (p2_pred),
@@ -175,6 +194,7 @@ module dif_predict
       .pd_info_i           (pd_info_i),
       .redirect_idx_i      (redirect_i.ftq_idx),
       .redirect_ready_o    (redirect_ready_o),
+      .redirect_pred_o     (redirect_pred),
       .win_i               (win),
       .redirect_i          (redirect_i),
       .pd_pred_i           (pd_redirect_i.pred),
@@ -193,6 +213,17 @@ module dif_predict
       .head_o              (head),
       .count_o             (count),
       .held_o              (held)
+  );
+
+  dif_hist u_hist (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .repair_i       (repair),
+      .repair_ckpt_i  (ckpt_rd),
+      .repair_update_i(repair_update),
+      .p1_fire_i      (p1_fire),
+      .p1_update_i    (p1_update),
+      .ckpt_o         (hist_ckpt)
   );
 
   dif_bpu_train u_train (
@@ -272,6 +303,7 @@ module dif_predict
   // Trace
   always_comb begin
     trace_o             = bpu_trace;
+    trace_o.alloc_hist  = hist_ckpt;
     trace_o.train_valid = commit_fire;
     trace_o.train_idx   = commit_i.ftq_idx;
     trace_o.head        = head;
