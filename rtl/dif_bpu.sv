@@ -30,6 +30,13 @@ module dif_bpu
     output logic     [T0_ROW_W-1:0] t0_rd_row_o,
     input  t0_row_t                 t0_ctr_i,
 
+    // TAGE lookup in P1 and directions in P2
+    output logic                     tage_rd_en_o,
+    output logic       [VADDR_W-1:0] tage_rd_start_o,
+    input  logic       [  SLOTS-1:0] tage_taken_i,
+    input  dir_src_e   [  SLOTS-1:0] tage_dir_src_i,
+    input  tage_meta_t               tage_meta_i,
+
     // History update in P1 and repair after a winner
     output logic                         p1_fire_o,
     output hist_update_t                 p1_update_o,
@@ -136,8 +143,6 @@ module dif_bpu
   logic         [   L1_WAYS-1:0] way_hit;
   logic                          l1_hit;
   logic         [  L1_WAY_W-1:0] l1_way;
-  logic         [     SLOTS-1:0] cond_taken;
-  dir_src_e     [     SLOTS-1:0] cond_src;
   block_pred_t  [   L1_WAYS-1:0] way_pred;
   block_pred_t                   l0_pred;
   block_pred_t                   p2_pred;
@@ -153,6 +158,10 @@ module dif_bpu
   logic         [ FTQ_IDX_W-1:0] p3_idx_q;
   block_pred_t                   p3_pred_q;
   logic                          p3_kill;
+  dir_src_e     [     SLOTS-1:0] p3_alt_q;
+  logic         [     SLOTS-1:0] p3_alt_used_q;
+  dir_src_e     [     SLOTS-1:0] p2_alt;
+  logic         [     SLOTS-1:0] p2_alt_used;
 
   // Arbitration
   logic                          empty;
@@ -212,6 +221,8 @@ module dif_bpu
   assign l1_rd_set_o      = l1_set(p1_start);
   assign t0_rd_en_o       = p1_active;
   assign t0_rd_row_o      = t0_row(p1_start);
+  assign tage_rd_en_o     = p1_active;
+  assign tage_rd_start_o  = p1_start;
 
   // Allocate unless a winner other than an override takes the cycle
   assign alloc_valid_o    = p1_active;
@@ -222,7 +233,7 @@ module dif_bpu
   assign p1_fire_o        = p1_fire;
   assign p1_update_o      = hist_update_of(p1_pred);
 
-  // Compare L1 tags and read T0 directions in P2
+  // Compare L1 tags in P2
   always_comb begin
     l1_way = '0;
     for (int way = L1_WAYS - 1; way >= 0; way--) begin
@@ -235,20 +246,15 @@ module dif_bpu
 
   assign l1_hit = |way_hit;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_t0_dir
-    assign cond_taken[slot] = t0_ctr_i[slot][CTR_W-1];
-    assign cond_src[slot]   = DIR_BASE;
-  end
-
   // Predict from every way and from L0 in parallel, then select
   for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_pred
     assign way_pred[way] = btb_predict(
-        p2_start_q, 1'b1, l1_lines_i[way].entry, cond_taken, SRC_L1, cond_src
+        p2_start_q, 1'b1, l1_lines_i[way].entry, tage_taken_i, SRC_L1, tage_dir_src_i
     );
   end
 
   assign l0_pred = btb_predict(
-      p2_start_q, p2_l0_hit_q, p2_l0_entry_q, cond_taken, SRC_L0, cond_src
+      p2_start_q, p2_l0_hit_q, p2_l0_entry_q, tage_taken_i, SRC_L0, tage_dir_src_i
   );
 
   always_comb begin
@@ -284,7 +290,15 @@ module dif_bpu
   assign p2_meta_o.entry = p2_entry;
   assign p2_meta_o.t0_ctr = t0_ctr_i;
   assign p2_meta_o.slots = p2_pred.slots;
-  assign p2_meta_o.tage = '0;
+  assign p2_meta_o.tage = tage_meta_i;
+
+  // Keep altpred of the conditional slots for the trace
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alt
+    logic conditional;
+    assign conditional = p2_pred.slots[slot].valid && (p2_pred.slots[slot].kind == BR_COND);
+    assign p2_alt[slot] = conditional ? tage_meta_i.slots[slot].alt : DIR_NONE;
+    assign p2_alt_used[slot] = conditional && tage_meta_i.slots[slot].alt_used;
+  end
 
   // Make the P2 prediction final in P3. The FTQ mark does not wait for the
   // arbiter, because a block freed in this cycle leaves delivery by the same
@@ -319,8 +333,10 @@ module dif_bpu
       p2_tag_q       <= l1_tag(p1_start);
     end
     if (p2_write_o) begin
-      p3_idx_q  <= p2_idx_q;
-      p3_pred_q <= p2_pred;
+      p3_idx_q      <= p2_idx_q;
+      p3_pred_q     <= p2_pred;
+      p3_alt_q      <= p2_alt;
+      p3_alt_used_q <= p2_alt_used;
     end
     if (p2_override) begin
       override_idx_q    <= p2_idx_q;
@@ -447,6 +463,8 @@ module dif_bpu
     trace_o.final_valid     = p3_valid_q && !p3_kill;
     trace_o.final_idx       = p3_idx_q;
     trace_o.final_pred      = p3_pred_q;
+    trace_o.final_alt       = p3_alt_q;
+    trace_o.final_alt_used  = p3_alt_used_q;
     trace_o.redirect_valid  = win_o.valid;
     trace_o.redirect_src    = win_o.src;
     trace_o.redirect_idx    = win_o.ftq_idx;

@@ -35,6 +35,9 @@ module dif_bpu_train
     output logic    [   SLOTS-1:0] t0_wr_mask_o,
     output t0_row_t                t0_wr_ctr_o,
 
+    // Committed block handed to TAGE training
+    output tage_train_t tage_train_o,
+
     // Reset sweep
     output logic                sweep_busy_o,
     output logic                sweep_last_o,
@@ -225,12 +228,16 @@ module dif_bpu_train
   end
 
   // Move counters that the prediction used, set the others weakly
+  logic [SLOTS-1:0] predicted;
+
   always_comb begin
     new_ctr = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       cond[slot] = branch[slot] && (found[slot].kind == BR_COND);
-      if (retire_i.meta.slots[slot].valid && (retire_i.meta.slots[slot].kind == BR_COND) &&
-          (retire_i.meta.slots[slot].offset == found[slot].offset)) begin
+      predicted[slot] = retire_i.meta.slots[slot].valid &&
+                        (retire_i.meta.slots[slot].kind == BR_COND) &&
+                        (retire_i.meta.slots[slot].offset == found[slot].offset);
+      if (predicted[slot]) begin
         if (outcome[slot]) begin
           new_ctr[slot] = (old_ctr[slot] == CtrMax) ? CtrMax : old_ctr[slot] + 1'b1;
         end else begin
@@ -241,6 +248,14 @@ module dif_bpu_train
       end
     end
   end
+
+  // Hand the block to TAGE training. TAGE trains a conditional slot of the new
+  // entry that the final prediction had at the same index and offset.
+  assign tage_train_o.valid   = t2_valid_q;
+  assign tage_train_o.train   = cond & predicted;
+  assign tage_train_o.outcome = outcome;
+  assign tage_train_o.t0_ctr  = old_ctr;
+  assign tage_train_o.meta    = retire_i.meta.tage;
 
   // Work out the L0 entry and its P1 prediction
   // The L0 entry keeps only the fields that P1 cannot rebuild cheaply.

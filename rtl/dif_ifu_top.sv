@@ -4,7 +4,9 @@
 
 module dif_ifu_top
   import dif_pkg::*;
-(
+#(
+  parameter int unsigned U_RESET_PERIOD = U_RESET_PERIOD_DEFAULT
+) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
@@ -83,7 +85,9 @@ module dif_ifu_top
   assign redirect_accept = redirect_valid_i && redirect_ready_o;
 
   // Prediction, FTQ and training
-  dif_predict u_predict (
+  dif_predict #(
+    .U_RESET_PERIOD(U_RESET_PERIOD)
+  ) u_predict (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .hart_id_i           (hart_id_i),

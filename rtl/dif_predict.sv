@@ -4,7 +4,9 @@
 
 module dif_predict
   import dif_pkg::*;
-(
+#(
+    parameter int unsigned U_RESET_PERIOD = U_RESET_PERIOD_DEFAULT
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -43,82 +45,91 @@ module dif_predict
     output trace_t       trace_o
 );
 
-  // The hart ID is kept for the allocation LFSR seed of the tagged tables,
-  // which this build does not contain.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [XLEN-1:0] hart_id_unused;
-  assign hart_id_unused = hart_id_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // L0 BTB
-  logic         [    VADDR_W-1:0] l0_start;
-  logic                           l0_hit;
-  l0_entry_t                      l0_entry;
-  logic                           l0_wr_valid;
-  l0_entry_t                      l0_wr_entry;
+  logic         [    VADDR_W-1:0]      l0_start;
+  logic                                l0_hit;
+  l0_entry_t                           l0_entry;
+  logic                                l0_wr_valid;
+  l0_entry_t                           l0_wr_entry;
 
   // L1 BTB
-  logic                           l1_rd_en;
-  logic         [   L1_SET_W-1:0] l1_rd_set;
-  l1_line_t     [    L1_WAYS-1:0] l1_lines;
-  logic         [    L1_WAYS-1:0] l1_valid;
-  logic                           l1_wr_valid;
-  logic         [   L1_SET_W-1:0] l1_wr_set;
-  l1_line_t                       l1_wr_line;
-  logic                           l1_wr_way_known;
-  logic         [   L1_WAY_W-1:0] l1_wr_way;
-  logic         [   L1_WAY_W-1:0] l1_wr_way_chosen;
-  logic                           l1_sweep;
+  logic                                l1_rd_en;
+  logic         [   L1_SET_W-1:0]      l1_rd_set;
+  l1_line_t     [    L1_WAYS-1:0]      l1_lines;
+  logic         [    L1_WAYS-1:0]      l1_valid;
+  logic                                l1_wr_valid;
+  logic         [   L1_SET_W-1:0]      l1_wr_set;
+  l1_line_t                            l1_wr_line;
+  logic                                l1_wr_way_known;
+  logic         [   L1_WAY_W-1:0]      l1_wr_way;
+  logic         [   L1_WAY_W-1:0]      l1_wr_way_chosen;
+  logic                                l1_sweep;
 
   // T0
-  logic                           t0_rd_en;
-  logic         [   T0_ROW_W-1:0] t0_rd_row;
-  t0_row_t                        t0_ctr;
-  logic                           t0_wr_valid;
-  logic         [   T0_ROW_W-1:0] t0_wr_row;
-  logic         [      SLOTS-1:0] t0_wr_mask;
-  t0_row_t                        t0_wr_ctr;
+  logic                                t0_rd_en;
+  logic         [   T0_ROW_W-1:0]      t0_rd_row;
+  t0_row_t                             t0_ctr;
+  logic                                t0_wr_valid;
+  logic         [   T0_ROW_W-1:0]      t0_wr_row;
+  logic         [      SLOTS-1:0]      t0_wr_mask;
+  t0_row_t                             t0_wr_ctr;
+
+  // TAGE
+  logic                                tage_rd_en;
+  logic         [    VADDR_W-1:0]      tage_rd_start;
+  logic         [      SLOTS-1:0]      tage_taken;
+  dir_src_e     [      SLOTS-1:0]      tage_dir_src;
+  tage_meta_t                          tage_meta;
+  tage_write_t  [TAGE_TABLES-1:0]      tage_wr;
+  logic                                tage_u_reset;
+  logic                                tage_epoch;
+  logic         [  USE_ALT_W-1:0]      tage_use_alt;
+  tage_train_t                         tage_train;
+  logic         [      SLOTS-1:0][3:0] tage_alloc;
+  logic         [      SLOTS-1:0]      tage_decay;
+  logic                                tage_train_valid;
+  logic                                tage_sweep;
 
   // Sweep
-  logic                           sweep_busy;
-  logic                           sweep_last;
-  logic         [   T0_ROW_W-1:0] sweep_row;
+  logic                                sweep_busy;
+  logic                                sweep_last;
+  logic         [   T0_ROW_W-1:0]      sweep_row;
 
   // History
-  logic                           p1_fire;
-  hist_update_t                   p1_update;
-  hist_ckpt_t                     hist_ckpt;
-  logic         [  FTQ_IDX_W-1:0] ckpt_rd_idx;
-  hist_ckpt_t                     ckpt_rd;
-  logic                           repair;
-  hist_update_t                   repair_update;
+  logic                                p1_fire;
+  hist_update_t                        p1_update;
+  hist_ckpt_t                          hist_ckpt;
+  logic         [  FTQ_IDX_W-1:0]      ckpt_rd_idx;
+  hist_ckpt_t                          ckpt_rd;
+  logic                                repair;
+  hist_update_t                        repair_update;
 
   // FTQ
-  logic                           alloc_valid;
-  logic                           alloc_restart;
-  logic         [ VADDR_HI_W-1:0] alloc_start_hi;
-  block_pred_t                    alloc_pred;
-  logic                           alloc_ready;
-  logic         [  FTQ_IDX_W-1:0] alloc_idx;
-  logic                           p2_write;
-  logic         [  FTQ_IDX_W-1:0] p2_idx;
-  block_pred_t                    p2_pred;
-  pred_meta_t                     p2_meta;
-  logic                           final_set;
-  logic         [  FTQ_IDX_W-1:0] final_idx;
-  logic         [  FTQ_IDX_W-1:0] head;
-  logic         [    FTQ_IDX_W:0] count;
-  logic         [FTQ_ENTRIES-1:0] held;
-  logic         [    FTQ_IDX_W:0] keep;
-  win_t                           win;
-  logic                           commit_fire;
-  logic                           retire_valid;
-  ftq_retire_t                    retire;
-  block_pred_t                    redirect_pred;
+  logic                                alloc_valid;
+  logic                                alloc_restart;
+  logic         [ VADDR_HI_W-1:0]      alloc_start_hi;
+  block_pred_t                         alloc_pred;
+  logic                                alloc_ready;
+  logic         [  FTQ_IDX_W-1:0]      alloc_idx;
+  logic                                p2_write;
+  logic         [  FTQ_IDX_W-1:0]      p2_idx;
+  block_pred_t                         p2_pred;
+  pred_meta_t                          p2_meta;
+  logic                                final_set;
+  logic         [  FTQ_IDX_W-1:0]      final_idx;
+  logic         [  FTQ_IDX_W-1:0]      head;
+  logic         [    FTQ_IDX_W:0]      count;
+  logic         [FTQ_ENTRIES-1:0]      held;
+  logic         [    FTQ_IDX_W:0]      keep;
+  win_t                                win;
+  logic                                commit_fire;
+  logic                                retire_valid;
+  ftq_retire_t                         retire;
+  block_pred_t                         redirect_pred;
 
   // Pipeline outputs
-  perf_events_t                   bpu_events;
-  trace_t                         bpu_trace;
+  perf_events_t                        bpu_events;
+  trace_t                              bpu_trace;
 
   dif_bpu u_bpu (
       .clk_i              (clk_i),
@@ -136,6 +147,11 @@ module dif_predict
       .t0_rd_en_o         (t0_rd_en),
       .t0_rd_row_o        (t0_rd_row),
       .t0_ctr_i           (t0_ctr),
+      .tage_rd_en_o       (tage_rd_en),
+      .tage_rd_start_o    (tage_rd_start),
+      .tage_taken_i       (tage_taken),
+      .tage_dir_src_i     (tage_dir_src),
+      .tage_meta_i        (tage_meta),
       .p1_fire_o          (p1_fire),
       .p1_update_o        (p1_update),
       .ckpt_rd_idx_o      (ckpt_rd_idx),
@@ -245,6 +261,7 @@ module dif_predict
       .t0_wr_row_o      (t0_wr_row),
       .t0_wr_mask_o     (t0_wr_mask),
       .t0_wr_ctr_o      (t0_wr_ctr),
+      .tage_train_o     (tage_train),
       .sweep_busy_o     (sweep_busy),
       .sweep_last_o     (sweep_last),
       .l1_sweep_o       (l1_sweep),
@@ -292,6 +309,44 @@ module dif_predict
       .sweep_row_i(sweep_row)
   );
 
+  // The tagged tables have fewer rows than the sweep runs.
+  assign tage_sweep = sweep_busy && (sweep_row < T0_ROW_W'(TAGE_ROWS));
+
+  dif_tage u_tage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (tage_rd_en),
+      .rd_start_i  (tage_rd_start),
+      .rd_hist_i   (hist_ckpt),
+      .epoch_i     (tage_epoch),
+      .use_alt_i   (tage_use_alt),
+      .t0_ctr_i    (t0_ctr),
+      .p2_taken_o  (tage_taken),
+      .p2_dir_src_o(tage_dir_src),
+      .p2_meta_o   (tage_meta),
+      .wr_i        (tage_wr),
+      .u_reset_i   (tage_u_reset),
+      .sweep_i     (tage_sweep),
+      .sweep_row_i (sweep_row[TAGE_ROW_W-1:0])
+  );
+
+  dif_tage_train #(
+      .U_RESET_PERIOD(U_RESET_PERIOD)
+  ) u_tage_train (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_id_i    (hart_id_i),
+      .sweep_i      (sweep_busy),
+      .train_i      (tage_train),
+      .wr_o         (tage_wr),
+      .u_reset_o    (tage_u_reset),
+      .epoch_o      (tage_epoch),
+      .use_alt_o    (tage_use_alt),
+      .alloc_o      (tage_alloc),
+      .decay_o      (tage_decay),
+      .train_valid_o(tage_train_valid)
+  );
+
   assign ftq_head_o = head;
 
   // Events
@@ -302,12 +357,16 @@ module dif_predict
 
   // Trace
   always_comb begin
-    trace_o             = bpu_trace;
-    trace_o.alloc_hist  = hist_ckpt;
-    trace_o.train_valid = commit_fire;
-    trace_o.train_idx   = commit_i.ftq_idx;
-    trace_o.head        = head;
-    trace_o.sweep_busy  = sweep_busy;
+    trace_o                  = bpu_trace;
+    trace_o.alloc_hist       = hist_ckpt;
+    trace_o.train_tage_valid = tage_train_valid;
+    trace_o.train_alloc      = tage_alloc;
+    trace_o.train_decay      = tage_decay;
+    trace_o.u_reset          = tage_u_reset;
+    trace_o.train_valid      = commit_fire;
+    trace_o.train_idx        = commit_i.ftq_idx;
+    trace_o.head             = head;
+    trace_o.sweep_busy       = sweep_busy;
   end
 
   `DIF_ASSERT_KNOWN(RedirectReadyKnown_A, redirect_ready_o, clk_i, rst_ni)
