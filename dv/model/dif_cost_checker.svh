@@ -376,8 +376,9 @@ class dif_cost_checker;
       end
     end
 
-    // P1 of the target one cycle after the redirect
+    // P1 of the target one cycle after the redirect, unless a newer winner cancels it
     if (backend.in_sweep) return;
+    if (tr.redirect_valid && tr.redirect_src != RSRC_P2) return;
     if (!(tr.alloc_valid && tr.alloc_pred.start == backend.target))
       fail(cycle, $sformatf("back-end redirect at cycle %0d: target %h not in P1 at cycle %0d",
                             backend.start, backend.target, cycle));

@@ -118,7 +118,7 @@ package dif_model_pkg;
   typedef struct {
     bit valid;
     int row;
-    bit epoch;
+    bit stale;
     bit ctr_we[SLOTS];
     bit tag_we[SLOTS];
     bit u_we[SLOTS];

@@ -676,7 +676,7 @@ class dif_pred_model;
       // Cut after a direct jump or call that is not the taken slot
       if (decoded inside {BR_JUMP, BR_CALL} &&
           !(slot >= 0 && p.taken && e == final_end && p.slots[slot].kind == decoded)) begin
-        cut_taken(fixed, p, e, b.br_target[e]);
+        cut_taken(fixed, b, p, e);
         return 1;
       end
 
@@ -697,23 +697,30 @@ class dif_pred_model;
     return 0;
   endfunction
 
-  // Keep the conditional slots before the cut and end taken at offset e
-  static function automatic void cut_taken(ref block_pred_t fixed, input block_pred_t p,
-                                           input int e, input bit [VADDR_W-1:0] target);
+  // End taken at the jump in offset e, which takes the slot after the conditional slots before
+  // it. With two of those, the second has no slot left and adds no history.
+  static function automatic void cut_taken(ref block_pred_t fixed, input block_record_t b,
+                                           input block_pred_t p, input int e);
     int n;
     n = 0;
     for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
     fixed.dir_src = '0;
-    for (int i = 0; i < SLOTS; i++) begin
+    for (int i = 0; i < SLOTS && n < SLOTS - 1; i++) begin
       if (p.slots[i].valid && p.slots[i].kind == BR_COND && int'(p.slots[i].offset) < e) begin
         fixed.slots[n] = p.slots[i];
         fixed.slots[n].taken = 0;
+        fixed.dir_src[n] = p.dir_src[i];
         n++;
       end
     end
+    fixed.slots[n].valid = 1;
+    fixed.slots[n].kind = b.br_kind[e];
+    fixed.slots[n].offset = OFFSET_W'(e);
+    fixed.slots[n].rvc = b.br_rvc[e];
+    fixed.slots[n].taken = 1;
     fixed.end_offset = OFFSET_W'(e);
     fixed.taken = 1;
-    fixed.target = target;
+    fixed.target = b.br_target[e];
   endfunction
 
   // Drop one slot and run on to the taken slot, the next direct jump or call, or parcel 15
@@ -1399,7 +1406,7 @@ class dif_pred_model;
     for (int t = 0; t < TAGE_TABLES; t++) begin
       update.writes[t] = '{default: 0};
       update.writes[t].row = b.tage_row[t];
-      update.writes[t].epoch = epoch_train;
+      update.writes[t].stale = 0;
     end
     attempt = 0;
 
@@ -1418,14 +1425,14 @@ class dif_pred_model;
       p = r.provider;
       a = r.alt;
 
-      // Values read at prediction, then forwarded, then aged by the epoch
+      // Values read at prediction, then forwarded, then cleared by a later useful reset
       for (int k = 0; k < TAGE_TABLES; k++) begin
         int n;
         ctr[k] = r.ctr[k];
         n = forwarded_ctr(k, b.tage_row[k], s);
         if (n >= 0) ctr[k] = tage_forward[k][n].ctr[s];
         n = forwarded_u(k, b.tage_row[k], s);
-        if (n >= 0) u[k] = tage_forward[k][n].epoch == epoch_train ? tage_forward[k][n].u[s] : 0;
+        if (n >= 0) u[k] = tage_forward[k][n].stale ? 0 : tage_forward[k][n].u[s];
         else u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
       end
       alt_taken = a >= 0 ? ctr[a] >= 0 : t0_ctr[s] >= 2;
@@ -1445,7 +1452,7 @@ class dif_pred_model;
       end
 
       // Allocate above the provider on a wrong TAGE direction
-      if (r.taken != t && p < TAGE_TABLES - 1) begin
+      if (r.taken != t && p < int'(TAGE_TABLES) - 1) begin
         int candidates[$];
         attempt = 1;
         for (int k = p + 1; k < TAGE_TABLES; k++) if (u[k] == 0) candidates.push_back(k);
@@ -1494,6 +1501,10 @@ class dif_pred_model;
       update.u_reset = 1;
       epoch_train = !epoch_train;
       useful_resets++;
+
+      // Every buffered write goes stale, this update's own included
+      for (int t = 0; t < TAGE_TABLES; t++)
+        foreach (tage_forward[t][n]) tage_forward[t][n].stale = 1;
     end
     update.use_alt = use_alt_train;
     update.epoch = epoch_train;
