@@ -145,6 +145,7 @@ package dif_model_pkg;
     longint unsigned cycle;
     int              idx;
     block_pred_t     pred;
+    dir_src_e        provider[SLOTS];
     dir_src_e        alt[SLOTS];
     bit              alt_used[SLOTS];
   } dump_entry_t;

@@ -1643,8 +1643,9 @@ class dif_pred_model;
                      p.btb_src.name());
     for (int s = 0; s < SLOTS; s++) begin
       if (!listed_cond(p, s)) continue;
-      text = {text, $sformatf(" | slot%0d @%0d %s by %s alt %s%s", s, p.slots[s].offset,
-                              p.slots[s].taken ? "taken" : "not-taken", p.dir_src[s].name(),
+      text = {text, $sformatf(" | slot%0d @%0d %s by %s provider %s alt %s%s", s,
+                              p.slots[s].offset, p.slots[s].taken ? "taken" : "not-taken",
+                              p.dir_src[s].name(), table_src(b.tage[s].provider).name(),
                               table_src(b.tage[s].alt).name(),
                               b.tage[s].alt_used ? " used" : "")};
     end
@@ -1658,6 +1659,7 @@ class dif_pred_model;
     entry.idx = b.idx;
     entry.pred = b.final_seen;
     for (int s = 0; s < SLOTS; s++) begin
+      entry.provider[s] = table_src(b.tage[s].provider);
       entry.alt[s] = table_src(b.tage[s].alt);
       entry.alt_used[s] = b.tage[s].alt_used;
     end
@@ -1677,8 +1679,9 @@ class dif_pred_model;
                        p.btb_src.name());
       for (int s = 0; s < SLOTS; s++) begin
         if (!listed_cond(p, s)) continue;
-        text = {text, $sformatf(" | slot%0d @%0d %s by %s alt %s%s", s, p.slots[s].offset,
-                                p.slots[s].taken ? "taken" : "not-taken", p.dir_src[s].name(),
+        text = {text, $sformatf(" | slot%0d @%0d %s by %s provider %s alt %s%s", s,
+                                p.slots[s].offset, p.slots[s].taken ? "taken" : "not-taken",
+                                p.dir_src[s].name(), entry.provider[s].name(),
                                 entry.alt[s].name(), entry.alt_used[s] ? " used" : "")};
         if (entry.cycle + 2 == cycle && tr.train_tage_valid) begin
           if (tr.train_alloc[s] != 0) text = {text, $sformatf(" alloc T%0d", tr.train_alloc[s])};
