@@ -83,6 +83,8 @@ class dif_pred_model;
   longint unsigned tage_allocs[TAGE_TABLES];
   longint unsigned tage_decays;
   longint unsigned useful_resets;
+  longint unsigned epoch_u_cleared;
+  longint unsigned stale_u_cleared;
   longint unsigned mispredicts_by_src[5];
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
@@ -109,6 +111,8 @@ class dif_pred_model;
     tage_updates = 0;
     tage_decays = 0;
     useful_resets = 0;
+    epoch_u_cleared = 0;
+    stale_u_cleared = 0;
     foreach (repairs[i]) repairs[i] = 0;
     foreach (tage_allocs[i]) tage_allocs[i] = 0;
     foreach (mispredicts_by_src[i]) mispredicts_by_src[i] = 0;
@@ -1432,8 +1436,13 @@ class dif_pred_model;
         n = forwarded_ctr(k, b.tage_row[k], s);
         if (n >= 0) ctr[k] = tage_forward[k][n].ctr[s];
         n = forwarded_u(k, b.tage_row[k], s);
-        if (n >= 0) u[k] = tage_forward[k][n].stale ? 0 : tage_forward[k][n].u[s];
-        else u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
+        if (n >= 0) begin
+          u[k] = tage_forward[k][n].stale ? 0 : tage_forward[k][n].u[s];
+          if (tage_forward[k][n].stale && tage_forward[k][n].u[s] != 0) stale_u_cleared++;
+        end else begin
+          u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
+          if (b.tage_epoch != epoch_train && r.u[k] != 0) epoch_u_cleared++;
+        end
       end
       alt_taken = a >= 0 ? ctr[a] >= 0 : t0_ctr[s] >= 2;
 
@@ -1729,6 +1738,8 @@ class dif_pred_model;
              tage_updates, tage_allocs[0], tage_allocs[1], tage_allocs[2], tage_allocs[3],
              tage_allocs[4], tage_allocs[5], tage_allocs[6], tage_allocs[7], tage_decays,
              useful_resets);
+    $display("pred_model: nonzero useful counters cleared at training: %0d by the block epoch, %0d by a stale forwarded write",
+             epoch_u_cleared, stale_u_cleared);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
