@@ -387,15 +387,22 @@ module dif_ftq
     end
   end
 
-  // Keep per-entry state. The free entry at the allocation index is written
-  // every cycle, so only its held bit waits for the allocation decision.
+  // Keep per-entry state. The free entry at the tail is written every cycle,
+  // so only its held bit waits for the allocation decision. An override that
+  // names the block before the youngest frees the youngest and allocates it
+  // again, which is the only entry written while held.
+  logic refill_youngest;
+
+  assign refill_youngest = cut_override && (win_i.ftq_idx != youngest);
+
   for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
     logic fill;
     logic allocate;
     logic committed;
 
     assign flushed[entry] = cut && (CountW'(ftq_age(FTQ_IDX_W'(entry), head_q)) >= keep);
-    assign fill = (alloc_idx_o == FTQ_IDX_W'(entry)) && (!held_q[entry] || flushed[entry]);
+    assign fill = ((tail_q == FTQ_IDX_W'(entry)) && !held_q[entry]) ||
+                  (refill_youngest && (youngest == FTQ_IDX_W'(entry)));
     assign allocate = alloc_fire && (alloc_idx_o == FTQ_IDX_W'(entry));
     assign committed = commit_fire_o && (head_q == FTQ_IDX_W'(entry));
 
