@@ -48,7 +48,7 @@ help:
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
 	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
-	@echo "make formal                    FTQ ordering proofs at a reduced size"
+	@echo "make formal                    FTQ and history proofs at reduced sizes"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
@@ -251,27 +251,34 @@ run: $(RUN_DIR)/trace.txt $(VERILATOR_TB)
 
 # Formal proofs
 
-FORMAL_DIR   := $(BUILD)/formal
-FORMAL_SBY   := dv/formal/ftq.sby
-FORMAL_TASKS ?= prove induct cover prove4
+FORMAL_DIR         := $(BUILD)/formal
+FORMAL_TASKS       ?= prove induct cover prove4
+HIST_FORMAL_TASKS  ?= induct cover
+FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS))
+HIST_FORMAL_BITS   := $(shell sed -n '/ifdef DIF_HIST_FORMAL/,/else/ s/.*GHIST_BITS = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 
 # Run every task, and fail unless each one reports PASS
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
 	@failed=0; \
-	for task in $(FORMAL_TASKS); do \
-	  work=$(FORMAL_DIR)/ftq_$$task; start=$$(date +%s); \
-	  echo "formal: ftq $$task started"; \
-	  sby -f --prefix $(FORMAL_DIR)/ftq $(FORMAL_SBY) $$task > $(FORMAL_DIR)/ftq_$$task.log 2>&1 || true; \
+	for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; \
+	  work=$(FORMAL_DIR)/$${proof}_$$task; start=$$(date +%s); \
+	  echo "formal: $$proof $$task started"; \
+	  sby -f --prefix $(FORMAL_DIR)/$$proof dv/formal/$$proof.sby $$task > $$work.log 2>&1 || true; \
 	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null); status=$${status:-ERROR}; \
 	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null); \
 	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null); \
 	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null); \
 	  case "$$engine" in "abc pdr") depth=unbounded ;; *) depth=$${depth:-20} ;; esac; \
-	  size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
-	  size=$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)}; \
-	  echo "formal: ftq $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size entries)"; \
+	  if [ $$proof = ftq ]; then \
+	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
+	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
+	  else \
+	    size="$(HIST_FORMAL_BITS)-bit history buffer"; \
+	  fi; \
+	  echo "formal: $$proof $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size)"; \
 	  if [ "$$status" != PASS ]; then \
 	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample' $$work/logfile.txt 2>/dev/null | head -8 | sed 's/^/  /'; \
 	  fi; \

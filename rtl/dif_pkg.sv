@@ -502,13 +502,21 @@ package dif_pkg;
   // History, checkpoints and the tagged tables
   // ---------------------------------------------------------------------------
 
+  // History sizes, shrunk only by the formal build of the history manager
+`ifdef DIF_HIST_FORMAL
+  localparam int unsigned GHIST_BITS = 32;
+  localparam int unsigned HIST_LENGTHS = 3;
+  localparam int unsigned TAGE_ROW_W = 4;
+  localparam int unsigned TAGE_TAG_MAX_W = 7;
+`else
   localparam int unsigned GHIST_BITS = 2048;
-  localparam int unsigned GHIST_PTR_W = $clog2(GHIST_BITS);
-  localparam int unsigned PHIST_W = 16;
   localparam int unsigned HIST_LENGTHS = 8;
-  localparam int unsigned LEAVE_BITS = 4;
   localparam int unsigned TAGE_ROW_W = $clog2(TAGE_ROWS);
   localparam int unsigned TAGE_TAG_MAX_W = 11;
+`endif
+  localparam int unsigned GHIST_PTR_W = $clog2(GHIST_BITS);
+  localparam int unsigned PHIST_W = 16;
+  localparam int unsigned LEAVE_BITS = 4;
   localparam int unsigned TAGE_CTR_W = 3;
   localparam int unsigned TAGE_U_W = 2;
   localparam int unsigned USE_ALT_W = 4;
@@ -516,6 +524,24 @@ package dif_pkg;
   localparam int unsigned U_RESET_PERIOD_DEFAULT = 262144;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
 
+`ifdef DIF_HIST_FORMAL
+  // Reduced lengths and tag widths of the formal build
+  function automatic int unsigned hist_length(int unsigned i);
+    case (i)
+      0: return 6;
+      1: return 9;
+      default: return 13;
+    endcase
+  endfunction
+
+  function automatic int unsigned tage_tag_w(int unsigned i);
+    case (i)
+      0: return 7;
+      1: return 4;
+      default: return 5;
+    endcase
+  endfunction
+`else
   // History length of series entry i, shared by every history-indexed table
   function automatic int unsigned hist_length(int unsigned i);
     case (i)
@@ -539,6 +565,7 @@ package dif_pkg;
       default: return 11;
     endcase
   endfunction
+`endif
 
   // Path history bits hashed into the row of tagged table T(i+1)
   function automatic int unsigned tage_path_bits(int unsigned i);
