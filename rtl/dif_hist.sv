@@ -122,8 +122,7 @@ module dif_hist
     localparam int unsigned ShortOut = Length % (TagW - 1);
     localparam ptr_t HeadFirst = ptr_t'(GHIST_BITS - Length);
     localparam ptr_t HeadAfter = ptr_t'(GHIST_BITS - Length + LEAVE_BITS);
-    localparam ptr_t RepairFirst = ptr_t'(GHIST_BITS - Length + LEAVE_BITS);
-    localparam ptr_t RepairAfter = ptr_t'(GHIST_BITS - Length + 2 * LEAVE_BITS);
+    localparam int unsigned RepairFirst = (GHIST_BITS - Length + LEAVE_BITS) % GHIST_BITS;
 
     logic [LEAVE_BITS-1:0] head_window;
     // Only the two bits past the checkpoint's own leaving bits are used
@@ -139,10 +138,14 @@ module dif_hist
     // Read the buffer at the registered head
     assign head_window = read_window(ghist_q, head_q + HeadFirst, head_q + HeadAfter);
 
-    // Read the two bits past the checkpoint's leaving bits at the repaired head.
-    // Only ckpt_o.leave uses them, so the RAM-derived head never reaches the folds.
+    // Read the two bits past the checkpoint's leaving bits at the repaired head, from a copy
+    // of the buffer rotated by the constant offset so that no adder precedes the tree. Only
+    // ckpt_o.leave uses them, so the RAM-derived head never reaches the folds.
+    logic [GHIST_BITS-1:0] repair_view;
+
+    assign repair_view = GHIST_BITS'({ghist_q, ghist_q} >> RepairFirst);
     assign repair_window = read_window(
-        ghist_q, repair_ckpt_i.head + RepairFirst, repair_ckpt_i.head + RepairAfter
+        repair_view, repair_ckpt_i.head, repair_ckpt_i.head + ptr_t'(LEAVE_BITS)
     );
     assign repair_leave = {repair_window[MaxBits-1:0], repair_ckpt_i.leave[i]};
     assign checkpoint_leave = repair_count[1] ? repair_leave[LEAVE_BITS+1:2] :
