@@ -265,9 +265,9 @@ Tests
        of every cause and source, a winner right after a repair, and a
        winner that meets a P2 request (cover points).
    * - ``tage_useful_reset``
-     - Conditional branches alone and in pairs, 60% of them with random
-       outcomes, and loops, for 60,000 instructions at the test period of
-       1,024 updates.
+     - Conditional branches alone and in pairs, 80% of them with random
+       outcomes, and a few loops, for 120,000 instructions at the test
+       period of 1,024 updates.
      - At least four useful-counter resets. Allocation in a reset cycle,
        a write to one bank of a flagged row, and blocks predicted before a
        reset that train after it (cover points).

@@ -274,12 +274,13 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "tage_useful_reset": begin
-        instructions = 60000;
-        w_straight = 1;
+        instructions = 120000;
+        max_cycles = 400000;
+        w_straight = 0;
         w_cond = 3;
-        w_cond_pair = 5;
-        w_loop = 2;
-        random_cond_percent = 60;
+        w_cond_pair = 6;
+        w_loop = 1;
+        random_cond_percent = 80;
         min_u_resets = 4;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
