@@ -67,7 +67,8 @@ module dif_bpu
     // Redirects and the winner
     input  logic         redirect_valid_i,
     input  logic         redirect_ready_i,
-    // The pipeline needs neither the L0 tag nor the fence fields of a redirect.
+    // Repair uses only the slots and start bits of the named block, and the
+    // fence fields of a redirect are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_t    redirect_i,
     input  block_pred_t  redirect_pred_i,
@@ -138,6 +139,7 @@ module dif_bpu
   btb_entry_t                    p2_l0_entry_q;
   logic         [  L1_TAG_W-1:0] p2_tag_q;
   logic                          p2_kill;
+  hist_update_t                  p2_update;
   logic                          p2_differs;
   logic                          p2_override;
   logic         [   L1_WAYS-1:0] way_hit;
@@ -267,12 +269,11 @@ module dif_bpu
     end
   end
 
+  assign p2_update = hist_update_of(p2_pred);
   assign p2_differs = (p2_pred.end_offset != p2_p1_end_q) ||
                       (p2_pred.taken != p2_p1_taken_q) ||
                       (p2_pred.target != p2_p1_target_q) ||
-                      (hist_update_of(
-      p2_pred
-  ) != p2_p1_update_q);
+                      (p2_update != p2_p1_update_q);
 
   // Register the override for the next cycle. Any winner in this cycle frees
   // the P2 block, or is an override of the block before it, so the P2 block
@@ -423,7 +424,7 @@ module dif_bpu
       repair_update_d = hist_update_of(pd_redirect_i.pred);
     end else if (p2_override) begin
       repair_d        = 1'b1;
-      repair_update_d = hist_update_of(p2_pred);
+      repair_update_d = p2_update;
     end
   end
 
