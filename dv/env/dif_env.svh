@@ -92,6 +92,7 @@ class dif_env;
     pred.u_reset_period = u_reset_period;
     pred.dump = cfg.dump_ftq;
     cost = new(vif, mem);
+    cost.seed = cfg.seed;
     cover_monitor = new(vif);
     cover_monitor.pred = pred;
     return 1'b1;

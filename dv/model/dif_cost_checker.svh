@@ -11,6 +11,7 @@ class dif_cost_checker;
   dif_mem_pkg::dif_mem_image mem;
 
   int errors;
+  int unsigned seed;
   int max_messages = 40;
   int messages;
   bit verbose;
@@ -153,7 +154,7 @@ class dif_cost_checker;
 
   function void fail(longint unsigned cycle, string text);
     errors++;
-    if (messages < max_messages) $error("cost_checker cycle %0d: %s", cycle, text);
+    if (messages < max_messages) $error("cost_checker seed %0d cycle %0d: %s", seed, cycle, text);
     else if (messages == max_messages) $error("cost_checker: further failures counted only");
     messages++;
   endfunction
