@@ -275,9 +275,12 @@ Tests
      - A loop with one random branch and four copies of its outcome, run
        for 60 passes. Each copy lies 80, 170, 350 and 700 history bits
        after the branch before it, which is beyond the length of the table
-       below T5, T6, T7 and T8 in turn. Between them run loops of branches
-       with fixed outcomes, with more than five taken branches, so the path
-       history keeps no trace of the random outcome.
+       below T5, T6, T7 and T8 in turn. Between them run loops of a
+       never-taken branch and a back edge, with more than five taken
+       branches, so the path history keeps no trace of the random outcome.
+       Every branch and loop has a 32-byte window of its own, so that each
+       block holds at most two branches and adds the same history bits in
+       every pass.
      - T5 to T8 each provide a final prediction and take an allocation.
        After the first half of its runs, each copy mispredicts at most 10%
        of its remaining runs.
@@ -293,6 +296,13 @@ Tests
        and 300,000 random words.
      - Expansion and decoded fields against the decode model, and every
        micro-op operation decoded at least once.
+
+A window with a third branch after slot 1 is avoided on purpose. A block
+that ends at slot 1 trains an entry with end offset 15, because its
+predecode information stops at slot 1, and the block that then runs past
+slot 1 trains the end back to slot 1. The bits that such a block adds
+change from pass to pass with the timing of training, and the copies were
+never learned with that stimulus.
 
 The bound of ``tage_alloc`` follows from its stimulus. Each copy equals a
 random outcome, so a predictor without a table long enough to see the

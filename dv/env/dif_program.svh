@@ -246,77 +246,64 @@ class dif_program;
     return rule;
   endfunction
 
-  // Taken jump over one instruction, which moves the path history and starts a new block
-  function void emit_hop();
-    int over;
-    over = new_label();
-    emit_jump(over, 1'b1);
-    emit16(dif_isa::random_plain16());
-    place(over);
-    chain_length += 1;
+  // One conditional branch in a window of its own, followed by a jump to the end of the window.
+  // Both paths start the next block at the window end.
+  function void emit_window_branch(cond_rule_t rule);
+    bit [63:0] window_end;
+    int next;
+    window_end = cursor + 32;
+    next = new_label();
+    emit_cond_forward(next, rule, 1'b1);
+    emit_jump(next, 1'b1);
+    fill_to(window_end);
+    place(next);
+    chain_length += 2;
   endfunction
 
-  // Branches with fixed outcomes that add exactly the given number of history bits: loops of
-  // two never-taken branches and a back edge, then single never-taken branches
+  // Branches with fixed outcomes that add exactly the given number of history bits. Each loop
+  // holds a never-taken branch and its back edge, alone in one window, because a third branch in
+  // the window would make the trained end offset, and so the history bits, change between passes.
   function void emit_filler(int bits);
-    while (bits >= 6) begin
+    while (bits >= 2) begin
       int trip;
-      int back;
+      int next;
       bit [63:0] top;
       bit [63:0] offset;
-      trip = bits / 3 > 40 ? 40 : bits / 3;
+      trip = bits / 2 > 40 ? 40 : bits / 2;
       top = cursor;
-      back = new_label();
-      emit_cond_forward(back, fixed_rule(DIR_NEVER, 1), 1'b1);
-      emit_cond_forward(back, fixed_rule(DIR_NEVER, 1), 1'b1);
-      place(back);
+      next = new_label();
+      emit_cond_forward(next, fixed_rule(DIR_NEVER, 1), 1'b1);
       cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, trip);
       offset = top - cursor;
       if ($urandom_range(0, 1)) emit16(dif_isa::enc_cb(1'b1, 3'd1, offset[8:0]));
       else emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
-      bits -= 3 * trip;
-      chain_length += 3 * trip;
+      fill_to(top + 32);
+      place(next);
+      bits -= 2 * trip;
+      chain_length += 2 * trip + 8;
     end
-    repeat (bits) begin
-      int skip;
-      skip = new_label();
-      emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
-      emit16(dif_isa::random_plain16());
-      place(skip);
-      chain_length += 2;
-    end
+    if (bits > 0) emit_window_branch(fixed_rule(DIR_NEVER, 1));
   endfunction
 
   // A random branch and four copies of its outcome, each one further from the copy before it
   // in history bits than the table below its target covers, so that only T5, T6, T7 and T8
-  // can learn them. A hop before each branch starts its block there.
+  // can learn them
   function void seg_chain();
     int gaps[4];
     cond_rule_t rule;
     bit [63:0] source;
-    int skip;
     gaps = '{80, 170, 350, 700};
-    emit_hop();
     source = cursor;
     rule = fixed_rule(DIR_BIAS, 1);
     rule.bias = 50;
-    skip = new_label();
-    emit_cond_forward(skip, rule, 1'b1);
-    emit16(dif_isa::random_plain16());
-    place(skip);
-    chain_length += 2;
+    emit_window_branch(rule);
     foreach (gaps[i]) begin
       emit_filler(gaps[i] - 1);
-      emit_hop();
       rule = fixed_rule(DIR_COPY, 1);
       rule.source = source;
       copy_pcs.push_back(cursor);
       copy_tables.push_back(5 + i);
-      skip = new_label();
-      emit_cond_forward(skip, rule, 1'b1);
-      emit16(dif_isa::random_plain16());
-      place(skip);
-      chain_length += 2;
+      emit_window_branch(rule);
     end
     emit_filler(60);
   endfunction
