@@ -708,6 +708,12 @@ runs passed under Verilator, with the exclusions of
      - 19
      - 19
 
+That run predates the history manager and TAGE, and the 15 points of
+``history_repair``, ``tage_useful_reset`` and ``tage_alloc`` have not been
+through ``make coverage`` yet. In single runs under Verilator with
+coverage, seed 1 of ``tage_useful_reset`` hit ``tage_alloc_on_reset`` 4
+times and ``tage_flagged_one_bank`` 4,175 times.
+
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. It is reached by seed 17 of ``ftq_flush_storm``
 under Verilator and by seed 1 under the simulator, and seeds 1 and 29
