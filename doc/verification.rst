@@ -466,6 +466,11 @@ coverage``.
    * - ``repair_predecode``, ``repair_p2``
      - History repair after a predecode redirect and after a P2 override
      - ``history_repair``
+   * - ``repair_bits_0``, ``repair_bits_1``, ``repair_bits_2``
+     - A repaired block that adds 0, 1 and 2 history bits, taken from the
+       head pointer of the checkpoint of the block allocated in the repair
+       cycle
+     - ``history_repair``
    * - ``repair_back_to_back``
      - A winner in the cycle after a repair. The repair is made in the
        cycle after a back-end or predecode win, and in the override cycle
@@ -708,7 +713,7 @@ runs passed under Verilator, with the exclusions of
      - 19
      - 19
 
-That run predates the history manager and TAGE, and the 15 points of
+That run predates the history manager and TAGE, and the 18 points of
 ``history_repair``, ``tage_useful_reset`` and ``tage_alloc`` have not been
 through ``make coverage`` yet. In single runs under Verilator with
 coverage, seed 1 of ``tage_useful_reset`` hit ``tage_alloc_on_reset`` 4

@@ -109,6 +109,10 @@ class dif_cover;
   longint unsigned sources_meet;
   bit              repair_known;
   longint unsigned last_repair_cycle;
+  bit [GHIST_PTR_W-1:0] checkpoint_head[FTQ_ENTRIES];
+  bit                   repair_waiting;
+  bit [FTQ_IDX_W-1:0]   repair_idx;
+  longint unsigned      repair_bits[4];
 
   // P2 request of the block allocated in the last cycle or the one before
   bit                 last_alloc_valid;
@@ -156,6 +160,7 @@ class dif_cover;
     withdraw_check = 1'b0;
     first_uop_pending = 1'b0;
     repair_known = 1'b0;
+    repair_waiting = 1'b0;
     last_alloc_valid = 1'b0;
     p2_due_next = 1'b0;
     u_reset_seen = 1'b0;
@@ -226,6 +231,11 @@ class dif_cover;
     last_alloc_idx = tr.alloc_idx;
     last_alloc_pred = tr.alloc_pred;
 
+    // Bits that the repaired block added, from the checkpoint of the block after it
+    if (repair_waiting && vif.cycle == last_repair_cycle) count_repair_bits(tr);
+    repair_waiting = 1'b0;
+    if (tr.alloc_valid) checkpoint_head[tr.alloc_idx] = tr.alloc_hist.head;
+
     if (!tr.redirect_valid || tr.redirect_src == RSRC_RESET) return;
     if (p2_due && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) sources_meet++;
     if (tr.redirect_src != RSRC_BACKEND && vif.redirect_valid && !vif.redirect_ready)
@@ -243,6 +253,19 @@ class dif_cover;
     endcase
     last_repair_cycle = tr.redirect_src == RSRC_P2 ? vif.cycle : vif.cycle + 1;
     repair_known = 1'b1;
+    repair_idx = tr.redirect_idx;
+    repair_waiting = 1'b1;
+    if (tr.redirect_src == RSRC_P2) begin
+      count_repair_bits(tr);
+      repair_waiting = 1'b0;
+    end
+  endfunction
+
+  function void count_repair_bits(trace_t tr);
+    bit [GHIST_PTR_W-1:0] added;
+    if (!tr.alloc_valid) return;
+    added = tr.alloc_hist.head - checkpoint_head[repair_idx];
+    repair_bits[added > 3 ? 3 : added]++;
   endfunction
 
   // Allocations in the reset cycle, and blocks predicted before a reset that train after it
@@ -703,6 +726,9 @@ class dif_cover;
     $display("cover: repair_sfence_vma %0d", repaired_cause[CAUSE_SFENCE_VMA]);
     $display("cover: repair_predecode %0d", repaired_predecode);
     $display("cover: repair_p2 %0d", repaired_p2);
+    $display("cover: repair_bits_0 %0d", repair_bits[0]);
+    $display("cover: repair_bits_1 %0d", repair_bits[1]);
+    $display("cover: repair_bits_2 %0d", repair_bits[2]);
     $display("cover: repair_back_to_back %0d", repair_back_to_back);
     $display("cover: repair_sources_meet %0d", sources_meet);
     $display("cover: alloc_on_u_reset %0d", alloc_on_u_reset);
@@ -736,6 +762,8 @@ class dif_cover;
              reset_in_traffic);
     $display("stats: %0d winners in the cycle of a repair, %0d in the cycle after one",
              winner_in_repair_cycle, repair_back_to_back);
+    $display("stats: repaired blocks adding 0, 1, 2 and more history bits: %0d %0d %0d %0d",
+             repair_bits[0], repair_bits[1], repair_bits[2], repair_bits[3]);
     $display("stats: TAGE allocations by table T1 to T8: %0d %0d %0d %0d %0d %0d %0d %0d",
              table_allocations[1], table_allocations[2], table_allocations[3],
              table_allocations[4], table_allocations[5], table_allocations[6],
