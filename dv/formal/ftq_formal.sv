@@ -10,6 +10,8 @@ module ftq_formal
     input logic                         alloc_restart_i,
     input logic        [VADDR_HI_W-1:0] alloc_start_hi_i,
     input block_pred_t                  alloc_pred_i,
+    input hist_ckpt_t                   alloc_ckpt_i,
+    input logic        [ FTQ_IDX_W-1:0] ckpt_rd_idx_i,
 
     input logic                        p2_write_i,
     input logic        [FTQ_IDX_W-1:0] p2_idx_i,
@@ -42,6 +44,7 @@ module ftq_formal
   // Design under proof
   logic                          alloc_ready;
   logic        [  FTQ_IDX_W-1:0] alloc_idx;
+  hist_ckpt_t                    ckpt_rd;
   ftq_final_t                    final_rd;
   logic                          redirect_ready;
   logic        [     CountW-1:0] keep;
@@ -63,6 +66,9 @@ module ftq_formal
       .alloc_restart_i     (alloc_restart_i),
       .alloc_start_hi_i    (alloc_start_hi_i),
       .alloc_pred_i        (alloc_pred_i),
+      .alloc_ckpt_i        (alloc_ckpt_i),
+      .ckpt_rd_idx_i       (ckpt_rd_idx_i),
+      .ckpt_rd_o           (ckpt_rd),
       .alloc_ready_o       (alloc_ready),
       .alloc_idx_o         (alloc_idx),
       .p2_write_i          (p2_write_i),
@@ -148,19 +154,23 @@ module ftq_formal
   logic                               allocate;
   logic                               commit;
   logic                               cut;
+  logic                               override_cut;
   logic                               keeps_named;
   logic                               cut_before;
   logic [     CountW-1:0]             winner_age;
   logic [     CountW-1:0]             spec_keep;
+  logic [     CountW-1:0]             alloc_count;
+  logic [  FTQ_IDX_W-1:0]             alloc_tail;
   logic [FTQ_ENTRIES-1:0]             committed;
   logic [FTQ_ENTRIES-1:0]             flushed;
+  logic [FTQ_ENTRIES-1:0]             kept;
   logic [FTQ_ENTRIES-1:0][CountW-1:0] entry_age;
 
-  assign spec_ready = alloc_restart_i ? (shadow_count < Entries) : (shadow_count < Entries - 1'b1);
-  assign allocate = alloc_valid_i && spec_ready && !win_i.valid;
   assign commit = commit_valid_i && (shadow_count != '0) && (commit_idx_i == shadow_head_q);
   assign cut = win_i.valid && (shadow_count != '0) &&
-               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE));
+               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
+                (win_i.src == RSRC_P2));
+  assign override_cut = cut && (win_i.src == RSRC_P2);
   assign keeps_named = (redirect_i.cause == CAUSE_MISPREDICT) ||
                        (redirect_i.cause == CAUSE_FENCE_I) ||
                        (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -168,6 +178,12 @@ module ftq_formal
                       (redirect_i.offset == '0);
   assign winner_age = ring_distance(shadow_head_q, win_i.ftq_idx);
   assign spec_keep = cut ? winner_age + CountW'(!cut_before) : shadow_count;
+
+  // An override lets P1's block in after its cut, every other winner cancels it
+  assign alloc_count = override_cut ? spec_keep : shadow_count;
+  assign alloc_tail = ring_add(shadow_head_q, alloc_count);
+  assign spec_ready = alloc_restart_i ? (alloc_count < Entries) : (alloc_count < Entries - 1'b1);
+  assign allocate = alloc_valid_i && spec_ready && (!win_i.valid || override_cut);
 
   // Free the head on a commit, and everything younger than the winner on a cut
   always_comb begin
@@ -178,8 +194,9 @@ module ftq_formal
                        ((entry_age[entry] > winner_age) ||
                         (cut_before && (win_i.ftq_idx == FTQ_IDX_W'(entry))));
     end
+    kept = shadow_held_q & ~flushed;
     shadow_held_d = shadow_held_q & ~committed & ~flushed;
-    if (allocate) shadow_held_d[shadow_tail] = 1'b1;
+    if (allocate) shadow_held_d[alloc_tail] = 1'b1;
     shadow_head_d = commit ? ring_next(shadow_head_q) : shadow_head_q;
   end
 
@@ -196,25 +213,29 @@ module ftq_formal
   // Count the ends of every entry since its allocation
   logic [FTQ_ENTRIES-1:0]      used_q;
   logic [FTQ_ENTRIES-1:0][1:0] ends_q;
+  logic [FTQ_ENTRIES-1:0][2:0] ends_now;
   logic [FTQ_ENTRIES-1:0]      design_committed;
 
   always_comb begin
     for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
       design_committed[entry] = commit_fire && (commit_idx_i == FTQ_IDX_W'(entry));
+      ends_now[entry] = 3'(ends_q[entry]) + 3'(design_committed[entry]) + 3'(flushed[entry]);
     end
   end
 
+  // A block that an override frees and P1's block that takes its entry meet in one cycle,
+  // so the old block's end is checked there before the count restarts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
       ends_q <= '0;
     end else begin
       for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
-        if (allocate && (shadow_tail == FTQ_IDX_W'(entry))) begin
+        if (allocate && (alloc_tail == FTQ_IDX_W'(entry))) begin
           used_q[entry] <= 1'b1;
           ends_q[entry] <= '0;
-        end else if (ends_q[entry] != 2'd3) begin
-          ends_q[entry] <= ends_q[entry] + 2'(design_committed[entry]) + 2'(flushed[entry]);
+        end else begin
+          ends_q[entry] <= (ends_now[entry] > 3'd3) ? 2'd3 : ends_now[entry][1:0];
         end
       end
     end
@@ -254,8 +275,13 @@ module ftq_formal
     if (cut && (win_i.src == RSRC_BACKEND)) begin
       KnownCause_M : assume (redirect_i.cause <= CAUSE_SFENCE_VMA);
     end
-    if (win_i.valid && (win_i.src == RSRC_P2) && (shadow_count != '0)) begin
-      OverrideYoungest_M : assume (win_i.ftq_idx == shadow_youngest);
+    if (win_i.valid && (win_i.src == RSRC_P2)) begin
+      OverrideYoungest_M :
+      assume ((shadow_count != '0) &&
+              ((win_i.ftq_idx == shadow_youngest) ||
+               ((shadow_count > 1) && (win_i.ftq_idx == ring_prev(
+          shadow_youngest
+      )))));
     end
   end
 
@@ -266,7 +292,7 @@ module ftq_formal
       HeldMatches_A : assert (held == shadow_held_q);
       CountMatches_A : assert (count == shadow_count);
       HeadMatches_A : assert (head == shadow_head_q);
-      AllocAtTail_A : assert (alloc_idx == shadow_tail);
+      AllocAtTail_A : assert (alloc_idx == alloc_tail);
       AllocReady_A : assert (alloc_ready == spec_ready);
       RedirectReady_A :
       assert (redirect_ready == !((shadow_count == Entries) &&
@@ -274,8 +300,8 @@ module ftq_formal
       CommitFire_A : assert (commit_fire == commit);
       KeepMatches_A : assert (keep == spec_keep);
       RetireOnce_A : assert (retire_valid == commit_fire_q);
-      if (alloc_valid_i && alloc_ready && !win_i.valid) begin
-        AllocFree_A : assert (!shadow_held_q[alloc_idx] && !held[alloc_idx]);
+      if (alloc_valid_i && alloc_ready && (!win_i.valid || override_cut)) begin
+        AllocFree_A : assert (!kept[alloc_idx] && (!held[alloc_idx] || flushed[alloc_idx]));
       end
       if (commit_fire) begin
         CommitOldest_A :
@@ -293,12 +319,15 @@ module ftq_formal
   for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
     always_comb begin
       if (rst_ni) begin
-        AtMostOnce_A : assert (ends_q[entry] <= 2'd1);
+        AtMostOnce_A : assert (ends_now[entry] <= 3'd1);
         if (shadow_held_q[entry]) begin
           HeldNotEnded_A : assert (ends_q[entry] == 2'd0);
         end
         if (used_q[entry] && !shadow_held_q[entry]) begin
           FreedOnce_A : assert (ends_q[entry] == 2'd1);
+        end
+        if (allocate && (alloc_tail == FTQ_IDX_W'(entry)) && shadow_held_q[entry]) begin
+          ReuseOnce_A : assert (ends_now[entry] == 3'd1);
         end
         Contiguous_A : assert (shadow_held_q[entry] == (entry_age[entry] < shadow_count));
       end
@@ -315,6 +344,9 @@ module ftq_formal
       HeadWraps_C : cover (commit_fire && (CountW'(head) == Entries - 1'b1) && (count > 1));
       CutAndCommitHead_C : cover (commit_fire && cut_before && (win_i.ftq_idx == head));
       CutYoungerThanHead_C : cover (cut && (winner_age > 0) && (shadow_count == Entries));
+      OverrideReuse_C : cover (allocate && override_cut && flushed[alloc_tail]);
+      OverrideFull_C : cover (allocate && override_cut && (shadow_count == Entries));
+      OverrideCommit_C : cover (allocate && override_cut && commit && (winner_age == '0));
     end
   end
 

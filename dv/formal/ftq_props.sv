@@ -79,19 +79,23 @@ module ftq_props
   logic                               allocate;
   logic                               commit;
   logic                               cut;
+  logic                               override_cut;
   logic                               keeps_named;
   logic                               cut_before;
   logic [     CountW-1:0]             winner_age;
   logic [     CountW-1:0]             spec_keep;
+  logic [     CountW-1:0]             alloc_count;
+  logic [  FTQ_IDX_W-1:0]             alloc_tail;
   logic [FTQ_ENTRIES-1:0]             committed;
   logic [FTQ_ENTRIES-1:0]             flushed;
+  logic [FTQ_ENTRIES-1:0]             kept;
   logic [FTQ_ENTRIES-1:0][CountW-1:0] entry_age;
 
-  assign spec_ready = alloc_restart_i ? (shadow_count < Entries) : (shadow_count < Entries - 1'b1);
-  assign allocate = alloc_valid_i && spec_ready && !win_i.valid;
   assign commit = commit_valid_i && (shadow_count != '0) && (commit_idx_i == shadow_head_q);
   assign cut = win_i.valid && (shadow_count != '0) &&
-               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE));
+               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
+                (win_i.src == RSRC_P2));
+  assign override_cut = cut && (win_i.src == RSRC_P2);
   assign keeps_named = (redirect_i.cause == CAUSE_MISPREDICT) ||
                        (redirect_i.cause == CAUSE_FENCE_I) ||
                        (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -99,6 +103,12 @@ module ftq_props
                       (redirect_i.offset == '0);
   assign winner_age = ring_distance(shadow_head_q, win_i.ftq_idx);
   assign spec_keep = cut ? winner_age + CountW'(!cut_before) : shadow_count;
+
+  // An override lets P1's block in after its cut, every other winner cancels it
+  assign alloc_count = override_cut ? spec_keep : shadow_count;
+  assign alloc_tail = ring_add(shadow_head_q, alloc_count);
+  assign spec_ready = alloc_restart_i ? (alloc_count < Entries) : (alloc_count < Entries - 1'b1);
+  assign allocate = alloc_valid_i && spec_ready && (!win_i.valid || override_cut);
 
   // Free the head on a commit, and everything younger than the winner on a cut
   always_comb begin
@@ -109,8 +119,9 @@ module ftq_props
                        ((entry_age[entry] > winner_age) ||
                         (cut_before && (win_i.ftq_idx == FTQ_IDX_W'(entry))));
     end
+    kept = shadow_held_q & ~flushed;
     shadow_held_d = shadow_held_q & ~committed & ~flushed;
-    if (allocate) shadow_held_d[shadow_tail] = 1'b1;
+    if (allocate) shadow_held_d[alloc_tail] = 1'b1;
     shadow_head_d = commit ? ring_next(shadow_head_q) : shadow_head_q;
   end
 
@@ -127,25 +138,29 @@ module ftq_props
   // Count the ends of every entry since its allocation
   logic [FTQ_ENTRIES-1:0]      used_q;
   logic [FTQ_ENTRIES-1:0][1:0] ends_q;
+  logic [FTQ_ENTRIES-1:0][2:0] ends_now;
   logic [FTQ_ENTRIES-1:0]      design_committed;
 
   always_comb begin
     for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
       design_committed[entry] = commit_fire_o && (commit_idx_i == FTQ_IDX_W'(entry));
+      ends_now[entry] = 3'(ends_q[entry]) + 3'(design_committed[entry]) + 3'(flushed[entry]);
     end
   end
 
+  // A block that an override frees and P1's block that takes its entry meet in one cycle,
+  // so the old block's end is checked there before the count restarts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
       ends_q <= '0;
     end else begin
       for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
-        if (allocate && (shadow_tail == FTQ_IDX_W'(entry))) begin
+        if (allocate && (alloc_tail == FTQ_IDX_W'(entry))) begin
           used_q[entry] <= 1'b1;
           ends_q[entry] <= '0;
-        end else if (ends_q[entry] != 2'd3) begin
-          ends_q[entry] <= ends_q[entry] + 2'(design_committed[entry]) + 2'(flushed[entry]);
+        end else begin
+          ends_q[entry] <= (ends_now[entry] > 3'd3) ? 2'd3 : ends_now[entry][1:0];
         end
       end
     end
@@ -170,8 +185,11 @@ module ftq_props
 
   OverrideYoungest_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    win_i.valid && (win_i.src == RSRC_P2) && (shadow_count != '0) |->
-      win_i.ftq_idx == shadow_youngest)
+    win_i.valid && (win_i.src == RSRC_P2) |-> (shadow_count != '0) &&
+      ((win_i.ftq_idx == shadow_youngest) ||
+       ((shadow_count > 1) && (win_i.ftq_idx == ring_prev(
+      shadow_youngest
+  )))))
   else $error("%m: OverrideYoungest_M");
 
   // Ordering and ownership
@@ -179,7 +197,7 @@ module ftq_props
   `DIF_ASSERT(HeldMatches_A, held_o == shadow_held_q, clk_i, rst_ni)
   `DIF_ASSERT(CountMatches_A, count_o == shadow_count, clk_i, rst_ni)
   `DIF_ASSERT(HeadMatches_A, head_o == shadow_head_q, clk_i, rst_ni)
-  `DIF_ASSERT(AllocAtTail_A, alloc_idx_o == shadow_tail, clk_i, rst_ni)
+  `DIF_ASSERT(AllocAtTail_A, alloc_idx_o == alloc_tail, clk_i, rst_ni)
   `DIF_ASSERT(AllocReady_A, alloc_ready_o == spec_ready, clk_i, rst_ni)
   `DIF_ASSERT(
       RedirectReady_A,
@@ -190,7 +208,7 @@ module ftq_props
   `DIF_ASSERT(RetireOnce_A, retire_valid_o == $past(commit_fire_o), clk_i, rst_ni)
   `DIF_ASSERT(
       AllocFree_A,
-      alloc_valid_i && alloc_ready_o && !win_i.valid |-> !shadow_held_q[alloc_idx_o] && !held_o[alloc_idx_o],
+      alloc_valid_i && alloc_ready_o && (!win_i.valid || override_cut) |-> !kept[alloc_idx_o] && (!held_o[alloc_idx_o] || flushed[alloc_idx_o]),
       clk_i, rst_ni)
   `DIF_ASSERT(
       CommitOldest_A,
@@ -204,9 +222,12 @@ module ftq_props
 
   // Every entry ends exactly once, and the held entries run in ring order from the head
   for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
-    `DIF_ASSERT(AtMostOnce_A, ends_q[entry] <= 2'd1, clk_i, rst_ni)
+    `DIF_ASSERT(AtMostOnce_A, ends_now[entry] <= 3'd1, clk_i, rst_ni)
     `DIF_ASSERT(HeldNotEnded_A, shadow_held_q[entry] |-> ends_q[entry] == 2'd0, clk_i, rst_ni)
     `DIF_ASSERT(FreedOnce_A, used_q[entry] && !shadow_held_q[entry] |-> ends_q[entry] == 2'd1,
+                clk_i, rst_ni)
+    `DIF_ASSERT(ReuseOnce_A,
+                allocate && (alloc_tail == FTQ_IDX_W'(entry)) && shadow_held_q[entry] |-> ends_now[entry] == 3'd1,
                 clk_i, rst_ni)
     `DIF_ASSERT(Contiguous_A, shadow_held_q[entry] == (entry_age[entry] < shadow_count), clk_i,
                 rst_ni)
@@ -223,6 +244,10 @@ module ftq_props
   `DIF_COVER(CutAndCommitHead_C, commit_fire_o && cut_before && (win_i.ftq_idx == head_o), clk_i,
              rst_ni)
   `DIF_COVER(CutYoungerThanHead_C, cut && (winner_age > 0) && (shadow_count == Entries), clk_i,
+             rst_ni)
+  `DIF_COVER(OverrideReuse_C, allocate && override_cut && flushed[alloc_tail], clk_i, rst_ni)
+  `DIF_COVER(OverrideFull_C, allocate && override_cut && (shadow_count == Entries), clk_i, rst_ni)
+  `DIF_COVER(OverrideCommit_C, allocate && override_cut && commit && (winner_age == '0), clk_i,
              rst_ni)
 
   // Report what the checks saw

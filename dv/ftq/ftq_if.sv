@@ -11,8 +11,12 @@ interface ftq_if (
   logic                   alloc_restart;
   logic [VADDR_HI_W-1:0]  alloc_start_hi;
   block_pred_t            alloc_pred;
+  hist_ckpt_t             alloc_ckpt;
   logic                   alloc_ready;
   logic [FTQ_IDX_W-1:0]   alloc_idx;
+
+  logic [FTQ_IDX_W-1:0]   ckpt_rd_idx;
+  hist_ckpt_t             ckpt_rd;
 
   logic                   p2_write;
   logic [FTQ_IDX_W-1:0]   p2_idx;

@@ -37,6 +37,12 @@ package ftq_tb_pkg;
     return value[$bits(redirect_t)-1:0];
   endfunction
 
+  function automatic hist_ckpt_t random_ckpt();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(hist_ckpt_t)-1:0];
+  endfunction
+
   // Traffic mix of one phase of the test
   class ftq_profile;
     rand int unsigned alloc_pct;
@@ -48,6 +54,8 @@ package ftq_tb_pkg;
     rand int unsigned final_pct;
     rand int unsigned pd_pct;
     rand int unsigned youngest_pct;
+    rand int unsigned older_override_pct;
+    rand int unsigned ckpt_held_pct;
     rand int unsigned backend_weight;
     rand int unsigned predecode_weight;
     rand int unsigned p2_weight;
@@ -63,9 +71,11 @@ package ftq_tb_pkg;
       final_pct inside {[20:100]};
       pd_pct inside {[0:60]};
       youngest_pct inside {[0:90]};
+      older_override_pct inside {[20:80]};
+      ckpt_held_pct inside {[50:95]};
       backend_weight inside {[1:10]};
       predecode_weight inside {[0:5]};
-      p2_weight inside {[0:5]};
+      p2_weight inside {[0:8]};
       reset_permille inside {[0:3]};
     }
 
@@ -76,22 +86,24 @@ package ftq_tb_pkg;
     }
 
     function string describe();
-      return $sformatf("alloc %0d%% commit %0d%% win %0d%% fetch %0d%% prefetch %0d%% youngest %0d%%",
-                       alloc_pct, commit_pct, win_pct, fetch_ready_pct, prefetch_ready_pct,
-                       youngest_pct);
+      return $sformatf("alloc %0d%% commit %0d%% win %0d%% (back end %0d, predecode %0d, override %0d) fetch %0d%% prefetch %0d%%",
+                       alloc_pct, commit_pct, win_pct, backend_weight, predecode_weight,
+                       p2_weight, fetch_ready_pct, prefetch_ready_pct);
     endfunction
   endclass
 
   // One entry of the reference queue
   typedef struct {
     bit                    held;
-    longint                seq;
+    longint                uid;
+    longint unsigned       alloc_cycle;
     block_pred_t           pred;
     bit                    final_flag;
     bit                    pd_valid;
     pd_info_t              pd_info;
     bit                    restart;
     bit [VADDR_HI_W-1:0]   start_hi;
+    hist_ckpt_t            ckpt;
     bit                    meta_valid;
     pred_meta_t            meta;
     bit                    cut_over_p2;
@@ -104,6 +116,8 @@ package ftq_tb_pkg;
     bit                    alloc_restart;
     bit [VADDR_HI_W-1:0]   alloc_start_hi;
     block_pred_t           alloc_pred;
+    hist_ckpt_t            alloc_ckpt;
+    int                    ckpt_rd_idx;
     bit                    p2_write;
     int                    p2_idx;
     block_pred_t           p2_pred;
@@ -124,6 +138,20 @@ package ftq_tb_pkg;
     bit                    prefetch_ready;
   } stimulus_t;
 
+  // What the rules make of one cycle's inputs, before any state moves
+  typedef struct {
+    int     held_count;
+    bit     commit_fire;
+    bit     frees;
+    bit     override_cut;
+    longint win_seq;
+    int     keep;
+    int     alloc_count;
+    longint alloc_seq;
+    bit     alloc_ready;
+    bit     alloc_allowed;
+  } plan_t;
+
   // Quiet inputs of one cycle
   function automatic stimulus_t idle_stimulus();
     stimulus_t v;
@@ -132,6 +160,8 @@ package ftq_tb_pkg;
     v.alloc_restart = 0;
     v.alloc_start_hi = '0;
     v.alloc_pred = '0;
+    v.alloc_ckpt = '0;
+    v.ckpt_rd_idx = 0;
     v.p2_write = 0;
     v.p2_idx = 0;
     v.p2_pred = '0;
@@ -156,13 +186,15 @@ package ftq_tb_pkg;
   function automatic entry_t empty_entry();
     entry_t v;
     v.held = 0;
-    v.seq = 0;
+    v.uid = -1;
+    v.alloc_cycle = 0;
     v.pred = '0;
     v.final_flag = 0;
     v.pd_valid = 0;
     v.pd_info = '0;
     v.restart = 0;
     v.start_hi = '0;
+    v.ckpt = '0;
     v.meta_valid = 0;
     v.meta = '0;
     v.cut_over_p2 = 0;
@@ -189,11 +221,22 @@ package ftq_tb_pkg;
     longint prefetch_seq;
     bit     after_reset;
     bit     need_restart;
+    bit     tail_open;
     longint last_alloc_seq;
+    longint last_alloc_uid;
+    longint p2_last_seq;
+    longint p2_last_uid;
+    longint next_uid;
 
     // Retire expected in the next cycle
     bit     retire_due;
     entry_t retire_entry;
+
+    // Checkpoint read expected in the next cycle
+    bit         ckpt_due;
+    int         ckpt_due_idx;
+    longint     ckpt_due_uid;
+    hist_ckpt_t ckpt_due_value;
 
     // Scoreboard of every block
     longint allocated;
@@ -217,8 +260,20 @@ package ftq_tb_pkg;
     int cover_pd_win;
     int cover_prefetch;
     int cover_cut_over_p2;
+    int cover_override_youngest;
+    int cover_override_older;
+    int cover_override_alloc;
+    int cover_override_reuse;
+    int cover_override_bypass;
+    int cover_override_commit;
+    int cover_override_full;
+    int cover_alloc_cancelled;
+    int cover_ckpt_reads;
+    int cover_ckpt_fresh;
+    int cover_retire_pd;
 
     stimulus_t s;
+    plan_t     p;
 
     function new(virtual ftq_if bus);
       vif = bus;
@@ -236,6 +291,7 @@ package ftq_tb_pkg;
       allocated = 0;
       committed = 0;
       flushed = 0;
+      next_uid = 0;
       foreach (cover_cut[c, o]) cover_cut[c][o] = 0;
       cover_full = 0;
       cover_two_free_reject = 0;
@@ -251,6 +307,18 @@ package ftq_tb_pkg;
       cover_pd_win = 0;
       cover_prefetch = 0;
       cover_cut_over_p2 = 0;
+      cover_override_youngest = 0;
+      cover_override_older = 0;
+      cover_override_alloc = 0;
+      cover_override_reuse = 0;
+      cover_override_bypass = 0;
+      cover_override_commit = 0;
+      cover_override_full = 0;
+      cover_alloc_cancelled = 0;
+      cover_ckpt_reads = 0;
+      cover_ckpt_fresh = 0;
+      cover_retire_pd = 0;
+      foreach (entries[i]) entries[i] = empty_entry();
       clear_queue(0);
     endfunction
 
@@ -272,9 +340,7 @@ package ftq_tb_pkg;
 
     // Sequence number of a held index
     function automatic longint seq_of(int idx);
-      longint seq;
-      seq = head_seq + longint'(ftq_age(FTQ_IDX_W'(idx), FTQ_IDX_W'(idx_of(head_seq))));
-      return seq;
+      return head_seq + longint'(ftq_age(FTQ_IDX_W'(idx), FTQ_IDX_W'(idx_of(head_seq))));
     endfunction
 
     function automatic bit held(int idx);
@@ -288,8 +354,13 @@ package ftq_tb_pkg;
       fetch_seq = base;
       prefetch_seq = base + 1;
       retire_due = 0;
+      ckpt_due = 0;
       need_restart = 1;
+      tail_open = 1;
       last_alloc_seq = -1;
+      last_alloc_uid = -1;
+      p2_last_seq = -1;
+      p2_last_uid = -1;
     endfunction
 
     // Move every pointer to the index the design shows for an empty queue
@@ -312,18 +383,26 @@ package ftq_tb_pkg;
       return $urandom_range(99) < pct;
     endfunction
 
+    // A held block that still sits at the given sequence number
+    function automatic bit still_held(longint seq, longint uid);
+      if (seq < head_seq || seq >= tail_seq) return 0;
+      return entries[idx_of(seq)].uid == uid;
+    endfunction
+
     function void choose_stimulus();
       int n;
       s = idle_stimulus();
       s.rst_n = 1;
       s.alloc_pred = random_pred();
       s.alloc_start_hi = VADDR_HI_W'($urandom);
+      s.alloc_ckpt = random_ckpt();
       s.p2_pred = random_pred();
       s.p2_meta = random_meta();
       s.pd_info = random_pd_info();
       s.pd_pred = random_pred();
       s.redirect = random_redirect();
       s.final_rd_idx = $urandom_range(RING - 1);
+      s.ckpt_rd_idx = $urandom_range(RING - 1);
       s.redirect_idx = $urandom_range(RING - 1);
       s.fetch_ready = roll(profile.fetch_ready_pct);
       s.prefetch_ready = roll(profile.prefetch_ready_pct);
@@ -344,17 +423,24 @@ package ftq_tb_pkg;
       // Winner of arbitration
       if (roll(profile.win_pct)) choose_win(n);
 
-      // P1 allocation, never with a winner
-      if (!s.win.valid && roll(profile.alloc_pct)) begin
+      // P1 offers a block, which an override lets in and any other winner cancels
+      if (roll(profile.alloc_pct)) begin
         s.alloc_valid = 1;
         s.alloc_restart = need_restart;
+        if (s.win.valid && s.win.src == RSRC_P2 && roll(90)) s.alloc_restart = 1;
         if (after_reset) cover_alloc_after_reset++;
       end
+
+      // Read back a checkpoint, often one just written or the winner's
+      if (n > 0 && roll(profile.ckpt_held_pct)) s.ckpt_rd_idx = pick_held();
+      if (still_held(last_alloc_seq, last_alloc_uid) && roll(30))
+        s.ckpt_rd_idx = idx_of(last_alloc_seq);
+      if (s.win.valid && n > 0 && roll(40)) s.ckpt_rd_idx = int'(s.win.ftq_idx);
 
       // P2 rewrite, mostly of the block allocated last cycle
       if (n > 0 && roll(profile.p2_pct)) begin
         int idx;
-        idx = (last_alloc_seq >= head_seq && last_alloc_seq < tail_seq && roll(80)) ?
+        idx = (still_held(last_alloc_seq, last_alloc_uid) && roll(80)) ?
             idx_of(last_alloc_seq) : pick_held();
         if (s.win.valid && s.win.src == RSRC_BACKEND && roll(10)) idx = int'(s.win.ftq_idx);
         if (p2_allowed(idx)) begin
@@ -366,24 +452,37 @@ package ftq_tb_pkg;
 
       // Final flags and predecode information
       if (n > 0 && roll(profile.final_pct)) begin
-        s.final_set = 1;
-        s.final_idx = pick_held();
-        if (roll(30)) s.final_idx = s.final_rd_idx;
+        int idx;
+        idx = roll(30) ? s.final_rd_idx : pick_held();
+        if (!reused_by_override(idx)) begin
+          s.final_set = 1;
+          s.final_idx = idx;
+        end
       end
       if (n > 0 && roll(profile.pd_pct)) begin
         int idx;
         idx = pick_held();
-        if (!(s.commit_valid && idx == s.commit_idx)) begin
+        if (!(s.commit_valid && idx == s.commit_idx) && !reused_by_override(idx)) begin
           s.pd_info_valid = 1;
           s.pd_info_idx = idx;
         end
       end
     endfunction
 
+    // The entry an override frees may take P1's block in the same cycle, and the
+    // specification does not order a write to it against that allocation, so none is driven.
+    function automatic bit reused_by_override(int idx);
+      longint win_seq;
+      if (!(s.win.valid && s.win.src == RSRC_P2 && s.alloc_valid && count() > 0)) return 0;
+      win_seq = seq_of(int'(s.win.ftq_idx));
+      return win_seq + 1 < tail_seq && idx == idx_of(win_seq + 1);
+    endfunction
+
     // Avoid same-cycle writes whose outcome is left open
     function automatic bit p2_allowed(int idx);
       if (s.commit_valid && idx == s.commit_idx) return 0;
       if (s.win.valid && int'(s.win.ftq_idx) == idx && s.win.src == RSRC_PREDECODE) return 0;
+      if (reused_by_override(idx)) return 0;
       return 1;
     endfunction
 
@@ -416,9 +515,16 @@ package ftq_tb_pkg;
         s.win.src = RSRC_PREDECODE;
         s.pd_pred.start = entries[s.win.ftq_idx].pred.start;
       end else begin
-        // An override always names the block allocated last
+        longint named;
+
+        // An override names the youngest block or the one before it, often the one
+        // that P2 rewrote in the cycle before
         s.win.src = RSRC_P2;
-        s.win.ftq_idx = FTQ_IDX_W'(idx_of(tail_seq - 1));
+        named = tail_seq - 1;
+        if (n >= 2 && roll(profile.older_override_pct)) named = tail_seq - 2;
+        if (still_held(p2_last_seq, p2_last_uid) && p2_last_seq >= tail_seq - 2 && roll(50))
+          named = p2_last_seq;
+        s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
       end
     endfunction
 
@@ -432,6 +538,8 @@ package ftq_tb_pkg;
       vif.alloc_restart <= s.alloc_restart;
       vif.alloc_start_hi <= s.alloc_start_hi;
       vif.alloc_pred <= s.alloc_pred;
+      vif.alloc_ckpt <= s.alloc_ckpt;
+      vif.ckpt_rd_idx <= FTQ_IDX_W'(s.ckpt_rd_idx);
       vif.p2_write <= s.p2_write;
       vif.p2_idx <= FTQ_IDX_W'(s.p2_idx);
       vif.p2_pred <= s.p2_pred;
@@ -454,73 +562,99 @@ package ftq_tb_pkg;
 
     // Expected outputs and the model's end of cycle
 
-    // Entries kept from the head after this cycle's winner
-    function automatic int expected_keep(output bit frees, output longint win_seq);
-      frees = 0;
-      win_seq = 0;
-      if (!s.win.valid || count() == 0 || s.win.src == RSRC_RESET) return count();
-      win_seq = seq_of(int'(s.win.ftq_idx));
-      frees = 1;
-      if (s.win.src == RSRC_BACKEND && s.redirect.offset == 0 &&
-          !(s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}))
-        return int'(win_seq - head_seq);
-      return int'(win_seq - head_seq) + 1;
+    // Apply the rules of the queue to this cycle's inputs
+    function void plan_cycle();
+      int n;
+      n = count();
+      p.held_count = n;
+      p.commit_fire = s.commit_valid && n > 0 && s.commit_idx == idx_of(head_seq);
+      p.frees = 0;
+      p.override_cut = 0;
+      p.win_seq = 0;
+      p.keep = n;
+      if (s.win.valid && n > 0 && s.win.src != RSRC_RESET) begin
+        p.win_seq = seq_of(int'(s.win.ftq_idx));
+        p.frees = 1;
+        p.override_cut = s.win.src == RSRC_P2;
+        p.keep = int'(p.win_seq - head_seq) + 1;
+        if (s.win.src == RSRC_BACKEND && s.redirect.offset == 0 &&
+            !(s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}))
+          p.keep--;
+      end
+
+      // An override lets P1's block in after its cut, other winners cancel it
+      p.alloc_count = p.override_cut ? p.keep : n;
+      p.alloc_seq = head_seq + p.alloc_count;
+      p.alloc_ready = (RING - p.alloc_count >= 2) || (s.alloc_restart && RING - p.alloc_count >= 1);
+      p.alloc_allowed = !s.win.valid || p.override_cut;
     endfunction
 
-    bit fetch_expected;
-    bit prefetch_expected;
+    bit     fetch_expected;
+    bit     prefetch_expected;
+    longint fetch_after_cut;
 
-    function void check_fetch_request(int keep);
+    function void check_fetch_request();
       bit expect_valid;
       bit bypass;
       fetch_req_t expected;
       bit dont_care;
+
+      // An override moves the fetch pointer back before the bypass is decided
+      fetch_after_cut = fetch_seq;
+      if (p.override_cut && fetch_after_cut > p.alloc_seq) fetch_after_cut = p.alloc_seq;
       bypass = 0;
       dont_care = 0;
-      expect_valid = fetch_seq < tail_seq;
-      if (!expect_valid && fetch_seq == tail_seq && s.alloc_valid && vif.alloc_ready) begin
+      expect_valid = fetch_after_cut < p.alloc_seq;
+      if (!expect_valid && fetch_after_cut == p.alloc_seq && s.alloc_valid && vif.alloc_ready) begin
         expect_valid = 1;
         bypass = 1;
       end
-      if (expect_valid && !bypass && fetch_seq >= head_seq + keep) dont_care = 1;
+
+      // A request that another winner frees may drop in the same cycle
+      if (expect_valid && !bypass && !p.override_cut && fetch_after_cut >= head_seq + p.keep)
+        dont_care = 1;
       fetch_expected = expect_valid && !dont_care;
       if (dont_care) return;
       if (vif.fetch_req_valid != expect_valid) begin
-        fail($sformatf("fetch_req_valid %0d, expected %0d (fetch at seq %0d idx %0d, %0d held)",
-                       vif.fetch_req_valid, expect_valid, fetch_seq, idx_of(fetch_seq),
-                       count()));
+        fail($sformatf("fetch_req_valid %0d, expected %0d (fetch at seq %0d idx %0d, %0d held%s)",
+                       vif.fetch_req_valid, expect_valid, fetch_after_cut,
+                       idx_of(fetch_after_cut), count(), p.override_cut ? ", override" : ""));
         return;
       end
       if (!expect_valid) return;
       if (bypass) begin
-        expected.ftq_idx = FTQ_IDX_W'(idx_of(tail_seq));
+        expected.ftq_idx = FTQ_IDX_W'(idx_of(p.alloc_seq));
         expected.start = s.alloc_pred.start;
         expected.start_hi = s.alloc_start_hi;
         expected.restart = s.alloc_restart;
       end else begin
         entry_t e;
-        e = entries[idx_of(fetch_seq)];
-        expected.ftq_idx = FTQ_IDX_W'(idx_of(fetch_seq));
+        e = entries[idx_of(fetch_after_cut)];
+        expected.ftq_idx = FTQ_IDX_W'(idx_of(fetch_after_cut));
         expected.start = e.pred.start;
         expected.start_hi = e.start_hi;
         expected.restart = e.restart;
       end
       if (vif.fetch_req != expected)
-        fail($sformatf("fetch_req idx %0d start %h hi %h restart %0d, expected idx %0d start %h hi %h restart %0d%s",
+        fail($sformatf("fetch_req idx %0d start %h hi %h restart %0d, expected idx %0d start %h hi %h restart %0d%s%s",
                        vif.fetch_req.ftq_idx, vif.fetch_req.start, vif.fetch_req.start_hi,
                        vif.fetch_req.restart, expected.ftq_idx, expected.start,
-                       expected.start_hi, expected.restart, bypass ? " (bypass)" : ""));
-      if (bypass && s.fetch_ready) cover_bypass++;
+                       expected.start_hi, expected.restart, bypass ? " (bypass)" : "",
+                       p.override_cut ? " (override)" : ""));
+      if (bypass && s.fetch_ready) begin
+        cover_bypass++;
+        if (p.override_cut) cover_override_bypass++;
+      end
     endfunction
 
     // Prefetch offers blocks already held, younger than the fetch pointer, each once
-    function void check_prefetch_request(int keep);
+    function void check_prefetch_request();
       bit expect_valid;
       longint seq;
       seq = prefetch_seq;
       expect_valid = seq > fetch_seq && seq < tail_seq;
       prefetch_expected = 0;
-      if (expect_valid && seq >= head_seq + keep) return;
+      if (expect_valid && seq >= head_seq + p.keep) return;
       prefetch_expected = expect_valid;
       if (vif.prefetch_req_valid != expect_valid) begin
         fail($sformatf("prefetch_req_valid %0d, expected %0d (prefetch seq %0d, fetch seq %0d, tail seq %0d)",
@@ -537,12 +671,9 @@ package ftq_tb_pkg;
 
     function void check_outputs();
       int n;
-      int keep;
-      bit frees;
-      longint win_seq;
       bit [FTQ_ENTRIES-1:0] held_mask;
       bit ready;
-      n = count();
+      n = p.held_count;
 
       // Queue state
       held_mask = '0;
@@ -551,16 +682,17 @@ package ftq_tb_pkg;
       if (vif.held != held_mask) fail($sformatf("held %h, expected %h", vif.held, held_mask));
       if (n > 0 && vif.head != FTQ_IDX_W'(idx_of(head_seq)))
         fail($sformatf("head %0d, expected %0d", vif.head, idx_of(head_seq)));
-      if (n > 0 && vif.alloc_idx != FTQ_IDX_W'(idx_of(tail_seq)))
-        fail($sformatf("alloc_idx %0d, expected %0d", vif.alloc_idx, idx_of(tail_seq)));
+      if (vif.alloc_idx != FTQ_IDX_W'(idx_of(p.alloc_seq)))
+        fail($sformatf("alloc_idx %0d, expected %0d (%0d held, winner %0d %s idx %0d)",
+                       vif.alloc_idx, idx_of(p.alloc_seq), n, s.win.valid, s.win.src.name(),
+                       s.win.ftq_idx));
 
-      // Allocation needs two free entries, one for a restart
-      ready = (RING - n >= 2) || (s.alloc_restart && RING - n >= 1);
-      if (vif.alloc_ready != ready)
-        fail($sformatf("alloc_ready %0d with %0d held and restart %0d, expected %0d",
-                       vif.alloc_ready, n, s.alloc_restart, ready));
-      if (s.alloc_valid && !ready && n == RING - 1) cover_two_free_reject++;
-      if (s.alloc_valid && ready && n == RING - 1) cover_last_entry++;
+      // Allocation needs two free entries, one for a restart, counted after an override's cut
+      if (vif.alloc_ready != p.alloc_ready)
+        fail($sformatf("alloc_ready %0d with %0d held (%0d after the cut) and restart %0d, expected %0d",
+                       vif.alloc_ready, n, p.alloc_count, s.alloc_restart, p.alloc_ready));
+      if (s.alloc_valid && !p.alloc_ready && p.alloc_count == RING - 1) cover_two_free_reject++;
+      if (s.alloc_valid && p.alloc_ready && p.alloc_count == RING - 1) cover_last_entry++;
       if (n == RING) cover_full++;
 
       // Redirect handshake
@@ -593,18 +725,17 @@ package ftq_tb_pkg;
       end
 
       // Winner and commit
-      keep = expected_keep(frees, win_seq);
-      if (vif.keep != (FTQ_IDX_W + 1)'(keep))
+      if (vif.keep != (FTQ_IDX_W + 1)'(p.keep))
         fail($sformatf("keep %0d, expected %0d (%0d held, winner %s idx %0d cause %s offset %0d, commit %0d)",
-                       vif.keep, keep, n, s.win.src.name(), s.win.ftq_idx, s.redirect.cause.name(),
+                       vif.keep, p.keep, n, s.win.src.name(), s.win.ftq_idx, s.redirect.cause.name(),
                        s.redirect.offset, s.commit_valid));
-      ready = s.commit_valid && n > 0 && s.commit_idx == idx_of(head_seq);
-      if (vif.commit_fire != ready)
-        fail($sformatf("commit_fire %0d, expected %0d", vif.commit_fire, ready));
+      if (vif.commit_fire != p.commit_fire)
+        fail($sformatf("commit_fire %0d, expected %0d", vif.commit_fire, p.commit_fire));
 
-      check_fetch_request(keep);
-      check_prefetch_request(keep);
+      check_fetch_request();
+      check_prefetch_request();
       check_retire();
+      check_ckpt();
     endfunction
 
     // Registered retire of last cycle's commit
@@ -616,39 +747,54 @@ package ftq_tb_pkg;
       if (!retire_due) return;
       if (vif.retire.start != retire_entry.pred.start)
         fail($sformatf("retire start %h, expected %h (block %0d)", vif.retire.start,
-                       retire_entry.pred.start, retire_entry.seq));
+                       retire_entry.pred.start, retire_entry.uid));
       if (vif.retire.pd_valid != retire_entry.pd_valid)
         fail($sformatf("retire pd_valid %0d, expected %0d (block %0d)", vif.retire.pd_valid,
-                       retire_entry.pd_valid, retire_entry.seq));
-      else if (retire_entry.pd_valid && vif.retire.pd_info != retire_entry.pd_info)
-        fail($sformatf("retire pd_info of block %0d differs", retire_entry.seq));
-      if (retire_entry.meta_valid && vif.retire.meta != retire_entry.meta)
-        fail($sformatf("retire meta of block %0d differs", retire_entry.seq));
+                       retire_entry.pd_valid, retire_entry.uid));
+      else if (retire_entry.pd_valid && vif.retire.pd_info !== retire_entry.pd_info)
+        fail($sformatf("retire pd_info of block %0d differs", retire_entry.uid));
+      if (retire_entry.pd_valid) cover_retire_pd++;
+      if (retire_entry.meta_valid && vif.retire.meta !== retire_entry.meta)
+        fail($sformatf("retire meta of block %0d differs", retire_entry.uid));
+    endfunction
+
+    // Registered checkpoint read of last cycle's index
+    function void check_ckpt();
+      if (!ckpt_due) return;
+      cover_ckpt_reads++;
+      if (vif.ckpt_rd !== ckpt_due_value)
+        fail($sformatf("ckpt_rd for idx %0d (block %0d) head %h path %h, expected head %h path %h",
+                       ckpt_due_idx, ckpt_due_uid, vif.ckpt_rd.head, vif.ckpt_rd.path,
+                       ckpt_due_value.head, ckpt_due_value.path));
     endfunction
 
     // Apply the cycle to the reference queue
     function void update();
-      bit commit_fire;
-      int keep;
-      bit frees;
-      longint win_seq;
       bit alloc_fire;
       bit fetch_fire;
-      int n;
-      n = count();
 
-      commit_fire = s.commit_valid && n > 0 && s.commit_idx == idx_of(head_seq);
-      alloc_fire = s.alloc_valid && vif.alloc_ready;
+      alloc_fire = s.alloc_valid && vif.alloc_ready && p.alloc_allowed;
       fetch_fire = fetch_expected && s.fetch_ready;
-      keep = expected_keep(frees, win_seq);
       retire_due = 0;
 
+      // Only a held entry that no allocation rewrites in this cycle reads back defined
+      ckpt_due = held(s.ckpt_rd_idx) && !(alloc_fire && s.ckpt_rd_idx == idx_of(p.alloc_seq));
+      if (ckpt_due) begin
+        ckpt_due_idx = s.ckpt_rd_idx;
+        ckpt_due_uid = entries[s.ckpt_rd_idx].uid;
+        ckpt_due_value = entries[s.ckpt_rd_idx].ckpt;
+        if (entries[s.ckpt_rd_idx].alloc_cycle + 1 == cycle) cover_ckpt_fresh++;
+      end
+
       // Writes to held entries
+      p2_last_seq = -1;
       if (s.p2_write && held(s.p2_idx)) begin
         entries[s.p2_idx].pred = s.p2_pred;
         entries[s.p2_idx].meta = s.p2_meta;
         entries[s.p2_idx].meta_valid = 1;
         entries[s.p2_idx].cut_over_p2 = 0;
+        p2_last_seq = seq_of(s.p2_idx);
+        p2_last_uid = entries[s.p2_idx].uid;
       end
       if (s.final_set && held(s.final_idx)) entries[s.final_idx].final_flag = 1;
       if (s.pd_info_valid && held(s.pd_info_idx)) begin
@@ -657,6 +803,7 @@ package ftq_tb_pkg;
       end
 
       // Fetch and prefetch transfers
+      fetch_seq = fetch_after_cut;
       if (fetch_fire) fetch_seq++;
       if (prefetch_expected && s.prefetch_ready) begin
         prefetch_seq++;
@@ -664,8 +811,10 @@ package ftq_tb_pkg;
       end
 
       // Winner cuts its block and frees the younger ones
-      if (s.win.valid && n == 0) cover_empty_win++;
-      if (frees) begin
+      if (s.win.valid && p.held_count == 0) cover_empty_win++;
+      if (s.win.valid && !p.alloc_allowed && s.alloc_valid && vif.alloc_ready)
+        cover_alloc_cancelled++;
+      if (p.frees) begin
         int w;
         w = int'(s.win.ftq_idx);
         case (s.win.src)
@@ -693,49 +842,66 @@ package ftq_tb_pkg;
             entries[w].cut_over_p2 = 0;
             cover_pd_win++;
           end
-          RSRC_P2: cover_p2_win++;
+          RSRC_P2: begin
+            cover_p2_win++;
+            if (p.win_seq == tail_seq - 1) cover_override_youngest++;
+            else cover_override_older++;
+            if (alloc_fire) cover_override_alloc++;
+            if (alloc_fire && p.win_seq == tail_seq - 2) cover_override_reuse++;
+            if (p.commit_fire) cover_override_commit++;
+            if (p.held_count == RING) cover_override_full++;
+          end
           default: ;
         endcase
-        if (commit_fire) cover_commit_with_win++;
-        if (commit_fire && keep == 0) cover_win_takes_head++;
-        for (longint q = head_seq + keep; q < tail_seq; q++) begin
-          if (q == head_seq && commit_fire) continue;
+        if (p.commit_fire) cover_commit_with_win++;
+        if (p.commit_fire && p.keep == 0) cover_win_takes_head++;
+        for (longint q = head_seq + p.keep; q < tail_seq; q++) begin
+          if (q == head_seq && p.commit_fire) continue;
           entries[idx_of(q)].held = 0;
-          retire_block(entries[idx_of(q)].seq, 0);
+          retire_block(entries[idx_of(q)].uid, 0);
         end
-        tail_seq = head_seq + keep;
-        if (commit_fire && keep == 0) tail_seq = head_seq + 1;
+        tail_seq = head_seq + p.keep;
+        if (p.commit_fire && p.keep == 0) begin
+          tail_seq = head_seq + 1;
+          tail_open = 1;
+        end
       end
 
       // Commit frees the head
-      if (commit_fire) begin
+      if (p.commit_fire) begin
         retire_due = 1;
         retire_entry = entries[idx_of(head_seq)];
         entries[idx_of(head_seq)].held = 0;
-        retire_block(retire_entry.seq, 1);
+        retire_block(retire_entry.uid, 1);
         head_seq++;
       end
 
-      // Allocation at the tail
+      // Allocation at the tail, after an override's cut
       if (alloc_fire) begin
         entry_t e;
+        if (tail_seq != p.alloc_seq)
+          fail($sformatf("model: allocation at seq %0d, planned %0d", tail_seq, p.alloc_seq));
         e = empty_entry();
         e.held = 1;
-        e.seq = tail_seq;
+        e.uid = next_uid++;
+        e.alloc_cycle = cycle;
         e.pred = s.alloc_pred;
         e.restart = s.alloc_restart;
         e.start_hi = s.alloc_start_hi;
+        e.ckpt = s.alloc_ckpt;
         entries[idx_of(tail_seq)] = e;
-        status[tail_seq] = 1;
+        status[e.uid] = 1;
         allocated++;
         last_alloc_seq = tail_seq;
+        last_alloc_uid = e.uid;
         tail_seq++;
         need_restart = 0;
+        tail_open = 0;
       end
 
       // Pointers fall back after a winner
       if (s.win.valid) begin
-        need_restart = 1;
+        if (!(p.override_cut && alloc_fire)) need_restart = 1;
         if (fetch_seq > tail_seq) fetch_seq = tail_seq;
         prefetch_seq = fetch_seq + 1;
       end
@@ -745,15 +911,14 @@ package ftq_tb_pkg;
     endfunction
 
     // Every block leaves exactly once
-    function void retire_block(longint seq, bit by_commit);
-      if (!status.exists(seq) || status[seq] != 1) begin
-        fail($sformatf("block %0d leaves twice or was never allocated", seq));
+    function void retire_block(longint uid, bit by_commit);
+      if (!status.exists(uid) || status[uid] != 1) begin
+        fail($sformatf("block %0d leaves twice or was never allocated", uid));
         return;
       end
-      status[seq] = by_commit ? 2 : 3;
       if (by_commit) committed++;
       else flushed++;
-      status.delete(seq);
+      status.delete(uid);
     endfunction
 
     // Reset checks
@@ -768,7 +933,7 @@ package ftq_tb_pkg;
     endfunction
 
     function void flush_for_reset();
-      for (longint q = head_seq; q < tail_seq; q++) retire_block(entries[idx_of(q)].seq, 0);
+      for (longint q = head_seq; q < tail_seq; q++) retire_block(entries[idx_of(q)].uid, 0);
       clear_queue(tail_seq);
     endfunction
 
@@ -816,16 +981,20 @@ package ftq_tb_pkg;
         end
 
         // Drive after the edge, check before the next one
-        if (count() == 0) resync_empty(int'(vif.alloc_idx));
         choose_stimulus();
         drive();
         #4;
+
+        // After reset, and after a cut that the commit empties, the ring position is the design's
+        if (count() == 0 && tail_open) resync_empty(int'(vif.alloc_idx));
+        plan_cycle();
         if (verbose)
-          $display("ftq_trace %0d held %0d head %0d fetch %0d prefetch %0d | alloc %0d/%0d win %0d %s %0d commit %0d fetch_rdy %0d pf_rdy %0d | dut fetch %0d:%0d pf %0d:%0d",
+          $display("ftq_trace %0d held %0d head %0d fetch %0d prefetch %0d | alloc %0d/%0d win %0d %s %0d commit %0d fetch_rdy %0d pf_rdy %0d ckpt_rd %0d | dut fetch %0d:%0d pf %0d:%0d",
                    cycle, count(), idx_of(head_seq), idx_of(fetch_seq), idx_of(prefetch_seq),
                    s.alloc_valid, vif.alloc_ready, s.win.valid, s.win.src.name(), s.win.ftq_idx,
-                   s.commit_valid, s.fetch_ready, s.prefetch_ready, vif.fetch_req_valid,
-                   vif.fetch_req.ftq_idx, vif.prefetch_req_valid, vif.prefetch_req.ftq_idx);
+                   s.commit_valid, s.fetch_ready, s.prefetch_ready, s.ckpt_rd_idx,
+                   vif.fetch_req_valid, vif.fetch_req.ftq_idx, vif.prefetch_req_valid,
+                   vif.prefetch_req.ftq_idx);
         check_outputs();
         update();
         @(posedge vif.clk);
@@ -851,11 +1020,18 @@ package ftq_tb_pkg;
       $display("ftq_tb: cover back-end cuts, %0d of %0d cause and offset pairs hit", 96 - missing, 96);
       $display("ftq_tb: cover full %0d, two-free rejects %0d, last entry %0d, ready low %0d",
                cover_full, cover_two_free_reject, cover_last_entry, cover_ready_low);
-      $display("ftq_tb: cover bypass %0d, commit with winner %0d, winner at head %0d, empty winner %0d",
-               cover_bypass, cover_commit_with_win, cover_win_takes_head, cover_empty_win);
+      $display("ftq_tb: cover bypass %0d, commit with winner %0d, winner at head %0d, empty winner %0d, cancelled allocations %0d",
+               cover_bypass, cover_commit_with_win, cover_win_takes_head, cover_empty_win,
+               cover_alloc_cancelled);
       $display("ftq_tb: cover P2 winners %0d, predecode winners %0d, prefetches %0d, resets %0d, alloc after reset %0d, cut over P2 write %0d",
                cover_p2_win, cover_pd_win, cover_prefetch, cover_mid_reset, cover_alloc_after_reset,
                cover_cut_over_p2);
+      $display("ftq_tb: cover overrides of the youngest %0d, of the one before %0d, with allocation %0d, reusing the freed entry %0d, bypassed %0d, with commit %0d, full %0d",
+               cover_override_youngest, cover_override_older, cover_override_alloc,
+               cover_override_reuse, cover_override_bypass, cover_override_commit,
+               cover_override_full);
+      $display("ftq_tb: cover checkpoint reads %0d, of the block allocated the cycle before %0d, retires with predecode information %0d",
+               cover_ckpt_reads, cover_ckpt_fresh, cover_retire_pd);
       if (missing != 0) fail($sformatf("%0d cause and offset pairs never cut a block", missing));
       if (cover_full == 0) fail("the queue never filled");
       if (cover_two_free_reject == 0) fail("no allocation met the two-free rule");
@@ -863,6 +1039,16 @@ package ftq_tb_pkg;
       if (cover_ready_low == 0) fail("redirect_ready never held off a redirect");
       if (cover_bypass == 0) fail("no block went through the bypass");
       if (cover_commit_with_win == 0) fail("no commit met a winner");
+      if (cover_alloc_cancelled == 0) fail("no winner cancelled an allocation");
+      if (cover_override_youngest == 0) fail("no override named the youngest block");
+      if (cover_override_older == 0) fail("no override named the block before the youngest");
+      if (cover_override_reuse == 0) fail("no allocation took the entry an override freed");
+      if (cover_override_bypass == 0) fail("no block was bypassed to fetch under an override");
+      if (cover_override_commit == 0) fail("no commit met an override");
+      if (cover_override_full == 0) fail("no override met a full queue");
+      if (cover_ckpt_reads == 0) fail("no checkpoint was read back");
+      if (cover_ckpt_fresh == 0) fail("no checkpoint was read in the cycle after its write");
+      if (cover_retire_pd == 0) fail("no block retired with predecode information");
 
       if (errors == 0) $display("TEST PASSED %s seed %0d", name, seed);
       else $display("TEST FAILED %s seed %0d (%0d errors)", name, seed, errors);
