@@ -861,10 +861,7 @@ package ftq_tb_pkg;
           retire_block(entries[idx_of(q)].uid, 0);
         end
         tail_seq = head_seq + p.keep;
-        if (p.commit_fire && p.keep == 0) begin
-          tail_seq = head_seq + 1;
-          tail_open = 1;
-        end
+        if (p.commit_fire && p.keep == 0) tail_seq = head_seq + 1;
       end
 
       // Commit frees the head
@@ -985,7 +982,7 @@ package ftq_tb_pkg;
         drive();
         #4;
 
-        // After reset, and after a cut that the commit empties, the ring position is the design's
+        // Reset leaves the ring position to the design
         if (count() == 0 && tail_open) resync_empty(int'(vif.alloc_idx));
         plan_cycle();
         if (verbose)
