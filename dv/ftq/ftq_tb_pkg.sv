@@ -616,9 +616,10 @@ package ftq_tb_pkg;
       fetch_expected = expect_valid && !dont_care;
       if (dont_care) return;
       if (vif.fetch_req_valid != expect_valid) begin
-        fail($sformatf("fetch_req_valid %0d, expected %0d (fetch at seq %0d idx %0d, %0d held%s)",
+        fail($sformatf("fetch_req_valid %0d, expected %0d (fetch at seq %0d idx %0d, %0d held%s%s)",
                        vif.fetch_req_valid, expect_valid, fetch_after_cut,
-                       idx_of(fetch_after_cut), count(), p.override_cut ? ", override" : ""));
+                       idx_of(fetch_after_cut), count(), p.override_cut ? ", override" : "",
+                       bypass ? ", bypass" : ""));
         return;
       end
       if (!expect_valid) return;
@@ -773,8 +774,9 @@ package ftq_tb_pkg;
       bit alloc_fire;
       bit fetch_fire;
 
+      // Transfers follow the design's valid, so that one wrong request is reported once
       alloc_fire = s.alloc_valid && vif.alloc_ready && p.alloc_allowed;
-      fetch_fire = fetch_expected && s.fetch_ready;
+      fetch_fire = fetch_expected && s.fetch_ready && vif.fetch_req_valid;
       retire_due = 0;
 
       // Only a held entry that no allocation rewrites in this cycle reads back defined
@@ -805,7 +807,7 @@ package ftq_tb_pkg;
       // Fetch and prefetch transfers
       fetch_seq = fetch_after_cut;
       if (fetch_fire) fetch_seq++;
-      if (prefetch_expected && s.prefetch_ready) begin
+      if (prefetch_expected && s.prefetch_ready && vif.prefetch_req_valid) begin
         prefetch_seq++;
         cover_prefetch++;
       end
