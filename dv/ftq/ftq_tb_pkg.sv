@@ -469,8 +469,8 @@ package ftq_tb_pkg;
       end
     endfunction
 
-    // The entry an override frees may take P1's block in the same cycle, and the
-    // specification does not order a write to it against that allocation, so none is driven.
+    // Drive no write to the entry that an override frees while P1 offers a block. The order
+    // of that write and the allocation into the same entry is not defined.
     function automatic bit reused_by_override(int idx);
       longint win_seq;
       if (!(s.win.valid && s.win.src == RSRC_P2 && s.alloc_valid && count() > 0)) return 0;
