@@ -227,6 +227,8 @@ package ftq_tb_pkg;
     longint p2_last_seq;
     longint p2_last_uid;
     longint next_uid;
+    bit     last_cycle_redirect;
+    bit     last_cycle_override;
 
     // Retire expected in the next cycle
     bit     retire_due;
@@ -268,6 +270,8 @@ package ftq_tb_pkg;
     int cover_override_commit;
     int cover_override_full;
     int cover_alloc_cancelled;
+    int cover_override_after_redirect;
+    int cover_redirect_after_override;
     int cover_ckpt_reads;
     int cover_ckpt_fresh;
     int cover_retire_pd;
@@ -315,6 +319,8 @@ package ftq_tb_pkg;
       cover_override_commit = 0;
       cover_override_full = 0;
       cover_alloc_cancelled = 0;
+      cover_override_after_redirect = 0;
+      cover_redirect_after_override = 0;
       cover_ckpt_reads = 0;
       cover_ckpt_fresh = 0;
       cover_retire_pd = 0;
@@ -361,6 +367,8 @@ package ftq_tb_pkg;
       last_alloc_uid = -1;
       p2_last_seq = -1;
       p2_last_uid = -1;
+      last_cycle_redirect = 0;
+      last_cycle_override = 0;
     endfunction
 
     // Move every pointer to the index the design shows for an empty queue
@@ -855,6 +863,8 @@ package ftq_tb_pkg;
           end
           default: ;
         endcase
+        if (p.override_cut && last_cycle_redirect) cover_override_after_redirect++;
+        if (!p.override_cut && last_cycle_override) cover_redirect_after_override++;
         if (p.commit_fire) cover_commit_with_win++;
         if (p.commit_fire && p.keep == 0) cover_win_takes_head++;
         for (longint q = head_seq + p.keep; q < tail_seq; q++) begin
@@ -897,6 +907,9 @@ package ftq_tb_pkg;
         need_restart = 0;
         tail_open = 0;
       end
+
+      last_cycle_override = p.override_cut;
+      last_cycle_redirect = p.frees && !p.override_cut;
 
       // Pointers fall back after a winner
       if (s.win.valid) begin
@@ -1029,6 +1042,8 @@ package ftq_tb_pkg;
                cover_override_youngest, cover_override_older, cover_override_alloc,
                cover_override_reuse, cover_override_bypass, cover_override_commit,
                cover_override_full);
+      $display("ftq_tb: cover overrides right after a back-end or predecode cut %0d, cuts right after an override %0d",
+               cover_override_after_redirect, cover_redirect_after_override);
       $display("ftq_tb: cover checkpoint reads %0d, of the block allocated the cycle before %0d, retires with predecode information %0d",
                cover_ckpt_reads, cover_ckpt_fresh, cover_retire_pd);
       if (missing != 0) fail($sformatf("%0d cause and offset pairs never cut a block", missing));
@@ -1045,6 +1060,8 @@ package ftq_tb_pkg;
       if (cover_override_bypass == 0) fail("no block was bypassed to fetch under an override");
       if (cover_override_commit == 0) fail("no commit met an override");
       if (cover_override_full == 0) fail("no override met a full queue");
+      if (cover_override_after_redirect == 0) fail("no override followed a back-end or predecode cut");
+      if (cover_redirect_after_override == 0) fail("no back-end or predecode cut followed an override");
       if (cover_ckpt_reads == 0) fail("no checkpoint was read back");
       if (cover_ckpt_fresh == 0) fail("no checkpoint was read in the cycle after its write");
       if (cover_retire_pd == 0) fail("no block retired with predecode information");
