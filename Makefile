@@ -14,6 +14,9 @@ TOP          := dif_ifu_top
 RTL_LIST     := rtl/ifu.f
 MACRO_LIST   := rtl/macros.f
 TB_LISTS     := -f $(RTL_LIST) -f $(MACRO_LIST) -f dv/tb.f
+# Test builds lower the useful-counter reset period, so that runs reach several resets
+TEST_DEFINES := +define+DIF_U_RESET_PERIOD=1024
+TB_TEST_LISTS := $(TB_LISTS) $(TEST_DEFINES)
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 DECODE_LISTS := -f dv/decode/decode_tb.f
@@ -48,7 +51,7 @@ help:
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
 	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
-	@echo "make formal                    FTQ ordering proofs at a reduced size"
+	@echo "make formal                    FTQ and history proofs at reduced sizes"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
 	@echo "make mutants                   mutation table against its tests"
@@ -108,12 +111,20 @@ elab:
 VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl \
                    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
+VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
 VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "build: testbench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(TB_TEST_LISTS) --top-module tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+# Programs run with the shipped useful-counter reset period
+$(VERILATOR_RUN): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: testbench in Verilator with the shipped reset period"
 	@verilator $(VERILATOR_FLAGS) $(TB_LISTS) --top-module tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
@@ -144,7 +155,7 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
@@ -279,8 +290,8 @@ $(RUN_DIR)/trace.txt: $(RUN_DIR)/prog.elf scripts/commit_trace.py | run-tools
 RUN_ARGS := +TEST=replay +IMAGE=$(RUN_DIR)/image.hex +TRACE=$(RUN_DIR)/trace.txt +SEED=$(SEED) \
             $(if $(DUMP),+DUMP=$(DUMP))
 ifeq ($(SIM),verilator)
-RUN_DEPS   := $(VERILATOR_TB)
-run_replay := $(VERILATOR_TB) $(RUN_ARGS) +verilator+seed+$(SEED) \
+RUN_DEPS   := $(VERILATOR_RUN)
+run_replay := $(VERILATOR_RUN) $(RUN_ARGS) +verilator+seed+$(SEED) \
               $(if $(RUN_COVERAGE),+verilator+coverage+file+$(RUN_COVERAGE))
 else
 RUN_DEPS   :=
@@ -301,7 +312,7 @@ PROGRAM_LOGS  := $(PROGRAM_RUNS:%=$(TEST_DIR)/program.%.log)
 
 test: $(PROGRAM_LOGS)
 
-$(PROGRAM_LOGS): $(TEST_DIR)/program.%.log: FORCE $(if $(filter verilator,$(SIM)),$(VERILATOR_TB))
+$(PROGRAM_LOGS): $(TEST_DIR)/program.%.log: FORCE $(if $(filter verilator,$(SIM)),$(VERILATOR_RUN))
 	@mkdir -p $(@D)
 	@echo "test: program $* started"; start=$$(date +%s); \
 	status=0; timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory run SIM=$(SIM) SEED=1 \
@@ -318,27 +329,34 @@ $(PROGRAM_LOGS): $(TEST_DIR)/program.%.log: FORCE $(if $(filter verilator,$(SIM)
 
 # Formal proofs
 
-FORMAL_DIR   := $(BUILD)/formal
-FORMAL_SBY   := dv/formal/ftq.sby
-FORMAL_TASKS ?= prove induct cover prove4
+FORMAL_DIR         := $(BUILD)/formal
+FORMAL_TASKS       ?= prove induct cover prove4
+HIST_FORMAL_TASKS  ?= induct cover
+FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS))
+HIST_FORMAL_BITS   := $(shell sed -n '/ifdef DIF_HIST_FORMAL/,/else/ s/.*GHIST_BITS = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 
 # Run every task, and fail unless each one reports PASS
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
 	@failed=0; \
-	for task in $(FORMAL_TASKS); do \
-	  work=$(FORMAL_DIR)/ftq_$$task; start=$$(date +%s); \
-	  echo "formal: ftq $$task started"; \
-	  sby -f --prefix $(FORMAL_DIR)/ftq $(FORMAL_SBY) $$task > $(FORMAL_DIR)/ftq_$$task.log 2>&1 || true; \
+	for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; \
+	  work=$(FORMAL_DIR)/$${proof}_$$task; start=$$(date +%s); \
+	  echo "formal: $$proof $$task started"; \
+	  sby -f --prefix $(FORMAL_DIR)/$$proof dv/formal/$$proof.sby $$task > $$work.log 2>&1 || true; \
 	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null); status=$${status:-ERROR}; \
 	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null); \
 	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null); \
 	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null); \
 	  case "$$engine" in "abc pdr") depth=unbounded ;; *) depth=$${depth:-20} ;; esac; \
-	  size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
-	  size=$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)}; \
-	  echo "formal: ftq $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size entries)"; \
+	  if [ $$proof = ftq ]; then \
+	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
+	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
+	  else \
+	    size="$(HIST_FORMAL_BITS)-bit history buffer"; \
+	  fi; \
+	  echo "formal: $$proof $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size)"; \
 	  if [ "$$status" != PASS ]; then \
 	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample' $$work/logfile.txt 2>/dev/null | head -8 | sed 's/^/  /'; \
 	  fi; \

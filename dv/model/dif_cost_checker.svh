@@ -11,6 +11,7 @@ class dif_cost_checker;
   dif_mem_pkg::dif_mem_image mem;
 
   int errors;
+  int unsigned seed;
   int max_messages = 40;
   int messages;
   bit verbose;
@@ -153,7 +154,7 @@ class dif_cost_checker;
 
   function void fail(longint unsigned cycle, string text);
     errors++;
-    if (messages < max_messages) $error("cost_checker cycle %0d: %s", cycle, text);
+    if (messages < max_messages) $error("cost_checker seed %0d cycle %0d: %s", seed, cycle, text);
     else if (messages == max_messages) $error("cost_checker: further failures counted only");
     messages++;
   endfunction
@@ -184,6 +185,10 @@ class dif_cost_checker;
 
     if (verbose) print_ports(cycle);
     check_events(cycle, tr);
+
+    // An override requests in the cycle after its P2 cycle, and its successor may enter P1 at once
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P2)
+      p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -191,13 +196,12 @@ class dif_cost_checker;
 
     // New events of this cycle
     if (tr.alloc_valid && tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) begin
-      if (tr.redirect_valid) count(COST_SQUASHED, 0);
+      if (tr.redirect_valid && tr.redirect_src != RSRC_P2) count(COST_SQUASHED, 0);
       else p1_waits.push_back('{COST_L0_TAKEN, cycle, cycle + 1, tr.alloc_pred.target});
     end
     if (tr.redirect_valid) begin
       case (tr.redirect_src)
-        RSRC_P2:
-          p1_waits.push_back('{COST_P2, cycle - 1, cycle + 1, tr.redirect_target});
+        RSRC_P2: ;
         RSRC_PREDECODE:
           p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target});
         RSRC_RESET:
@@ -255,8 +259,8 @@ class dif_cost_checker;
       end
       if (tr.alloc_valid && tr.alloc_pred.start == w.target) begin
         count(w.kind, w.due - w.start - 1);
-      end else if (!tr.alloc_valid && tr.redirect_valid) begin
-        // P1 never allocates in a cycle that a redirect wins, and the winner replaces the successor
+      end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle)) begin
+        // The winner replaces the successor, and only an override lets P1 allocate with it
         count(COST_SQUASHED, 0);
       end else if (!tr.alloc_valid && vif.events.ftq_full) begin
         count(COST_FTQ_FULL, 0);
@@ -373,8 +377,9 @@ class dif_cost_checker;
       end
     end
 
-    // P1 of the target one cycle after the redirect
+    // P1 of the target one cycle after the redirect, unless a newer winner cancels it
     if (backend.in_sweep) return;
+    if (tr.redirect_valid && tr.redirect_src != RSRC_P2) return;
     if (!(tr.alloc_valid && tr.alloc_pred.start == backend.target))
       fail(cycle, $sformatf("back-end redirect at cycle %0d: target %h not in P1 at cycle %0d",
                             backend.start, backend.target, cycle));
