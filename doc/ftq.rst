@@ -118,6 +118,12 @@ Ports
      - ``[FTQ_IDX_W-1:0]``
      - Index named by the back-end redirect on the port, used only for
        ``redirect_ready_o``.
+   * - ``redirect_pred_o``
+     - out
+     - ``block_pred_t``
+     - Combinational. The prediction held in the entry that
+       ``redirect_idx_i`` names, whose slots the history repair of a
+       back-end redirect uses. Zero for an index past the ring.
    * - ``redirect_ready_o``
      - out
      - logic
@@ -264,9 +270,10 @@ The fetch pointer is the oldest block not yet sent to fetch. When it has
 caught up with the tail, the block that P1 offers in the same cycle is
 offered directly (the bypass), with ``ftq_idx`` equal to ``alloc_idx_o``,
 whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. With an
-``RSRC_P2`` winner, the fetch pointer and the bypass decision are taken
-as they stand after the cut, so the new block is offered directly when
-every kept block has been sent. When a winner
+``RSRC_P2`` winner, the fetch pointer is taken as it stands after the cut,
+and the block allocated in that cycle is not offered directly, because
+the flush of the same cycle drops every request younger than the named
+block. It is offered from the queue in the next cycle. When a winner
 cancels the allocation, a transfer of that request does not count and the
 fetch pointer stays. An offered request stays valid until it is taken,
 unless a winner frees it. After a winner, the fetch pointer moves back to

@@ -34,6 +34,7 @@ interface ftq_if (
 
   logic [FTQ_IDX_W-1:0]   redirect_idx;
   logic                   redirect_ready;
+  block_pred_t            redirect_pred;
   win_t                   win;
   redirect_t              redirect;
   block_pred_t            pd_pred;

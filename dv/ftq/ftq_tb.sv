@@ -36,6 +36,7 @@ module ftq_tb;
     .pd_info_i           (bus.pd_info),
     .redirect_idx_i      (bus.redirect_idx),
     .redirect_ready_o    (bus.redirect_ready),
+    .redirect_pred_o     (bus.redirect_pred),
     .win_i               (bus.win),
     .redirect_i          (bus.redirect),
     .pd_pred_i           (bus.pd_pred),
