@@ -504,7 +504,8 @@ predicts the P2 result of each block from its P1 cycle. A P2 request is due
 two cycles after a block's allocation when no winner came in between and
 the model's P2 prediction differs from the P1 prediction on the trace in
 end offset, taken flag, target or added history. A predecode or P2 winner
-while the back-end port holds a request that is not accepted also counts. The run also prints details that the points leave out
+while the back-end port holds a request that is not accepted also counts.
+The run also prints details that the points leave out
 (offsets by cause, FENCE.I with data arrived, SFENCE.VMA with a TLB
 request in flight, second-page ``tval``) as ``stats:`` lines.
 
