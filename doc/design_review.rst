@@ -149,9 +149,10 @@ First review
      - medium
      - Each checkpoint stores the bits that leave every history length at
        its block's update, so the repair is checkpoint, XOR and hash.
-     - Not built yet (history manager). ``make synth`` will time the
-       repair path, and the planned test ``history_repair`` checks the
-       folds.
+     - ``history_repair`` (every redirect source and cause, back to back),
+       the fold property bound into ``dif_hist`` in every test, the fold
+       proof of ``make formal`` and the checkpoint check of the predictor
+       model. ``make synth`` times the repair path.
    * - 13
      - A one-block loop whose branch is provided by T3 writes T3's row on
        every commit, and a sweep that yields to training never clears that
@@ -160,7 +161,9 @@ First review
      - Each row has a reset flag in flops. The reset sets all flags in one
        cycle, a set flag makes the row's useful counters read as zero, and
        the row's next training write clears it.
-     - Not built yet (TAGE). Planned test ``tage_useful_reset``.
+     - ``tage_useful_reset`` at a lowered period, with the cover points
+       ``tage_alloc_on_reset`` and ``tage_flagged_one_bank``, and the
+       predictor model's check of every allocation and reset.
    * - 14
      - A function called from two sites costs a bubble on each return,
        because an L0 hit on a return waited for P2 for its target.
@@ -233,8 +236,10 @@ Second review
      - medium
      - The first write to a flagged row also writes the other bank's
        useful counter as zero. Each block records a reset epoch, and useful
-       counters read or forwarded under another epoch count as zero.
-     - Not built yet (TAGE). Planned test ``tage_useful_reset``.
+       counters read under another epoch, or forwarded from before a
+       reset, count as zero.
+     - ``tage_useful_reset``, whose blocks are predicted before a reset
+       and trained after it, checked by the predictor model.
 
 The reviewers also recomputed, and found sound, the override costs of 1, 2
 and 3 bubbles, the back-end redirect reaching the bus at t+3 and t+6, the
