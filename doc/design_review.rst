@@ -247,3 +247,98 @@ size of the history buffer, the P1 loop through the L0 BTB at about 1.5 ns,
 the ITLB dropping responses after SFENCE.VMA, the second-page ``tval``
 rule and the macro fits of the tagged tables, T0, checkpoints and cache
 arrays.
+
+Review of the registered override and the history checkpoints
+--------------------------------------------------------------
+
+Registering the P2 override, the per-block history checkpoints with their
+one-cycle repair, and the TAGE useful reset changed the architecture, so
+the revised plan went to a reviewer with the requirements alone. The
+reviewer worked cases through the plan without the RTL. Rows marked "no
+fault in the RTL" describe a case that the plan's wording left open and
+the RTL already handles, and the wording has been fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - Blocks Z and A differ at P2 in consecutive cycles. Z's override
+       wins and frees A, and A's own override, still registered, then
+       names the entry that Z's corrected successor took.
+     - high
+     - No fault in the RTL. A block in P2 raises no override in a cycle
+       with any winner, an override from P2 included, and its P2 write is
+       dropped by the same cut. The plan now says so.
+     - ``loops`` and ``history_repair`` (367 and more P2 overrides a run),
+       with ``OverrideHeld_A`` and ``OverrideBlockInP3_A`` in
+       ``dif_bpu``.
+   * - 22
+     - A repair adds two bits, so the checkpoint of the block that follows
+       needs leaving bits beyond the four that the repaired checkpoint
+       keeps.
+     - medium
+     - No fault in the RTL. The successor's own fold update uses the
+       stored bits, and the successor's checkpoint reads the buffer at the
+       repaired head, a path into the array's write data only. Timed by
+       ``make synth`` of ``dif_hist`` alone.
+     - The fold property bound into ``dif_hist`` and
+       ``LeaveMatchesBuffer_A``, in every test.
+   * - 23
+     - A repair is due in the cycle that another redirect wins, or when the
+       FTQ is full, so its successor takes no entry.
+     - medium
+     - No fault in the RTL. The repair is written into the history state
+       at the end of its cycle whether or not P1 allocates. The plan now
+       says so.
+     - ``history_repair`` (repeated back-end redirects one and two cycles
+       apart) and ``ftq_full_redirect``.
+   * - 24
+     - Fetch keeps up with P1. The block handled in the P2 cycle is
+       flushed, and the override's new block is held back from fetch for
+       a cycle, so fetch loses two cycles for a one-bubble override.
+     - medium
+     - See the known issues of the README while it is open. The cost
+       checker measures at P1 and does not see it.
+     - Not covered.
+   * - 25
+     - With all 65 entries held the tail is the head, and the rule that the
+       free tail entry is written every cycle would overwrite the head.
+     - medium
+     - No fault in the RTL. Only a free tail entry is written. The plan
+       now says "free" in both places.
+     - ``ftq_full_redirect`` and the FTQ bench, which holds 65 entries.
+   * - 26
+     - The fetch pointer rule after an override cut could be read as
+       leaving the pointer past the new block.
+     - low
+     - Wording. The pointer moves back to the entry after the named block
+       before the same-cycle allocation.
+     - The FTQ bench checks every fetch request.
+   * - 27
+     - A wait for FTQ space by a block that an override then discards
+       could be added to the override's cost.
+     - low
+     - Only the waits of the measured block count. The cost checker does
+       this.
+     - ``ftq_full_redirect``.
+   * - 28
+     - A registered P2 override and a P3 decision of the same block fall in
+       one cycle, with the same index and offset.
+     - low
+     - For the P3 predictors, which are not built yet. Their request cycle
+       and the order among requests of one block must be set with them.
+     - Not applicable yet.
+
+The reviewer also recomputed, and found sound, the costs of an L0 hit, a
+P2 override at P1, a predecode redirect and a back-end redirect, the
+oldest-first order with the registered override, the checkpoint array's
+one read port, freeing and allocating one entry in one cycle, the fold
+update and its leaving-bit index, the size of the history buffer, and the
+useful-reset visibility with flags sampled in P1, the epoch and the stale
+bits.

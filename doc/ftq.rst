@@ -270,7 +270,8 @@ The fetch pointer is the oldest block not yet sent to fetch. When it has
 caught up with the tail, the block that P1 offers in the same cycle is
 offered directly (the bypass), with ``ftq_idx`` equal to ``alloc_idx_o``,
 whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. With an
-``RSRC_P2`` winner, the fetch pointer is taken as it stands after the cut,
+``RSRC_P2`` winner, the fetch pointer moves back to ``ftq_next(W)`` when
+it was beyond it, before the same-cycle allocation,
 and the block allocated in that cycle is not offered directly, because
 the flush of the same cycle drops every request younger than the named
 block. It is offered from the queue in the next cycle. When a winner
@@ -279,8 +280,8 @@ fetch pointer stays. An offered request stays valid until it is taken,
 unless a winner frees it. After a winner, the fetch pointer moves back to
 the new tail if it was beyond it.
 
-The free entry at the tail is written with the offered block in every
-cycle, and only its held bit waits for the allocation. A free entry has no
+The tail entry, while it is free, is written with the offered block in
+every cycle, and only its held bit waits for the allocation. A free entry has no
 meaning, so this is not visible at the ports.
 
 The prefetch pointer runs ahead of the fetch pointer over blocks already

@@ -843,8 +843,11 @@ result in the same cycle. The FTQ's checkpoint array is read in the cycle
 that a back-end or predecode redirect wins, and the repair is made in the
 next cycle, when P1 runs the successor. For a P2 override the array is
 read in the block's P2 cycle, and the repair is made in the override
-cycle. A back-end redirect into an empty FTQ, and any redirect during the
-sweep, leaves the history as it is. The corrected outcome is:
+cycle. The repaired state is written into the history at the end of the
+repair cycle, whether or not the P1 block takes an entry. A back-end
+redirect into an empty FTQ, and any redirect during the sweep, leaves the
+history as it is, after any repair of the same cycle. The corrected
+outcome is:
 
 .. list-table::
    :header-rows: 1
