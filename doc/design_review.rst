@@ -324,9 +324,9 @@ the RTL already handles, and the wording has been fixed.
      - A wait for FTQ space by a block that an override then discards
        could be added to the override's cost.
      - low
-     - Only the waits of the measured block count. The cost checker does
-       this.
-     - ``ftq_full_redirect``.
+     - Wording. Only the waits of the block whose cost is measured add to
+       that cost.
+     - No directed test. The cost checker found no cost off in any run.
    * - 28
      - A registered P2 override and a P3 decision of the same block fall in
        one cycle, with the same index and offset.

@@ -46,7 +46,8 @@ entry (and appears on ``alloc_*``) only when the FTQ has two free entries,
 or one for the first block after reset, a redirect or an override, and no
 redirect or override wins in the same cycle. Otherwise P1 holds its address
 and looks up again in the next cycle. A wait for FTQ space pulses
-``ftq_full``, and it adds to every cost in :doc:`costs`.
+``ftq_full``, and a wait of the block whose cost is measured adds to that
+cost in :doc:`costs`.
 
 P2, the L1 BTB and the bimodal table
 ------------------------------------
