@@ -1644,6 +1644,11 @@ class dif_pred_model;
 
   // Fetch block log
 
+  static function automatic string direction_name(bit taken);
+    if (taken) return "taken";
+    return "not-taken";
+  endfunction
+
   function automatic string describe_block(block_record_t b);
     string text;
     block_pred_t p;
@@ -1653,7 +1658,7 @@ class dif_pred_model;
     for (int s = 0; s < SLOTS; s++) begin
       if (!listed_cond(p, s)) continue;
       text = {text, $sformatf(" | slot%0d @%0d %s by %s provider %s alt %s%s", s,
-                              p.slots[s].offset, p.slots[s].taken ? "taken" : "not-taken",
+                              p.slots[s].offset, direction_name(p.slots[s].taken),
                               p.dir_src[s].name(), table_src(b.tage[s].provider).name(),
                               table_src(b.tage[s].alt).name(),
                               b.tage[s].alt_used ? " used" : "")};
@@ -1689,7 +1694,7 @@ class dif_pred_model;
       for (int s = 0; s < SLOTS; s++) begin
         if (!listed_cond(p, s)) continue;
         text = {text, $sformatf(" | slot%0d @%0d %s by %s provider %s alt %s%s", s,
-                                p.slots[s].offset, p.slots[s].taken ? "taken" : "not-taken",
+                                p.slots[s].offset, direction_name(p.slots[s].taken),
                                 p.dir_src[s].name(), entry.provider[s].name(),
                                 entry.alt[s].name(), entry.alt_used[s] ? " used" : "")};
         if (entry.cycle + 2 == cycle && tr.train_tage_valid) begin
