@@ -12,8 +12,8 @@ vector differ between instances.
               |          |
   +-----------v----------v------------------------------------+
   | Prediction                                                 |
-  |  P1 L0 BTB (32) -> P2 L1 BTB (1K), T0 (8K) -> P3 -> P4     |
-  |  FTQ (64 + 1 entries) -> training, one block per cycle     |
+  |  P1 L0 BTB (32), history -> P2 L1 BTB (1K), TAGE -> P3, P4 |
+  |  FTQ (64 + 1 entries, checkpoints) -> training, 1 a cycle  |
   +------+----------------------------^--------------^--------+
          | blocks in order             | final pred,  | predecode
          v                             | branch info  | redirect
@@ -36,8 +36,17 @@ vector differ between instances.
 - Unaligned 32-byte fetch blocks with up to two branch slots each, so the
   target of every redirect is fetched whole in the first block.
 - 32-entry fully associative L0 BTB with a zero-bubble taken branch, and a
-  1,024-entry 4-way L1 BTB with an 8,192-counter bimodal table that
-  override in P2 at one bubble.
+  1,024-entry 4-way L1 BTB with TAGE that override in P2 at one bubble.
+  The P2 override is registered, so no predictor RAM output reaches the
+  redirect arbitration or the flush in the cycle it is read.
+- Global and path history updated at prediction time in a 2,048-bit
+  circular buffer, with folded histories for every table, a checkpoint of
+  each block in the FTQ and exact repair in one cycle on every redirect
+  and override.
+- TAGE with an 8,192-counter bimodal table and eight tagged tables of
+  2,048 entries, history lengths 6 to 1,000, allocation by a 16-bit LFSR
+  seeded from the hart ID, and a periodic useful-counter reset by row
+  flags that training never waits for.
 - Training of one committed block per cycle that never stalls prediction,
   with forwarding of its own recent writes, and a post-reset sweep of the
   predictor tables.
@@ -52,21 +61,21 @@ vector differ between instances.
   bubbles for an L0 hit, 1 for a P2 override, and 6 cycles from a
   back-end redirect to the first micro-op from the instruction cache.
 
-The history manager, the TAGE tagged tables, the statistical corrector,
-the loop predictor, ITTAGE, the return stack, the L2 BTB and the micro-op
-cache are specified in `doc/predictors.rst` and `doc/design.rst` but not
-built yet.
+The statistical corrector, the loop predictor, ITTAGE, the return stack,
+the L2 BTB and the micro-op cache are specified in `doc/predictors.rst`
+and `doc/design.rst` but not built yet.
 
 ## Using it
 
 | Command | Does |
 |---|---|
-| `make lint elab test coverage formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list, coverage with the cover points, the FTQ proofs and the mutant table |
+| `make lint elab test mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, and the mutant table |
+| `make coverage formal` | Coverage with the cover points, and the FTQ and folded-history proofs. They run before a change lands, and join CI once every unit is built |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make coverage` | Line and branch coverage of the RTL over the test list, and the test plan's cover points |
 | `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
-| `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider and training |
+| `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider table, altpred and allocation |
 | `make synth` | Synthesizes the whole design to ASAP7 |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
