@@ -8,3 +8,9 @@ lint_off -rule SYNCASYNCNET
 // The package holds the constants of every unit, and each shipped build uses
 // only its own share of them.
 lint_off -rule UNUSEDPARAM -file "*/dif_pkg.sv"
+
+// Only F1 reads keep_next in a flush. The flush compares of F2 and of the
+// delivery side ignore it, because the block it spares is never there yet.
+lint_off -rule UNUSEDSIGNAL -file "*/dif_pkg.sv" -match "*'flush'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dif_fetch.sv" -match "*'flush'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dif_ibuf.sv" -match "*'flush_i'*"

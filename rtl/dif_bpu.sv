@@ -399,6 +399,7 @@ module dif_bpu
   // flushed stage.
   assign flush_o.valid = win_o.valid && (win_o.src != RSRC_RESET);
   assign flush_o.all = backend_win;
+  assign flush_o.keep_next = p2_win;
   assign flush_o.ftq_idx = pd_valid ? pd_redirect_i.ftq_idx : override_idx_q;
 
   // Read the checkpoint of the block that a winner names, or of the P2 block
@@ -485,6 +486,9 @@ module dif_bpu
               rst_ni)
   `DIF_ASSERT(FlushIndexed_A, flush_o.valid && !flush_o.all |-> flush_o.ftq_idx == win_o.ftq_idx,
               clk_i, rst_ni)
+  `DIF_ASSERT(KeepNextOverride_A,
+              flush_o.keep_next |-> flush_o.valid && !flush_o.all && win_o.src == RSRC_P2, clk_i,
+              rst_ni)
   `DIF_ASSERT(BackendNotYounger_A, backend_valid && p2_valid_q && !empty |-> backend_key <= p2_key,
               clk_i, rst_ni)
   `DIF_ASSERT(BackendBeforeOverride_A,

@@ -486,6 +486,7 @@ module dif_fetch
   logic f2_waiting;
   logic f1_owner;
   logic f1_keep;
+  logic f1_new_block;
   logic replay_go;
   logic fetch_uses;
   logic probe_port;
@@ -512,10 +513,13 @@ module dif_fetch
   assign probe_port = probe_forced || (f2_waiting && !flush_i.valid) ||
       !(&fetch_req_i.start[PAGE_OFFSET_W-1:HalfBit]);
 
-  assign fetch_req_ready_o = (!f2_valid_q || resp_fire || (flush_i.valid && flush_i.all)) &&
-      !fetch_blocked && !replay_go;
+  // Take the new block of a P2 override while its flush drops the F2 block. That block is the one
+  // P1 handled in the P2 cycle, so waiting for F2 to empty would cost the override a second cycle.
+  assign fetch_req_ready_o = (!f2_valid_q || resp_fire || (flush_i.valid && flush_i.all) ||
+      (flush_i.keep_next && f2_kill)) && !fetch_blocked && !replay_go;
   assign f1_read = fetch_req_valid_i && fetch_req_ready_o;
-  assign f1_keep = !flushed(flush_i, fetch_req_i.ftq_idx, ftq_head_i);
+  assign f1_new_block = flush_i.keep_next && (fetch_req_i.ftq_idx == ftq_next(flush_i.ftq_idx));
+  assign f1_keep = !flushed(flush_i, fetch_req_i.ftq_idx, ftq_head_i) || f1_new_block;
 
   assign fill_go = fill_wr_req && !flush_q && (fill_force || !fetch_uses);
   assign probe_go = probe_req && probe_port && !flush_q && !fill_go &&
@@ -682,6 +686,12 @@ module dif_fetch
               clk_i, rst_ni)
   `DIF_ASSERT(CrossNeedsSecond_A, f2_cross_q |-> f2_second_q, clk_i, rst_ni)
   `DIF_ASSERT(FlushAllValid_A, flush_i.all |-> flush_i.valid, clk_i, rst_ni)
+  `DIF_ASSERT(KeepNextIndexed_A, flush_i.keep_next |-> flush_i.valid && !flush_i.all, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(KeepNextDropsOne_A,
+                    flush_i.keep_next && f2_kill && f2_req_q.ftq_idx != ftq_next(flush_i.ftq_idx),
+                    clk_i, rst_ni)
+  `DIF_ASSERT(KeepNextRestart_A, fetch_req_valid_i && f1_new_block |-> fetch_req_i.restart, clk_i,
+              rst_ni)
   `DIF_ASSERT(
       FillWaitBounded_A,
       fill_wr_req && !flush_q && !urgent_replay && fill_wait_q == FillWaitW'(FillWaitLimit) |-> fill_go,

@@ -207,12 +207,11 @@ module dif_ftq
   // for a back-end or predecode winner, which would make the valid late. A
   // block that such a winner cancels is dropped by the fetch side under the
   // same flush and is not counted as sent. An override is decided from
-  // registers, so the queue is offered as it stands after the override's cut.
-  // The block that P1 allocates with an override is not offered in that cycle,
-  // because the fetch side drops every request younger than the flushed block,
-  // and it goes out from the queue in the next cycle.
+  // registers, so the queue is offered as it stands after the override's cut,
+  // and the block that P1 allocates with it is bypassed like any other. Its
+  // flush marks that block to be kept.
   assign from_queue = sent_q < count_cut;
-  assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o && !cut_override;
+  assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o;
 
   always_comb begin
     if (from_queue) begin

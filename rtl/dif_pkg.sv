@@ -421,10 +421,12 @@ package dif_pkg;
     block_pred_t pred;
   } ftq_final_t;
 
-  // Flush of the fetch side, everything younger than ftq_idx, or all
+  // Flush of the fetch side, everything younger than ftq_idx, or all. Under a P2 override,
+  // keep_next spares a same-cycle fetch request for ftq_next(ftq_idx), which is the new block.
   typedef struct packed {
     logic                 valid;
     logic                 all;
+    logic                 keep_next;
     logic [FTQ_IDX_W-1:0] ftq_idx;
   } flush_t;
 

@@ -613,14 +613,10 @@ package ftq_tb_pkg;
       bypass = 0;
       dont_care = 0;
       expect_valid = fetch_after_cut < p.alloc_seq;
-      // The flush of an override drops a same-cycle request, so its new block waits a cycle
+      // Bypass the block that P1 allocates, also the new block of an override
       if (!expect_valid && fetch_after_cut == p.alloc_seq && s.alloc_valid && vif.alloc_ready) begin
-        if (p.override_cut) begin
-          cover_override_bypass++;
-        end else begin
-          expect_valid = 1;
-          bypass = 1;
-        end
+        expect_valid = 1;
+        bypass = 1;
       end
 
       // A request that another winner frees may drop in the same cycle
@@ -655,7 +651,10 @@ package ftq_tb_pkg;
                        vif.fetch_req.restart, expected.ftq_idx, expected.start,
                        expected.start_hi, expected.restart, bypass ? " (bypass)" : "",
                        p.override_cut ? " (override)" : ""));
-      if (bypass && s.fetch_ready) cover_bypass++;
+      if (bypass && s.fetch_ready) begin
+        cover_bypass++;
+        if (p.override_cut) cover_override_bypass++;
+      end
     endfunction
 
     // Prefetch offers blocks already held, younger than the fetch pointer, each once
@@ -1047,7 +1046,7 @@ package ftq_tb_pkg;
       $display("ftq_tb: cover P2 winners %0d, predecode winners %0d, prefetches %0d, resets %0d, alloc after reset %0d, cut over P2 write %0d",
                cover_p2_win, cover_pd_win, cover_prefetch, cover_mid_reset, cover_alloc_after_reset,
                cover_cut_over_p2);
-      $display("ftq_tb: cover overrides of the youngest %0d, of the one before %0d, with allocation %0d, reusing the freed entry %0d, held back from fetch %0d, with commit %0d, full %0d",
+      $display("ftq_tb: cover overrides of the youngest %0d, of the one before %0d, with allocation %0d, reusing the freed entry %0d, bypassed %0d, with commit %0d, full %0d",
                cover_override_youngest, cover_override_older, cover_override_alloc,
                cover_override_reuse, cover_override_bypass, cover_override_commit,
                cover_override_full);
@@ -1066,7 +1065,7 @@ package ftq_tb_pkg;
       if (cover_override_youngest == 0) fail("no override named the youngest block");
       if (cover_override_older == 0) fail("no override named the block before the youngest");
       if (cover_override_reuse == 0) fail("no allocation took the entry an override freed");
-      if (cover_override_bypass == 0) fail("no new block was held back from fetch under an override");
+      if (cover_override_bypass == 0) fail("no block was bypassed to fetch under an override");
       if (cover_override_commit == 0) fail("no commit met an override");
       if (cover_override_full == 0) fail("no override met a full queue");
       if (cover_override_after_redirect == 0) fail("no override followed a back-end or predecode cut");
