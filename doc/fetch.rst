@@ -99,7 +99,9 @@ Stage timing
 same cycle, so a block stays in F2 until delivery takes it or a flush drops
 it. A flush with ``all`` set, or one that names an older block, drops the
 F2 block and any request offered in the same cycle. The named block itself
-is kept.
+is kept. The flush of a P2 override has ``keep_next`` set, and a request
+offered in that cycle for the block after the named one is then kept too,
+because it is the override's new block.
 
 In a flush cycle with ``all`` set, the F2 block neither reads the arrays
 again nor takes a fill buffer. Under a flush that names a block, the F2
@@ -107,8 +109,11 @@ block reads the arrays again as in any other cycle, and the read is lost if
 the flush drops the block. It takes a fill buffer only if the flush keeps
 it. This keeps the age compare of the flush off the array enables, while a
 block that the flush keeps loses no cycle. In a flush cycle
-``fetch_req_ready`` is high only if F2 is empty, its block is taken, or the
-flush has ``all`` set.
+``fetch_req_ready`` is high only if F2 is empty, its block is taken, the
+flush has ``all`` set, or the flush has ``keep_next`` set and drops the F2
+block. In the last case F1 takes the override's new block in the override
+cycle itself. A forced install, a forced probe or a replay still holds
+``fetch_req_ready`` low, as in any other cycle.
 
 Miss costs
 ----------

@@ -270,10 +270,12 @@ The fetch pointer is the oldest block not yet sent to fetch. When it has
 caught up with the tail, the block that P1 offers in the same cycle is
 offered directly (the bypass), with ``ftq_idx`` equal to ``alloc_idx_o``,
 whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. With an
-``RSRC_P2`` winner, the fetch pointer is taken as it stands after the cut,
-and the block allocated in that cycle is not offered directly, because
-the flush of the same cycle drops every request younger than the named
-block. It is offered from the queue in the next cycle. When a winner
+``RSRC_P2`` winner, the fetch pointer is taken as it stands after the cut.
+A pointer past the named block ``W`` moves back to ``ftq_next(W)``. When
+every kept block has been sent, the block allocated at ``ftq_next(W)`` in
+the same cycle is offered directly. The flush of that cycle has
+``keep_next`` set, and the fetch side keeps this request although it is
+younger than ``W``. When a winner
 cancels the allocation, a transfer of that request does not count and the
 fetch pointer stays. An offered request stays valid until it is taken,
 unless a winner frees it. After a winner, the fetch pointer moves back to

@@ -122,7 +122,9 @@ The flush that goes with a back-end win has ``all`` set, and its
 ``ftq_idx`` is then unused. It carries the index of a predecode redirect
 or of the registered override instead of the back-end index, which keeps
 the back-end port out of the flush compares of the fetch and delivery
-sides.
+sides. The flush of a winning override has ``keep_next`` set, so that
+fetch takes the override's new block, bypassed by the FTQ, in the
+override cycle.
 
 A back-end redirect rewrites the named block's entry: for the causes that
 keep the named instruction, the end offset becomes the redirect's offset,

@@ -87,7 +87,11 @@ Channels
        cycle. Otherwise every block whose FTQ age (``ftq_age`` against
        ``ftq_head``) is greater than that of ``ftq_idx`` is dropped, and the
        named block itself is kept. A request offered in the same cycle is
-       dropped by the same rule.
+       dropped by the same rule, except under an override. Its flush has
+       ``keep_next`` set, and fetch then keeps a same-cycle request for
+       ``ftq_next(ftq_idx)``, which is the override's new block. Delivery
+       ignores ``keep_next``, because that block cannot reach it in the
+       flush cycle.
    * - ``redirect_accept``, ``redirect``
      - top, fetch
      - Fences act on the accepted back-end redirect.
