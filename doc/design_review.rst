@@ -303,9 +303,14 @@ the RTL already handles, and the wording has been fixed.
        flushed, and the override's new block is held back from fetch for
        a cycle, so fetch loses two cycles for a one-bubble override.
      - medium
-     - See the known issues of the README while it is open. The cost
-       checker measures at P1 and does not see it.
-     - Not covered.
+     - The override cycle's flush carries ``keep_next``, so the fetch side
+       keeps the same-cycle request for the entry after the named block,
+       the FTQ offers the new block directly, and F1 may take it as the
+       flush drops the block in F2. Fetch loses one cycle again.
+     - The FTQ bench's check of every fetch request under an override,
+       and ``loops`` (the new path taken on 371 of 375 P2 overrides,
+       counted once in a scratch build). The cost checker measures at P1
+       only.
    * - 25
      - With all 65 entries held the tail is the head, and the rule that the
        free tail entry is written every cycle would overwrite the head.

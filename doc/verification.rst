@@ -976,9 +976,9 @@ was committed:
      rtl/dif_tage.sv rtl/dif_tage_train.sv
 
 The same landing rewrote parts of ``dif_fag``, ``dif_bpu``,
-``dif_bpu_train``, ``dif_ftq``, ``dif_predict`` and ``dif_ifu_top``. The
-rows of those files (m001, m005, m013, m014, m017 and m018) follow their
-statements to the new line numbers. Rows m017 and m018 keep their
+``dif_bpu_train``, ``dif_ftq``, ``dif_predict``, ``dif_fetch`` and
+``dif_ifu_top``. The rows of those files (m001, m005, m010, m013, m014,
+m017 and m018) follow their statements to the new line numbers. Rows m017 and m018 keep their
 statement and fault, and their old text takes the statement's new
 spelling (m017's ``ftq_next(win_next)`` is now a named signal, m018 was
 realigned). With history and TAGE in place, seed 17 of ``rvc_split`` no
