@@ -284,6 +284,13 @@ Tests
      - T5 to T8 each provide a final prediction and take an allocation.
        After the first half of its runs, each copy mispredicts at most 10%
        of its remaining runs.
+   * - ``tage_decay``
+     - A loop with two random branches, a copy of each 10 history bits
+       after it, and a far copy of the second branch 600 bits after its
+       near copy, run for 300 passes. The filler and windows are those of
+       ``tage_alloc``.
+     - Decays on ``train_decay`` (cover point), each one checked by the
+       predictor model.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -315,6 +322,24 @@ passes give each context about 15 runs, enough for that climb. After them a
 mispredict needs an aliased hit or an entry that another branch took over,
 so the test allows 10% of the last 30 runs, which is 3 mispredicts per
 copy.
+
+In ``tage_decay`` the far copy sees the four random outcomes at history
+bits 600, 610, 620 and 630, all beyond T7. The four bits are equal to 0
+modulo 10, and each pair of equal bits cancels in the 10-bit row fold, so
+every context of the far copy reads the same T8 row. In the 11-bit tag
+fold the pairs land on bits 5 and 6 and on bits 3 and 4, so the four
+contexts have four different tags. T8 can hold one of them in that row and
+bank. T1 to T7 see the same history in all four and cannot tell the other
+three apart, so those keep mispredicting with a provider of T7 or below. The
+held entry gains ``u`` whenever its altpred disagrees with it. A mispredict
+with T7 as provider then finds no candidate and decays it, unless a useful
+reset came first. Each pass trains about 320 updates, so about three passes
+fall between two resets at the test period.
+
+With a single random branch and its copy, the far copy has two contexts.
+T8 then holds one context, and T7 trains only in the other one because T8
+provides in the first, so T7 learns it. A run of that form reached no
+decay, and the second random branch is there to break it.
 
 These tests are planned for units that are not built yet.
 
@@ -494,6 +519,10 @@ coverage``.
    * - ``alloc_long_tables``
      - Allocations in each of T5 to T8 (the count of the rarest)
      - ``tage_alloc``
+   * - ``tage_decay``
+     - Slots reported with ``train_decay``, when a mispredicting slot finds
+       every table above its provider useful
+     - ``tage_decay``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the

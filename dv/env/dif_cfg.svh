@@ -37,6 +37,7 @@ class dif_cfg;
   int w_cond = 0;
   int w_cond_pair = 0;
   int w_chain = 0;
+  int w_decay = 0;
   int w_loop = 0;
   int w_call = 0;
   int w_call_return_window = 0;
@@ -290,6 +291,13 @@ class dif_cfg;
         w_chain = 1;
         chain_iterations = 60;
         check_long_tables = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "tage_decay": begin
+        segments = 1;
+        w_straight = 0;
+        w_decay = 1;
+        chain_iterations = 300;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "replay": begin

@@ -129,6 +129,7 @@ class dif_cover;
   longint unsigned train_due[$];
   longint unsigned train_alloc_cycle[$];
   longint unsigned table_allocations[16];
+  longint unsigned tage_decays;
 
   // Back-end redirect waiting for its first micro-op
   bit                 first_uop_pending;
@@ -272,7 +273,10 @@ class dif_cover;
   function void watch_useful_reset(trace_t tr);
     if (tr.alloc_valid) alloc_cycle[tr.alloc_idx] = vif.cycle;
     if (tr.train_tage_valid)
-      for (int s = 0; s < SLOTS; s++) table_allocations[tr.train_alloc[s]]++;
+      for (int s = 0; s < SLOTS; s++) begin
+        table_allocations[tr.train_alloc[s]]++;
+        if (tr.train_decay[s]) tage_decays++;
+      end
     if (tr.u_reset && (tr.train_alloc[0] != 0 || tr.train_alloc[1] != 0)) alloc_on_u_reset++;
 
     // Training of a commit in cycle c is reported in c + 2
@@ -740,6 +744,7 @@ class dif_cover;
         if (table_allocations[table_number] < fewest) fewest = table_allocations[table_number];
       $display("cover: alloc_long_tables %0d", fewest);
     end
+    $display("cover: tage_decay %0d", tage_decays);
 
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
@@ -768,6 +773,7 @@ class dif_cover;
              table_allocations[1], table_allocations[2], table_allocations[3],
              table_allocations[4], table_allocations[5], table_allocations[6],
              table_allocations[7], table_allocations[8]);
+    $display("stats: %0d TAGE slots found no allocation candidate and decayed", tage_decays);
     if (redirect_last_parcel > 0)
       $display("stats: %0d back-end redirects to a split 32-bit target, first micro-op after %0d to %0d cycles",
                redirect_last_parcel, last_parcel_bubble_min, last_parcel_bubble_max);

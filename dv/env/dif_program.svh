@@ -9,6 +9,9 @@ class dif_program;
   localparam bit [63:0] HUGE_BASE = 64'h0000_0080_0000_0000;
   localparam int MAIN_PAGES = 128;
   localparam int PROBE_PAGES = 16;
+  localparam int DECAY_SOURCES = 2;
+  localparam int DECAY_PAIR_GAP = 10;
+  localparam int DECAY_COPY_GAP = 600;
 
   typedef enum int {
     FIX_B,
@@ -306,6 +309,37 @@ class dif_program;
       emit_window_branch(rule);
     end
     emit_filler(60);
+  endfunction
+
+  // Two random branches, each followed by a copy DECAY_PAIR_GAP history bits later, and a far
+  // copy of the second one DECAY_COPY_GAP bits after the last. At the far copy all four random
+  // bits lie beyond T7 and fold onto one bit of the 10-bit row fold, where each pair cancels,
+  // but onto four bits of the 11-bit tag fold. Its four contexts therefore share one T8 row and
+  // bank under four tags. T8 holds one of them, and T7 cannot tell the other three apart, so they
+  // keep mispredicting while the held entry stays useful.
+  function void seg_decay();
+    cond_rule_t rule;
+    bit [63:0] source;
+
+    // Start on a window boundary
+    fill_to((cursor + 31) & ~64'd31);
+
+    // Emit each source and its near copy
+    for (int pair = 0; pair < DECAY_SOURCES; pair++) begin
+      if (pair > 0) emit_filler(DECAY_PAIR_GAP - 1);
+      source = cursor;
+      rule = fixed_rule(DIR_BIAS, 1);
+      rule.bias = 50;
+      emit_window_branch(rule);
+      emit_filler(DECAY_PAIR_GAP - 1);
+      rule = fixed_rule(DIR_COPY, 1);
+      rule.source = source;
+      emit_window_branch(rule);
+    end
+
+    // Copy the last source past T7
+    emit_filler(DECAY_COPY_GAP);
+    emit_window_branch(rule);
   endfunction
 
   function void seg_loop();
@@ -726,13 +760,13 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[16];
+    int weights[17];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
                 cfg.w_recursion, cfg.w_indirect, cfg.w_split, cfg.w_fence_i, cfg.w_sfence,
                 cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
-                cfg.w_chain};
+                cfg.w_chain, cfg.w_decay};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -783,7 +817,8 @@ class dif_program;
         12: seg_illegal();
         13: seg_fault();
         14: seg_cond_pair();
-        default: seg_chain();
+        15: seg_chain();
+        default: seg_decay();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
