@@ -228,7 +228,8 @@ report the corrected successor in the same cycle. ``train_valid`` and
 ``train_idx`` report a commit in the cycle ``c`` it is taken.
 ``train_tage_valid`` is set in cycle ``c + 2`` when that commit trains at
 least one TAGE slot, with ``train_alloc`` (table 1 to 8 allocated for
-each slot, 0 for none) and ``train_decay`` (the slot found no candidate).
+each slot, 0 for none) and ``train_decay`` (the slot made an allocation
+attempt, found no candidate and decayed).
 ``u_reset`` is set in the cycle that the row flags are set.
 
 A block freed by a winner in its P2 or P3 cycle is not reported on
