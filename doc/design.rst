@@ -86,10 +86,10 @@ Units
      - Present
    * - History manager
      - ``dif_hist``
-     - Not built yet
+     - Present
    * - TAGE tagged tables T1 to T8
-     - ``dif_tage``
-     - Not built yet
+     - ``dif_tage``, ``dif_tage_train``
+     - Present
    * - Statistical corrector
      - ``dif_sc``
      - Not built yet
@@ -126,13 +126,14 @@ its target in P1 of the next cycle, with no bubble.
      - Work now
      - Added later
    * - P1
-     - Next-address mux, L0 lookup, RAM addresses, FTQ entry written.
-     - History and return-stack update from the L0 guess, checkpoint
+     - Next-address mux, L0 lookup, history update from the L0 guess,
+       predictor hashes and RAM addresses, FTQ entry and checkpoint
        written.
+     - Return-stack update from the L0 guess.
    * - P2
-     - L1 BTB and T0 results. Override at 1 bubble. FTQ entry rewritten.
-     - TAGE directions. Corrector sum, loop lookup and ITTAGE target
-       prepared.
+     - L1 BTB, T0 and TAGE results. Override registered, and taken in the
+       next cycle at 1 bubble. FTQ entry rewritten.
+     - Corrector sum, loop lookup and ITTAGE target prepared.
    * - P3
      - Prediction final for all blocks.
      - Corrector, loop and ITTAGE decisions, override at 2 bubbles.
@@ -141,9 +142,9 @@ its target in P1 of the next cycle, with no bubble.
      - L2 BTB for blocks that missed the L1 BTB, override at 3 bubbles.
 
 An override squashes the younger blocks, rewrites the block's FTQ entry
-and runs P1 for the corrected successor in the next cycle. Once history
-and the return stack are built, it first restores them from the block's
-snapshot and applies the later stage's outcome.
+and runs P1 for the corrected successor. It first restores the history
+from the block's checkpoint and applies the later stage's outcome. The
+return stack will be restored the same way once it is built.
 
 P3 is built to only compare and select values that P2 registered. This
 keeps a block's micro-ops from reaching rename with a prediction that a
@@ -155,8 +156,8 @@ Fetch target queue
 The FTQ has 65 entries, 64 for blocks in flight and one spare. Each entry
 holds the block's prediction, a flag set once the prediction is final, the
 branch information that predecode writes, and the metadata that training
-needs (the values read at prediction). The checkpoint for repair joins them
-once history is built.
+needs (the values read at prediction), and the block's history checkpoint
+for repair.
 
 .. list-table::
    :header-rows: 1

@@ -384,7 +384,7 @@ as 0. A 4-bit signed counter ``USE_ALT`` (-8 to 7, reset 0) decides such
 entries: when the provider is new and ``USE_ALT >= 0``, TAGE's direction is
 altpred's, otherwise it is the provider's. ``dir_src`` names the table
 whose counter gave the direction (``DIR_T1`` to ``DIR_T8`` or
-``DIR_BASE``). Once TAGE is built, this direction replaces the T0 rule of
+``DIR_BASE``). This direction replaces the T0 rule of
 P2.
 
 TAGE training

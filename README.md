@@ -115,43 +115,65 @@ the constraints in `syn/`.
 | Micro-ops per cycle from the micro-op cache, loop kernels | 8 | not built | |
 | Micro-op cache hit rate, loop kernels | at least 85% | not built | |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
-| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (1,810 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
-| MPKI, `interp_dispatch.c` | none | 38.3 (35.9 from indirect targets, which wait for ITTAGE) | `make run PROG=sw/interp_dispatch.c` |
-| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.3, 18.5, 28.9 | `make run PROG=sw/loop_*.c` |
-| Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 41 of 41 in the simulator and in Verilator | `make test`, `make test SIM=verilator` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.2% of lines, 98.8% of branches, 19 of 19 cover points | `make coverage` |
+| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (1,729 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `interp_dispatch.c` | none | 36.6 (36.0 from indirect targets, which wait for ITTAGE) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 9.1, 28.4 | `make run PROG=sw/loop_*.c` |
+| Predictor reference model disagreements, history checkpoints and TAGE included | 0 | 0 | `make test`, `make run` |
+| Tests passing | all | 50 of 50 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | COVERAGE_FIGURES | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
-| Mutants killed | 30, at most 2 waived | 20 of 22 drawn rows killed, 2 waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -329 ps (estimate before layout) | `make synth` |
-| Cells and area | none | 435,573 cells, 105,670 um2 | `make synth` |
+| Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
+| Mutants killed | 30, at most 2 waived | 23 of 25 drawn rows killed, 2 waived | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -975 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 78 ps | `make synth` |
+| Cells and area | none | 493,019 cells, 126,877 um2 | `make synth` |
+
+The simulator runs `make run` by default, and the programs' figures above
+come from it. The test build lowers the useful-reset period of TAGE to
+1,024 updates, and `make run` keeps the shipped 262,144.
 
 ## Known issues
 
-- The history manager, TAGE tagged tables, statistical corrector, loop
-  predictor, ITTAGE, return stack and L2 BTB are not built yet. P3 and P4
-  pass the P2 prediction through, and no P3 or P4 override occurs.
+- The statistical corrector, loop predictor, ITTAGE, return stack and L2
+  BTB are not built yet. P3 and P4 pass the P2 prediction through, and no
+  P3 or P4 override occurs. Returns and indirect jumps take the BTB's last
+  target, which gives most of the MPKI of `interp_dispatch.c`.
 - The micro-op cache is not built yet. The targets of eight micro-ops per
   cycle, the 85% hit rate and the three-cycle redirect from the micro-op
   cache cannot be measured until it is.
-- Timing is not met: synthesis estimates a worst slack of -329 ps against
-  the 2.60 ns clock, on paths from P2 of the prediction side into the
-  instruction buffer's lane selects and the FTQ's prediction store. Two
-  passes over the RTL improved it from -630 ps. Layout (`make pnr`),
-  equivalence of the layout and the gate-level test are not run.
-- `hart_id_i` is unused until the TAGE allocation LFSR, which it seeds, is
-  built.
-- The mutant table holds 22 of its 30 rows. The other 8 are drawn with the
+- Timing: by ideal clocks before buffering, synthesis finds a worst slack
+  of -975 ps against the 2.60 ns clock, on paths from the back-end
+  redirect port through the redirect arbitration into the fetch side's
+  prefetch counters, where one unbuffered gate drives the winner to about
+  120 loads. The synthesis estimate of the layout, with buffers, meets the
+  clock with 78 ps. The paths from P2's predictor RAMs through the
+  arbitration are gone, because the P2 override is registered. Two passes
+  before this one moved the figure from -630 ps to -329 ps. Layout
+  (`make pnr`), equivalence of the layout and the gate-level test are not
+  run.
+- Training sets a BTB entry's end offset after its second slot only when
+  predecode saw a further branch, and predecode sees only up to the
+  block's predicted end. A block with three branches therefore alternates
+  between the two ends from one training to the next, and loses history
+  bits and predictions on every other pass.
+- Swept TAGE entries have tag 0 and no valid bit, as specified, so after
+  reset a block whose tag hash is 0 hits in every table with a zero
+  counter.
+- The mutant table holds 25 of its 30 rows. The other 5 are drawn with the
   units that are not built yet. Both waivers are used, by m001 and m010,
   whose mutants change a reset value that no test can observe and which no
   equivalence run could decide.
-- Only the FTQ ordering is proved formally. The folded-history and
-  return-stack proofs wait for those units.
+- The return-stack proof waits for that unit. The folded-history proof
+  runs at a reduced size only.
+- The TAGE decay step is reached only by `tage_decay`, with 7 and 52
+  decays on its two seeds. The epoch and stale rules of the useful reset
+  clear a nonzero useful counter a few times per run of
+  `tage_useful_reset`, but no run has yet shown one of them change an
+  allocation.
 - Coverage counts only procedural code and conditional operators, so plain
   continuous assignments are not measured.
-- The case of three redirect sources meeting in one cycle is not observed:
-  the trace shows only the winner, so its cover point counts the sources
-  that won at least once.
+- Three redirect sources meeting in one cycle are not seen on the trace,
+  which shows only the winner. The cover point of sources meeting takes
+  the P2 request from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
   not by a check at the ports.
 - The predictor model ignores the fetch-fault limit of the predecode
@@ -161,6 +183,8 @@ the constraints in `syn/`.
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
-  is unknown until its first read.
+  is unknown until its first read. Synthesis merges the wrappers' read
+  valid registers, and the merged register drives the hold multiplexer of
+  every table.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
