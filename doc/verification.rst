@@ -784,9 +784,10 @@ counter saturation in training, and guard arms of the instruction buffer,
 decode and micro-op queue reads that no index reaches.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
-and offset 15 in one run. It is reached by seed 17 of ``ftq_flush_storm``
-under Verilator and by seed 1 under the simulator, and seeds 1 and 29
-under Verilator each miss one or two pairs.
+and offset 15 in one run. With the history and TAGE build, seeds 1, 17
+and 29 of ``ftq_flush_storm`` each miss SFENCE.VMA at offset 15 under
+Verilator, while seeds 1 and 17 reach it under the simulator, so seed 2,
+which reaches it in both, was added to the test list.
 
 Mutants
 -------

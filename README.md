@@ -141,10 +141,12 @@ come from it. The test build lowers the useful-reset period of TAGE to
   cycle, the 85% hit rate and the three-cycle redirect from the micro-op
   cache cannot be measured until it is.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -975 ps against the 2.60 ns clock, on paths from the back-end
-  redirect port through the redirect arbitration into the fetch side's
-  prefetch counters, where one unbuffered gate drives the winner to about
-  120 loads. The synthesis estimate of the layout, with buffers, meets the
+  of -975 ps against the 2.60 ns clock. The worst paths run from P2's FTQ
+  index through the age compare of the P2 write into the FTQ's prediction
+  store, and from the back-end redirect port through the redirect
+  arbitration into the fetch side's prefetch counters. On both, one
+  unbuffered gate drives 40 to 120 loads and takes about 1 ns of the
+  path. The synthesis estimate of the layout, with buffers, meets the
   clock with 78 ps. The paths from P2's predictor RAMs through the
   arbitration are gone, because the P2 override is registered. Two passes
   before this one moved the figure from -630 ps to -329 ps. Layout
