@@ -758,7 +758,7 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, ``make coverage`` passed all 48 runs of the test list
+In its last run, ``make coverage`` passed all 51 runs of the test list
 under Verilator, the program run included, with the exclusions of
 ``lint/coverage_exclusions.txt``.
 
@@ -771,17 +771,19 @@ under Verilator, the program run included, with the exclusions of
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.2% (2,616 of 2,637)
+     - 99.3% (2,619 of 2,637)
    * - Branches of the RTL
      - 90%
-     - 98.3% (1,183 of 1,203)
+     - 98.6% (1,186 of 1,203)
    * - Cover points reached
-     - 37
-     - 37
+     - 38
+     - 38
 
-The lines left are the decay of TAGE training, which no test reaches,
-counter saturation in training, and guard arms of the instruction buffer,
-decode and micro-op queue reads that no index reaches.
+The lines left are FTQ pointer corrections for a commit that meets a
+winner with every block sent, counter saturation in TAGE training, the
+BTB training rule that keeps a not-taken indirect slot's old target, the
+ITLB's round-robin replacement once all 48 entries are full, and guard
+arms of the decode and micro-op queue reads that no index reaches.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17

@@ -119,8 +119,8 @@ the constraints in `syn/`.
 | MPKI, `interp_dispatch.c` | none | 36.6 (36.0 from indirect targets, which wait for ITTAGE) | `make run PROG=sw/interp_dispatch.c` |
 | MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 9.1, 28.4 | `make run PROG=sw/loop_*.c` |
 | Predictor reference model disagreements, history checkpoints and TAGE included | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 50 of 50 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | COVERAGE_FIGURES | `make coverage` |
+| Tests passing | all | 51 of 51 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.3% of lines, 98.6% of branches, 38 of 38 cover points | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Mutants killed | 30, at most 2 waived | 23 of 25 drawn rows killed, 2 waived | `make mutants` |
