@@ -20,8 +20,10 @@ always predicted taken, and conditional slots take the direction below.
 
 A slot after the taken slot is not listed: its fields and its ``dir_src``
 are zero (``DIR_NONE``). Unconditional slots report ``DIR_NONE``.
-``tgt_src`` is ``TGT_BTB`` for every block in this build, returns
-included, because the return stack and ITTAGE are not built yet.
+``tgt_src`` names the source of ``target`` for a block that ends taken:
+``TGT_RAS`` for a return whose target came from the return stack,
+``TGT_ITTAGE`` for an indirect jump or call whose target came from ITTAGE,
+and ``TGT_BTB`` otherwise, including blocks that do not end taken.
 
 BTB entries
 ~~~~~~~~~~~
@@ -39,7 +41,9 @@ The L0 BTB has 32 entries in flops, fully associative, each tagged with
 hit gives the P1 prediction: conditional slots take their hint as
 direction, and ``btb_src`` is ``SRC_L0`` with ``dir_src`` ``DIR_L0`` for
 conditional slots. A miss gives the no-entry prediction with ``SRC_NONE``.
-P1 of the next cycle starts at ``target``.
+When the P1 prediction ends at a return and the return stack is not
+empty, ``target`` is the stack's top address (``TGT_RAS``), so a predicted
+return costs no bubble. P1 of the next cycle starts at ``target``.
 
 P1 runs every cycle once the sweep has ended. The block in P1 takes an FTQ
 entry (and appears on ``alloc_*``) only when the FTQ has two free entries,
@@ -64,7 +68,9 @@ value is 1.
 The P2 prediction uses the L1 entry on an L1 hit (``SRC_L1``), else the L0
 entry on an L0 hit (``SRC_L0``), else no entry (``SRC_NONE``).
 Conditional slots take TAGE's direction and report its ``dir_src`` (see
-TAGE prediction). Unconditional slots report ``DIR_NONE``. P2 overrides
+TAGE prediction). Unconditional slots report ``DIR_NONE``. A P2 prediction
+that ends at a return takes the top address that the block's P1 cycle
+read from the return stack, when the stack was not empty then. P2 overrides
 P1 when the end offset, taken flag or target differ, or when the history
 that the block adds (see Global history and Path history) differs in the
 number of bits, their values or the path bits. Whether or not it
@@ -78,16 +84,32 @@ and the P2 slots are kept with the block for training.
 P3 and P4
 ---------
 
-The corrector, loop predictor and ITTAGE decide in P3, and the L2 BTB in
-P4. None of them is built yet, so every block's prediction is final in its
-P3 cycle and equals its P2 prediction, and no P3 or P4 override occurs.
+ITTAGE decides in P3. The P3 prediction is the P2 prediction with one
+change: when it ends at an indirect jump or call (``BR_IJUMP`` or
+``BR_ICALL``) and ITTAGE has a target, ``target`` becomes ITTAGE's target
+and ``tgt_src`` becomes ``TGT_ITTAGE``. P3 writes its prediction to the
+block's FTQ entry and the block becomes final in its P3 cycle. The
+corrector and loop predictor will decide in P3 too, and the L2 BTB in P4.
+They are not built yet, so no P4 override occurs.
+
+P3 overrides when its prediction differs from the P2 prediction in end
+offset, taken flag, target or added history. The override is registered
+at the end of the P3 cycle ``t`` and requests in cycle ``t+1``, the P3
+override cycle, in which P1 runs at the corrected successor, marked as a
+restart. The successor's P1 is therefore three cycles after the block's
+own, which is 2 bubbles. A P3 override is decided unless a winner in the
+P3 cycle other than a P2 override of the same block takes the cycle. A P2
+override of a block and its P3 override therefore fall in consecutive
+cycles, and the P3 override then frees the successor that the P2 override
+started.
 
 Redirects and overrides
 -----------------------
 
 Back-end redirects, predecode redirects and overrides meet in one
 arbiter. An accepted back-end redirect always wins. Otherwise a predecode
-redirect wins over an override. The winner's block keeps its FTQ entry,
+redirect wins over an override, and a P3 override wins over a P2 override,
+whose block is always younger. The winner's block keeps its FTQ entry,
 and every younger entry is freed. A redirect or predecode redirect that
 names an entry the FTQ does not hold, while it holds some, takes no part.
 A back-end redirect into an empty FTQ always wins.
@@ -106,14 +128,18 @@ When the override wins, that block may take the entry after the
 overriding block in the same cycle, which no other winner allows. When a
 back-end or predecode redirect wins in cycle ``t`` or ``t+1``, the
 override is dropped, and the block that P1 handled in ``t+1`` takes no
-entry.
+entry. A P3 override follows the same rules one cycle later: its new
+block may take the entry after the named block in the P3 override cycle,
+and the flush carries ``keep_next``.
 
 This order is the oldest-first rule without its age compares. Micro-ops
 of a block reach rename only after the block has left predecode and its
 prediction is final, so a back-end redirect always names an instruction
 older than every block that a predecode redirect or an override can
 name. A predecode redirect names a block that has left F3, which is
-older than the P2 block. Measured by FTQ age from the oldest entry, and
+older than the P2 block and no younger than the block of a registered P3
+override. A predecode redirect of that same block wins, because predecode
+checked the block's final prediction, which is the P3 prediction. Measured by FTQ age from the oldest entry, and
 within a block by offset (predecode redirects and overrides at offset
 15), the winner is therefore always the oldest request. The pipeline
 asserts this whenever a back-end and a predecode redirect meet, so a
@@ -641,9 +667,10 @@ always ends its block.
 Targets are stored as a region pointer and an offset. A region table of 16
 entries in flops holds ``target[47:20]`` with a valid bit, and an entry holds
 a 4-bit region pointer and ``target[19:1]``. The predicted target is
-``{region[pointer], offset, 1'b0}``. Training looks up the region of a new
-target in all 16 entries. When none matches it writes the entry that a 4-bit
-round-robin pointer names, which then advances. Entries that still point to
+``{region[pointer], offset, 1'b0}``. Every ITTAGE training update looks
+up ``T[47:20]`` in all 16 entries first. When no valid entry matches, it
+writes the entry that a 4-bit round-robin pointer names, which then
+advances. Entries that still point to
 a replaced region predict a wrong target until they are retrained.
 
 .. list-table::
@@ -692,34 +719,53 @@ width and folds of the table's length::
    row_k    = S[9:1] ^ S[18:10] ^ fold_9(L) ^ P[8:0]
    tag_k    = (S[V+9:10] ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
 
-The provider is the highest hitting table. Its target is predicted, and
-with no hit the base entry's target when it is valid. Otherwise the BTB's
-target stands. ``tgt_src`` is ``TGT_ITTAGE`` when ITTAGE gave the target.
-The tables are read in P1, the target is prepared in P2 and selected in
-P3.
+The provider is the highest hitting table, and altpred is the next lower
+hitting table, or the base entry when it is valid and no lower table
+hits. ITTAGE's target is the provider's, except that a provider whose
+``ctr`` is 0 yields to altpred when there is one. With no hit, it is the
+base entry's target when that entry is valid, and otherwise ITTAGE has no
+target and the BTB's target stands. ``tgt_src`` is ``TGT_ITTAGE`` when
+ITTAGE gave the target, and the trace's ``final_it_provider`` names the
+table that gave it (0 for the base entry, 7 for none).
 
-Training, for a committed block whose taken slot is ``BR_IJUMP`` or
-``BR_ICALL`` with target ``T``:
+The tables are read in P1 with the history before the block's update,
+the target is prepared in P2 and registered, and P3 selects it. The
+region table is read in P2 and follows the visibility of the table
+writes: an update made for a commit in cycle ``c`` is seen by the blocks
+whose P1 is in cycle ``c + 3`` or later.
+
+Two stored targets are equal when their pointers and offsets are equal.
+Training compares a stored target with the committed target ``T`` through
+``T``'s region pointer, the region entry that holds ``T[47:20]`` after the
+region lookup of this update. An entry whose pointer names another region
+is therefore never equal to ``T``.
+
+Training uses the values that the block read at prediction, each
+replaced by the newest forwarded write of the same table, row and field
+from the last 8 writes of the table, as TAGE does. It applies to a
+committed block whose new BTB entry's taken slot is ``BR_IJUMP`` or
+``BR_ICALL``, with the commit's target ``T``:
 
 * The provider, or the base entry without one, is updated: when its target
   equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
   ``ctr`` is above 0 it is decremented, else its target is replaced by
   ``T``. A base entry is also made valid.
-* When the provider's target differed from altpred's (the next hit, or the
-  base entry), the provider's ``u`` is set when the provider was right and
+* When a provider's target differed from altpred's, or there was no
+  altpred, the provider's ``u`` is set when the provider was right and
   cleared when it was wrong.
-* When the predicted target was wrong and the provider is not I6, one
-  table above the provider (any table without a provider) whose entry had
-  ``u`` 0 is allocated with the TAGE rule, using ``LFSR[5:4]``. The new entry gets the tag, ``T``,
-  ``ctr`` 0 and ``u`` 0. With no candidate, the ``u`` of every table above
-  the provider is cleared.
+* When ITTAGE's target was wrong, or ITTAGE had none, and the provider is
+  not I6, one table above the provider (any table without a provider)
+  whose entry had ``u`` 0 is allocated with the TAGE rule, using
+  ``LFSR[5:4]``. The new entry gets the tag, ``T``, ``ctr`` 0 and ``u`` 0.
+  With no candidate, the ``u`` of every table above the provider is
+  cleared.
 
 Return stack
 ------------
 
-The return stack is not built yet. It consists of a committed stack of 48
-slots (32 entries and 16 spare), an in-flight buffer of 16 entries for the
-pushes in flight, and a speculative state. Positions count modulo 48.
+The return stack consists of a committed stack of 48 slots (32 entries
+and 16 spare), an in-flight buffer of 16 entries for the pushes in
+flight, and a speculative state. Positions count modulo 48.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +774,9 @@ pushes in flight, and a speculative state. Positions count modulo 48.
    * - State
      - Content
    * - Committed stack
-     - Slots ``CS[0..47]`` holding ``address[47:1]``, and the committed
-       position ``cpos`` (reset 0).
+     - Slots ``CS[0..47]`` holding ``address[47:1]``, the committed
+       position ``cpos`` and the committed depth ``cd`` (0 to 32), both
+       reset to 0.
    * - In-flight buffer
      - Entry ``IB[q mod 16]`` for the push with sequence number ``q``
        (7 bits), holding the return address and the reference of the entry
@@ -756,17 +803,38 @@ the cycle that the push it names commits, and a reference that a pop or a
 repair loads is stored as invalid when it is not in flight. Sequence
 numbers therefore never alias.
 
-The stack operation of a block is that of its taken slot: a call pushes
-and a return pops. P1 applies it from the L0 guess, with the return's
-target from the stack. Every block waits in P1 while all 16 buffer entries
-are in flight, so that an override or repair that turns a block into a call
-always finds a free entry.
+The stack operation of a block is that of its taken slot: a call
+(``BR_CALL``, ``BR_ICALL``) pushes and a return (``BR_RET``) pops. Because
+calls and returns are unconditional and end their block, a block applies
+at most one operation, and a call and a return that share a 32-byte window
+are applied in program order by the blocks that end at them. P1 applies
+the operation of its prediction from the L0 guess, with the return's
+target from the stack, and every repair applies the corrected one. Every
+block waits in P1 while all 16 buffer entries are in flight, so that an
+override or repair that turns a block into a call always finds a free
+entry. Each such cycle pulses the ``ras_full`` event.
 
-At commit, a block whose final prediction pushed writes ``IB[cseq mod 16]``
-into ``CS[(cpos + 1) mod 48]``, increments ``cpos`` and increments ``cseq``.
-A block whose final prediction popped a non-empty stack decrements ``cpos``.
-The 16 spare slots keep every slot that a live checkpoint can reach from
-being overwritten.
+The checkpoint of a block holds the speculative state before its own
+operation: the top reference, ``pos``, ``d`` and ``nseq``. A repair loads
+the named block's checkpoint, drops a top reference that is no longer in
+flight, and applies the corrected operation, in the cycle and with the
+checkpoint read given under Checkpoints and repair, so P1 in the repair
+cycle reads the repaired top. The buffer entries from the checkpoint's
+``nseq`` on are then free again.
+
+Commit uses the committed block's own record, not its prediction. For a
+commit in cycle ``c``, the operation is that of the taken slot of the new
+BTB entry that training builds for the block (see Training), and none for
+a block that trains nothing. It takes effect at the end of cycle ``c + 2``,
+so P1 sees it from ``c + 3`` on, like the table writes. A push writes
+``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
+and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
+decrements ``cpos`` and ``cd``. A push that commits in the same cycle as
+the speculative top reference that names it becomes invalid, and a P1 push
+in that cycle takes the new reference. Commit keeps the committed state
+equal to the speculative state at the committed block, because both apply
+the same operations from reset. The 16 spare slots keep every slot that a
+live checkpoint can reach from being overwritten.
 
 L2 BTB
 ------
@@ -808,11 +876,11 @@ redirect, is final in P3, and any other block in P4.
 Checkpoints and repair
 ----------------------
 
-Every block's checkpoint holds the history state before its own update,
-and P1 writes it into the FTQ's checkpoint array with the allocation. The
-return stack and the loop trackers will add their fields to it, the
-tracker part written in the block's P3 cycle. Each fold is stored at the
-widest width of its kind, with the bits above a table's own width zero.
+Every block's checkpoint (``ckpt_t``) holds the history and return stack
+state before its own update, and P1 writes it into the FTQ's checkpoint
+array with the allocation. The loop trackers will add their fields to it,
+written in the block's P3 cycle. Each fold is stored at the widest width
+of its kind, with the bits above a table's own width zero.
 
 .. list-table::
    :header-rows: 1
@@ -828,16 +896,21 @@ widest width of its kind, with the bits above a table's own width zero.
      - 16
      -
    * - Folds of the 8 lengths
-     - 248
-     - Per length, a 10-bit row fold, an 11-bit tag fold and a 10-bit
-       shortened tag fold. TAGE uses ``fold_10``, ``fold_W`` and
-       ``fold_(W-1)`` of them.
+     - 320
+     - Per length, a 10-bit row fold, an 11-bit tag fold, a 10-bit
+       shortened tag fold and a 9-bit row fold of the 512-row tables
+       (``index_small``). TAGE uses ``fold_10``, ``fold_W`` and
+       ``fold_(W-1)``. ITTAGE table ``Ik`` uses the 9-bit row fold and the
+       tag folds of TAGE table ``T(k+2)``, whose tag width equals ``V``.
    * - Leaving bits
      - 32
      - ``G[(H - L + m) mod 2048]`` for the 8 lengths and ``m`` = 0 to 3
-
-The corrector's and ITTAGE's folds of the same lengths will be added with
-those predictors.
+   * - Return stack top reference
+     - 8
+     - Valid bit and sequence number
+   * - Return stack ``pos``, ``d``, ``nseq``
+     - 6, 6, 7
+     -
 
 A redirect or override names a block ``B`` and gives its corrected
 outcome. The repair loads ``B``'s checkpoint, applies the outcome with the
@@ -847,7 +920,8 @@ result in the same cycle. The FTQ's checkpoint array is read in the cycle
 that a back-end or predecode redirect wins, and the repair is made in the
 next cycle, when P1 runs the successor. For a P2 override the array is
 read in the block's P2 cycle, and the repair is made in the override
-cycle. The repaired state is written into the history at the end of the
+cycle. For a P3 override the checkpoint read in the block's P2 cycle is
+kept one more cycle, and the repair is made in the P3 override cycle. The repaired state is written into the history at the end of the
 repair cycle, whether or not the P1 block takes an entry. A back-end
 redirect into an empty FTQ, and any redirect during the sweep, leaves the
 history as it is, after any repair of the same cycle. The corrected
@@ -866,9 +940,10 @@ outcome is:
        entry as not taken, then, when a conditional slot ends at ``o``, the
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
        set, and the path bits are then those of ``S + 2 * o``. The stack
-       operation is that of the slot ending at ``o``. Without such a slot,
-       a call or return at ``o`` among the block's first two predecoded
-       branches gives the operation.
+       operation is that of the slot ending at ``o`` when ``taken`` is
+       set, and none otherwise. Predecode has checked the block before any
+       of its micro-ops reached the back end, so a call or return at or
+       before the end has a slot.
    * - FENCE.I or SFENCE.VMA at ``o``
      - The conditional slots before ``o`` as not taken, and not taken at
        the end. No stack operation.
@@ -882,8 +957,8 @@ branches that the prediction did not know add none.
 Trace fields of the later predictors
 ------------------------------------
 
-These fields will be added to ``trace_t`` with the predictors that they
-describe.
+The fields of ITTAGE and the return stack are in ``trace_t``. The others
+will be added with the predictors that they describe.
 
 .. list-table::
    :header-rows: 1
@@ -892,9 +967,17 @@ describe.
    * - Field
      - Meaning, reported in the cycle of the existing group
    * - ``final_it_provider``
-     - ITTAGE provider, 0 for the base entry, 1 to 6 for I1 to I6, 7 for
-       none.
-   * - ``train_it_alloc``
-     - ITTAGE table allocated (1 to 6), 0 for none.
+     - For a block that ends at an indirect jump or call, the ITTAGE table
+       that gave its target: 0 for the base entry, 1 to 6 for I1 to I6, 7
+       for none. 7 for every other block.
+   * - ``train_it_valid``, ``train_it_alloc``
+     - Set in cycle ``c + 2`` when the commit of cycle ``c`` trains ITTAGE,
+       with the table allocated (1 to 6), 0 for none.
+   * - ``alloc_ras``
+     - Return stack checkpoint of the block on ``alloc_*``.
+   * - ``ras_commit``, ``ras_commit_op``
+     - Set in cycle ``c + 2`` when the operation of the commit of cycle
+       ``c`` is a push or a pop, with the operation, whether or not the pop
+       finds the committed stack empty.
    * - ``l2_write``
      - Set in the cycle that training writes the L2 BTB.

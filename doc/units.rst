@@ -14,7 +14,8 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
    * - ``dif_predict``
      - ``dif_bpu``, ``dif_fag``, ``dif_l0_btb``, ``dif_btb_l1``,
        ``dif_bimodal``, ``dif_hist``, ``dif_tage``, ``dif_tage_train``,
-       ``dif_ftq``, ``dif_bpu_train``
+       ``dif_ras``, ``dif_ittage``, ``dif_ittage_train``, ``dif_ftq``,
+       ``dif_bpu_train``
      - Prediction P1 to P4, redirect arbitration, FTQ, training
    * - ``dif_fetch``
      - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
@@ -42,7 +43,8 @@ Timing of one block
      - P2: L1 BTB and bimodal, override at 1 bubble
      - F2: tag compare, way select, 32 bytes from the block start
    * - t+2
-     - P3: final for a block that hit in the L1 BTB
+     - P3: ITTAGE target selected, final for a block that hit in the L1
+       BTB, override at 2 bubbles
      - F3: predecode, once the prediction is final
    * - t+3
      - P4: final for a block that missed in the L1 BTB
@@ -280,3 +282,146 @@ the useful-reset counter. Its parameter ``U_RESET_PERIOD`` is ``N``.
 
 ``dif_bpu_train`` adds the output ``tage_train_o`` (``tage_train_t``) in
 its T2 stage, the cycle after a commit.
+
+Return stack and ITTAGE units
+-----------------------------
+
+``dif_ras`` holds the committed stack, the in-flight buffer and the
+speculative state of the return stack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``repair_i``, ``repair_ckpt_i``, ``repair_update_i``
+     - in
+     - logic, ``ras_ckpt_t``, ``ras_update_t``
+     - The state is first rebuilt from the named block's checkpoint and
+       its corrected operation, in the same cycle as the history repair.
+   * - ``p1_fire_i``, ``p1_update_i``
+     - in
+     - logic, ``ras_update_t``
+     - The P1 block takes an FTQ entry, and its operation is applied at
+       the end of the cycle.
+   * - ``commit_i``, ``commit_op_i``
+     - in
+     - logic, ``ras_op_e``
+     - Commit step in cycle ``c + 2`` for the commit of cycle ``c``.
+   * - ``top_valid_o``, ``top_addr_o``
+     - out
+     - logic, ``[RAS_ADDR_W-1:0]``
+     - The stack is not empty, and its top address, after any repair in
+       the same cycle. P1 takes a return's target from them.
+   * - ``ckpt_o``
+     - out
+     - ``ras_ckpt_t``
+     - State before the P1 block's own operation, after any repair in the
+       same cycle. It is the block's checkpoint.
+   * - ``full_o``
+     - out
+     - logic
+     - All in-flight buffer entries are in flight in the state of
+       ``ckpt_o``, so P1 waits.
+
+``dif_ittage`` holds the base table and I1 to I6 in ``dif_ram_1r1w``,
+hashes rows and tags in P1 and prepares the target in P2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_en_i``, ``rd_start_i``, ``rd_hist_i``
+     - in
+     - logic, address, ``hist_ckpt_t``
+     - P1 lookup of a block start with the history before its update.
+   * - ``regions_i``
+     - in
+     - ``itt_region_t [REGIONS-1:0]``
+     - Region table as the predictions see it, read in P2.
+   * - ``p2_valid_o``, ``p2_target_o``, ``p2_src_o``
+     - out
+     - logic, address, ``[ITTAGE_SRC_W-1:0]``
+     - ITTAGE has a target for the block in P2, the target, and the table
+       that gave it (7 for none).
+   * - ``p2_meta_o``
+     - out
+     - ``itt_meta_t``
+     - Rows, tags, hits, useful bits, provider entry and target used, for
+       the FTQ metadata.
+   * - ``wr_i``
+     - in
+     - ``itt_write_t [ITTAGE_TABLES:0]``
+     - One training write per table and cycle, index 0 for the base table.
+   * - ``sweep_i``, ``sweep_row_i``
+     - in
+     - logic, ``[ITTAGE_ROW_W-1:0]``
+     - Post-reset sweep writing every table's row to zero.
+
+``dif_ittage_train`` computes the ITTAGE update of one committed block per
+cycle, and keeps the forwarding buffers and the region table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sweep_i``
+     - in
+     - logic
+     - The region table and its pointer are cleared while the sweep runs.
+   * - ``train_i``
+     - in
+     - ``itt_train_t``
+     - The block committed in the previous cycle, from ``dif_bpu_train``
+       in its T2 stage, when its new entry's taken slot is an indirect
+       jump or call.
+   * - ``lfsr_i``
+     - in
+     - ``[LFSR_W-1:0]``
+     - The allocation LFSR as this update uses it, from
+       ``dif_tage_train``.
+   * - ``attempt_o``
+     - out
+     - logic
+     - This update makes an allocation attempt. It does not depend on
+       ``lfsr_i``, and steps the LFSR.
+   * - ``wr_o``
+     - out
+     - ``itt_write_t [ITTAGE_TABLES:0]``
+     - Registered writes, one cycle after ``train_i``.
+   * - ``regions_o``
+     - out
+     - ``itt_region_t [REGIONS-1:0]``
+     - Region table for predictions. A change made for the commit of cycle
+       ``c`` appears in cycle ``c + 4``, the P2 cycle of the first block
+       that sees the writes.
+   * - ``alloc_o``, ``train_valid_o``
+     - out
+     - ``[ITTAGE_SRC_W-1:0]``, logic
+     - Registered, with ``wr_o``. Table allocated (0 for none), and the
+       block trained ITTAGE.
+
+``dif_tage_train`` adds ``lfsr_o`` (the LFSR value that the update in T2
+uses) and ``itt_attempt_i``. The LFSR steps when either TAGE or ITTAGE
+made an allocation attempt. ``dif_bpu_train`` adds ``itt_train_o``
+(``itt_train_t``) in its T2 stage and the registered ``ras_commit_o`` and
+``ras_commit_op_o`` (``ras_op_e``) in cycle ``c + 2``, taken from the new
+entry's taken slot.
+
+``dif_bpu`` takes the stack top and ``full_o`` in P1, ITTAGE's P2 result,
+and drives the stack operation of P1 and of every repair. It writes the P3
+prediction through the FTQ's P3 write port (``p3_write_i``, ``p3_idx_i``,
+``p3_pred_i``), and the FTQ's checkpoint array holds ``ckpt_t``. The
+checkpoint that the array returns is kept one more cycle in
+``dif_predict`` for the repair of a P3 override.

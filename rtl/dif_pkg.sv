@@ -131,43 +131,172 @@ package dif_pkg;
   typedef enum logic [7:0] {
     OP_EXCEPTION,
     // RV64I
-    OP_LUI, OP_AUIPC, OP_JAL, OP_JALR,
-    OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU,
-    OP_LB, OP_LH, OP_LW, OP_LD, OP_LBU, OP_LHU, OP_LWU,
-    OP_SB, OP_SH, OP_SW, OP_SD,
-    OP_ADDI, OP_SLTI, OP_SLTIU, OP_XORI, OP_ORI, OP_ANDI,
-    OP_SLLI, OP_SRLI, OP_SRAI,
-    OP_ADD, OP_SUB, OP_SLL, OP_SLT, OP_SLTU, OP_XOR, OP_SRL, OP_SRA, OP_OR, OP_AND,
-    OP_ADDIW, OP_SLLIW, OP_SRLIW, OP_SRAIW,
-    OP_ADDW, OP_SUBW, OP_SLLW, OP_SRLW, OP_SRAW,
-    OP_FENCE, OP_ECALL, OP_EBREAK,
+    OP_LUI,
+    OP_AUIPC,
+    OP_JAL,
+    OP_JALR,
+    OP_BEQ,
+    OP_BNE,
+    OP_BLT,
+    OP_BGE,
+    OP_BLTU,
+    OP_BGEU,
+    OP_LB,
+    OP_LH,
+    OP_LW,
+    OP_LD,
+    OP_LBU,
+    OP_LHU,
+    OP_LWU,
+    OP_SB,
+    OP_SH,
+    OP_SW,
+    OP_SD,
+    OP_ADDI,
+    OP_SLTI,
+    OP_SLTIU,
+    OP_XORI,
+    OP_ORI,
+    OP_ANDI,
+    OP_SLLI,
+    OP_SRLI,
+    OP_SRAI,
+    OP_ADD,
+    OP_SUB,
+    OP_SLL,
+    OP_SLT,
+    OP_SLTU,
+    OP_XOR,
+    OP_SRL,
+    OP_SRA,
+    OP_OR,
+    OP_AND,
+    OP_ADDIW,
+    OP_SLLIW,
+    OP_SRLIW,
+    OP_SRAIW,
+    OP_ADDW,
+    OP_SUBW,
+    OP_SLLW,
+    OP_SRLW,
+    OP_SRAW,
+    OP_FENCE,
+    OP_ECALL,
+    OP_EBREAK,
     // Privileged
-    OP_MRET, OP_SRET, OP_WFI, OP_SFENCE_VMA,
+    OP_MRET,
+    OP_SRET,
+    OP_WFI,
+    OP_SFENCE_VMA,
     // Zifencei and Zicsr
     OP_FENCE_I,
-    OP_CSRRW, OP_CSRRS, OP_CSRRC, OP_CSRRWI, OP_CSRRSI, OP_CSRRCI,
+    OP_CSRRW,
+    OP_CSRRS,
+    OP_CSRRC,
+    OP_CSRRWI,
+    OP_CSRRSI,
+    OP_CSRRCI,
     // M
-    OP_MUL, OP_MULH, OP_MULHSU, OP_MULHU, OP_DIV, OP_DIVU, OP_REM, OP_REMU,
-    OP_MULW, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW,
+    OP_MUL,
+    OP_MULH,
+    OP_MULHSU,
+    OP_MULHU,
+    OP_DIV,
+    OP_DIVU,
+    OP_REM,
+    OP_REMU,
+    OP_MULW,
+    OP_DIVW,
+    OP_DIVUW,
+    OP_REMW,
+    OP_REMUW,
     // A
-    OP_LR_W, OP_SC_W, OP_AMOSWAP_W, OP_AMOADD_W, OP_AMOXOR_W, OP_AMOAND_W,
-    OP_AMOOR_W, OP_AMOMIN_W, OP_AMOMAX_W, OP_AMOMINU_W, OP_AMOMAXU_W,
-    OP_LR_D, OP_SC_D, OP_AMOSWAP_D, OP_AMOADD_D, OP_AMOXOR_D, OP_AMOAND_D,
-    OP_AMOOR_D, OP_AMOMIN_D, OP_AMOMAX_D, OP_AMOMINU_D, OP_AMOMAXU_D,
+    OP_LR_W,
+    OP_SC_W,
+    OP_AMOSWAP_W,
+    OP_AMOADD_W,
+    OP_AMOXOR_W,
+    OP_AMOAND_W,
+    OP_AMOOR_W,
+    OP_AMOMIN_W,
+    OP_AMOMAX_W,
+    OP_AMOMINU_W,
+    OP_AMOMAXU_W,
+    OP_LR_D,
+    OP_SC_D,
+    OP_AMOSWAP_D,
+    OP_AMOADD_D,
+    OP_AMOXOR_D,
+    OP_AMOAND_D,
+    OP_AMOOR_D,
+    OP_AMOMIN_D,
+    OP_AMOMAX_D,
+    OP_AMOMINU_D,
+    OP_AMOMAXU_D,
     // F
-    OP_FLW, OP_FSW, OP_FMADD_S, OP_FMSUB_S, OP_FNMSUB_S, OP_FNMADD_S,
-    OP_FADD_S, OP_FSUB_S, OP_FMUL_S, OP_FDIV_S, OP_FSQRT_S,
-    OP_FSGNJ_S, OP_FSGNJN_S, OP_FSGNJX_S, OP_FMIN_S, OP_FMAX_S,
-    OP_FCVT_W_S, OP_FCVT_WU_S, OP_FMV_X_W, OP_FEQ_S, OP_FLT_S, OP_FLE_S, OP_FCLASS_S,
-    OP_FCVT_S_W, OP_FCVT_S_WU, OP_FMV_W_X,
-    OP_FCVT_L_S, OP_FCVT_LU_S, OP_FCVT_S_L, OP_FCVT_S_LU,
+    OP_FLW,
+    OP_FSW,
+    OP_FMADD_S,
+    OP_FMSUB_S,
+    OP_FNMSUB_S,
+    OP_FNMADD_S,
+    OP_FADD_S,
+    OP_FSUB_S,
+    OP_FMUL_S,
+    OP_FDIV_S,
+    OP_FSQRT_S,
+    OP_FSGNJ_S,
+    OP_FSGNJN_S,
+    OP_FSGNJX_S,
+    OP_FMIN_S,
+    OP_FMAX_S,
+    OP_FCVT_W_S,
+    OP_FCVT_WU_S,
+    OP_FMV_X_W,
+    OP_FEQ_S,
+    OP_FLT_S,
+    OP_FLE_S,
+    OP_FCLASS_S,
+    OP_FCVT_S_W,
+    OP_FCVT_S_WU,
+    OP_FMV_W_X,
+    OP_FCVT_L_S,
+    OP_FCVT_LU_S,
+    OP_FCVT_S_L,
+    OP_FCVT_S_LU,
     // D
-    OP_FLD, OP_FSD, OP_FMADD_D, OP_FMSUB_D, OP_FNMSUB_D, OP_FNMADD_D,
-    OP_FADD_D, OP_FSUB_D, OP_FMUL_D, OP_FDIV_D, OP_FSQRT_D,
-    OP_FSGNJ_D, OP_FSGNJN_D, OP_FSGNJX_D, OP_FMIN_D, OP_FMAX_D,
-    OP_FCVT_S_D, OP_FCVT_D_S, OP_FEQ_D, OP_FLT_D, OP_FLE_D, OP_FCLASS_D,
-    OP_FCVT_W_D, OP_FCVT_WU_D, OP_FCVT_D_W, OP_FCVT_D_WU,
-    OP_FCVT_L_D, OP_FCVT_LU_D, OP_FMV_X_D, OP_FCVT_D_L, OP_FCVT_D_LU, OP_FMV_D_X
+    OP_FLD,
+    OP_FSD,
+    OP_FMADD_D,
+    OP_FMSUB_D,
+    OP_FNMSUB_D,
+    OP_FNMADD_D,
+    OP_FADD_D,
+    OP_FSUB_D,
+    OP_FMUL_D,
+    OP_FDIV_D,
+    OP_FSQRT_D,
+    OP_FSGNJ_D,
+    OP_FSGNJN_D,
+    OP_FSGNJX_D,
+    OP_FMIN_D,
+    OP_FMAX_D,
+    OP_FCVT_S_D,
+    OP_FCVT_D_S,
+    OP_FEQ_D,
+    OP_FLT_D,
+    OP_FLE_D,
+    OP_FCLASS_D,
+    OP_FCVT_W_D,
+    OP_FCVT_WU_D,
+    OP_FCVT_D_W,
+    OP_FCVT_D_WU,
+    OP_FCVT_L_D,
+    OP_FCVT_LU_D,
+    OP_FMV_X_D,
+    OP_FCVT_D_L,
+    OP_FCVT_D_LU,
+    OP_FMV_D_X
   } uop_op_e;
 
   // Micro-op on the rename bus
@@ -202,22 +331,22 @@ package dif_pkg;
 
   // Decoded fields of one instruction, before the fetch context is added
   typedef struct packed {
-    uop_op_e    op;
-    fu_e        fu;
-    reg_type_e  rd_type;
-    logic [4:0] rd;
-    reg_type_e  rs1_type;
-    logic [4:0] rs1;
-    reg_type_e  rs2_type;
-    logic [4:0] rs2;
-    reg_type_e  rs3_type;
-    logic [4:0] rs3;
+    uop_op_e     op;
+    fu_e         fu;
+    reg_type_e   rd_type;
+    logic [4:0]  rd;
+    reg_type_e   rs1_type;
+    logic [4:0]  rs1;
+    reg_type_e   rs2_type;
+    logic [4:0]  rs2;
+    reg_type_e   rs3_type;
+    logic [4:0]  rs3;
     logic [31:0] imm;
-    logic [2:0] rm;
-    logic       aq;
-    logic       rl;
-    br_kind_e   br_kind;
-    logic       illegal;
+    logic [2:0]  rm;
+    logic        aq;
+    logic        rl;
+    br_kind_e    br_kind;
+    logic        illegal;
   } decoded_t;
 
   // Back-end redirect
@@ -296,6 +425,7 @@ package dif_pkg;
     logic redirect_backend;
     logic redirect_predecode;
     logic ftq_full;
+    logic ras_full;
     logic icache_access;
     logic icache_miss;
     logic itlb_access;
@@ -353,14 +483,14 @@ package dif_pkg;
 
   // Prediction of one fetch block as held by the FTQ
   typedef struct packed {
-    logic [VADDR_W-1:0]          start;
-    logic [OFFSET_W-1:0]         end_offset;
-    logic                        taken;
-    logic [VADDR_W-1:0]          target;
-    slot_pred_t [SLOTS-1:0]      slots;
-    btb_src_e                    btb_src;
-    dir_src_e [SLOTS-1:0]        dir_src;
-    tgt_src_e                    tgt_src;
+    logic [VADDR_W-1:0]     start;
+    logic [OFFSET_W-1:0]    end_offset;
+    logic                   taken;
+    logic [VADDR_W-1:0]     target;
+    slot_pred_t [SLOTS-1:0] slots;
+    btb_src_e               btb_src;
+    dir_src_e [SLOTS-1:0]   dir_src;
+    tgt_src_e               tgt_src;
   } block_pred_t;
 
   // Fetch request from the FTQ to F1
@@ -379,16 +509,16 @@ package dif_pkg;
 
   // Block bytes from F2 to predecode
   typedef struct packed {
-    logic [FTQ_IDX_W-1:0]            ftq_idx;
-    logic [VADDR_W-1:0]              start;
-    logic [VADDR_HI_W-1:0]           start_hi;
-    logic                            restart;
+    logic [FTQ_IDX_W-1:0]             ftq_idx;
+    logic [VADDR_W-1:0]               start;
+    logic [VADDR_HI_W-1:0]            start_hi;
+    logic                             restart;
     logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
-    logic [OFFSET_W:0]               split;
-    fetch_fault_t                    fault_lo;
-    fetch_fault_t                    fault_hi;
-    logic                            page_cross;
-    logic [PPN_W-1:0]                ppn_lo;
+    logic [OFFSET_W:0]                split;
+    fetch_fault_t                     fault_lo;
+    fetch_fault_t                     fault_hi;
+    logic                             page_cross;
+    logic [PPN_W-1:0]                 ppn_lo;
   } fetch_resp_t;
 
   // Branch found by predecode
@@ -510,11 +640,13 @@ package dif_pkg;
   localparam int unsigned HIST_LENGTHS = 3;
   localparam int unsigned TAGE_ROW_W = 4;
   localparam int unsigned TAGE_TAG_MAX_W = 7;
+  localparam int unsigned SMALL_ROW_W = 3;
 `else
   localparam int unsigned GHIST_BITS = 2048;
   localparam int unsigned HIST_LENGTHS = 8;
   localparam int unsigned TAGE_ROW_W = $clog2(TAGE_ROWS);
   localparam int unsigned TAGE_TAG_MAX_W = 11;
+  localparam int unsigned SMALL_ROW_W = $clog2(ITTAGE_ROWS);
 `endif
   localparam int unsigned GHIST_PTR_W = $clog2(GHIST_BITS);
   localparam int unsigned PHIST_W = 16;
@@ -579,10 +711,12 @@ package dif_pkg;
   endfunction
 
   // Folds of one history length. Bits above a table's own width are zero.
+  // index_small is the row fold of the 512-row tables (ITTAGE and the corrector).
   typedef struct packed {
     logic [TAGE_ROW_W-1:0]     index;
     logic [TAGE_TAG_MAX_W-1:0] tag;
     logic [TAGE_TAG_MAX_W-2:0] tag_short;
+    logic [SMALL_ROW_W-1:0]    index_small;
   } hist_fold_t;
 
   // Speculative history before a block's own update, kept per FTQ entry
@@ -665,29 +799,167 @@ package dif_pkg;
     tage_meta_t       meta;
   } tage_train_t;
 
+  // ---------------------------------------------------------------------------
+  // Return stack
+  // ---------------------------------------------------------------------------
+
+  // Sizes, shrunk only by the formal build of the return stack
+`ifdef DIF_RAS_FORMAL
+  localparam int unsigned RAS_DEPTH = 4;
+  localparam int unsigned RAS_INFLIGHT = 4;
+  localparam int unsigned RAS_SEQ_W = 4;
+`else
+  localparam int unsigned RAS_DEPTH = RAS_ENTRIES;
+  localparam int unsigned RAS_INFLIGHT = 16;
+  localparam int unsigned RAS_SEQ_W = 7;
+`endif
+  localparam int unsigned RAS_SLOTS = RAS_DEPTH + RAS_INFLIGHT;
+  localparam int unsigned RAS_POS_W = $clog2(RAS_SLOTS);
+  localparam int unsigned RAS_DEPTH_W = $clog2(RAS_DEPTH + 1);
+  localparam int unsigned RAS_IB_W = $clog2(RAS_INFLIGHT);
+  localparam int unsigned RAS_ADDR_W = VADDR_W - 1;
+
+  // Stack operation of a block
+  typedef enum logic [1:0] {
+    RAS_NONE = 2'd0,
+    RAS_PUSH = 2'd1,
+    RAS_POP  = 2'd2
+  } ras_op_e;
+
+  // Operation with the return address of a push
+  typedef struct packed {
+    ras_op_e               op;
+    logic [RAS_ADDR_W-1:0] addr;
+  } ras_update_t;
+
+  // Reference to an in-flight push
+  typedef struct packed {
+    logic                 valid;
+    logic [RAS_SEQ_W-1:0] seq;
+  } ras_ref_t;
+
+  // Speculative return stack state before a block's own operation
+  typedef struct packed {
+    ras_ref_t               top;
+    logic [RAS_POS_W-1:0]   pos;
+    logic [RAS_DEPTH_W-1:0] depth;
+    logic [RAS_SEQ_W-1:0]   nseq;
+  } ras_ckpt_t;
+
+  // Checkpoint of a block: history and return stack before its own update
+  typedef struct packed {
+    hist_ckpt_t hist;
+    ras_ckpt_t  ras;
+  } ckpt_t;
+
+  // ---------------------------------------------------------------------------
+  // ITTAGE
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ITTAGE_ROW_W = $clog2(ITTAGE_ROWS);
+  localparam int unsigned ITTAGE_TAG_MAX_W = 11;
+  localparam int unsigned ITTAGE_CTR_W = 2;
+  localparam int unsigned ITTAGE_FIRST_LENGTH = 2;
+  localparam int unsigned REGIONS = 16;
+  localparam int unsigned REGION_PTR_W = $clog2(REGIONS);
+  localparam int unsigned REGION_LOW = 20;
+  localparam int unsigned REGION_W = VADDR_W - REGION_LOW;
+  localparam int unsigned REGION_OFFSET_W = REGION_LOW - 1;
+  localparam int unsigned ITTAGE_SRC_W = 3;
+  localparam logic [ITTAGE_SRC_W-1:0] ITTAGE_SRC_BASE = 3'd0;
+  localparam logic [ITTAGE_SRC_W-1:0] ITTAGE_SRC_NONE = 3'd7;
+
+  // Tag width of tagged table I(i+1), equal to that of TAGE table T(i+3)
+  function automatic int unsigned ittage_tag_w(int unsigned i);
+    case (i)
+      0, 1: return 9;
+      2, 3: return 10;
+      default: return 11;
+    endcase
+  endfunction
+
+  // Target as stored: region pointer and bits 19:1
+  typedef struct packed {
+    logic [REGION_PTR_W-1:0]    region;
+    logic [REGION_OFFSET_W-1:0] offset;
+  } itt_target_t;
+
+  // Entry of the base table (valid used) or of a tagged table (tag and u used)
+  typedef struct packed {
+    logic                        valid;
+    logic [ITTAGE_TAG_MAX_W-1:0] tag;
+    itt_target_t                 target;
+    logic [ITTAGE_CTR_W-1:0]     ctr;
+    logic                        u;
+  } itt_entry_t;
+
+  // Region table entry
+  typedef struct packed {
+    logic                valid;
+    logic [REGION_W-1:0] high;
+  } itt_region_t;
+
+  // What a block read from ITTAGE at prediction, kept for training.
+  // Table 0 is the base table and 1 to 6 are I1 to I6.
+  typedef struct packed {
+    logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
+    logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
+    logic [ITTAGE_TABLES:1]                       hit;
+    logic [ITTAGE_TABLES:1]                       u;
+    logic [ITTAGE_SRC_W-1:0]                      provider;
+    itt_entry_t                                   provider_entry;
+    logic                                         alt_differs;
+    logic [ITTAGE_SRC_W-1:0]                      used;
+    itt_target_t                                  used_target;
+  } itt_meta_t;
+
+  // Training write of one ITTAGE table, with field enables
+  typedef struct packed {
+    logic                    valid;
+    logic [ITTAGE_ROW_W-1:0] row;
+    logic                    tag_we;
+    logic                    target_we;
+    logic                    ctr_we;
+    logic                    u_we;
+    itt_entry_t              data;
+  } itt_write_t;
+
+  // Committed block handed to ITTAGE training
+  typedef struct packed {
+    logic               valid;
+    logic [VADDR_W-1:0] target;
+    itt_meta_t          meta;
+  } itt_train_t;
+
   // Verification trace of the prediction side
   typedef struct packed {
-    logic                  alloc_valid;
-    logic [FTQ_IDX_W-1:0]  alloc_idx;
-    block_pred_t           alloc_pred;
-    hist_ckpt_t            alloc_hist;
-    logic                  final_valid;
-    logic [FTQ_IDX_W-1:0]  final_idx;
-    block_pred_t           final_pred;
-    dir_src_e [SLOTS-1:0]  final_alt;
-    logic [SLOTS-1:0]      final_alt_used;
-    logic                  redirect_valid;
-    redirect_src_e         redirect_src;
-    logic [FTQ_IDX_W-1:0]  redirect_idx;
-    logic [VADDR_W-1:0]    redirect_target;
-    logic                  train_valid;
-    logic [FTQ_IDX_W-1:0]  train_idx;
-    logic                  train_tage_valid;
-    logic [SLOTS-1:0][3:0] train_alloc;
-    logic [SLOTS-1:0]      train_decay;
-    logic                  u_reset;
-    logic [FTQ_IDX_W-1:0]  head;
-    logic                  sweep_busy;
+    logic                    alloc_valid;
+    logic [FTQ_IDX_W-1:0]    alloc_idx;
+    block_pred_t             alloc_pred;
+    hist_ckpt_t              alloc_hist;
+    ras_ckpt_t               alloc_ras;
+    logic                    final_valid;
+    logic [FTQ_IDX_W-1:0]    final_idx;
+    block_pred_t             final_pred;
+    dir_src_e [SLOTS-1:0]    final_alt;
+    logic [SLOTS-1:0]        final_alt_used;
+    logic [ITTAGE_SRC_W-1:0] final_it_provider;
+    logic                    redirect_valid;
+    redirect_src_e           redirect_src;
+    logic [FTQ_IDX_W-1:0]    redirect_idx;
+    logic [VADDR_W-1:0]      redirect_target;
+    logic                    train_valid;
+    logic [FTQ_IDX_W-1:0]    train_idx;
+    logic                    train_tage_valid;
+    logic [SLOTS-1:0][3:0]   train_alloc;
+    logic [SLOTS-1:0]        train_decay;
+    logic                    u_reset;
+    logic                    train_it_valid;
+    logic [ITTAGE_SRC_W-1:0] train_it_alloc;
+    logic                    ras_commit;
+    ras_op_e                 ras_commit_op;
+    logic [FTQ_IDX_W-1:0]    head;
+    logic                    sweep_busy;
   } trace_t;
 
   // What training needs from the prediction of a block
@@ -698,6 +970,7 @@ package dif_pkg;
     t0_row_t                t0_ctr;
     slot_pred_t [SLOTS-1:0] slots;
     tage_meta_t             tage;
+    itt_meta_t              ittage;
   } pred_meta_t;
 
   // Retired block handed from the FTQ to training
@@ -886,5 +1159,29 @@ package dif_pkg;
     end
     return pred;
   endfunction
+
+  // Stack operation of a block's prediction: that of its taken slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ras_update_t ras_update_of(block_pred_t pred);
+    ras_update_t update;
+    logic [VADDR_W-1:0] after;
+    update = '0;
+    after  = fall_through(pred.start, pred.end_offset);
+    if (pred.taken) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (pred.slots[slot].valid && pred.slots[slot].taken &&
+            (pred.slots[slot].offset == pred.end_offset)) begin
+          case (pred.slots[slot].kind)
+            BR_CALL, BR_ICALL: update.op = RAS_PUSH;
+            BR_RET: update.op = RAS_POP;
+            default: update.op = RAS_NONE;
+          endcase
+        end
+      end
+    end
+    update.addr = after[VADDR_W-1:1];
+    return update;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
