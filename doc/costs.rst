@@ -19,9 +19,13 @@ or the cycle a back-end redirect is accepted.
    * - Override by the L1 BTB or T0 in P2
      - P1 of the corrected successor
      - t+2 (1 bubble)
-   * - Override by the corrector, loop predictor or ITTAGE in P3
+   * - Override by ITTAGE in P3, and by the corrector or loop predictor
+       once built
      - P1 of the corrected successor
-     - t+3 (2 bubbles), not built yet
+     - t+3 (2 bubbles)
+   * - Return predicted from the return stack in P1
+     - P1 of the target block
+     - t+1 (0 bubbles)
    * - Override by the L2 BTB in P4
      - P1 of the corrected successor
      - t+4 (3 bubbles), not built yet
