@@ -20,6 +20,7 @@ TB_TEST_LISTS := $(TB_LISTS) $(TEST_DEFINES)
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 DECODE_LISTS := -f dv/decode/decode_tb.f
+RAS_LISTS    := -f rtl/ras_unit.f -f dv/ras/ras_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -70,7 +71,8 @@ check-tools:
 
 # Lint
 
-LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver
+LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver \
+                  ras_unit:dif_ras
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
 
@@ -114,6 +116,7 @@ VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
 VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
 VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
+VERILATOR_RAS   := $(BUILD)/verilator/ras/Vras_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -140,13 +143,21 @@ $(VERILATOR_DECODE): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(DECODE_LISTS) --top-module decode_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_RAS): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: return stack bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(RAS_LISTS) --top-module ras_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
-TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
+TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.% ras_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
-  $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE))
+  $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
+  $(if $(filter ras_unit.%,$(TEST_RUNS)),$(VERILATOR_RAS))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
-  $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE),$(VERILATOR_TB))) \
+  $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
+  $(if $(filter ras_unit,$(1)),$(VERILATOR_RAS),$(VERILATOR_TB)))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -155,7 +166,9 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
+  $(if $(filter ras_unit,$(1)), \
+  $(call sim_run,$(RAS_LISTS),ras_tb,$(2),dif_ras,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass

@@ -1,0 +1,3 @@
++incdir+rtl
+dv/ras/ras_tb_pkg.sv
+dv/ras/ras_tb.sv

@@ -1,0 +1,2 @@
+rtl/dif_pkg.sv
+rtl/dif_ras.sv
