@@ -38,6 +38,13 @@ module dif_bpu_train
     // Committed block handed to TAGE training
     output tage_train_t tage_train_o,
 
+    // Committed block handed to ITTAGE training
+    output itt_train_t itt_train_o,
+
+    // Committed return stack step in c+2
+    output logic    ras_commit_o,
+    output ras_op_e ras_commit_op_o,
+
     // Reset sweep
     output logic                sweep_busy_o,
     output logic                sweep_last_o,
@@ -257,6 +264,40 @@ module dif_bpu_train
   assign tage_train_o.t0_ctr  = old_ctr;
   assign tage_train_o.meta    = retire_i.meta.tage;
 
+  // Find the taken slot of the new entry
+  logic     taken_found;
+  br_kind_e taken_kind;
+
+  always_comb begin
+    taken_found = 1'b0;
+    taken_kind  = BR_NONE;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (branch[slot] && outcome[slot]) begin
+        taken_found = 1'b1;
+        taken_kind  = found[slot].kind;
+      end
+    end
+  end
+
+  // Hand an indirect jump or call to ITTAGE training
+  assign itt_train_o.valid  = taken_found && ((taken_kind == BR_IJUMP) || (taken_kind == BR_ICALL));
+  assign itt_train_o.target = t2_target_q;
+  assign itt_train_o.meta   = retire_i.meta.ittage;
+
+  // Take the return stack step of the taken slot
+  ras_op_e ras_op;
+
+  always_comb begin
+    ras_op = RAS_NONE;
+    if (taken_found) begin
+      case (taken_kind)
+        BR_CALL, BR_ICALL: ras_op = RAS_PUSH;
+        BR_RET: ras_op = RAS_POP;
+        default: ras_op = RAS_NONE;
+      endcase
+    end
+  end
+
   // Work out the L0 entry and its P1 prediction
   // The L0 entry keeps only the fields that P1 cannot rebuild cheaply.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -281,6 +322,8 @@ module dif_bpu_train
   logic      [   SLOTS-1:0] t3_t0_mask_q;
   logic      [T0_ROW_W-1:0] t3_t0_row_q;
   t0_row_t                  t3_t0_ctr_q;
+  logic                     t3_ras_commit_q;
+  ras_op_e                  t3_ras_op_q;
   logic      [L1_SET_W-1:0] t3_set_q;
   l1_line_t                 t3_line_q;
   logic                     t3_way_known_q;
@@ -291,11 +334,15 @@ module dif_bpu_train
     if (!rst_ni) begin
       t3_l1_valid_q <= 1'b0;
       t3_t0_valid_q <= 1'b0;
+      t3_ras_commit_q <= 1'b0;
+      t3_ras_op_q <= RAS_NONE;
       t0_forward_valid_q <= '0;
       l1_forward_valid_q <= '0;
     end else begin
       t3_l1_valid_q <= branch[0];
       t3_t0_valid_q <= |cond;
+      t3_ras_commit_q <= ras_op != RAS_NONE;
+      t3_ras_op_q <= ras_op;
 
       if (branch[0]) begin
         l1_forward_valid_q <= {l1_forward_valid_q[TRAIN_FWD_DEPTH-2:0], 1'b1};
@@ -347,10 +394,13 @@ module dif_bpu_train
   assign t0_wr_row_o       = t3_t0_row_q;
   assign t0_wr_mask_o      = t3_t0_mask_q;
   assign t0_wr_ctr_o       = t3_t0_ctr_q;
+  assign ras_commit_o      = t3_ras_commit_q;
+  assign ras_commit_op_o   = t3_ras_op_q;
 
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(RasCommitWithWrite_A, t3_ras_commit_q |-> t3_l1_valid_q, clk_i, rst_ni)
 
 endmodule

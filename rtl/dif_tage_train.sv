@@ -21,6 +21,10 @@ module dif_tage_train
     input tage_train_t train_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Allocation LFSR shared with ITTAGE training
+    input  logic              itt_attempt_i,
+    output logic [LFSR_W-1:0] lfsr_o,
+
     // Table writes and training state in T3
     output tage_write_t [TAGE_TABLES-1:0]      wr_o,
     output logic                               u_reset_o,
@@ -327,7 +331,7 @@ module dif_tage_train
 
   assign u_reset_d = block_train && (reset_count_q == ResetCountLast);
 
-  // Step the LFSR after the choices of an update with an attempt
+  // Step the LFSR after the choices of an update in which TAGE or ITTAGE made an attempt
   logic [LFSR_W-1:0] lfsr_seed;
   logic [LFSR_W-1:0] lfsr_next;
 
@@ -350,7 +354,7 @@ module dif_tage_train
       end
       if (sweep_i) begin
         lfsr_q <= lfsr_seed;
-      end else if (|attempt) begin
+      end else if ((|attempt) || itt_attempt_i) begin
         lfsr_q <= lfsr_next;
       end
     end
@@ -417,6 +421,7 @@ module dif_tage_train
   assign alloc_o       = alloc_q;
   assign decay_o       = decay_q;
   assign train_valid_o = train_valid_q;
+  assign lfsr_o        = lfsr_q;
 
   // Assertions
   `DIF_ASSERT_INIT(UResetPeriodMin_A, U_RESET_PERIOD >= 128)

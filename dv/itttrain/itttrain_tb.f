@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/dif_pkg.sv
+rtl/dif_ittage_train.sv
+dv/itttrain/itttrain_tb.sv
