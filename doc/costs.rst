@@ -16,7 +16,7 @@ or the cycle a back-end redirect is accepted.
    * - Taken branch that hits in the L0 BTB
      - P1 of the target block
      - t+1 (0 bubbles)
-   * - Override by the L1 BTB or T0 in P2
+   * - Override by the L1 BTB or TAGE in P2
      - P1 of the corrected successor
      - t+2 (1 bubble)
    * - Override by ITTAGE in P3, and by the corrector or loop predictor
@@ -38,6 +38,10 @@ or the cycle a back-end redirect is accepted.
    * - Back-end redirect, ITLB and instruction cache hit
      - First micro-op of the target on the bus
      - t+6
+
+A cycle in which the measured block waits in P1, for FTQ space or because
+every entry of the return stack's in-flight buffer is in flight, adds one
+cycle to its cost. Waits of other blocks do not.
 
 Misses and faults
 -----------------

@@ -71,10 +71,11 @@ Conditional slots take TAGE's direction and report its ``dir_src`` (see
 TAGE prediction). Unconditional slots report ``DIR_NONE``. A P2 prediction
 that ends at a return takes the top address that the block's P1 cycle
 read from the return stack, when the stack was not empty then. P2 overrides
-P1 when the end offset, taken flag or target differ, or when the history
+P1 when the end offset, taken flag or target differ, when the history
 that the block adds (see Global history and Path history) differs in the
-number of bits, their values or the path bits. Whether or not it
-overrides, P2 writes its prediction to the block's FTQ entry.
+number of bits, their values or the path bits, or when the stack
+operation differs. Whether or not it overrides, P2 writes its prediction
+to the block's FTQ entry.
 
 The L1 valid bits, the L1 RAM, T0 and the tagged tables are read in the
 block's P1 cycle, so P2 uses the table state as it was in that cycle. The entry that P2 used
@@ -93,7 +94,7 @@ corrector and loop predictor will decide in P3 too, and the L2 BTB in P4.
 They are not built yet, so no P4 override occurs.
 
 P3 overrides when its prediction differs from the P2 prediction in end
-offset, taken flag, target or added history. The override is registered
+offset, taken flag, target, added history or stack operation. The override is registered
 at the end of the P3 cycle ``t`` and requests in cycle ``t+1``, the P3
 override cycle, in which P1 runs at the corrected successor, marked as a
 restart. The successor's P1 is therefore three cycles after the block's
@@ -468,8 +469,10 @@ The allocation LFSR is a 16-bit Fibonacci register with polynomial
 It is loaded with ``16'hACE1 ^ {8'h00, hart_id_i[7:0]}`` in every cycle
 of the sweep, so every hart of a cluster draws a different sequence and the
 value is never zero. It steps once for every training update in which a
-TAGE slot or ITTAGE made an allocation attempt (a misprediction with a
-provider below the longest table), after that update's choices. Each
+TAGE slot or ITTAGE made an allocation attempt, after that update's
+choices. A TAGE slot attempts when TAGE's direction was wrong and its
+provider is not T8, and ITTAGE attempts when its target was wrong or
+absent and its provider is not I6. Each
 update therefore draws on the value that every earlier update left.
 
 Useful-counter reset
@@ -753,8 +756,9 @@ committed block whose new BTB entry's taken slot is ``BR_IJUMP`` or
 * When a provider's target differed from altpred's, or there was no
   altpred, the provider's ``u`` is set when the provider was right and
   cleared when it was wrong.
-* When ITTAGE's target was wrong, or ITTAGE had none, and the provider is
-  not I6, one table above the provider (any table without a provider)
+* When ITTAGE's target was wrong (the stored target that it predicted is
+  not equal to ``T`` by the rule above), or ITTAGE had none, and the
+  provider is not I6, one table above the provider (any table without a provider)
   whose entry had ``u`` 0 is allocated with the TAGE rule, using
   ``LFSR[5:4]``. The new entry gets the tag, ``T``, ``ctr`` 0 and ``u`` 0.
   With no candidate, the ``u`` of every table above the provider is
@@ -814,6 +818,10 @@ block waits in P1 while all 16 buffer entries are in flight, so that an
 override or repair that turns a block into a call always finds a free
 entry. Each such cycle pulses the ``ras_full`` event.
 
+After reset every position, depth and sequence number is 0 and the top
+reference is invalid. The contents of ``CS`` and ``IB`` are not reset,
+because no state reaches them before a push writes them.
+
 The checkpoint of a block holds the speculative state before its own
 operation: the top reference, ``pos``, ``d`` and ``nseq``. A repair loads
 the named block's checkpoint, drops a top reference that is no longer in
@@ -822,11 +830,17 @@ checkpoint read given under Checkpoints and repair, so P1 in the repair
 cycle reads the repaired top. The buffer entries from the checkpoint's
 ``nseq`` on are then free again.
 
-Commit uses the committed block's own record, not its prediction. For a
-commit in cycle ``c``, the operation is that of the taken slot of the new
-BTB entry that training builds for the block (see Training), and none for
-a block that trains nothing. It takes effect at the end of cycle ``c + 2``,
-so P1 sees it from ``c + 3`` on, like the table writes. A push writes
+Each FTQ entry records the stack operation that was last applied for its
+block: the P1 operation at allocation, and the corrected operation of
+every later repair that names the block. An override and a P2 or P3
+write that does not override always agree with it, because a different
+stack operation makes the stage override. Commit replays the recorded
+operation, so the committed stack applies exactly the operations that the
+speculative state applied for the blocks on the correct path. When a
+back-end redirect names the block that commits in the same cycle, its
+corrected operation is the one replayed. The commit of cycle ``c`` takes
+effect at the end of cycle ``c + 2``, so P1 sees it from ``c + 3`` on,
+like the table writes. A push writes
 ``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
 and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
 decrements ``cpos`` and ``cd``. A push that commits in the same cycle as
@@ -939,11 +953,15 @@ outcome is:
      - The conditional slots before ``o`` of the prediction in ``B``'s FTQ
        entry as not taken, then, when a conditional slot ends at ``o``, the
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
-       set, and the path bits are then those of ``S + 2 * o``. The stack
-       operation is that of the slot ending at ``o`` when ``taken`` is
-       set, and none otherwise. Predecode has checked the block before any
-       of its micro-ops reached the back end, so a call or return at or
-       before the end has a slot.
+       set, and the path bits are then those of ``S + 2 * o``. When
+       ``taken`` is set, the stack operation is that of the slot ending at
+       ``o``, or without such a slot, that of a call or return ending at
+       ``o`` among the block's first two predecoded branches. Predecode
+       leaves returns and indirect calls that the BTB missed to the back
+       end, so this case is common after a cold miss. The FTQ keeps the
+       kinds and end offsets of the first two predecoded branches of every
+       entry in flops for this rule. Otherwise there is no stack
+       operation.
    * - FENCE.I or SFENCE.VMA at ``o``
      - The conditional slots before ``o`` as not taken, and not taken at
        the end. No stack operation.

@@ -416,12 +416,16 @@ cycle, and keeps the forwarding buffers and the region table.
 uses) and ``itt_attempt_i``. The LFSR steps when either TAGE or ITTAGE
 made an allocation attempt. ``dif_bpu_train`` adds ``itt_train_o``
 (``itt_train_t``) in its T2 stage and the registered ``ras_commit_o`` and
-``ras_commit_op_o`` (``ras_op_e``) in cycle ``c + 2``, taken from the new
-entry's taken slot.
+``ras_commit_op_o`` (``ras_op_e``) in cycle ``c + 2``, taken from the
+retire record's ``ras_op``. The FTQ fills ``ras_op`` from the operation
+that it records per entry, or from the corrected operation of a back-end
+redirect that names the committing block in the same cycle.
 
 ``dif_bpu`` takes the stack top and ``full_o`` in P1, ITTAGE's P2 result,
 and drives the stack operation of P1 and of every repair. It writes the P3
 prediction through the FTQ's P3 write port (``p3_write_i``, ``p3_idx_i``,
-``p3_pred_i``), and the FTQ's checkpoint array holds ``ckpt_t``. The
+``p3_pred_i``), and the FTQ's checkpoint array holds ``ckpt_t``. The FTQ
+also keeps in flops, per entry, the recorded stack operation and the kinds
+and end offsets of the first two predecoded branches. The
 checkpoint that the array returns is kept one more cycle in
 ``dif_predict`` for the repair of a P3 override.

@@ -973,8 +973,9 @@ package dif_pkg;
     itt_meta_t              ittage;
   } pred_meta_t;
 
-  // Retired block handed from the FTQ to training
+  // Retired block handed from the FTQ to training, with the stack operation to replay
   typedef struct packed {
+    ras_op_e            ras_op;
     logic [VADDR_W-1:0] start;
     logic               pd_valid;
     pd_info_t           pd_info;
