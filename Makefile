@@ -20,6 +20,7 @@ TB_TEST_LISTS := $(TB_LISTS) $(TEST_DEFINES)
 FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 DECODE_LISTS := -f dv/decode/decode_tb.f
+ITTAGE_LISTS := -f rtl/ittage_unit.f -f $(MACRO_LIST) -f dv/ittage/ittage_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -114,6 +115,7 @@ VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
 VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
 VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
+VERILATOR_ITTAGE := $(BUILD)/verilator/ittage/Vittage_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -140,13 +142,21 @@ $(VERILATOR_DECODE): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(DECODE_LISTS) --top-module decode_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_ITTAGE): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: ITTAGE bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(ITTAGE_LISTS) --top-module ittage_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
-TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
+TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.% ittage_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
-  $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE))
+  $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
+  $(if $(filter ittage_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTAGE))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
-  $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE),$(VERILATOR_TB))) \
+  $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
+  $(if $(filter ittage_unit,$(1)),$(VERILATOR_ITTAGE),$(VERILATOR_TB)))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -155,7 +165,9 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))
+  $(if $(filter ittage_unit,$(1)), \
+  $(call sim_run,$(ITTAGE_LISTS),ittage_tb,$(2),dif_ittage,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/dif_pkg.sv
+rtl/dif_ram_1r1w.sv
+rtl/dif_ittage.sv
