@@ -513,8 +513,8 @@ module dif_fetch
   assign probe_port = probe_forced || (f2_waiting && !flush_i.valid) ||
       !(&fetch_req_i.start[PAGE_OFFSET_W-1:HalfBit]);
 
-  // Take the new block of a P2 override while its flush drops the F2 block. That block is the one
-  // P1 handled in the P2 cycle, so waiting for F2 to empty would cost the override a second cycle.
+  // Take the new block of an override while its flush drops the F2 block. That block is one that
+  // P1 handled after the named block, so waiting for F2 to empty would cost the override a cycle.
   assign fetch_req_ready_o = (!f2_valid_q || resp_fire || (flush_i.valid && flush_i.all) ||
       (flush_i.keep_next && f2_kill)) && !fetch_blocked && !replay_go;
   assign f1_read = fetch_req_valid_i && fetch_req_ready_o;
@@ -687,9 +687,9 @@ module dif_fetch
   `DIF_ASSERT(CrossNeedsSecond_A, f2_cross_q |-> f2_second_q, clk_i, rst_ni)
   `DIF_ASSERT(FlushAllValid_A, flush_i.all |-> flush_i.valid, clk_i, rst_ni)
   `DIF_ASSERT(KeepNextIndexed_A, flush_i.keep_next |-> flush_i.valid && !flush_i.all, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(KeepNextDropsOne_A,
-                    flush_i.keep_next && f2_kill && f2_req_q.ftq_idx != ftq_next(flush_i.ftq_idx),
-                    clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(KeepNextDropsYoung_A,
+                    flush_i.keep_next && f2_kill && f2_req_q.ftq_idx != ftq_next(flush_i.ftq_idx
+                    ) && f2_req_q.ftq_idx != ftq_next(ftq_next(flush_i.ftq_idx)), clk_i, rst_ni)
   `DIF_ASSERT(KeepNextRestart_A, fetch_req_valid_i && f1_new_block |-> fetch_req_i.restart, clk_i,
               rst_ni)
   `DIF_ASSERT(

@@ -13,13 +13,14 @@ module dif_ftq
     input  logic                         alloc_restart_i,
     input  logic        [VADDR_HI_W-1:0] alloc_start_hi_i,
     input  block_pred_t                  alloc_pred_i,
-    input  hist_ckpt_t                   alloc_ckpt_i,
+    input  ckpt_t                        alloc_ckpt_i,
+    input  ras_op_e                      alloc_ras_op_i,
     output logic                         alloc_ready_o,
     output logic        [ FTQ_IDX_W-1:0] alloc_idx_o,
 
-    // Checkpoint read for history repair
-    input  logic       [FTQ_IDX_W-1:0] ckpt_rd_idx_i,
-    output hist_ckpt_t                 ckpt_rd_o,
+    // Checkpoint read for the repair of history and return stack
+    input  logic  [FTQ_IDX_W-1:0] ckpt_rd_idx_i,
+    output ckpt_t                 ckpt_rd_o,
 
     // Prediction rewrite and metadata from P2
     input logic                        p2_write_i,
@@ -27,9 +28,12 @@ module dif_ftq
     input block_pred_t                 p2_pred_i,
     input pred_meta_t                  p2_meta_i,
 
-    // Final mark from P3
-    input logic                 final_set_i,
-    input logic [FTQ_IDX_W-1:0] final_idx_i,
+    // Prediction rewrite and final mark from P3
+    input logic                        p3_write_i,
+    input logic        [FTQ_IDX_W-1:0] p3_idx_i,
+    input block_pred_t                 p3_pred_i,
+    input logic                        final_set_i,
+    input logic        [FTQ_IDX_W-1:0] final_idx_i,
 
     // Final prediction read
     input  logic       [FTQ_IDX_W-1:0] final_rd_idx_i,
@@ -44,12 +48,18 @@ module dif_ftq
     input  logic        [FTQ_IDX_W-1:0] redirect_idx_i,
     output logic                        redirect_ready_o,
     output block_pred_t                 redirect_pred_o,
+    output ras_op_e                     redirect_ras_op_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  win_t                        win_i,
     input  redirect_t                   redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  block_pred_t                 pd_pred_i,
     output logic        [  FTQ_IDX_W:0] keep_o,
+
+    // Stack operation of a repair, recorded for the named block
+    input logic                    ras_op_write_i,
+    input logic    [FTQ_IDX_W-1:0] ras_op_idx_i,
+    input ras_op_e                 ras_op_i,
 
     // Commit and retirement into training
     input  logic                        commit_valid_i,
@@ -99,13 +109,16 @@ module dif_ftq
   endfunction
 
   // Entry storage
-  block_pred_t [FTQ_ENTRIES-1:0]                 pred_q;
-  logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0] start_hi_q;
-  logic        [FTQ_ENTRIES-1:0]                 restart_q;
-  logic        [FTQ_ENTRIES-1:0]                 final_q;
-  logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
-  logic        [FTQ_ENTRIES-1:0]                 held_q;
-  logic        [FTQ_ENTRIES-1:0]                 flushed;
+  block_pred_t [FTQ_ENTRIES-1:0]                               pred_q;
+  ras_op_e     [FTQ_ENTRIES-1:0]                               ras_op_q;
+  br_kind_e    [FTQ_ENTRIES-1:0][     SLOTS-1:0]               pd_kind_q;
+  logic        [FTQ_ENTRIES-1:0][     SLOTS-1:0][OFFSET_W-1:0] pd_offset_q;
+  logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0]               start_hi_q;
+  logic        [FTQ_ENTRIES-1:0]                               restart_q;
+  logic        [FTQ_ENTRIES-1:0]                               final_q;
+  logic        [FTQ_ENTRIES-1:0]                               pd_valid_q;
+  logic        [FTQ_ENTRIES-1:0]                               held_q;
+  logic        [FTQ_ENTRIES-1:0]                               flushed;
 
   // Pointers and counts, the counts taken from the head
   logic [FTQ_IDX_W-1:0] head_q, head_d;
@@ -126,6 +139,7 @@ module dif_ftq
   logic cut_backend;
   logic cut_predecode;
   logic cut_override;
+  logic win_override;
   logic keep_named;
   logic cut_named;
   logic free_named;
@@ -144,15 +158,15 @@ module dif_ftq
   logic [VADDR_W-1:0] fetch_start;
   logic [VADDR_W-1:0] prefetch_start;
 
-  // Count the entries that the winner keeps. An override names one of the two
-  // youngest entries and keeps it, freeing at most the block that P1 allocated
-  // in the override's P2 cycle.
+  // Count the entries that the winner keeps. A P2 override names one of the two
+  // youngest entries and a P3 override one of the three youngest. Either keeps
+  // its block and frees only the blocks that P1 allocated after it.
+  assign win_override = (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3);
   assign cut = win_i.valid && (count_q != '0) &&
-               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-                (win_i.src == RSRC_P2));
+               ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) || win_override);
   assign cut_backend = cut && (win_i.src == RSRC_BACKEND);
   assign cut_predecode = cut && (win_i.src == RSRC_PREDECODE);
-  assign cut_override = cut && (win_i.src == RSRC_P2);
+  assign cut_override = cut && win_override;
   assign keep_named    = (redirect_i.cause == CAUSE_MISPREDICT) ||
                          (redirect_i.cause == CAUSE_FENCE_I) ||
                          (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -171,7 +185,7 @@ module dif_ftq
   // Allocate at the tail, or right after the block that an override keeps
   assign alloc_ready_quiet = alloc_restart_i ? (count_q < Entries) : (count_q < Entries - 1'b1);
   assign alloc_ready_o = alloc_restart_i ? (count_cut < Entries) : (count_cut < Entries - 1'b1);
-  assign alloc_fire = alloc_valid_i && alloc_ready_o && (!win_i.valid || (win_i.src == RSRC_P2));
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && (!win_i.valid || win_override);
   assign alloc_idx_o = cut_override ? win_next : tail_q;
 
   // Commit of the oldest entry
@@ -188,6 +202,38 @@ module dif_ftq
   assign redirect_pred_o = in_ring(redirect_idx_i) ? pred_q[redirect_idx_i] : '0;
   assign fetch_start = in_ring(fetch_ptr_q) ? pred_q[fetch_ptr_q].start : '0;
   assign prefetch_start = in_ring(prefetch_ptr_q) ? pred_q[prefetch_ptr_q].start : '0;
+
+  // Find the stack operation of a branch ending at the redirect's offset, from
+  // the entry's slots, else from the first two branches that predecode found.
+  // The back end meets returns and indirect calls that the BTB missed here.
+  always_comb begin
+    br_kind_e kind;
+    logic     found;
+    kind  = BR_NONE;
+    found = 1'b0;
+    if (in_ring(redirect_idx_i)) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (!found && redirect_pred_o.slots[slot].valid &&
+            (redirect_pred_o.slots[slot].offset == redirect_i.offset)) begin
+          kind  = redirect_pred_o.slots[slot].kind;
+          found = 1'b1;
+        end
+      end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (!found && pd_valid_q[redirect_idx_i] &&
+            (pd_kind_q[redirect_idx_i][slot] != BR_NONE) &&
+            (pd_offset_q[redirect_idx_i][slot] == redirect_i.offset)) begin
+          kind  = pd_kind_q[redirect_idx_i][slot];
+          found = 1'b1;
+        end
+      end
+    end
+    case (kind)
+      BR_CALL, BR_ICALL: redirect_ras_op_o = RAS_PUSH;
+      BR_RET: redirect_ras_op_o = RAS_POP;
+      default: redirect_ras_op_o = RAS_NONE;
+    endcase
+  end
 
   // Cut the named block per cause
   always_comb begin
@@ -388,11 +434,11 @@ module dif_ftq
 
   // Keep per-entry state. The free entry at the tail is written every cycle,
   // so only its held bit waits for the allocation decision. An override that
-  // names the block before the youngest frees the youngest and allocates it
-  // again, which is the only entry written while held.
-  logic refill_youngest;
+  // names an older block than the youngest frees the entry after it and
+  // allocates it again, which is the only entry written while held.
+  logic refill;
 
-  assign refill_youngest = cut_override && (win_i.ftq_idx != youngest);
+  assign refill = cut_override && (win_i.ftq_idx != youngest);
 
   for (genvar entry = 0; entry < FTQ_ENTRIES; entry++) begin : gen_entry
     logic fill;
@@ -401,7 +447,7 @@ module dif_ftq
 
     assign flushed[entry] = cut && (CountW'(ftq_age(FTQ_IDX_W'(entry), head_q)) >= keep);
     assign fill = ((tail_q == FTQ_IDX_W'(entry)) && !held_q[entry]) ||
-                  (refill_youngest && (youngest == FTQ_IDX_W'(entry)));
+                  (refill && (win_next == FTQ_IDX_W'(entry)));
     assign allocate = alloc_fire && (alloc_idx_o == FTQ_IDX_W'(entry));
     assign committed = commit_fire_o && (head_q == FTQ_IDX_W'(entry));
 
@@ -437,7 +483,27 @@ module dif_ftq
       end
     end
 
-    // Write the prediction at the allocation index, then by the winner or P2
+    // Record the stack operation of the allocation, then of a repair
+    always_ff @(posedge clk_i) begin
+      if (fill) begin
+        ras_op_q[entry] <= alloc_ras_op_i;
+      end else if (ras_op_write_i && (ras_op_idx_i == FTQ_IDX_W'(entry))) begin
+        ras_op_q[entry] <= ras_op_i;
+      end
+    end
+
+    // Keep the kinds and ends of the first two predecoded branches
+    always_ff @(posedge clk_i) begin
+      if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          pd_kind_q[entry][slot]   <= pd_info_i.first[slot].valid ? pd_info_i.first[slot].kind :
+                                                                    BR_NONE;
+          pd_offset_q[entry][slot] <= pd_info_i.first[slot].offset;
+        end
+      end
+    end
+
+    // Write the prediction at the allocation index, then by the winner, P3 or P2
     always_ff @(posedge clk_i) begin
       if (fill) begin
         pred_q[entry]     <= alloc_pred_i;
@@ -446,27 +512,31 @@ module dif_ftq
         pred_q[entry] <= cut_pred;
       end else if (cut_predecode && (win_i.ftq_idx == FTQ_IDX_W'(entry))) begin
         pred_q[entry] <= pd_pred_i;
+      end else if (p3_write_i && (p3_idx_i == FTQ_IDX_W'(entry))) begin
+        pred_q[entry] <= p3_pred_i;
       end else if (p2_write_i && (p2_idx_i == FTQ_IDX_W'(entry))) begin
         pred_q[entry] <= p2_pred_i;
       end
     end
   end
 
-  // Final prediction read, marked final in the P3 cycle itself
+  // Final prediction read, marked final and bypassed from P3 in the P3 cycle
+  // itself, so that predecode checks the P3 prediction at once
   always_comb begin
     final_rd_o = '0;
     if (in_ring(final_rd_idx_i)) begin
       final_rd_o.valid = held_q[final_rd_idx_i];
       final_rd_o.final_pred = final_q[final_rd_idx_i] ||
                               (final_set_i && (final_idx_i == final_rd_idx_i));
-      final_rd_o.pred = pred_q[final_rd_idx_i];
+      final_rd_o.pred = (p3_write_i && (p3_idx_i == final_rd_idx_i)) ? p3_pred_i :
+                        pred_q[final_rd_idx_i];
     end
   end
 
-  // History checkpoints, written with the allocation
+  // History and return stack checkpoints, written with the allocation
   dif_ram_1r1w #(
       .DEPTH(FTQ_ENTRIES),
-      .WIDTH($bits(hist_ckpt_t))
+      .WIDTH($bits(ckpt_t))
   ) u_ckpt (
       .clk_i    (clk_i),
       .rd_en_i  (in_ring(ckpt_rd_idx_i)),
@@ -532,6 +602,7 @@ module dif_ftq
   // can reuse the entry, and that allocation writes at the end of this cycle.
   assign retire_valid_o = retire_valid_q;
   assign retire_o.start = in_ring(retire_idx_q) ? pred_q[retire_idx_q].start : '0;
+  assign retire_o.ras_op = in_ring(retire_idx_q) ? ras_op_q[retire_idx_q] : RAS_NONE;
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;
   assign retire_o.meta = retire_meta;
@@ -553,7 +624,10 @@ module dif_ftq
   `DIF_ASSERT(FetchPtrMatches_A, fetch_ptr_q == ftq_add(head_q, sent_q), clk_i, rst_ni)
   `DIF_ASSERT(PrefetchPtrMatches_A, prefetch_ptr_q == ftq_add(head_q, ahead_q), clk_i, rst_ni)
   `DIF_ASSERT(NoAllocOnCut_A, !(cut && !cut_override && alloc_fire), clk_i, rst_ni)
-  `DIF_ASSERT(OverrideFreesOne_A, cut_override |-> count_q - keep <= CountW'(1), clk_i, rst_ni)
+  `DIF_ASSERT(OverrideFreesOne_A,
+              cut_override && (win_i.src == RSRC_P2) |-> count_q - keep <= CountW'(1), clk_i,
+              rst_ni)
+  `DIF_ASSERT(OverrideFreesTwo_A, cut_override |-> count_q - keep <= CountW'(2), clk_i, rst_ni)
 
   // Protocol errors at the ports, ignored by the logic
   `DIF_ASSERT(CommitOldest_A, commit_valid_i |-> commit_fire_o, clk_i, rst_ni)
@@ -563,7 +637,16 @@ module dif_ftq
       OverrideYoung_A,
       win_i.valid && (win_i.src == RSRC_P2) && (count_q != '0) |-> (win_i.ftq_idx == youngest) || ((count_q > CountW'(1)) && (win_next == youngest)),
       clk_i, rst_ni)
+  `DIF_ASSERT(Override3Young_A,
+              win_i.valid && (win_i.src == RSRC_P3) && (count_q != '0) |-> CountW'(ftq_age(
+              youngest, win_i.ftq_idx)) < CountW'(3) && (CountW'(ftq_age(youngest, win_i.ftq_idx
+              )) < count_q), clk_i, rst_ni)
   `DIF_ASSERT(P2WriteHeld_A, p2_write_i |-> held_q[p2_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(P3WriteHeld_A, p3_write_i |-> held_q[p3_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(RasOpWriteHeld_A, ras_op_write_i |-> held_q[ras_op_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(FinalNotFreedByOverride_A,
+              final_set_i && cut_override && held_q[final_idx_i] |-> !flushed[final_idx_i], clk_i,
+              rst_ni)
 
   // Requests hold until taken or cut
   `DIF_ASSERT(FetchReqKnown_A, !$isunknown(fetch_req_valid_o), clk_i, rst_ni)

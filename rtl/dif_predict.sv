@@ -46,90 +46,125 @@ module dif_predict
 );
 
   // L0 BTB
-  logic         [    VADDR_W-1:0]      l0_start;
-  logic                                l0_hit;
-  l0_entry_t                           l0_entry;
-  logic                                l0_wr_valid;
-  l0_entry_t                           l0_wr_entry;
+  logic         [     VADDR_W-1:0]      l0_start;
+  logic                                 l0_hit;
+  l0_entry_t                            l0_entry;
+  logic                                 l0_wr_valid;
+  l0_entry_t                            l0_wr_entry;
 
   // L1 BTB
-  logic                                l1_rd_en;
-  logic         [   L1_SET_W-1:0]      l1_rd_set;
-  l1_line_t     [    L1_WAYS-1:0]      l1_lines;
-  logic         [    L1_WAYS-1:0]      l1_valid;
-  logic                                l1_wr_valid;
-  logic         [   L1_SET_W-1:0]      l1_wr_set;
-  l1_line_t                            l1_wr_line;
-  logic                                l1_wr_way_known;
-  logic         [   L1_WAY_W-1:0]      l1_wr_way;
-  logic         [   L1_WAY_W-1:0]      l1_wr_way_chosen;
-  logic                                l1_sweep;
+  logic                                 l1_rd_en;
+  logic         [    L1_SET_W-1:0]      l1_rd_set;
+  l1_line_t     [     L1_WAYS-1:0]      l1_lines;
+  logic         [     L1_WAYS-1:0]      l1_valid;
+  logic                                 l1_wr_valid;
+  logic         [    L1_SET_W-1:0]      l1_wr_set;
+  l1_line_t                             l1_wr_line;
+  logic                                 l1_wr_way_known;
+  logic         [    L1_WAY_W-1:0]      l1_wr_way;
+  logic         [    L1_WAY_W-1:0]      l1_wr_way_chosen;
+  logic                                 l1_sweep;
 
   // T0
-  logic                                t0_rd_en;
-  logic         [   T0_ROW_W-1:0]      t0_rd_row;
-  t0_row_t                             t0_ctr;
-  logic                                t0_wr_valid;
-  logic         [   T0_ROW_W-1:0]      t0_wr_row;
-  logic         [      SLOTS-1:0]      t0_wr_mask;
-  t0_row_t                             t0_wr_ctr;
+  logic                                 t0_rd_en;
+  logic         [    T0_ROW_W-1:0]      t0_rd_row;
+  t0_row_t                              t0_ctr;
+  logic                                 t0_wr_valid;
+  logic         [    T0_ROW_W-1:0]      t0_wr_row;
+  logic         [       SLOTS-1:0]      t0_wr_mask;
+  t0_row_t                              t0_wr_ctr;
 
   // TAGE
-  logic                                tage_rd_en;
-  logic         [    VADDR_W-1:0]      tage_rd_start;
-  logic         [      SLOTS-1:0]      tage_taken;
-  dir_src_e     [      SLOTS-1:0]      tage_dir_src;
-  tage_meta_t                          tage_meta;
-  tage_write_t  [TAGE_TABLES-1:0]      tage_wr;
-  logic                                tage_u_reset;
-  logic                                tage_epoch;
-  logic         [  USE_ALT_W-1:0]      tage_use_alt;
-  tage_train_t                         tage_train;
-  logic         [      SLOTS-1:0][3:0] tage_alloc;
-  logic         [      SLOTS-1:0]      tage_decay;
-  logic                                tage_train_valid;
-  logic                                tage_sweep;
+  logic                                 tage_rd_en;
+  logic         [     VADDR_W-1:0]      tage_rd_start;
+  logic         [       SLOTS-1:0]      tage_taken;
+  dir_src_e     [       SLOTS-1:0]      tage_dir_src;
+  tage_meta_t                           tage_meta;
+  tage_write_t  [ TAGE_TABLES-1:0]      tage_wr;
+  logic                                 tage_u_reset;
+  logic                                 tage_epoch;
+  logic         [   USE_ALT_W-1:0]      tage_use_alt;
+  tage_train_t                          tage_train;
+  logic         [       SLOTS-1:0][3:0] tage_alloc;
+  logic         [       SLOTS-1:0]      tage_decay;
+  logic                                 tage_train_valid;
+  logic                                 tage_sweep;
+
+  // ITTAGE
+  logic                                 itt_valid;
+  logic         [     VADDR_W-1:0]      itt_target;
+  logic         [ITTAGE_SRC_W-1:0]      itt_src;
+  itt_meta_t                            itt_meta;
+  itt_write_t   [ ITTAGE_TABLES:0]      itt_wr;
+  itt_region_t  [     REGIONS-1:0]      itt_regions;
+  itt_train_t                           itt_train;
+  logic         [      LFSR_W-1:0]      lfsr;
+  logic                                 itt_attempt;
+  logic         [ITTAGE_SRC_W-1:0]      itt_alloc;
+  logic                                 itt_train_valid;
+  logic                                 itt_sweep;
+
+  // Return stack
+  logic                                 ras_top_valid;
+  logic         [  RAS_ADDR_W-1:0]      ras_top_addr;
+  logic                                 ras_full;
+  ras_ckpt_t                            ras_ckpt;
+  ras_update_t                          p1_ras_update;
+  ras_update_t                          repair_ras_update;
+  logic                                 ras_commit;
+  ras_op_e                              ras_commit_op;
 
   // Sweep
-  logic                                sweep_busy;
-  logic                                sweep_last;
-  logic         [   T0_ROW_W-1:0]      sweep_row;
+  logic                                 sweep_busy;
+  logic                                 sweep_last;
+  logic         [    T0_ROW_W-1:0]      sweep_row;
 
   // History
-  logic                                p1_fire;
-  hist_update_t                        p1_update;
-  hist_ckpt_t                          hist_ckpt;
-  logic         [  FTQ_IDX_W-1:0]      ckpt_rd_idx;
-  hist_ckpt_t                          ckpt_rd;
-  logic                                repair;
-  hist_update_t                        repair_update;
+  logic                                 p1_fire;
+  hist_update_t                         p1_update;
+  hist_ckpt_t                           hist_ckpt;
+  logic         [   FTQ_IDX_W-1:0]      ckpt_rd_idx;
+  ckpt_t                                alloc_ckpt;
+  ckpt_t                                ckpt_rd;
+  ckpt_t                                ckpt_kept_q;
+  ckpt_t                                repair_ckpt;
+  logic                                 repair;
+  logic                                 repair_kept;
+  hist_update_t                         repair_update;
 
   // FTQ
-  logic                                alloc_valid;
-  logic                                alloc_restart;
-  logic         [ VADDR_HI_W-1:0]      alloc_start_hi;
-  block_pred_t                         alloc_pred;
-  logic                                alloc_ready;
-  logic         [  FTQ_IDX_W-1:0]      alloc_idx;
-  logic                                p2_write;
-  logic         [  FTQ_IDX_W-1:0]      p2_idx;
-  block_pred_t                         p2_pred;
-  pred_meta_t                          p2_meta;
-  logic                                final_set;
-  logic         [  FTQ_IDX_W-1:0]      final_idx;
-  logic         [  FTQ_IDX_W-1:0]      head;
-  logic         [    FTQ_IDX_W:0]      count;
-  logic         [FTQ_ENTRIES-1:0]      held;
-  logic         [    FTQ_IDX_W:0]      keep;
-  win_t                                win;
-  logic                                commit_fire;
-  logic                                retire_valid;
-  ftq_retire_t                         retire;
-  block_pred_t                         redirect_pred;
+  logic                                 alloc_valid;
+  logic                                 alloc_restart;
+  logic         [  VADDR_HI_W-1:0]      alloc_start_hi;
+  block_pred_t                          alloc_pred;
+  logic                                 alloc_ready;
+  logic         [   FTQ_IDX_W-1:0]      alloc_idx;
+  logic                                 p2_write;
+  logic         [   FTQ_IDX_W-1:0]      p2_idx;
+  block_pred_t                          p2_pred;
+  pred_meta_t                           p2_meta;
+  logic                                 p3_write;
+  logic         [   FTQ_IDX_W-1:0]      p3_idx;
+  block_pred_t                          p3_pred;
+  logic                                 final_set;
+  logic         [   FTQ_IDX_W-1:0]      final_idx;
+  logic         [   FTQ_IDX_W-1:0]      head;
+  logic         [     FTQ_IDX_W:0]      count;
+  logic         [ FTQ_ENTRIES-1:0]      held;
+  logic         [     FTQ_IDX_W:0]      keep;
+  win_t                                 win;
+  logic                                 commit_fire;
+  logic                                 retire_valid;
+  ftq_retire_t                          retire;
+  block_pred_t                          redirect_pred;
+  ras_op_e                              redirect_ras_op;
+  logic                                 ras_op_write;
+  logic         [   FTQ_IDX_W-1:0]      ras_op_idx;
+  ras_op_e                              ras_op;
 
   // Pipeline outputs
-  perf_events_t                        bpu_events;
-  trace_t                              bpu_trace;
+  perf_events_t                         bpu_events;
+  trace_t                               bpu_trace;
 
   dif_bpu u_bpu (
       .clk_i              (clk_i),
@@ -152,11 +187,21 @@ module dif_predict
       .tage_taken_i       (tage_taken),
       .tage_dir_src_i     (tage_dir_src),
       .tage_meta_i        (tage_meta),
+      .itt_valid_i        (itt_valid),
+      .itt_target_i       (itt_target),
+      .itt_src_i          (itt_src),
+      .itt_meta_i         (itt_meta),
+      .ras_top_valid_i    (ras_top_valid),
+      .ras_top_addr_i     (ras_top_addr),
+      .ras_full_i         (ras_full),
       .p1_fire_o          (p1_fire),
       .p1_update_o        (p1_update),
+      .p1_ras_update_o    (p1_ras_update),
       .ckpt_rd_idx_o      (ckpt_rd_idx),
       .repair_o           (repair),
+      .repair_kept_o      (repair_kept),
       .repair_update_o    (repair_update),
+      .repair_ras_update_o(repair_ras_update),
       .alloc_valid_o      (alloc_valid),
       .alloc_restart_o    (alloc_restart),
       .alloc_start_hi_o   (alloc_start_hi),
@@ -167,6 +212,9 @@ module dif_predict
       .p2_idx_o           (p2_idx),
       .p2_pred_o          (p2_pred),
       .p2_meta_o          (p2_meta),
+      .p3_write_o         (p3_write),
+      .p3_idx_o           (p3_idx),
+      .p3_pred_o          (p3_pred),
       .final_set_o        (final_set),
       .final_idx_o        (final_idx),
       .head_i             (head),
@@ -177,10 +225,14 @@ module dif_predict
       .redirect_ready_i   (redirect_ready_o),
       .redirect_i         (redirect_i),
       .redirect_pred_i    (redirect_pred),
+      .redirect_ras_op_i  (redirect_ras_op),
       .pd_redirect_valid_i(pd_redirect_valid_i),
       .pd_redirect_i      (pd_redirect_i),
       .win_o              (win),
       .flush_o            (flush_o),
+      .ras_op_write_o     (ras_op_write),
+      .ras_op_idx_o       (ras_op_idx),
+      .ras_op_o           (ras_op),
       .events_o           (bpu_events),
       .trace_o            (bpu_trace)
   );
@@ -192,7 +244,8 @@ module dif_predict
       .alloc_restart_i     (alloc_restart),
       .alloc_start_hi_i    (alloc_start_hi),
       .alloc_pred_i        (alloc_pred),
-      .alloc_ckpt_i        (hist_ckpt),
+      .alloc_ckpt_i        (alloc_ckpt),
+      .alloc_ras_op_i      (p1_ras_update.op),
       .alloc_ready_o       (alloc_ready),
       .alloc_idx_o         (alloc_idx),
       .ckpt_rd_idx_i       (ckpt_rd_idx),
@@ -201,6 +254,9 @@ module dif_predict
       .p2_idx_i            (p2_idx),
       .p2_pred_i           (p2_pred),
       .p2_meta_i           (p2_meta),
+      .p3_write_i          (p3_write),
+      .p3_idx_i            (p3_idx),
+      .p3_pred_i           (p3_pred),
       .final_set_i         (final_set),
       .final_idx_i         (final_idx),
       .final_rd_idx_i      (final_rd_idx_i),
@@ -211,10 +267,14 @@ module dif_predict
       .redirect_idx_i      (redirect_i.ftq_idx),
       .redirect_ready_o    (redirect_ready_o),
       .redirect_pred_o     (redirect_pred),
+      .redirect_ras_op_o   (redirect_ras_op),
       .win_i               (win),
       .redirect_i          (redirect_i),
       .pd_pred_i           (pd_redirect_i.pred),
       .keep_o              (keep),
+      .ras_op_write_i      (ras_op_write),
+      .ras_op_idx_i        (ras_op_idx),
+      .ras_op_i            (ras_op),
       .commit_valid_i      (commit_valid_i),
       .commit_idx_i        (commit_i.ftq_idx),
       .commit_fire_o       (commit_fire),
@@ -231,15 +291,43 @@ module dif_predict
       .held_o              (held)
   );
 
+  // Pair the checkpoints of history and stack for the FTQ
+  assign alloc_ckpt.hist = hist_ckpt;
+  assign alloc_ckpt.ras  = ras_ckpt;
+
+  // Keep the checkpoint read of the P2 block one more cycle, for the repair of
+  // its P3 override. The array has been read for the next block by then.
+  always_ff @(posedge clk_i) begin
+    ckpt_kept_q <= ckpt_rd;
+  end
+
+  assign repair_ckpt = repair_kept ? ckpt_kept_q : ckpt_rd;
+
   dif_hist u_hist (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .repair_i       (repair),
-      .repair_ckpt_i  (ckpt_rd),
+      .repair_ckpt_i  (repair_ckpt.hist),
       .repair_update_i(repair_update),
       .p1_fire_i      (p1_fire),
       .p1_update_i    (p1_update),
       .ckpt_o         (hist_ckpt)
+  );
+
+  dif_ras u_ras (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .repair_i       (repair),
+      .repair_ckpt_i  (repair_ckpt.ras),
+      .repair_update_i(repair_ras_update),
+      .p1_fire_i      (p1_fire),
+      .p1_update_i    (p1_ras_update),
+      .commit_i       (ras_commit),
+      .commit_op_i    (ras_commit_op),
+      .top_valid_o    (ras_top_valid),
+      .top_addr_o     (ras_top_addr),
+      .ckpt_o         (ras_ckpt),
+      .full_o         (ras_full)
   );
 
   dif_bpu_train u_train (
@@ -262,6 +350,9 @@ module dif_predict
       .t0_wr_mask_o     (t0_wr_mask),
       .t0_wr_ctr_o      (t0_wr_ctr),
       .tage_train_o     (tage_train),
+      .itt_train_o      (itt_train),
+      .ras_commit_o     (ras_commit),
+      .ras_commit_op_o  (ras_commit_op),
       .sweep_busy_o     (sweep_busy),
       .sweep_last_o     (sweep_last),
       .l1_sweep_o       (l1_sweep),
@@ -338,6 +429,8 @@ module dif_predict
       .hart_id_i    (hart_id_i),
       .sweep_i      (sweep_busy),
       .train_i      (tage_train),
+      .itt_attempt_i(itt_attempt),
+      .lfsr_o       (lfsr),
       .wr_o         (tage_wr),
       .u_reset_o    (tage_u_reset),
       .epoch_o      (tage_epoch),
@@ -345,6 +438,38 @@ module dif_predict
       .alloc_o      (tage_alloc),
       .decay_o      (tage_decay),
       .train_valid_o(tage_train_valid)
+  );
+
+  // ITTAGE has fewer rows than the sweep runs, like the tagged tables
+  assign itt_sweep = sweep_busy && (sweep_row < T0_ROW_W'(ITTAGE_ROWS));
+
+  dif_ittage u_ittage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_en_i    (tage_rd_en),
+      .rd_start_i (tage_rd_start),
+      .rd_hist_i  (hist_ckpt),
+      .regions_i  (itt_regions),
+      .p2_valid_o (itt_valid),
+      .p2_target_o(itt_target),
+      .p2_src_o   (itt_src),
+      .p2_meta_o  (itt_meta),
+      .wr_i       (itt_wr),
+      .sweep_i    (itt_sweep),
+      .sweep_row_i(sweep_row[ITTAGE_ROW_W-1:0])
+  );
+
+  dif_ittage_train u_ittage_train (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sweep_i      (sweep_busy),
+      .train_i      (itt_train),
+      .lfsr_i       (lfsr),
+      .attempt_o    (itt_attempt),
+      .wr_o         (itt_wr),
+      .regions_o    (itt_regions),
+      .alloc_o      (itt_alloc),
+      .train_valid_o(itt_train_valid)
   );
 
   assign ftq_head_o = head;
@@ -359,6 +484,11 @@ module dif_predict
   always_comb begin
     trace_o                  = bpu_trace;
     trace_o.alloc_hist       = hist_ckpt;
+    trace_o.alloc_ras        = ras_ckpt;
+    trace_o.train_it_valid   = itt_train_valid;
+    trace_o.train_it_alloc   = itt_alloc;
+    trace_o.ras_commit       = ras_commit;
+    trace_o.ras_commit_op    = ras_commit_op;
     trace_o.train_tage_valid = tage_train_valid;
     trace_o.train_alloc      = tage_alloc;
     trace_o.train_decay      = tage_decay;

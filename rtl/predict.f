@@ -5,8 +5,11 @@ rtl/dif_l0_btb.sv
 rtl/dif_btb_l1.sv
 rtl/dif_bimodal.sv
 rtl/dif_hist.sv
+rtl/dif_ras.sv
 rtl/dif_tage.sv
 rtl/dif_tage_train.sv
+rtl/dif_ittage.sv
+rtl/dif_ittage_train.sv
 rtl/dif_ftq.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv

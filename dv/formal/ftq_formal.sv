@@ -9,14 +9,18 @@ module ftq_formal
     input logic                         alloc_valid_i,
     input logic                         alloc_restart_i,
     input logic        [VADDR_HI_W-1:0] alloc_start_hi_i,
-    input block_pred_t                  alloc_pred_i,
-    input hist_ckpt_t                   alloc_ckpt_i,
+    input block_pred_t                  alloc_pred_i,    input ckpt_t alloc_ckpt_i,
+    input ras_op_e alloc_ras_op_i,
     input logic        [ FTQ_IDX_W-1:0] ckpt_rd_idx_i,
 
     input logic                        p2_write_i,
     input logic        [FTQ_IDX_W-1:0] p2_idx_i,
     input block_pred_t                 p2_pred_i,
     input pred_meta_t                  p2_meta_i,
+
+    input logic                        p3_write_i,
+    input logic        [FTQ_IDX_W-1:0] p3_idx_i,
+    input block_pred_t                 p3_pred_i,
 
     input logic                 final_set_i,
     input logic [FTQ_IDX_W-1:0] final_idx_i,
@@ -28,8 +32,11 @@ module ftq_formal
 
     input logic        [FTQ_IDX_W-1:0] redirect_idx_i,
     input win_t                        win_i,
-    input redirect_t                   redirect_i,
-    input block_pred_t                 pd_pred_i,
+    input redirect_t                   redirect_i,    input block_pred_t pd_pred_i,
+
+    input logic ras_op_write_i,
+    input logic [FTQ_IDX_W-1:0] ras_op_idx_i,
+    input ras_op_e ras_op_i,
 
     input logic                 commit_valid_i,
     input logic [FTQ_IDX_W-1:0] commit_idx_i,
@@ -44,9 +51,9 @@ module ftq_formal
   // Design under proof
   logic                          alloc_ready;
   logic        [  FTQ_IDX_W-1:0] alloc_idx;
-  hist_ckpt_t                    ckpt_rd;
-  ftq_final_t                    final_rd;
-  logic                          redirect_ready;
+  ckpt_t                         ckpt_rd;
+  ftq_final_t                    final_rd;  logic redirect_ready;
+  ras_op_e redirect_ras_op;
   logic        [     CountW-1:0] keep;
   logic                          commit_fire;
   logic                          retire_valid;
@@ -67,6 +74,7 @@ module ftq_formal
       .alloc_start_hi_i    (alloc_start_hi_i),
       .alloc_pred_i        (alloc_pred_i),
       .alloc_ckpt_i        (alloc_ckpt_i),
+      .alloc_ras_op_i      (alloc_ras_op_i),
       .ckpt_rd_idx_i       (ckpt_rd_idx_i),
       .ckpt_rd_o           (ckpt_rd),
       .alloc_ready_o       (alloc_ready),
@@ -75,6 +83,9 @@ module ftq_formal
       .p2_idx_i            (p2_idx_i),
       .p2_pred_i           (p2_pred_i),
       .p2_meta_i           (p2_meta_i),
+      .p3_write_i          (p3_write_i),
+      .p3_idx_i            (p3_idx_i),
+      .p3_pred_i           (p3_pred_i),
       .final_set_i         (final_set_i),
       .final_idx_i         (final_idx_i),
       .final_rd_idx_i      (final_rd_idx_i),
@@ -84,10 +95,14 @@ module ftq_formal
       .pd_info_i           (pd_info_i),
       .redirect_idx_i      (redirect_idx_i),
       .redirect_ready_o    (redirect_ready),
+      .redirect_ras_op_o   (redirect_ras_op),
       .win_i               (win_i),
       .redirect_i          (redirect_i),
       .pd_pred_i           (pd_pred_i),
       .keep_o              (keep),
+      .ras_op_write_i      (ras_op_write_i),
+      .ras_op_idx_i        (ras_op_idx_i),
+      .ras_op_i            (ras_op_i),
       .commit_valid_i      (commit_valid_i),
       .commit_idx_i        (commit_idx_i),
       .commit_fire_o       (commit_fire),
@@ -169,8 +184,8 @@ module ftq_formal
   assign commit = commit_valid_i && (shadow_count != '0) && (commit_idx_i == shadow_head_q);
   assign cut = win_i.valid && (shadow_count != '0) &&
                ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-                (win_i.src == RSRC_P2));
-  assign override_cut = cut && (win_i.src == RSRC_P2);
+                (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
+  assign override_cut = cut && ((win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
   assign keeps_named = (redirect_i.cause == CAUSE_MISPREDICT) ||
                        (redirect_i.cause == CAUSE_FENCE_I) ||
                        (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -267,7 +282,7 @@ module ftq_formal
     if (win_i.valid) begin
       KnownSource_M :
       assume ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-              (win_i.src == RSRC_P2) || (win_i.src == RSRC_RESET));
+              (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_RESET));
     end
     if (cut) begin
       WinnerHeld_M : assume (in_range(win_i.ftq_idx) && shadow_held_q[win_i.ftq_idx]);
@@ -282,6 +297,12 @@ module ftq_formal
                ((shadow_count > 1) && (win_i.ftq_idx == ring_prev(
           shadow_youngest
       )))));
+    end
+    if (win_i.valid && (win_i.src == RSRC_P3)) begin
+      Override3Young_M :
+      assume ((shadow_count != '0) &&
+              (ring_distance(win_i.ftq_idx, shadow_youngest) < CountW'(3)) &&
+              (ring_distance(win_i.ftq_idx, shadow_youngest) < shadow_count));
     end
   end
 
@@ -347,6 +368,9 @@ module ftq_formal
       OverrideReuse_C : cover (allocate && override_cut && flushed[alloc_tail]);
       OverrideFull_C : cover (allocate && override_cut && (shadow_count == Entries));
       OverrideCommit_C : cover (allocate && override_cut && commit && (winner_age == '0));
+      Override3FreesTwo_C :
+      cover (allocate && override_cut && (win_i.src == RSRC_P3) &&
+                        (ring_distance(win_i.ftq_idx, shadow_youngest) == CountW'(2)));
     end
   end
 

@@ -11,17 +11,22 @@ interface ftq_if (
   logic                   alloc_restart;
   logic [VADDR_HI_W-1:0]  alloc_start_hi;
   block_pred_t            alloc_pred;
-  hist_ckpt_t             alloc_ckpt;
+  ckpt_t                  alloc_ckpt;
+  ras_op_e                alloc_ras_op;
   logic                   alloc_ready;
   logic [FTQ_IDX_W-1:0]   alloc_idx;
 
   logic [FTQ_IDX_W-1:0]   ckpt_rd_idx;
-  hist_ckpt_t             ckpt_rd;
+  ckpt_t                  ckpt_rd;
 
   logic                   p2_write;
   logic [FTQ_IDX_W-1:0]   p2_idx;
   block_pred_t            p2_pred;
   pred_meta_t             p2_meta;
+
+  logic                   p3_write;
+  logic [FTQ_IDX_W-1:0]   p3_idx;
+  block_pred_t            p3_pred;
 
   logic                   final_set;
   logic [FTQ_IDX_W-1:0]   final_idx;
@@ -35,10 +40,15 @@ interface ftq_if (
   logic [FTQ_IDX_W-1:0]   redirect_idx;
   logic                   redirect_ready;
   block_pred_t            redirect_pred;
+  ras_op_e                redirect_ras_op;
   win_t                   win;
   redirect_t              redirect;
   block_pred_t            pd_pred;
   logic [FTQ_IDX_W:0]     keep;
+
+  logic                   ras_op_write;
+  logic [FTQ_IDX_W-1:0]   ras_op_idx;
+  ras_op_e                ras_op;
 
   logic                   commit_valid;
   logic [FTQ_IDX_W-1:0]   commit_idx;

@@ -37,10 +37,10 @@ package ftq_tb_pkg;
     return value[$bits(redirect_t)-1:0];
   endfunction
 
-  function automatic hist_ckpt_t random_ckpt();
+  function automatic ckpt_t random_ckpt();
     logic [1023:0] value;
     value = random_bits();
-    return value[$bits(hist_ckpt_t)-1:0];
+    return value[$bits(ckpt_t)-1:0];
   endfunction
 
   // Traffic mix of one phase of the test
@@ -51,6 +51,7 @@ package ftq_tb_pkg;
     rand int unsigned fetch_ready_pct;
     rand int unsigned prefetch_ready_pct;
     rand int unsigned p2_pct;
+    rand int unsigned p3_pct;
     rand int unsigned final_pct;
     rand int unsigned pd_pct;
     rand int unsigned youngest_pct;
@@ -59,6 +60,7 @@ package ftq_tb_pkg;
     rand int unsigned backend_weight;
     rand int unsigned predecode_weight;
     rand int unsigned p2_weight;
+    rand int unsigned p3_weight;
     rand int unsigned reset_permille;
 
     constraint ranges_c {
@@ -68,6 +70,7 @@ package ftq_tb_pkg;
       fetch_ready_pct inside {[10:100]};
       prefetch_ready_pct inside {[0:100]};
       p2_pct inside {[50:100]};
+      p3_pct inside {[30:100]};
       final_pct inside {[20:100]};
       pd_pct inside {[0:60]};
       youngest_pct inside {[0:90]};
@@ -76,6 +79,7 @@ package ftq_tb_pkg;
       backend_weight inside {[1:10]};
       predecode_weight inside {[0:5]};
       p2_weight inside {[0:8]};
+      p3_weight inside {[0:6]};
       reset_permille inside {[0:3]};
     }
 
@@ -86,9 +90,9 @@ package ftq_tb_pkg;
     }
 
     function string describe();
-      return $sformatf("alloc %0d%% commit %0d%% win %0d%% (back end %0d, predecode %0d, override %0d) fetch %0d%% prefetch %0d%%",
+      return $sformatf("alloc %0d%% commit %0d%% win %0d%% (back end %0d, predecode %0d, P2 %0d, P3 %0d) fetch %0d%% prefetch %0d%%",
                        alloc_pct, commit_pct, win_pct, backend_weight, predecode_weight,
-                       p2_weight, fetch_ready_pct, prefetch_ready_pct);
+                       p2_weight, p3_weight, fetch_ready_pct, prefetch_ready_pct);
     endfunction
   endclass
 
@@ -103,10 +107,11 @@ package ftq_tb_pkg;
     pd_info_t              pd_info;
     bit                    restart;
     bit [VADDR_HI_W-1:0]   start_hi;
-    hist_ckpt_t            ckpt;
+    ckpt_t                 ckpt;
+    ras_op_e               ras_op;
     bit                    meta_valid;
     pred_meta_t            meta;
-    bit                    cut_over_p2;
+    bit                    cut_over_write;
   } entry_t;
 
   // Inputs of one cycle
@@ -116,12 +121,16 @@ package ftq_tb_pkg;
     bit                    alloc_restart;
     bit [VADDR_HI_W-1:0]   alloc_start_hi;
     block_pred_t           alloc_pred;
-    hist_ckpt_t            alloc_ckpt;
+    ckpt_t                 alloc_ckpt;
+    ras_op_e               alloc_ras_op;
     int                    ckpt_rd_idx;
     bit                    p2_write;
     int                    p2_idx;
     block_pred_t           p2_pred;
     pred_meta_t            p2_meta;
+    bit                    p3_write;
+    int                    p3_idx;
+    block_pred_t           p3_pred;
     bit                    final_set;
     int                    final_idx;
     int                    final_rd_idx;
@@ -132,6 +141,9 @@ package ftq_tb_pkg;
     win_t                  win;
     redirect_t             redirect;
     block_pred_t           pd_pred;
+    bit                    ras_op_write;
+    int                    ras_op_idx;
+    ras_op_e               ras_op;
     bit                    commit_valid;
     int                    commit_idx;
     bit                    fetch_ready;
@@ -161,11 +173,15 @@ package ftq_tb_pkg;
     v.alloc_start_hi = '0;
     v.alloc_pred = '0;
     v.alloc_ckpt = '0;
+    v.alloc_ras_op = RAS_NONE;
     v.ckpt_rd_idx = 0;
     v.p2_write = 0;
     v.p2_idx = 0;
     v.p2_pred = '0;
     v.p2_meta = '0;
+    v.p3_write = 0;
+    v.p3_idx = 0;
+    v.p3_pred = '0;
     v.final_set = 0;
     v.final_idx = 0;
     v.final_rd_idx = 0;
@@ -176,6 +192,9 @@ package ftq_tb_pkg;
     v.win = '0;
     v.redirect = '0;
     v.pd_pred = '0;
+    v.ras_op_write = 0;
+    v.ras_op_idx = 0;
+    v.ras_op = RAS_NONE;
     v.commit_valid = 0;
     v.commit_idx = 0;
     v.fetch_ready = 0;
@@ -195,9 +214,10 @@ package ftq_tb_pkg;
     v.restart = 0;
     v.start_hi = '0;
     v.ckpt = '0;
+    v.ras_op = RAS_NONE;
     v.meta_valid = 0;
     v.meta = '0;
-    v.cut_over_p2 = 0;
+    v.cut_over_write = 0;
     return v;
   endfunction
 
@@ -226,6 +246,8 @@ package ftq_tb_pkg;
     longint last_alloc_uid;
     longint p2_last_seq;
     longint p2_last_uid;
+    longint p3_last_seq;
+    longint p3_last_uid;
     longint next_uid;
     bit     last_cycle_redirect;
     bit     last_cycle_override;
@@ -238,7 +260,7 @@ package ftq_tb_pkg;
     bit         ckpt_due;
     int         ckpt_due_idx;
     longint     ckpt_due_uid;
-    hist_ckpt_t ckpt_due_value;
+    ckpt_t      ckpt_due_value;
 
     // Scoreboard of every block
     longint allocated;
@@ -262,6 +284,15 @@ package ftq_tb_pkg;
     int cover_pd_win;
     int cover_prefetch;
     int cover_cut_over_p2;
+    int cover_p3_win;
+    int cover_p3_frees_two;
+    int cover_p3_alloc;
+    int cover_p3_bypass;
+    int cover_p3_final_read;
+    int cover_ras_op_slot;
+    int cover_ras_op_pd;
+    int cover_ras_op_replayed;
+    int cover_ras_op_commit_write;
     int cover_override_youngest;
     int cover_override_older;
     int cover_override_alloc;
@@ -311,6 +342,15 @@ package ftq_tb_pkg;
       cover_pd_win = 0;
       cover_prefetch = 0;
       cover_cut_over_p2 = 0;
+      cover_p3_win = 0;
+      cover_p3_frees_two = 0;
+      cover_p3_alloc = 0;
+      cover_p3_bypass = 0;
+      cover_p3_final_read = 0;
+      cover_ras_op_slot = 0;
+      cover_ras_op_pd = 0;
+      cover_ras_op_replayed = 0;
+      cover_ras_op_commit_write = 0;
       cover_override_youngest = 0;
       cover_override_older = 0;
       cover_override_alloc = 0;
@@ -367,6 +407,8 @@ package ftq_tb_pkg;
       last_alloc_uid = -1;
       p2_last_seq = -1;
       p2_last_uid = -1;
+      p3_last_seq = -1;
+      p3_last_uid = -1;
       last_cycle_redirect = 0;
       last_cycle_override = 0;
     endfunction
@@ -404,6 +446,7 @@ package ftq_tb_pkg;
       s.alloc_pred = random_pred();
       s.alloc_start_hi = VADDR_HI_W'($urandom);
       s.alloc_ckpt = random_ckpt();
+      s.alloc_ras_op = ras_op_e'($urandom_range(2));
       s.p2_pred = random_pred();
       s.p2_meta = random_meta();
       s.pd_info = random_pd_info();
@@ -435,7 +478,7 @@ package ftq_tb_pkg;
       if (roll(profile.alloc_pct)) begin
         s.alloc_valid = 1;
         s.alloc_restart = need_restart;
-        if (s.win.valid && s.win.src == RSRC_P2 && roll(90)) s.alloc_restart = 1;
+        if (s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && roll(90)) s.alloc_restart = 1;
         if (after_reset) cover_alloc_after_reset++;
       end
 
@@ -458,11 +501,40 @@ package ftq_tb_pkg;
         end
       end
 
+      // P3 rewrite, mostly of the block that P2 rewrote last cycle
+      if (n > 0 && roll(profile.p3_pct)) begin
+        int idx;
+        idx = (still_held(p2_last_seq, p2_last_uid) && roll(80)) ? idx_of(p2_last_seq) :
+            pick_held();
+        if (s.win.valid && s.win.src == RSRC_BACKEND && roll(10)) idx = int'(s.win.ftq_idx);
+        if (held(s.final_rd_idx) && roll(20)) idx = s.final_rd_idx;
+        if (p2_allowed(idx) && !(s.p2_write && s.p2_idx == idx)) begin
+          s.p3_write = 1;
+          s.p3_idx = idx;
+          s.p3_pred = random_pred();
+          s.p3_pred.start = entries[idx].pred.start;
+        end
+      end
+
+      // Record a stack operation, mostly for the winner's block, sometimes the head as it commits
+      if (n > 0 && roll(s.win.valid ? 80 : 10)) begin
+        int idx;
+        idx = pick_held();
+        if (s.win.valid && s.win.src != RSRC_RESET && held(int'(s.win.ftq_idx)) && roll(80))
+          idx = int'(s.win.ftq_idx);
+        if (s.commit_valid && roll(20)) idx = s.commit_idx;
+        if (!reused_by_override(idx)) begin
+          s.ras_op_write = 1;
+          s.ras_op_idx = idx;
+          s.ras_op = ras_op_e'($urandom_range(2));
+        end
+      end
+
       // Final flags and predecode information
       if (n > 0 && roll(profile.final_pct)) begin
         int idx;
         idx = roll(30) ? s.final_rd_idx : pick_held();
-        if (!reused_by_override(idx)) begin
+        if (!freed_by_override(idx)) begin
           s.final_set = 1;
           s.final_idx = idx;
         end
@@ -481,9 +553,16 @@ package ftq_tb_pkg;
     // of that write and the allocation into the same entry is not defined.
     function automatic bit reused_by_override(int idx);
       longint win_seq;
-      if (!(s.win.valid && s.win.src == RSRC_P2 && s.alloc_valid && count() > 0)) return 0;
+      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && s.alloc_valid && count() > 0))
+        return 0;
       win_seq = seq_of(int'(s.win.ftq_idx));
       return win_seq + 1 < tail_seq && idx == idx_of(win_seq + 1);
+    endfunction
+
+    // The final mark never names a block that an override frees in the same cycle
+    function automatic bit freed_by_override(int idx);
+      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && count() > 0)) return 0;
+      return held(idx) && seq_of(idx) > seq_of(int'(s.win.ftq_idx));
     endfunction
 
     // Avoid same-cycle writes whose outcome is left open
@@ -507,7 +586,8 @@ package ftq_tb_pkg;
         return;
       end
       s.win.ftq_idx = FTQ_IDX_W'(roll(profile.youngest_pct) ? idx_of(tail_seq - 1) : pick_held());
-      total = profile.backend_weight + profile.predecode_weight + profile.p2_weight;
+      total = profile.backend_weight + profile.predecode_weight + profile.p2_weight +
+          profile.p3_weight;
       pick = $urandom_range(total - 1);
       if (pick < profile.backend_weight) begin
         s.win.src = RSRC_BACKEND;
@@ -522,7 +602,7 @@ package ftq_tb_pkg;
       end else if (pick < profile.backend_weight + profile.predecode_weight) begin
         s.win.src = RSRC_PREDECODE;
         s.pd_pred.start = entries[s.win.ftq_idx].pred.start;
-      end else begin
+      end else if (pick < profile.backend_weight + profile.predecode_weight + profile.p2_weight) begin
         longint named;
 
         // An override names the youngest block or the one before it, often the one
@@ -532,6 +612,16 @@ package ftq_tb_pkg;
         if (n >= 2 && roll(profile.older_override_pct)) named = tail_seq - 2;
         if (still_held(p2_last_seq, p2_last_uid) && p2_last_seq >= tail_seq - 2 && roll(50))
           named = p2_last_seq;
+        s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
+      end else begin
+        longint named;
+
+        // A P3 override names one of the three youngest blocks, often the one that
+        // P3 rewrote in the cycle before
+        s.win.src = RSRC_P3;
+        named = tail_seq - 1 - longint'($urandom_range(n >= 3 ? 2 : n - 1));
+        if (still_held(p3_last_seq, p3_last_uid) && p3_last_seq >= tail_seq - 3 && roll(50))
+          named = p3_last_seq;
         s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
       end
     endfunction
@@ -547,11 +637,15 @@ package ftq_tb_pkg;
       vif.alloc_start_hi <= s.alloc_start_hi;
       vif.alloc_pred <= s.alloc_pred;
       vif.alloc_ckpt <= s.alloc_ckpt;
+      vif.alloc_ras_op <= s.alloc_ras_op;
       vif.ckpt_rd_idx <= FTQ_IDX_W'(s.ckpt_rd_idx);
       vif.p2_write <= s.p2_write;
       vif.p2_idx <= FTQ_IDX_W'(s.p2_idx);
       vif.p2_pred <= s.p2_pred;
       vif.p2_meta <= s.p2_meta;
+      vif.p3_write <= s.p3_write;
+      vif.p3_idx <= FTQ_IDX_W'(s.p3_idx);
+      vif.p3_pred <= s.p3_pred;
       vif.final_set <= s.final_set;
       vif.final_idx <= FTQ_IDX_W'(s.final_idx);
       vif.final_rd_idx <= FTQ_IDX_W'(s.final_rd_idx);
@@ -562,6 +656,9 @@ package ftq_tb_pkg;
       vif.win <= s.win;
       vif.redirect <= s.redirect;
       vif.pd_pred <= s.pd_pred;
+      vif.ras_op_write <= s.ras_op_write;
+      vif.ras_op_idx <= FTQ_IDX_W'(s.ras_op_idx);
+      vif.ras_op <= s.ras_op;
       vif.commit_valid <= s.commit_valid;
       vif.commit_idx <= FTQ_IDX_W'(s.commit_idx);
       vif.fetch_req_ready <= s.fetch_ready;
@@ -583,7 +680,7 @@ package ftq_tb_pkg;
       if (s.win.valid && n > 0 && s.win.src != RSRC_RESET) begin
         p.win_seq = seq_of(int'(s.win.ftq_idx));
         p.frees = 1;
-        p.override_cut = s.win.src == RSRC_P2;
+        p.override_cut = s.win.src inside {RSRC_P2, RSRC_P3};
         p.keep = int'(p.win_seq - head_seq) + 1;
         if (s.win.src == RSRC_BACKEND && s.redirect.offset == 0 &&
             !(s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}))
@@ -654,6 +751,7 @@ package ftq_tb_pkg;
       if (bypass && s.fetch_ready) begin
         cover_bypass++;
         if (p.override_cut) cover_override_bypass++;
+        if (p.override_cut && s.win.src == RSRC_P3) cover_p3_bypass++;
       end
     endfunction
 
@@ -713,11 +811,21 @@ package ftq_tb_pkg;
       if (!ready) cover_ready_low++;
 
       // Prediction of the entry the redirect port names, for its history repair
-      if (held(s.redirect_idx) && !entries[s.redirect_idx].cut_over_p2 &&
+      if (held(s.redirect_idx) && !entries[s.redirect_idx].cut_over_write &&
           vif.redirect_pred != entries[s.redirect_idx].pred)
         fail($sformatf("redirect_pred of idx %0d start %h end %0d, expected start %h end %0d",
                        s.redirect_idx, vif.redirect_pred.start, vif.redirect_pred.end_offset,
                        entries[s.redirect_idx].pred.start, entries[s.redirect_idx].pred.end_offset));
+
+      // Stack operation at the redirect's offset, from the slots, else from predecode
+      if (held(s.redirect_idx) && !entries[s.redirect_idx].cut_over_write) begin
+        ras_op_e expected_op;
+        expected_op = expected_ras_op(entries[s.redirect_idx], s.redirect.offset);
+        if (vif.redirect_ras_op != expected_op)
+          fail($sformatf("redirect_ras_op %s for idx %0d offset %0d, expected %s",
+                         vif.redirect_ras_op.name(), s.redirect_idx, s.redirect.offset,
+                         expected_op.name()));
+      end
 
       // Readback of a prediction
       if (vif.final_rd.valid != held(s.final_rd_idx))
@@ -727,8 +835,15 @@ package ftq_tb_pkg;
         entry_t e;
         bit final_flag;
         e = entries[s.final_rd_idx];
+
+        // P3 reaches the read in its own cycle
+        if (s.p3_write && s.p3_idx == s.final_rd_idx) begin
+          e.pred = s.p3_pred;
+          e.cut_over_write = 0;
+          cover_p3_final_read++;
+        end
         final_flag = e.final_flag || (s.final_set && s.final_idx == s.final_rd_idx);
-        if (e.cut_over_p2 ? (vif.final_rd.pred.end_offset != e.pred.end_offset ||
+        if (e.cut_over_write ? (vif.final_rd.pred.end_offset != e.pred.end_offset ||
                              vif.final_rd.pred.taken != e.pred.taken ||
                              vif.final_rd.pred.target != e.pred.target) :
                             vif.final_rd.pred != e.pred)
@@ -755,6 +870,38 @@ package ftq_tb_pkg;
       check_ckpt();
     endfunction
 
+    // Operation of the branch ending at an offset, from the slots, else from the first two
+    // branches that predecode found
+    function automatic ras_op_e expected_ras_op(entry_t e, logic [OFFSET_W-1:0] offset);
+      br_kind_e kind;
+      bit found;
+      kind = BR_NONE;
+      found = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!found && e.pred.slots[slot].valid && e.pred.slots[slot].offset == offset) begin
+          kind = e.pred.slots[slot].kind;
+          found = 1;
+        end
+      end
+      if (!found && e.pd_valid) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (!found && e.pd_info.first[slot].valid && e.pd_info.first[slot].kind != BR_NONE &&
+              e.pd_info.first[slot].offset == offset) begin
+            kind = e.pd_info.first[slot].kind;
+            found = 1;
+            cover_ras_op_pd++;
+          end
+        end
+      end else if (found) begin
+        cover_ras_op_slot++;
+      end
+      case (kind)
+        BR_CALL, BR_ICALL: return RAS_PUSH;
+        BR_RET: return RAS_POP;
+        default: return RAS_NONE;
+      endcase
+    endfunction
+
     // Registered retire of last cycle's commit
     function void check_retire();
       if (vif.retire_valid != retire_due) begin
@@ -773,6 +920,10 @@ package ftq_tb_pkg;
       if (retire_entry.pd_valid) cover_retire_pd++;
       if (retire_entry.meta_valid && vif.retire.meta !== retire_entry.meta)
         fail($sformatf("retire meta of block %0d differs", retire_entry.uid));
+      if (vif.retire.ras_op != retire_entry.ras_op)
+        fail($sformatf("retire ras_op %s of block %0d, expected %s", vif.retire.ras_op.name(),
+                       retire_entry.uid, retire_entry.ras_op.name()));
+      else if (retire_entry.ras_op != RAS_NONE) cover_ras_op_replayed++;
     endfunction
 
     // Registered checkpoint read of last cycle's index
@@ -780,9 +931,10 @@ package ftq_tb_pkg;
       if (!ckpt_due) return;
       cover_ckpt_reads++;
       if (vif.ckpt_rd !== ckpt_due_value)
-        fail($sformatf("ckpt_rd for idx %0d (block %0d) head %h path %h, expected head %h path %h",
-                       ckpt_due_idx, ckpt_due_uid, vif.ckpt_rd.head, vif.ckpt_rd.path,
-                       ckpt_due_value.head, ckpt_due_value.path));
+        fail($sformatf("ckpt_rd for idx %0d (block %0d) head %h path %h nseq %0d, expected head %h path %h nseq %0d",
+                       ckpt_due_idx, ckpt_due_uid, vif.ckpt_rd.hist.head, vif.ckpt_rd.hist.path,
+                       vif.ckpt_rd.ras.nseq, ckpt_due_value.hist.head, ckpt_due_value.hist.path,
+                       ckpt_due_value.ras.nseq));
     endfunction
 
     // Apply the cycle to the reference queue
@@ -810,11 +962,22 @@ package ftq_tb_pkg;
         entries[s.p2_idx].pred = s.p2_pred;
         entries[s.p2_idx].meta = s.p2_meta;
         entries[s.p2_idx].meta_valid = 1;
-        entries[s.p2_idx].cut_over_p2 = 0;
+        entries[s.p2_idx].cut_over_write = 0;
         p2_last_seq = seq_of(s.p2_idx);
         p2_last_uid = entries[s.p2_idx].uid;
       end
+      p3_last_seq = -1;
+      if (s.p3_write && held(s.p3_idx)) begin
+        entries[s.p3_idx].pred = s.p3_pred;
+        entries[s.p3_idx].cut_over_write = 0;
+        p3_last_seq = seq_of(s.p3_idx);
+        p3_last_uid = entries[s.p3_idx].uid;
+      end
       if (s.final_set && held(s.final_idx)) entries[s.final_idx].final_flag = 1;
+      if (s.ras_op_write && held(s.ras_op_idx)) begin
+        entries[s.ras_op_idx].ras_op = s.ras_op;
+        if (p.commit_fire && s.ras_op_idx == idx_of(head_seq)) cover_ras_op_commit_write++;
+      end
       if (s.pd_info_valid && held(s.pd_info_idx)) begin
         entries[s.pd_info_idx].pd_valid = 1;
         entries[s.pd_info_idx].pd_info = s.pd_info;
@@ -839,9 +1002,9 @@ package ftq_tb_pkg;
           RSRC_BACKEND: begin
             cover_cut[s.redirect.cause][s.redirect.offset]++;
 
-            // Only the cut's fields are defined when P2 writes the same entry
-            if (s.p2_write && s.p2_idx == w) begin
-              entries[w].cut_over_p2 = 1;
+            // Only the cut's fields are defined when P2 or P3 writes the same entry
+            if ((s.p2_write && s.p2_idx == w) || (s.p3_write && s.p3_idx == w)) begin
+              entries[w].cut_over_write = 1;
               cover_cut_over_p2++;
             end
             if (s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}) begin
@@ -857,7 +1020,7 @@ package ftq_tb_pkg;
           end
           RSRC_PREDECODE: begin
             entries[w].pred = s.pd_pred;
-            entries[w].cut_over_p2 = 0;
+            entries[w].cut_over_write = 0;
             cover_pd_win++;
           end
           RSRC_P2: begin
@@ -866,6 +1029,13 @@ package ftq_tb_pkg;
             else cover_override_older++;
             if (alloc_fire) cover_override_alloc++;
             if (alloc_fire && p.win_seq == tail_seq - 2) cover_override_reuse++;
+            if (p.commit_fire) cover_override_commit++;
+            if (p.held_count == RING) cover_override_full++;
+          end
+          RSRC_P3: begin
+            cover_p3_win++;
+            if (p.win_seq == tail_seq - 3) cover_p3_frees_two++;
+            if (alloc_fire) cover_p3_alloc++;
             if (p.commit_fire) cover_override_commit++;
             if (p.held_count == RING) cover_override_full++;
           end
@@ -906,6 +1076,7 @@ package ftq_tb_pkg;
         e.restart = s.alloc_restart;
         e.start_hi = s.alloc_start_hi;
         e.ckpt = s.alloc_ckpt;
+        e.ras_op = s.alloc_ras_op;
         entries[idx_of(tail_seq)] = e;
         status[e.uid] = 1;
         allocated++;
@@ -1050,6 +1221,12 @@ package ftq_tb_pkg;
                cover_override_youngest, cover_override_older, cover_override_alloc,
                cover_override_reuse, cover_override_bypass, cover_override_commit,
                cover_override_full);
+      $display("ftq_tb: cover P3 winners %0d, freeing two %0d, with allocation %0d, bypassed %0d, P3 writes read in their cycle %0d",
+               cover_p3_win, cover_p3_frees_two, cover_p3_alloc, cover_p3_bypass,
+               cover_p3_final_read);
+      $display("ftq_tb: cover stack operations from slots %0d, from predecode %0d, replayed %0d, recorded at commit %0d",
+               cover_ras_op_slot, cover_ras_op_pd, cover_ras_op_replayed,
+               cover_ras_op_commit_write);
       $display("ftq_tb: cover overrides right after a back-end or predecode cut %0d, cuts right after an override %0d",
                cover_override_after_redirect, cover_redirect_after_override);
       $display("ftq_tb: cover checkpoint reads %0d, of the block allocated the cycle before %0d, retires with predecode information %0d",
@@ -1068,6 +1245,15 @@ package ftq_tb_pkg;
       if (cover_override_bypass == 0) fail("no block was bypassed to fetch under an override");
       if (cover_override_commit == 0) fail("no commit met an override");
       if (cover_override_full == 0) fail("no override met a full queue");
+      if (cover_p3_win == 0) fail("no P3 override won");
+      if (cover_p3_frees_two == 0) fail("no P3 override freed two blocks");
+      if (cover_p3_alloc == 0) fail("no block was allocated under a P3 override");
+      if (cover_p3_bypass == 0) fail("no block was bypassed to fetch under a P3 override");
+      if (cover_p3_final_read == 0) fail("no final read met the P3 write of its entry");
+      if (cover_ras_op_slot == 0) fail("no redirect found its stack operation in a slot");
+      if (cover_ras_op_pd == 0) fail("no redirect found its stack operation in predecode");
+      if (cover_ras_op_replayed == 0) fail("no retire replayed a stack operation");
+      if (cover_ras_op_commit_write == 0) fail("no stack operation was recorded as its block committed");
       if (cover_override_after_redirect == 0) fail("no override followed a back-end or predecode cut");
       if (cover_redirect_after_override == 0) fail("no back-end or predecode cut followed an override");
       if (cover_ckpt_reads == 0) fail("no checkpoint was read back");
