@@ -11,11 +11,14 @@ redirect or override wins.
 
 Every entry holds the block's prediction, its final flag, its predecode
 information, the upper address bits and restart flag of its fetch request,
-its history checkpoint and a metadata record for training. The
-checkpoint, the metadata and the predecode information are arrays in
-``dif_ram_1r1w``. The prediction stays in flops, because fetch requests,
-prefetch requests, cuts and the final read index it in the same cycle.
-Flags, pointers and the other per-entry control are flops.
+its checkpoint (``ckpt_t``, history and return stack), its recorded stack
+operation and a metadata record for training. The checkpoint, the metadata
+and the predecode information are arrays in ``dif_ram_1r1w``. The
+prediction stays in flops, because fetch requests, prefetch requests,
+cuts and the final read index it in the same cycle. The stack operation
+and the kinds and end offsets of the first two predecoded branches are
+also kept in flops, because a back-end redirect reads them in the cycle
+it arrives. Flags, pointers and the other per-entry control are flops.
 
 All inputs are sampled at the rising edge of ``clk_i``, and every output
 named combinational below depends on inputs of the same cycle. The module
@@ -40,10 +43,11 @@ Ports
      - in
      - logic
      - P1 offers a block. A winner in the same cycle (``win_i.valid``)
-       other than ``RSRC_P2`` cancels the allocation, but a bypassed fetch
-       request for the block is still offered, and the fetch side drops
-       it under the flush of that cycle. With an ``RSRC_P2`` winner the
-       block is allocated after the cut, see Winners and cuts.
+       other than an override (``RSRC_P2`` or ``RSRC_P3``) cancels the
+       allocation, but a bypassed fetch request for the block is still
+       offered, and the fetch side drops it under the flush of that cycle.
+       With an override the block is allocated after the cut, see Winners
+       and cuts.
    * - ``alloc_restart_i``
      - in
      - logic
@@ -59,15 +63,20 @@ Ports
      - P1 prediction of the block.
    * - ``alloc_ckpt_i``
      - in
-     - ``hist_ckpt_t``
-     - History checkpoint of the block, written with the allocation.
+     - ``ckpt_t``
+     - Checkpoint of the block, written with the allocation.
+   * - ``alloc_ras_op_i``
+     - in
+     - ``ras_op_e``
+     - Stack operation that P1 applied for the block, recorded with the
+       allocation.
    * - ``ckpt_rd_idx_i``
      - in
      - ``[FTQ_IDX_W-1:0]``
      - Entry whose checkpoint is read in this cycle.
    * - ``ckpt_rd_o``
      - out
-     - ``hist_ckpt_t``
+     - ``ckpt_t``
      - Registered. The checkpoint of the entry that ``ckpt_rd_idx_i``
        named in the previous cycle. A checkpoint written in a cycle is
        read from the next cycle on, and a read in the cycle of the write
@@ -77,15 +86,15 @@ Ports
      - logic
      - Combinational. High while at least two entries are free, or at
        least one when ``alloc_restart_i`` is high, counted after the cut
-       of an ``RSRC_P2`` winner in the same cycle and before the commit of
-       the same cycle. The block is allocated
-       in a cycle with ``alloc_valid_i`` and ``alloc_ready_o`` high and
-       ``win_i.valid`` low or naming ``RSRC_P2``.
+       of an override in the same cycle and before the commit of the same
+       cycle. The block is allocated in a cycle with ``alloc_valid_i`` and
+       ``alloc_ready_o`` high and ``win_i.valid`` low or naming an
+       override.
    * - ``alloc_idx_o``
      - out
      - ``[FTQ_IDX_W-1:0]``
      - The index an allocation in this cycle takes: the tail, or
-       ``ftq_next(win_i.ftq_idx)`` with an ``RSRC_P2`` winner.
+       ``ftq_next(win_i.ftq_idx)`` with an override.
    * - ``p2_write_i``, ``p2_idx_i``, ``p2_pred_i``
      - in
      - logic, index, ``block_pred_t``
@@ -95,6 +104,11 @@ Ports
      - ``pred_meta_t``
      - Metadata written with ``p2_write_i``, returned on ``retire_o`` in
        the cycle after the entry commits.
+   * - ``p3_write_i``, ``p3_idx_i``, ``p3_pred_i``
+     - in
+     - logic, index, ``block_pred_t``
+     - Replaces the prediction of a held entry at the end of the cycle, and
+       is bypassed to ``final_rd_o`` in the same cycle.
    * - ``final_set_i``, ``final_idx_i``
      - in
      - logic, index
@@ -107,12 +121,15 @@ Ports
      - out
      - ``ftq_final_t``
      - Combinational. ``valid`` is high when the entry is held, ``pred``
-       is its current prediction, and ``final_pred`` is high when the
+       is its current prediction, or ``p3_pred_i`` when ``p3_write_i``
+       names the entry in this cycle, and ``final_pred`` is high when the
        entry is marked final or ``final_set_i`` names it in this cycle.
    * - ``pd_info_valid_i``, ``pd_info_idx_i``, ``pd_info_i``
      - in
      - logic, index, ``pd_info_t``
      - Stores predecode information in a held entry and marks it present.
+       The kinds and end offsets of its first two branches (``first``) are
+       also kept for ``redirect_ras_op_o``.
    * - ``redirect_idx_i``
      - in
      - ``[FTQ_IDX_W-1:0]``
@@ -124,6 +141,17 @@ Ports
      - Combinational. The prediction held in the entry that
        ``redirect_idx_i`` names, whose slots the history repair of a
        back-end redirect uses. Zero for an index past the ring.
+   * - ``redirect_ras_op_o``
+     - out
+     - ``ras_op_e``
+     - Combinational. The stack operation of the branch that ends at
+       ``redirect_i.offset`` in the entry that ``redirect_idx_i`` names:
+       that of the first slot of ``redirect_pred_o`` ending there, else,
+       with predecode information present, that of the first of its first
+       two branches ending there. A call (``BR_CALL``, ``BR_ICALL``) gives
+       ``RAS_PUSH``, a return ``RAS_POP`` and every other case
+       ``RAS_NONE``. The cause and ``taken`` bit are applied by the
+       prediction side.
    * - ``redirect_ready_o``
      - out
      - logic
@@ -153,6 +181,11 @@ Ports
        winner leaves held. It equals the count when no winner frees
        anything. When the winner frees the head and the head commits in
        the same cycle, it is 0 and the commit retires the head once.
+   * - ``ras_op_write_i``, ``ras_op_idx_i``, ``ras_op_i``
+     - in
+     - logic, index, ``ras_op_e``
+     - Records the corrected stack operation of the winner for a held
+       entry at the end of the cycle.
    * - ``commit_valid_i``, ``commit_idx_i``
      - in
      - logic, index
@@ -166,8 +199,9 @@ Ports
      - out
      - logic, ``ftq_retire_t``
      - Registered. In the cycle after a taken commit, the block start,
-       predecode information (with ``pd_valid``) and metadata of the
-       committed entry.
+       recorded stack operation (``ras_op``), predecode information (with
+       ``pd_valid``) and metadata of the committed entry. A
+       ``ras_op_write_i`` for the entry in its commit cycle is included.
    * - ``fetch_req_valid_o``, ``fetch_req_ready_i``, ``fetch_req_o``
      - out, in, out
      - ``fetch_req_t``
@@ -196,8 +230,8 @@ Ports
 Allocation and commit
 ---------------------
 
-An allocation writes the tail entry with the prediction, clears its final
-and predecode flags, and advances the tail. Because normal allocation
+An allocation writes the tail entry with the prediction and the P1 stack
+operation, clears its final and predecode flags, and advances the tail. Because normal allocation
 stops at two free entries, the block that follows a redirect always finds
 an entry, even when the redirect names the youngest block. Once that
 block takes the last entry, 65 are held, and ``redirect_ready_o`` then
@@ -218,20 +252,22 @@ Winners and cuts
 
 ``win_i`` carries the redirect or override that won arbitration in the
 cycle. With a non-empty queue and source ``RSRC_BACKEND``,
-``RSRC_PREDECODE`` or ``RSRC_P2``, the named entry ``W`` is kept, every
-younger entry is freed, and the tail becomes ``ftq_next(W)``. The source
-decides what happens to ``W`` itself. An override (``RSRC_P2``) names the
+``RSRC_PREDECODE``, ``RSRC_P2`` or ``RSRC_P3``, the named entry ``W`` is
+kept, every younger entry is freed, and the tail becomes ``ftq_next(W)``.
+The source decides what happens to ``W`` itself. A P2 override names the
 youngest entry or the one before it, because it wins in the cycle after
-the block's P2 cycle, in which P1 may have allocated one more block. In
-the same cycle the block offered on ``alloc_valid_i`` may take the entry
-``ftq_next(W)``, and the tail then becomes the entry after that. The
-freed entry and the new block can be the same entry, which is then freed
-and allocated again in one cycle. ``RSRC_RESET`` changes nothing.
-An ``RSRC_P2`` winner always names a held entry, so it never meets an
-empty queue. In its cycle, ``p2_write_i``, ``final_set_i`` and
-``pd_info_valid_i`` never name an entry that it frees, because the
-prediction side drops the P2 write of a block that the winner frees and
-the freed block has not reached P3 or predecode.
+the block's P2 cycle, in which P1 may have allocated one more block. A P3
+override wins one cycle later and names one of the three youngest
+entries, so it frees up to two. In the cycle of either override, the
+block offered on ``alloc_valid_i`` may take the entry ``ftq_next(W)``,
+and the tail then becomes the entry after that. The freed entry and the
+new block can be the same entry, which is then freed and allocated again
+in one cycle. ``RSRC_RESET`` changes nothing. An override always names a
+held entry, so it never meets an empty queue. In its cycle,
+``p2_write_i``, ``p3_write_i``, ``final_set_i`` and ``pd_info_valid_i``
+never name an entry that it frees, because the prediction side drops the
+writes and the final mark of a block that an override frees, and the
+freed blocks have not reached predecode.
 
 .. list-table::
    :header-rows: 1
@@ -250,13 +286,14 @@ the freed block has not reached P3 or predecode.
      - The entry is freed as well, and the tail becomes ``W``.
    * - ``RSRC_PREDECODE``
      - The prediction is replaced by ``pd_pred_i``.
-   * - ``RSRC_P2``
-     - Nothing here. The P2 stage has already rewritten the entry on
-       ``p2_write_i``.
+   * - ``RSRC_P2``, ``RSRC_P3``
+     - Nothing here. The stage has already rewritten the entry on
+       ``p2_write_i`` or ``p3_write_i``.
 
 Only ``end_offset``, ``taken`` and ``target`` change on a back-end cut.
 The slots, sources and final flag stay. When a back-end cut and
-``p2_write_i`` name the same entry, the cut is kept.
+``p2_write_i`` or ``p3_write_i`` name the same entry, the cut is kept.
+The stack operation changes only through ``ras_op_write_i``.
 
 A winner with an empty queue changes nothing here. A commit and a winner
 in the same cycle both take effect. When the winner would free the head
@@ -270,7 +307,7 @@ The fetch pointer is the oldest block not yet sent to fetch. When it has
 caught up with the tail, the block that P1 offers in the same cycle is
 offered directly (the bypass), with ``ftq_idx`` equal to ``alloc_idx_o``,
 whenever ``alloc_valid_i`` and ``alloc_ready_o`` are high. With an
-``RSRC_P2`` winner, the fetch pointer is taken as it stands after the cut.
+override, the fetch pointer is taken as it stands after the cut.
 A pointer past the named block ``W`` moves back to ``ftq_next(W)``. When
 every kept block has been sent, the block allocated at ``ftq_next(W)`` in
 the same cycle is offered directly. The flush of that cycle has
@@ -298,6 +335,7 @@ The module checks that an allocated entry is free, that a committed entry
 is held, that the count equals the number of held entries, that the head
 is held and the tail free whenever that applies, that an offered fetch
 request stays valid until taken, that the fetch and prefetch pointers
-agree with their counts, that an override names one of the two youngest
-entries, and
-the protocol errors above.
+agree with their counts, that a P2 override names one of the two youngest
+entries and a P3 override one of the three youngest, that the prediction
+side writes, marks and records only held entries, and the protocol errors
+above.

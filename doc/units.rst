@@ -428,4 +428,65 @@ prediction through the FTQ's P3 write port (``p3_write_i``, ``p3_idx_i``,
 also keeps in flops, per entry, the recorded stack operation and the kinds
 and end offsets of the first two predecoded branches. The
 checkpoint that the array returns is kept one more cycle in
-``dif_predict`` for the repair of a P3 override.
+``dif_predict`` for the repair of a P3 override. The ports of
+``dif_bpu`` for the return stack, ITTAGE and P3 are listed below, and
+:doc:`ftq` gives the FTQ's side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``ras_top_valid_i``, ``ras_top_addr_i``, ``ras_full_i``
+     - in
+     - logic, ``[RAS_ADDR_W-1:0]``, logic
+     - Stack top and occupancy from ``dif_ras`` in P1. The top is kept
+       with the block for P2. While ``ras_full_i`` is high,
+       ``alloc_valid_o`` is low and P1 holds its address.
+   * - ``itt_valid_i``, ``itt_target_i``, ``itt_src_i``, ``itt_meta_i``
+     - in
+     - logic, address, ``[ITTAGE_SRC_W-1:0]``, ``itt_meta_t``
+     - ITTAGE's result for the block in P2. The first three are
+       registered with the block for P3, and ``itt_meta_i`` goes into the
+       P2 metadata.
+   * - ``p1_ras_update_o``
+     - out
+     - ``ras_update_t``
+     - Stack operation of the P1 prediction, applied with ``p1_fire_o``
+       and recorded by the FTQ with the allocation.
+   * - ``repair_ras_update_o``
+     - out
+     - ``ras_update_t``
+     - Corrected stack operation, valid with ``repair_o``.
+   * - ``repair_kept_o``
+     - out
+     - logic
+     - With ``repair_o``, the repair is a P3 override's and uses the
+       checkpoint that ``dif_predict`` kept from the previous cycle's
+       read.
+   * - ``redirect_ras_op_i``
+     - in
+     - ``ras_op_e``
+     - From the FTQ, the operation of the branch that ends at the back-end
+       redirect's offset, used when the cause is a mispredict and
+       ``taken`` is set.
+   * - ``ras_op_write_o``, ``ras_op_idx_o``, ``ras_op_o``
+     - out
+     - logic, index, ``ras_op_e``
+     - In the winning cycle, the winner's corrected stack operation for
+       the block it names. An override that loses needs no record,
+       because the older winner frees its block.
+   * - ``p3_write_o``, ``p3_idx_o``, ``p3_pred_o``
+     - out
+     - logic, index, ``block_pred_t``
+     - P3 prediction of a block that no winner frees in its P3 cycle.
+
+The P3 override is registered at the end of the P3 cycle and wins in the
+next cycle over a P2 override. When both are decided in the same cycle,
+the P3 override is of the block before the P2 override's block, and P1
+takes the P3 target. ``final_set_o`` is dropped in a cycle with a
+registered P3 override, because that override or an older winner always
+frees the block in P3.
