@@ -142,13 +142,29 @@ module dif_ras
   addr_t top_committed_addr;
 
   assign top_inflight_addr = inflight_q[slot_of(ckpt_o.top.seq)].addr;
-  assign top_committed_addr = committed_q[ckpt_o.pos];
+
+  // Select with an AND-OR tree, so that the unused position codes read as zero
+  always_comb begin
+    top_committed_addr = '0;
+    for (int unsigned slot = 0; slot < RAS_SLOTS; slot++) begin
+      top_committed_addr |= committed_q[slot] & {RAS_ADDR_W{ckpt_o.pos == pos_t'(slot)}};
+    end
+  end
 
   assign top_valid_o = ckpt_o.depth != '0;
   assign top_addr_o = repair_push ? repair_update_i.addr :
       ckpt_o.top.valid ? top_inflight_addr : top_committed_addr;
 
-  assign full_o = seq_t'(ckpt_o.nseq - cseq_q) >= InflightMax;
+  // Compare the in-flight counts with and without the repair's push in parallel
+  seq_t spec_count;
+  seq_t repair_count;
+  logic repair_full;
+
+  assign spec_count = seq_t'(spec_q.nseq - cseq_q);
+  assign repair_count = seq_t'(repair_ckpt_i.nseq - cseq_q);
+  assign repair_full  = repair_push ? (repair_count >= InflightMax - seq_t'(1)) :
+      (repair_count >= InflightMax);
+  assign full_o = repair_i ? repair_full : (spec_count >= InflightMax);
 
   // Load the reference below the P1 top. A push of the repair is not in the buffer yet.
   ras_ref_t p1_below_entry;
@@ -236,13 +252,9 @@ module dif_ras
   end
 
   // Assertions
-  seq_t spec_count;
   seq_t base_count;
-  seq_t repair_count;
 
-  assign spec_count   = seq_t'(spec_q.nseq - cseq_q);
-  assign base_count   = repair_i ? repair_count : spec_count;
-  assign repair_count = seq_t'(repair_ckpt_i.nseq - cseq_q);
+  assign base_count = repair_i ? repair_count : spec_count;
 
   `DIF_ASSERT_INIT(BufferPower_A, (1 << RAS_IB_W) == RAS_INFLIGHT)
   `DIF_ASSERT_INIT(SeqRange_A, (1 << RAS_SEQ_W) > 2 * RAS_INFLIGHT)
