@@ -45,16 +45,19 @@ module dif_hist
     return result;
   endfunction
 
-  // Add one bit to the row, tag and shortened tag folds of one length
-  function automatic hist_fold_t fold_add_all(hist_fold_t fold, int unsigned tag_w,
-                                              int unsigned index_out, int unsigned tag_out,
-                                              int unsigned short_out, logic bit_in, logic bit_out);
+  // Add one bit to the row, tag, shortened tag and small row folds of one length
+  function automatic hist_fold_t fold_add_all(
+      hist_fold_t fold, int unsigned tag_w, int unsigned index_out, int unsigned tag_out,
+      int unsigned short_out, int unsigned small_out, logic bit_in, logic bit_out);
     hist_fold_t result;
+    fold_word_t small_in;
     result.index =
         TAGE_ROW_W'(fold_add(fold_word_t'(fold.index), TAGE_ROW_W, index_out, bit_in, bit_out));
     result.tag = TAGE_TAG_MAX_W'(fold_add(fold_word_t'(fold.tag), tag_w, tag_out, bit_in, bit_out));
     result.tag_short =
         ShortW'(fold_add(fold_word_t'(fold.tag_short), tag_w - 1, short_out, bit_in, bit_out));
+    small_in = fold_word_t'(fold.index_small);
+    result.index_small = SMALL_ROW_W'(fold_add(small_in, SMALL_ROW_W, small_out, bit_in, bit_out));
     return result;
   endfunction
 
@@ -120,6 +123,7 @@ module dif_hist
     localparam int unsigned IndexOut = Length % TAGE_ROW_W;
     localparam int unsigned TagOut = Length % TagW;
     localparam int unsigned ShortOut = Length % (TagW - 1);
+    localparam int unsigned SmallOut = Length % SMALL_ROW_W;
     localparam ptr_t HeadFirst = ptr_t'(GHIST_BITS - Length);
     localparam ptr_t HeadAfter = ptr_t'(GHIST_BITS - Length + LEAVE_BITS);
     localparam int unsigned RepairFirst = (GHIST_BITS - Length + LEAVE_BITS) % GHIST_BITS;
@@ -162,6 +166,7 @@ module dif_hist
             IndexOut,
             TagOut,
             ShortOut,
+            SmallOut,
             repair_update_i.bits[m],
             repair_ckpt_i.leave[i][m]
           );
@@ -190,8 +195,8 @@ module dif_hist
       p1_fold = ckpt_o.folds[i];
       for (int unsigned m = 0; m < MaxBits; m++) begin
         if (2'(m) < p1_count) begin
-          p1_fold = fold_add_all(p1_fold, TagW, IndexOut, TagOut, ShortOut, p1_update_i.bits[m],
-                                 p1_leave[m]);
+          p1_fold = fold_add_all(p1_fold, TagW, IndexOut, TagOut, ShortOut, SmallOut,
+                                 p1_update_i.bits[m], p1_leave[m]);
         end
       end
     end
@@ -262,6 +267,7 @@ module dif_hist
   `DIF_ASSERT_INIT(ShortestLength_A, hist_length(0) >= LEAVE_BITS + MaxBits)
   `DIF_ASSERT_INIT(BufferGroups_A, GHIST_BITS % (2 * LEAVE_BITS) == 0)
   `DIF_ASSERT_INIT(BufferWraps_A, (1 << GHIST_PTR_W) == GHIST_BITS)
+  `DIF_ASSERT_INIT(SmallFoldFits_A, SMALL_ROW_W <= FoldMaxW)
   `DIF_ASSERT(RepairCount_A, repair_i |-> repair_update_i.count <= 2'd2, clk_i, rst_ni)
   `DIF_ASSERT(P1Count_A, p1_fire_i |-> p1_update_i.count <= 2'd2, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(ControlKnown_A, {repair_i, p1_fire_i}, clk_i, rst_ni)

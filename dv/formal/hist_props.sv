@@ -59,6 +59,7 @@ module hist_props
     folds.index     = TAGE_ROW_W'(true_fold(history, hist_length(i), TAGE_ROW_W));
     folds.tag       = TAGE_TAG_MAX_W'(true_fold(history, hist_length(i), tage_tag_w(i)));
     folds.tag_short = (TAGE_TAG_MAX_W - 1)'(true_fold(history, hist_length(i), tage_tag_w(i) - 1));
+    folds.index_small = SMALL_ROW_W'(true_fold(history, hist_length(i), SMALL_ROW_W));
     return folds;
   endfunction
 
