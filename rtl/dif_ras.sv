@@ -235,20 +235,23 @@ module dif_ras
   // State registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      committed_q <= '0;
-      cpos_q      <= '0;
-      cd_q        <= '0;
-      cseq_q      <= '0;
-      inflight_q  <= '0;
-      spec_q      <= '0;
+      cpos_q <= '0;
+      cd_q   <= '0;
+      cseq_q <= '0;
+      spec_q <= '0;
     end else begin
-      committed_q <= committed_d;
-      cpos_q      <= cpos_d;
-      cd_q        <= cd_d;
-      cseq_q      <= cseq_d;
-      inflight_q  <= inflight_d;
-      spec_q      <= spec_d;
+      cpos_q <= cpos_d;
+      cd_q   <= cd_d;
+      cseq_q <= cseq_d;
+      spec_q <= spec_d;
     end
+  end
+
+  // Leave the slots and the buffer without reset. Every read that reaches the state is of an
+  // entry that a push has written, and the first pop needs a depth above zero.
+  always_ff @(posedge clk_i) begin
+    committed_q <= committed_d;
+    inflight_q  <= inflight_d;
   end
 
   // Assertions
