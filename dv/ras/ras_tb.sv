@@ -71,6 +71,7 @@ module ras_tb;
   int unsigned     repair_push_p1_push;
   int unsigned     repair_push_p1_pop;
   int unsigned     repair_top_commits;
+  int unsigned     oldest_repairs;
   int unsigned     resets;
   int unsigned     max_depth;
 
@@ -226,6 +227,7 @@ module ras_tb;
       repair_update = correction;
       spec          = blocks[target].saved.copy();
       if (blocks[target].ckpt.top.valid && spec.seqs[$] < cseq) dropped_tops++;
+      if (target == 0) oldest_repairs++;
       if (do_commit && blocks[0].op == RAS_PUSH && spec.depth() != 0 && spec.seqs[$] == cseq) begin
         repair_top_commits++;
       end
@@ -354,6 +356,7 @@ module ras_tb;
     require("repair push with a P1 push", repair_push_p1_push);
     require("repair push with a P1 pop", repair_push_p1_pop);
     require("repairs whose top commits", repair_top_commits);
+    require("repairs of the oldest block", oldest_repairs);
     require("resets in traffic", resets);
     $display("ras: deepest stack %0d", max_depth);
 
