@@ -180,8 +180,17 @@ module dif_ittage_train
   logic provider_target_we;
   logic useful_we;
 
-  assign provider_target = target_read[provider_table];
-  assign provider_ctr = ctr_read[provider_table];
+  always_comb begin
+    provider_target = target_read[0];
+    provider_ctr    = ctr_read[0];
+    for (int unsigned table_index = 1; table_index <= ITTAGE_TABLES; table_index++) begin
+      if (provider_table == ITTAGE_SRC_W'(table_index)) begin
+        provider_target = target_read[table_index];
+        provider_ctr    = ctr_read[table_index];
+      end
+    end
+  end
+
   assign provider_right = provider_target == committed;
 
   always_comb begin

@@ -163,7 +163,10 @@ module itttrain_tb;
   endfunction
 
   function automatic itt_target_t random_stored();
-    return '{region: REGION_PTR_W'(below(REGIONS)), offset: offsets[below(OFFSET_POOL)]};
+    itt_target_t target;
+    target.region = REGION_PTR_W'(below(REGIONS));
+    target.offset = offsets[below(OFFSET_POOL)];
+    return target;
   endfunction
 
   // Newest buffered value of one field, or the value read at prediction
@@ -321,54 +324,74 @@ module itttrain_tb;
     end
   endfunction
 
-  // Draw a committed block with a consistent prediction record
+  // Draw a committed block with a consistent prediction record. Every draw is
+  // its own statement, because simulators order the operands of one
+  // expression differently.
   function automatic itt_train_t random_block(int unsigned busy);
-    itt_train_t block;
-    int         provider;
-    int         used;
+    itt_train_t  block;
+    int          provider;
+    int          used;
+    bit          hot;
+    bit          pooled;
+    bit          drop;
+    bit          keep;
+    int unsigned pick;
+    itt_target_t other;
 
     block = '0;
     if (!chance(busy)) return block;
     block.valid = 1'b1;
-    block.target[VADDR_W-1:REGION_LOW] =
-        region_highs[chance(85)?below(HOT_REGIONS) : below(REGION_POOL)];
+    hot = chance(85);
+    pick = hot ? below(HOT_REGIONS) : below(REGION_POOL);
+    block.target[VADDR_W-1:REGION_LOW] = region_highs[pick];
     block.target[REGION_LOW-1:1] = offsets[below(OFFSET_POOL)];
     for (int table_index = 0; table_index < TABLES; table_index++) begin
-      block.meta.row[table_index] = chance(80) ? rows[table_index][below(ROW_POOL)] :
-          ITTAGE_ROW_W'(random32());
+      pooled = chance(80);
+      pick = below(ROW_POOL);
+      block.meta.row[table_index] = ITTAGE_ROW_W'(random32());
+      if (pooled) block.meta.row[table_index] = rows[table_index][pick];
     end
     for (int table_index = 1; table_index < TABLES; table_index++) begin
-      block.meta.tag[table_index] = ITTAGE_TAG_MAX_W'(random32()) &
-                                    ITTAGE_TAG_MAX_W'((1 << ittage_tag_w(table_index - 1)) - 1);
+      block.meta.tag[table_index] = ITTAGE_TAG_MAX_W'(random32());
+      block.meta.tag[table_index] &= ITTAGE_TAG_MAX_W'((1 << ittage_tag_w(table_index - 1)) - 1);
       block.meta.u[table_index] = chance(55);
     end
 
     // Choose the provider and the hits below it
     provider = below(TABLES);
-    if (chance(8)) provider = ITTAGE_SRC_NONE;
+    drop = chance(8);
+    if (drop) provider = ITTAGE_SRC_NONE;
     for (int table_index = 1; table_index < TABLES; table_index++) begin
-      if (provider != ITTAGE_SRC_NONE && table_index < provider)
-        block.meta.hit[table_index] = chance(40);
+      keep = chance(40);
+      if (provider != ITTAGE_SRC_NONE && table_index < provider) block.meta.hit[table_index] = keep;
       else block.meta.hit[table_index] = table_index == provider;
     end
     block.meta.provider = ITTAGE_SRC_W'(provider);
-    block.meta.provider_entry.valid = provider != 0 || chance(70);
-    block.meta.provider_entry.tag = provider inside {[1 : ITTAGE_TABLES]} ?
-        block.meta.tag[provider] : '0;
-    block.meta.provider_entry.target = chance(45) ? stored_form(block.target) : random_stored();
+    keep = chance(70);
+    block.meta.provider_entry.valid = provider != 0 || keep;
+    if (provider inside {[1 : ITTAGE_TABLES]}) begin
+      block.meta.provider_entry.tag = block.meta.tag[provider];
+      block.meta.provider_entry.u   = block.meta.u[provider];
+    end
+    keep = chance(45);
+    other = random_stored();
+    block.meta.provider_entry.target = keep ? stored_form(block.target) : other;
     block.meta.provider_entry.ctr = ITTAGE_CTR_W'(random32());
-    block.meta.provider_entry.u = provider inside {[1 : ITTAGE_TABLES]} ?
-        block.meta.u[provider] : 1'b0;
     block.meta.alt_differs = chance(60);
 
     // Choose the table that gave the target and its target
-    used = chance(75) ? provider : ITTAGE_SRC_NONE;
-    if (used != ITTAGE_SRC_NONE && chance(20)) used = below(TABLES);
+    keep = chance(75);
+    drop = chance(20);
+    pick = below(TABLES);
+    used = keep ? provider : ITTAGE_SRC_NONE;
+    if (used != ITTAGE_SRC_NONE && drop) used = pick;
     block.meta.used = ITTAGE_SRC_W'(used);
-    if (used == ITTAGE_SRC_NONE) block.meta.used_target = chance(20) ? random_stored() : '0;
-    else if (chance(50)) block.meta.used_target = stored_form(block.target);
-    else if (chance(50)) block.meta.used_target = block.meta.provider_entry.target;
-    else block.meta.used_target = random_stored();
+    pick = below(4);
+    other = random_stored();
+    if (used == ITTAGE_SRC_NONE) block.meta.used_target = (pick == 0) ? other : '0;
+    else if (pick < 2) block.meta.used_target = stored_form(block.target);
+    else if (pick == 2) block.meta.used_target = block.meta.provider_entry.target;
+    else block.meta.used_target = other;
     return block;
   endfunction
 
@@ -509,8 +532,10 @@ module itttrain_tb;
     $display("itttrain: itttrain_unit seed %0d", seed);
 
     // Draw the pools that make regions, targets and rows meet
-    for (int index = 0; index < REGION_POOL; index++)
-    region_highs[index] = REGION_W'({random32(), random32()});
+    for (int index = 0; index < REGION_POOL; index++) begin
+      region_highs[index] = REGION_W'(random32()) << 16;
+      region_highs[index] ^= REGION_W'(random32());
+    end
     for (int index = 0; index < OFFSET_POOL; index++) offsets[index] = REGION_OFFSET_W'(random32());
     for (int table_index = 0; table_index < TABLES; table_index++)
     for (int index = 0; index < ROW_POOL; index++)
