@@ -284,19 +284,10 @@ module dif_bpu_train
   assign itt_train_o.target = t2_target_q;
   assign itt_train_o.meta   = retire_i.meta.ittage;
 
-  // Take the return stack step of the taken slot
+  // Replay the stack operation that the FTQ recorded for the block
   ras_op_e ras_op;
 
-  always_comb begin
-    ras_op = RAS_NONE;
-    if (taken_found) begin
-      case (taken_kind)
-        BR_CALL, BR_ICALL: ras_op = RAS_PUSH;
-        BR_RET: ras_op = RAS_POP;
-        default: ras_op = RAS_NONE;
-      endcase
-    end
-  end
+  assign ras_op = t2_valid_q ? retire_i.ras_op : RAS_NONE;
 
   // Work out the L0 entry and its P1 prediction
   // The L0 entry keeps only the fields that P1 cannot rebuild cheaply.
@@ -401,6 +392,6 @@ module dif_bpu_train
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
-  `DIF_ASSERT(RasCommitWithWrite_A, t3_ras_commit_q |-> t3_l1_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 
 endmodule
