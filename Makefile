@@ -21,6 +21,7 @@ FTQ_RTL_LIST ?= rtl/ftq_unit.f
 FTQ_LISTS    := -f $(FTQ_RTL_LIST) -f $(MACRO_LIST) -f dv/ftq/ftq_tb.f
 DECODE_LISTS := -f dv/decode/decode_tb.f
 ITTTRAIN_LISTS := -f dv/itttrain/itttrain_tb.f
+COMMIT_LISTS   := -f dv/itttrain/commit_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -116,6 +117,7 @@ VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb
 VERILATOR_FTQ   := $(BUILD)/verilator/ftq/Vftq_tb
 VERILATOR_DECODE := $(BUILD)/verilator/decode/Vdecode_tb
 VERILATOR_ITTTRAIN := $(BUILD)/verilator/itttrain/Vitttrain_tb
+VERILATOR_COMMIT := $(BUILD)/verilator/commit/Vitttrain_commit_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -148,15 +150,24 @@ $(VERILATOR_ITTTRAIN): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(ITTTRAIN_LISTS) --top-module itttrain_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_COMMIT): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: training commit bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(COMMIT_LISTS) --top-module itttrain_commit_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
-TEST_DEPS := $(if $(filter-out ftq_unit.% decode_unit.% itttrain_unit.%,$(TEST_RUNS)),$(VERILATOR_TB)) \
+UNIT_RUNS := ftq_unit.% decode_unit.% itttrain_unit.% itttrain_commit.%
+TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
-  $(if $(filter itttrain_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTTRAIN))
+  $(if $(filter itttrain_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTTRAIN)) \
+  $(if $(filter itttrain_commit.%,$(TEST_RUNS)),$(VERILATOR_COMMIT))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
-  $(if $(filter itttrain_unit,$(1)),$(VERILATOR_ITTTRAIN),$(VERILATOR_TB)))) \
+  $(if $(filter itttrain_unit,$(1)),$(VERILATOR_ITTTRAIN), \
+  $(if $(filter itttrain_commit,$(1)),$(VERILATOR_COMMIT),$(VERILATOR_TB))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -167,7 +178,9 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter itttrain_unit,$(1)), \
   $(call sim_run,$(ITTTRAIN_LISTS),itttrain_tb,$(2),dif_ittage_train,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))
+  $(if $(filter itttrain_commit,$(1)), \
+  $(call sim_run,$(COMMIT_LISTS),itttrain_commit_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
