@@ -186,9 +186,12 @@ class dif_cost_checker;
     if (verbose) print_ports(cycle);
     check_events(cycle, tr);
 
-    // An override requests in the cycle after its P2 cycle, and its successor may enter P1 at once
+    // An override requests in the cycle after its P2 or P3 cycle, and its successor may enter P1
+    // at once
     if (tr.redirect_valid && tr.redirect_src == RSRC_P2)
       p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target});
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P3)
+      p1_waits.push_back('{COST_P3, cycle - 3, cycle, tr.redirect_target});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -196,12 +199,15 @@ class dif_cost_checker;
 
     // New events of this cycle
     if (tr.alloc_valid && tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) begin
-      if (tr.redirect_valid && tr.redirect_src != RSRC_P2) count(COST_SQUASHED, 0);
-      else p1_waits.push_back('{COST_L0_TAKEN, cycle, cycle + 1, tr.alloc_pred.target});
+      cost_class_e kind;
+      kind = tr.alloc_pred.tgt_src == TGT_RAS ? COST_RAS_RETURN : COST_L0_TAKEN;
+      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3}))
+        count(COST_SQUASHED, 0);
+      else p1_waits.push_back('{kind, cycle, cycle + 1, tr.alloc_pred.target});
     end
     if (tr.redirect_valid) begin
       case (tr.redirect_src)
-        RSRC_P2: ;
+        RSRC_P2, RSRC_P3: ;
         RSRC_PREDECODE:
           p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target});
         RSRC_RESET:
@@ -233,11 +239,13 @@ class dif_cost_checker;
     expected["redirect_backend"] = tr.redirect_valid && tr.redirect_src == RSRC_BACKEND;
     expected["redirect_predecode"] = tr.redirect_valid && tr.redirect_src == RSRC_PREDECODE;
     expected["override_p2"] = tr.redirect_valid && tr.redirect_src == RSRC_P2;
+    expected["override_p3"] = tr.redirect_valid && tr.redirect_src == RSRC_P3;
     expected["bus_stall"] = |vif.uop_valid && !vif.uop_ready;
     expected["bus_empty"] = !vif.uop_valid[0];
     seen["redirect_backend"] = events.redirect_backend;
     seen["redirect_predecode"] = events.redirect_predecode;
     seen["override_p2"] = events.override_p2;
+    seen["override_p3"] = events.override_p3;
     seen["bus_stall"] = events.bus_stall;
     seen["bus_empty"] = events.bus_empty;
     foreach (expected[name]) begin
@@ -259,7 +267,8 @@ class dif_cost_checker;
       end
       if (tr.alloc_valid && tr.alloc_pred.start == w.target) begin
         count(w.kind, w.due - w.start - 1);
-      end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle)) begin
+      end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle) &&
+                   !(w.kind == COST_P3 && w.start + 3 == cycle)) begin
         // The winner replaces the successor, and only an override lets P1 allocate with it
         count(COST_SQUASHED, 0);
       end else if (!tr.alloc_valid && vif.events.ftq_full) begin

@@ -148,7 +148,59 @@ package dif_model_pkg;
     dir_src_e        provider[SLOTS];
     dir_src_e        alt[SLOTS];
     bit              alt_used[SLOTS];
+    int              it_provider;
   } dump_entry_t;
+
+  // ITTAGE tables: index 0 is the base table, 1 to 6 are I1 to I6
+  localparam int ITT_TABLES = ITTAGE_TABLES + 1;
+  localparam int ITT_ROW_COUNT = ITTAGE_ROWS;
+  localparam int ITT_FORWARD_DEPTH = 8;
+  localparam int ITT_NONE = 7;
+
+  // What a block read from ITTAGE in its P1 cycle
+  typedef struct {
+    int               row[ITT_TABLES];
+    int               tag[ITT_TABLES];
+    itt_entry_t       entry[ITT_TABLES];
+    bit               hit[ITT_TABLES];
+    int               provider;
+    int               alt;
+    int               used;
+    itt_target_t      used_target;
+    bit [VADDR_W-1:0] target;
+    bit               alt_differs;
+  } itt_read_t;
+
+  // Training write of one ITTAGE table row
+  typedef struct {
+    bit         valid;
+    int         row;
+    bit         tag_we;
+    bit         target_we;
+    bit         ctr_we;
+    bit         u_we;
+    itt_entry_t data;
+  } itt_row_write_t;
+
+  // ITTAGE update of one commit, with its region table change
+  typedef struct {
+    longint unsigned  cycle;
+    int               idx;
+    bit [VADDR_W-1:0] start;
+    itt_row_write_t   writes[ITT_TABLES];
+    bit               region_we;
+    int               region_idx;
+    itt_region_t      region;
+    int               alloc;
+  } itt_update_t;
+
+  // Return stack operation of a commit, due two cycles later
+  typedef struct {
+    longint unsigned  cycle;
+    int               idx;
+    bit [VADDR_W-1:0] start;
+    ras_op_e          op;
+  } ras_commit_t;
 
   // One predicted block and what the model worked out for it
   typedef struct {
@@ -186,6 +238,12 @@ package dif_model_pkg;
     bit                 tage_epoch;
     int                 tage_use_alt;
     tage_slot_read_t    tage[SLOTS];
+    ras_ckpt_t          ras_ckpt;
+    bit                 ras_top_valid;
+    bit [VADDR_W-1:0]   ras_top;
+    itt_read_t          itt;
+    block_pred_t        p3;
+    int                 it_provider;
   } block_record_t;
 
   // Predictor indexes
@@ -204,7 +262,9 @@ package dif_model_pkg;
   // Classes of fetch-stream changes that the cost checker counts
   typedef enum int {
     COST_L0_TAKEN,
+    COST_RAS_RETURN,
     COST_P2,
+    COST_P3,
     COST_PREDECODE,
     COST_RESET,
     COST_BACKEND_HIT,
@@ -217,7 +277,7 @@ package dif_model_pkg;
     COST_SWEEP
   } cost_class_e;
 
-  localparam int COST_CLASSES = 12;
+  localparam int COST_CLASSES = 14;
 
   `include "dif_decode_model.svh"
   `include "dif_pred_model.svh"

@@ -43,6 +43,27 @@ class dif_pred_model;
   tage_update_t    tage_pending[$];
   tage_update_t    tage_expected[$];
 
+  // Return stack: committed stack, in-flight buffer and speculative state
+  bit [RAS_ADDR_W-1:0] ras_cs[RAS_SLOTS];
+  int                  ras_cpos;
+  int                  ras_cd;
+  bit [RAS_SEQ_W-1:0]  ras_cseq;
+  bit [RAS_ADDR_W-1:0] ras_ib_addr[RAS_INFLIGHT];
+  ras_ref_t            ras_ib_below[RAS_INFLIGHT];
+  ras_ckpt_t           ras_spec;
+  ras_commit_t         ras_commits[$];
+
+  // ITTAGE as predictions see it
+  itt_entry_t  itt_pred[ITT_TABLES][ITT_ROW_COUNT];
+  itt_region_t regions_pred[REGIONS];
+
+  // Training state of ITTAGE
+  itt_region_t    regions_train[REGIONS];
+  int             region_rr;
+  itt_row_write_t itt_forward[ITT_TABLES][$];
+  itt_update_t    itt_pending[$];
+  itt_update_t    itt_expected[$];
+
   // Global history, head and path history
   bit [GHIST_BITS-1:0]  ghist;
   bit [GHIST_PTR_W-1:0] ghead;
@@ -61,6 +82,8 @@ class dif_pred_model;
   int  p2_idx, p3_idx;
   bit  override_pending;
   int  override_idx;
+  bit  p3_override_pending;
+  int  p3_override_idx;
 
   // Expected start of the next block
   bit               next_known;
@@ -85,6 +108,22 @@ class dif_pred_model;
   longint unsigned useful_resets;
   longint unsigned epoch_u_cleared;
   longint unsigned stale_u_cleared;
+  longint unsigned overrides_p3;
+  longint unsigned overrides_p3_dropped;
+  longint unsigned overrides_p2_lost;
+  longint unsigned ras_full_cycles;
+  longint unsigned ras_pushes;
+  longint unsigned ras_pops;
+  longint unsigned ras_empty_pops;
+  longint unsigned itt_updates;
+  longint unsigned itt_allocs[ITT_TABLES];
+  longint unsigned itt_decays;
+  longint unsigned region_replacements;
+  longint unsigned returns_committed;
+  longint unsigned returns_wrong[3];
+  longint unsigned indirects_committed;
+  longint unsigned indirects_wrong[3];
+  longint unsigned targets_wrong_other;
   longint unsigned mispredicts_by_src[5];
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
@@ -113,6 +152,22 @@ class dif_pred_model;
     useful_resets = 0;
     epoch_u_cleared = 0;
     stale_u_cleared = 0;
+    overrides_p3 = 0;
+    overrides_p3_dropped = 0;
+    overrides_p2_lost = 0;
+    ras_full_cycles = 0;
+    ras_pushes = 0;
+    ras_pops = 0;
+    ras_empty_pops = 0;
+    itt_updates = 0;
+    itt_decays = 0;
+    region_replacements = 0;
+    returns_committed = 0;
+    indirects_committed = 0;
+    targets_wrong_other = 0;
+    foreach (itt_allocs[i]) itt_allocs[i] = 0;
+    foreach (returns_wrong[i]) returns_wrong[i] = 0;
+    foreach (indirects_wrong[i]) indirects_wrong[i] = 0;
     foreach (repairs[i]) repairs[i] = 0;
     foreach (tage_allocs[i]) tage_allocs[i] = 0;
     foreach (mispredicts_by_src[i]) mispredicts_by_src[i] = 0;
@@ -164,6 +219,31 @@ class dif_pred_model;
     ghead = '0;
     phist = '0;
 
+    // Empty return stack
+    foreach (ras_cs[i]) ras_cs[i] = '0;
+    foreach (ras_ib_addr[i]) begin
+      ras_ib_addr[i] = '0;
+      ras_ib_below[i] = '0;
+    end
+    ras_cpos = 0;
+    ras_cd = 0;
+    ras_cseq = '0;
+    ras_spec = '0;
+    ras_commits.delete();
+
+    // Swept ITTAGE tables and cleared region table
+    for (int t = 0; t < ITT_TABLES; t++) begin
+      for (int r = 0; r < ITT_ROW_COUNT; r++) itt_pred[t][r] = '0;
+      itt_forward[t].delete();
+    end
+    foreach (regions_pred[i]) begin
+      regions_pred[i] = '0;
+      regions_train[i] = '0;
+    end
+    region_rr = 0;
+    itt_pending.delete();
+    itt_expected.delete();
+
     pending.delete();
     l1_forward.delete();
     t0_forward.delete();
@@ -171,6 +251,7 @@ class dif_pred_model;
     in_p2 = 0;
     in_p3 = 0;
     override_pending = 0;
+    p3_override_pending = 0;
     next_known = 0;
     have_last = 0;
   endfunction
@@ -361,8 +442,9 @@ class dif_pred_model;
     ckpt.path = phist;
     for (int k = 0; k < HIST_LENGTHS; k++) begin
       int length, width;
-      int a, b, c;
+      int a, b, c, d;
       bit [TAGE_ROW_W-1:0] index_fold;
+      bit [SMALL_ROW_W-1:0] small_fold;
       bit [TAGE_TAG_MAX_W-1:0] tag_fold;
       bit [TAGE_TAG_MAX_W-2:0] short_fold;
       length = TAGE_LENGTH[k];
@@ -370,9 +452,11 @@ class dif_pred_model;
       index_fold = '0;
       tag_fold = '0;
       short_fold = '0;
+      small_fold = '0;
       a = 0;
       b = 0;
       c = 0;
+      d = 0;
       for (int j = 0; j < length; j++) begin
         bit [GHIST_PTR_W-1:0] position;
         position = ghead - GHIST_PTR_W'(unsigned'(j)) - 1'b1;
@@ -380,14 +464,17 @@ class dif_pred_model;
           index_fold[a] = !index_fold[a];
           tag_fold[b] = !tag_fold[b];
           short_fold[c] = !short_fold[c];
+          small_fold[d] = !small_fold[d];
         end
         a = (a == TAGE_ROW_W - 1) ? 0 : a + 1;
+        d = (d == SMALL_ROW_W - 1) ? 0 : d + 1;
         b = (b == width - 1) ? 0 : b + 1;
         c = (c == width - 2) ? 0 : c + 1;
       end
       ckpt.folds[k].index = index_fold;
       ckpt.folds[k].tag = tag_fold;
       ckpt.folds[k].tag_short = short_fold;
+      ckpt.folds[k].index_small = small_fold;
       for (int m = 0; m < LEAVE_BITS; m++) begin
         bit [GHIST_PTR_W-1:0] position;
         position = ghead - GHIST_PTR_W'(unsigned'(length - m));
@@ -414,6 +501,9 @@ class dif_pred_model;
       if (expected.folds[k].tag_short != seen.folds[k].tag_short)
         text = {text, $sformatf(" L%0d short fold %h/%h", TAGE_LENGTH[k],
                                 expected.folds[k].tag_short, seen.folds[k].tag_short)};
+      if (expected.folds[k].index_small != seen.folds[k].index_small)
+        text = {text, $sformatf(" L%0d small index fold %h/%h", TAGE_LENGTH[k],
+                                expected.folds[k].index_small, seen.folds[k].index_small)};
       if (expected.leave[k] != seen.leave[k])
         text = {text, $sformatf(" L%0d leaving %b/%b", TAGE_LENGTH[k], expected.leave[k],
                                 seen.leave[k])};
@@ -430,6 +520,219 @@ class dif_pred_model;
     if (verbose)
       $display("pred_repair %s idx %0d start %h head %0d: %s", src.name(), idx,
                blocks[idx].start, blocks[idx].ckpt_head, describe_history(update));
+  endfunction
+
+  // Return stack
+
+  function automatic bit ras_in_flight(bit [RAS_SEQ_W-1:0] seq);
+    bit [RAS_SEQ_W-1:0] age, count;
+    age = seq - ras_cseq;
+    count = ras_spec.nseq - ras_cseq;
+    return age < count;
+  endfunction
+
+  function automatic int ras_pushes_in_flight();
+    bit [RAS_SEQ_W-1:0] count;
+    count = ras_spec.nseq - ras_cseq;
+    return int'(count);
+  endfunction
+
+  function automatic bit ras_full();
+    return ras_pushes_in_flight() >= RAS_INFLIGHT;
+  endfunction
+
+  function automatic bit [VADDR_W-1:0] ras_top_address();
+    bit [RAS_ADDR_W-1:0] addr;
+    if (ras_spec.top.valid && ras_in_flight(ras_spec.top.seq))
+      addr = ras_ib_addr[ras_spec.top.seq % RAS_INFLIGHT];
+    else addr = ras_cs[ras_spec.pos];
+    return {addr, 1'b0};
+  endfunction
+
+  // Operation of a prediction's taken slot, with the return address of a call
+  static function automatic ras_op_e ras_op_of(block_pred_t p);
+    return kind_op(taken_kind(p));
+  endfunction
+
+  static function automatic br_kind_e taken_kind(block_pred_t p);
+    if (!p.taken) return BR_NONE;
+    for (int i = 0; i < SLOTS; i++)
+      if (p.slots[i].valid && p.slots[i].taken && p.slots[i].offset == p.end_offset)
+        return p.slots[i].kind;
+    return BR_NONE;
+  endfunction
+
+  static function automatic bit [VADDR_W-1:0] after_offset(bit [VADDR_W-1:0] start,
+                                                           bit [OFFSET_W-1:0] offset);
+    return start + {{(VADDR_W - OFFSET_W - 2) {1'b0}}, {1'b0, offset} + 5'd1, 1'b0};
+  endfunction
+
+  // Apply one operation to the speculative state
+  function void ras_apply(ras_op_e op, bit [VADDR_W-1:0] return_addr);
+    case (op)
+      RAS_PUSH: begin
+        ras_ib_addr[ras_spec.nseq % RAS_INFLIGHT] = return_addr[VADDR_W-1:1];
+        ras_ib_below[ras_spec.nseq % RAS_INFLIGHT] = ras_spec.top;
+        ras_spec.top.valid = 1;
+        ras_spec.top.seq = ras_spec.nseq;
+        ras_spec.pos = RAS_POS_W'((int'(ras_spec.pos) + 1) % RAS_SLOTS);
+        if (ras_spec.depth < RAS_DEPTH) ras_spec.depth++;
+        ras_spec.nseq++;
+        ras_pushes++;
+      end
+      RAS_POP: begin
+        if (ras_spec.depth == 0) begin
+          ras_empty_pops++;
+        end else begin
+          ras_ref_t below;
+          below = '0;
+          if (ras_spec.top.valid && ras_in_flight(ras_spec.top.seq))
+            below = ras_ib_below[ras_spec.top.seq % RAS_INFLIGHT];
+          if (below.valid && !ras_in_flight(below.seq)) below.valid = 0;
+          ras_spec.top = below;
+          ras_spec.pos = RAS_POS_W'((int'(ras_spec.pos) + RAS_SLOTS - 1) % RAS_SLOTS);
+          ras_spec.depth--;
+          ras_pops++;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Reload a block's checkpoint and apply its corrected operation
+  function void ras_repair(int idx, ras_op_e op, bit [VADDR_W-1:0] return_addr);
+    ras_spec = blocks[idx].ras_ckpt;
+    if (ras_spec.top.valid && !ras_in_flight(ras_spec.top.seq)) ras_spec.top.valid = 0;
+    ras_apply(op, return_addr);
+    if (verbose)
+      $display("pred_ras repair idx %0d %s pos %0d depth %0d nseq %0d top %0d/%0d", idx, op.name(),
+               ras_spec.pos, ras_spec.depth, ras_spec.nseq, ras_spec.top.valid,
+               ras_spec.top.seq);
+  endfunction
+
+  // Commit step at the end of cycle c + 2
+  function void ras_commit_step(ras_op_e op);
+    case (op)
+      RAS_PUSH: begin
+        ras_cs[(ras_cpos + 1) % RAS_SLOTS] = ras_ib_addr[ras_cseq % RAS_INFLIGHT];
+        if (ras_spec.top.valid && ras_spec.top.seq == ras_cseq) ras_spec.top.valid = 0;
+        ras_cpos = (ras_cpos + 1) % RAS_SLOTS;
+        ras_cseq++;
+        if (ras_cd < RAS_DEPTH) ras_cd++;
+      end
+      RAS_POP: begin
+        if (ras_cd > 0) begin
+          ras_cpos = (ras_cpos + RAS_SLOTS - 1) % RAS_SLOTS;
+          ras_cd--;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The sequence number of an invalid top reference carries no meaning
+  static function automatic string diff_ras(ras_ckpt_t expected, ras_ckpt_t seen);
+    string text;
+    text = "";
+    if (expected.top.valid != seen.top.valid ||
+        (expected.top.valid && expected.top.seq != seen.top.seq))
+      text = {text, $sformatf(" top %0d/%0d seq %0d/%0d", expected.top.valid, seen.top.valid,
+                              expected.top.seq, seen.top.seq)};
+    if (expected.pos != seen.pos) text = {text, $sformatf(" pos %0d/%0d", expected.pos, seen.pos)};
+    if (expected.depth != seen.depth)
+      text = {text, $sformatf(" depth %0d/%0d", expected.depth, seen.depth)};
+    if (expected.nseq != seen.nseq)
+      text = {text, $sformatf(" nseq %0d/%0d", expected.nseq, seen.nseq)};
+    return text;
+  endfunction
+
+  // ITTAGE
+
+  static function automatic int itt_base_row(bit [VADDR_W-1:0] start);
+    bit [ITTAGE_ROW_W-1:0] row;
+    row = start[9:1] ^ start[18:10];
+    return int'(row);
+  endfunction
+
+  // Table Ik takes the folds of history length k + 1 of the series
+  static function automatic int itt_row_of(bit [VADDR_W-1:0] start, hist_ckpt_t ckpt, int k);
+    bit [ITTAGE_ROW_W-1:0] row;
+    int length;
+    length = k + ITTAGE_FIRST_LENGTH - 1;
+    row = start[9:1] ^ start[18:10] ^ ckpt.folds[length].index_small ^ ckpt.path[8:0];
+    return int'(row);
+  endfunction
+
+  static function automatic int itt_tag_of(bit [VADDR_W-1:0] start, hist_ckpt_t ckpt, int k);
+    bit [ITTAGE_TAG_MAX_W-1:0] tag;
+    bit [ITTAGE_TAG_MAX_W-1:0] mask;
+    int length;
+    length = k + ITTAGE_FIRST_LENGTH - 1;
+    mask = ITTAGE_TAG_MAX_W'((1 << ittage_tag_w(k - 1)) - 1);
+    tag = ITTAGE_TAG_MAX_W'(start >> 10) ^ ckpt.folds[length].tag ^
+          {ckpt.folds[length].tag_short, 1'b0};
+    return int'(tag & mask);
+  endfunction
+
+  function automatic bit [VADDR_W-1:0] itt_address(itt_target_t target);
+    return {regions_pred[target.region].high, target.offset, 1'b0};
+  endfunction
+
+  // Read every table in P1, and the region table as the block's P2 cycle sees it
+  function void itt_predict(ref block_record_t b, input hist_ckpt_t ckpt);
+    itt_read_t r;
+    r.row[0] = itt_base_row(b.start);
+    r.tag[0] = 0;
+    r.entry[0] = itt_pred[0][r.row[0]];
+    r.hit[0] = 0;
+    for (int k = 1; k < ITT_TABLES; k++) begin
+      r.row[k] = itt_row_of(b.start, ckpt, k);
+      r.tag[k] = itt_tag_of(b.start, ckpt, k);
+      r.entry[k] = itt_pred[k][r.row[k]];
+      r.hit[k] = int'(r.entry[k].tag) == r.tag[k];
+    end
+
+    // Provider, then altpred below it
+    r.provider = -1;
+    r.alt = -1;
+    for (int k = ITT_TABLES - 1; k >= 1; k--) begin
+      if (!r.hit[k]) continue;
+      if (r.provider < 0) r.provider = k;
+      else if (r.alt < 0) r.alt = k;
+    end
+    if (r.provider >= 1 && r.alt < 0 && r.entry[0].valid) r.alt = 0;
+
+    // A provider with ctr 0 yields to altpred
+    if (r.provider >= 1) r.used = (r.entry[r.provider].ctr == 0 && r.alt >= 0) ? r.alt : r.provider;
+    else r.used = r.entry[0].valid ? 0 : -1;
+    r.alt_differs = r.provider >= 1 && r.alt >= 0 &&
+                    r.entry[r.provider].target != r.entry[r.alt].target;
+    r.used_target = r.used >= 0 ? r.entry[r.used].target : '0;
+    r.target = r.used >= 0 ? itt_address(r.used_target) : '0;
+    b.itt = r;
+  endfunction
+
+  // P3: the P2 prediction with ITTAGE's target at an indirect jump or call
+  function void p3_predict(ref block_record_t b);
+    b.p3 = b.p2;
+    b.it_provider = ITT_NONE;
+    if (!(taken_kind(b.p2) inside {BR_IJUMP, BR_ICALL})) return;
+    if (b.itt.used < 0) return;
+    b.p3.target = b.itt.target;
+    b.p3.tgt_src = TGT_ITTAGE;
+    b.it_provider = b.itt.used;
+  endfunction
+
+  function automatic string describe_itt(block_record_t b);
+    string text;
+    text = $sformatf("; ittage provider %0d alt %0d used %0d target %h", b.itt.provider,
+                     b.itt.alt, b.itt.used, b.itt.target);
+    for (int k = 0; k < ITT_TABLES; k++)
+      if (k == 0 ? b.itt.entry[0].valid : b.itt.hit[k])
+        text = {text, $sformatf(" I%0d row %0d ctr %0d u %0d region %0d offset %h", k,
+                                b.itt.row[k], b.itt.entry[k].ctr, b.itt.entry[k].u,
+                                b.itt.entry[k].target.region, b.itt.entry[k].target.offset)};
+    return text;
   endfunction
 
   // Tagged tables
@@ -619,6 +922,23 @@ class dif_pred_model;
       b.tage_row[t] = 0;
       b.tage_tag[t] = 0;
     end
+    b.ras_ckpt = '0;
+    b.ras_top_valid = 0;
+    b.ras_top = '0;
+    for (int t = 0; t < ITT_TABLES; t++) begin
+      b.itt.row[t] = 0;
+      b.itt.tag[t] = 0;
+      b.itt.entry[t] = '0;
+      b.itt.hit[t] = 0;
+    end
+    b.itt.provider = -1;
+    b.itt.alt = -1;
+    b.itt.used = -1;
+    b.itt.used_target = '0;
+    b.itt.target = '0;
+    b.itt.alt_differs = 0;
+    b.p3 = '0;
+    b.it_provider = ITT_NONE;
     return b;
   endfunction
 
@@ -793,6 +1113,8 @@ class dif_pred_model;
     end
     while (tage_pending.size() > 0 && tage_pending[0].cycle + 3 <= cycle)
       apply_tage(tage_pending.pop_front());
+    while (itt_pending.size() > 0 && itt_pending[0].cycle + 3 <= cycle)
+      apply_itt(itt_pending.pop_front());
   endfunction
 
   // Tagged table writes, the row flag rule, then the useful reset
@@ -851,6 +1173,18 @@ class dif_pred_model;
       fail(cycle, $sformatf("alloc_hist of idx %0d start %h (expected/seen):%s", b.idx, b.start,
                             text));
 
+    // Return stack state before the block's own operation
+    b.ras_ckpt = ras_spec;
+    b.ras_top_valid = ras_spec.depth != 0;
+    b.ras_top = ras_top_address();
+    text = diff_ras(ras_spec, tr.alloc_ras);
+    if (text != "")
+      fail(cycle, $sformatf("alloc_ras of idx %0d start %h (expected/seen):%s", b.idx, b.start,
+                            text));
+    if (ras_full())
+      fail(cycle, $sformatf("alloc idx %0d start %h with all %0d return stack buffer entries in flight",
+                            b.idx, b.start, RAS_INFLIGHT));
+
     // P1 from the L0 hints
     l0_hit = l0_lookup(b.start, l0_hit_idx);
     b.l0_hit = l0_hit;
@@ -862,6 +1196,7 @@ class dif_pred_model;
     end
     srcs = {DIR_L0, DIR_L0};
     b.p1 = make_pred(b.start, l0_hit, b.l0_entry, dirs, SRC_L0, srcs);
+    take_return(b, b.p1);
 
     // P2 from the L1, T0 and the tagged tables
     l1_hit = l1_lookup(b.start, l1_way);
@@ -886,6 +1221,9 @@ class dif_pred_model;
       b.used_entry = '0;
       b.p2 = make_pred(b.start, 0, b.l0_entry, dirs, SRC_NONE, srcs);
     end
+    take_return(b, b.p2);
+    itt_predict(b, ckpt);
+    p3_predict(b);
     b.ftq_pred = b.p1;
 
     text = diff_pred(b.p1, tr.alloc_pred);
@@ -899,8 +1237,16 @@ class dif_pred_model;
     next_start = b.p1.target;
     next_known = 1;
 
-    // History of the P1 prediction
+    // History and stack operation of the P1 prediction
     add_history(history_of(b.p1));
+    ras_apply(ras_op_of(b.p1), after_offset(b.start, b.p1.end_offset));
+  endfunction
+
+  // A return takes the top that the block's P1 cycle read, when the stack was not empty
+  static function automatic void take_return(ref block_record_t b, ref block_pred_t p);
+    if (taken_kind(p) != BR_RET || !b.ras_top_valid) return;
+    p.target = b.ras_top;
+    p.tgt_src = TGT_RAS;
   endfunction
 
   // A winner in this cycle frees every block younger than the one it names
@@ -930,11 +1276,41 @@ class dif_pred_model;
     override_idx = p2_idx;
   endfunction
 
-  // The override registered in the previous cycle requests now
+  // Overrides registered in the previous cycle request now, the P3 one of the older block first
   function void check_override(longint unsigned cycle, trace_t tr);
     block_record_t b;
-    bit is_p2;
+    bit is_p2, is_p3, lost;
+    bit p3_requested;
     is_p2 = tr.redirect_valid && tr.redirect_src == RSRC_P2;
+    is_p3 = tr.redirect_valid && tr.redirect_src == RSRC_P3;
+    lost = tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE};
+    p3_requested = p3_override_pending;
+
+    // P3 override
+    if (p3_override_pending) begin
+      p3_override_pending = 0;
+      b = blocks[p3_override_idx];
+      if (is_p3) begin
+        overrides_p3++;
+        if (int'(tr.redirect_idx) != p3_override_idx)
+          fail(cycle, $sformatf("P3 override names idx %0d, expected idx %0d start %h",
+                                tr.redirect_idx, p3_override_idx, b.start));
+        else if (tr.redirect_target != b.p3.target)
+          fail(cycle, $sformatf("P3 override of idx %0d start %h target %h, expected %h",
+                                p3_override_idx, b.start, tr.redirect_target, b.p3.target));
+      end else if (lost) begin
+        overrides_p3_dropped++;
+      end else begin
+        fail(cycle, $sformatf("missing P3 override of idx %0d start %h (P2 target %h %s, P3 target %h %s)%s",
+                              p3_override_idx, b.start, b.p2.target, b.p2.tgt_src.name(),
+                              b.p3.target, b.p3.tgt_src.name(), describe_itt(b)));
+      end
+    end else if (is_p3) begin
+      fail(cycle, $sformatf("P3 override of idx %0d target %h, but no block differed in its P3 cycle %0d",
+                            tr.redirect_idx, tr.redirect_target, cycle - 1));
+    end
+
+    // P2 override
     if (!override_pending) begin
       if (is_p2)
         fail(cycle, $sformatf("P2 override of idx %0d target %h, but no block differed in its P2 cycle %0d",
@@ -945,14 +1321,19 @@ class dif_pred_model;
     b = blocks[override_idx];
     if (is_p2) begin
       overrides_p2++;
+      if (p3_requested)
+        fail(cycle, $sformatf("P2 override of idx %0d won over the P3 override of idx %0d",
+                              tr.redirect_idx, p3_override_idx));
       if (int'(tr.redirect_idx) != override_idx)
         fail(cycle, $sformatf("P2 override names idx %0d, expected idx %0d start %h",
                               tr.redirect_idx, override_idx, b.start));
       else if (tr.redirect_target != b.p2.target)
         fail(cycle, $sformatf("P2 override of idx %0d start %h target %h, expected %h",
                               override_idx, b.start, tr.redirect_target, b.p2.target));
-    end else if (tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) begin
+    end else if (lost) begin
       overrides_dropped++;
+    end else if (p3_requested) begin
+      overrides_p2_lost++;
     end else begin
       fail(cycle, $sformatf("missing P2 override of idx %0d start %h (P1 end %0d taken %0d %h %s, P2 end %0d taken %0d %h %s)",
                             override_idx, b.start, b.p1.end_offset, b.p1.taken, b.p1.target,
@@ -982,7 +1363,11 @@ class dif_pred_model;
     blocks_final++;
     blocks[idx].final_seen = tr.final_pred;
     blocks[idx].final_got = 1;
-    text = diff_pred(blocks[idx].p2, tr.final_pred);
+    blocks[idx].ftq_pred = blocks[idx].p3;
+    text = diff_pred(blocks[idx].p3, tr.final_pred);
+    if (int'(tr.final_it_provider) != blocks[idx].it_provider)
+      text = {text, $sformatf(" it_provider %0d/%0d", blocks[idx].it_provider,
+                              tr.final_it_provider)};
 
     // Altpred of each listed conditional slot
     for (int s = 0; s < SLOTS; s++) begin
@@ -1001,8 +1386,18 @@ class dif_pred_model;
                                 tr.final_alt_used[s])};
     end
     if (text != "")
-      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s", idx, blocks[idx].start,
-                            text, describe_tage(blocks[idx])));
+      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s%s", idx,
+                            blocks[idx].start, text, describe_tage(blocks[idx]),
+                            describe_itt(blocks[idx])));
+
+    // Register a P3 override unless another winner than this block's P2 override takes the cycle
+    if (!pred_differs(blocks[idx].p2, blocks[idx].p3)) return;
+    if (tr.redirect_valid && !(tr.redirect_src == RSRC_P2 && int'(tr.redirect_idx) == idx)) begin
+      overrides_p3_dropped++;
+      return;
+    end
+    p3_override_pending = 1;
+    p3_override_idx = idx;
   endfunction
 
   // A conditional slot that the prediction lists, up to the taken one
@@ -1061,6 +1456,8 @@ class dif_pred_model;
       RSRC_BACKEND: begin
         if (!empty && !tr.sweep_busy) begin
           repair(idx, backend_history(blocks[idx], vif.redirect), RSRC_BACKEND);
+          ras_repair(idx, backend_ras_op(blocks[idx], vif.redirect),
+                     after_offset(blocks[idx].start, vif.redirect.offset));
           rewrite_backend(idx);
         end
       end
@@ -1079,8 +1476,18 @@ class dif_pred_model;
         end
         blocks[idx].ftq_pred = fixed;
         repair(idx, history_of(fixed), RSRC_PREDECODE);
+        ras_repair(idx, ras_op_of(fixed), after_offset(fixed.start, fixed.end_offset));
       end
-      RSRC_P2: repair(idx, history_of(blocks[idx].p2), RSRC_P2);
+      RSRC_P2: begin
+        repair(idx, history_of(blocks[idx].p2), RSRC_P2);
+        ras_repair(idx, ras_op_of(blocks[idx].p2),
+                   after_offset(blocks[idx].start, blocks[idx].p2.end_offset));
+      end
+      RSRC_P3: begin
+        repair(idx, history_of(blocks[idx].p3), RSRC_P3);
+        ras_repair(idx, ras_op_of(blocks[idx].p3),
+                   after_offset(blocks[idx].start, blocks[idx].p3.end_offset));
+      end
       default: fail(cycle, $sformatf("redirect from %s, which no built stage raises",
                                      tr.redirect_src.name()));
     endcase
@@ -1132,6 +1539,36 @@ class dif_pred_model;
       update.path_bits = last_parcel[2:1];
     end
     return update;
+  endfunction
+
+  // A mispredict taken at a slot of the FTQ entry's prediction applies that slot's operation.
+  // Predecode does not correct a missed indirect call or return, so without a slot the kind of
+  // the instruction at the offset is taken, when it is one of the block's first two branches,
+  // as training will commit it.
+  static function automatic ras_op_e backend_ras_op(block_record_t b, redirect_t r);
+    block_pred_t p;
+    int seen;
+    p = b.ftq_pred;
+    if (r.cause != CAUSE_MISPREDICT || !r.taken) return RAS_NONE;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!p.slots[i].valid || p.slots[i].offset != r.offset) continue;
+      return kind_op(p.slots[i].kind);
+    end
+    seen = 0;
+    for (int n = 0; n < PARCELS && seen < SLOTS; n++) begin
+      if (!b.inst_end[n] || b.br_kind[n] == BR_NONE) continue;
+      if (n == int'(r.offset)) return kind_op(b.br_kind[n]);
+      seen++;
+    end
+    return RAS_NONE;
+  endfunction
+
+  static function automatic ras_op_e kind_op(br_kind_e kind);
+    case (kind)
+      BR_CALL, BR_ICALL: return RAS_PUSH;
+      BR_RET: return RAS_POP;
+      default: return RAS_NONE;
+    endcase
   endfunction
 
   // A back-end redirect cuts its block at the named instruction
@@ -1327,6 +1764,10 @@ class dif_pred_model;
     begin
       bit [SLOTS-1:0] train;
       bit [SLOTS-1:0] outcome;
+      bit tage_attempt;
+      bit itt_attempt;
+      br_kind_e kind;
+      ras_commit_t step;
       train = '0;
       outcome = '0;
       for (int i = 0; i < SLOTS; i++) begin
@@ -1336,7 +1777,26 @@ class dif_pred_model;
                    b.final_seen.slots[i].offset == new_entry.slots[i].offset;
         outcome[i] = c.taken[new_entry.slots[i].offset];
       end
-      if (train != '0) tage_train(cycle, b, train, outcome, old_ctr);
+      tage_attempt = 0;
+      if (train != '0) tage_attempt = tage_train(cycle, b, train, outcome, old_ctr);
+
+      // ITTAGE and the return stack follow the new entry's taken slot
+      kind = BR_NONE;
+      for (int i = 0; i < SLOTS; i++)
+        if (new_entry.slots[i].valid && c.taken[new_entry.slots[i].offset]) begin
+          kind = new_entry.slots[i].kind;
+          break;
+        end
+      itt_attempt = 0;
+      if (kind inside {BR_IJUMP, BR_ICALL}) itt_attempt = itt_train(cycle, b, c.target);
+      step.cycle = cycle;
+      step.idx = b.idx;
+      step.start = b.start;
+      step.op = kind inside {BR_CALL, BR_ICALL} ? RAS_PUSH : (kind == BR_RET ? RAS_POP : RAS_NONE);
+      if (step.op != RAS_NONE) ras_commits.push_back(step);
+
+      // Step the LFSR once when TAGE or ITTAGE made an allocation attempt
+      if (tage_attempt || itt_attempt) lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
     end
 
     // L0 entry with this commit's outcomes as hints
@@ -1399,8 +1859,8 @@ class dif_pred_model;
   endfunction
 
   // TAGE update of one committed block
-  function void tage_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
-                           bit [SLOTS-1:0] outcome, bit [1:0] t0_ctr[SLOTS]);
+  function bit tage_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
+                          bit [SLOTS-1:0] outcome, bit [1:0] t0_ctr[SLOTS]);
     tage_update_t update;
     bit attempt;
     update.cycle = cycle;
@@ -1492,9 +1952,6 @@ class dif_pred_model;
       end
     end
 
-    // Step the LFSR after an allocation attempt
-    if (attempt) lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-
     // Keep the last 8 writes of each table
     for (int t = 0; t < TAGE_TABLES; t++) begin
       if (!update.writes[t].valid) continue;
@@ -1524,6 +1981,224 @@ class dif_pred_model;
                update.u_reset ? " u_reset" : "");
     tage_pending.push_back(update);
     tage_expected.push_back(update);
+    return attempt;
+  endfunction
+
+  // Newest forwarded write of one ITTAGE row and field, -1 when none
+  function automatic int itt_forwarded(int t, int row, int field);
+    for (int n = itt_forward[t].size() - 1; n >= 0; n--) begin
+      itt_row_write_t w;
+      w = itt_forward[t][n];
+      if (w.row != row) continue;
+      case (field)
+        0: if (w.target_we) return n;
+        1: if (w.ctr_we) return n;
+        2: if (w.u_we) return n;
+        default: if (t == 0 && (w.target_we || w.ctr_we)) return n;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  // Entry as read at prediction, each field replaced by its newest forwarded write
+  function automatic itt_entry_t itt_training_view(block_record_t b, int t);
+    itt_entry_t e;
+    int n;
+    e = b.itt.entry[t];
+    n = itt_forwarded(t, b.itt.row[t], 0);
+    if (n >= 0) e.target = itt_forward[t][n].data.target;
+    n = itt_forwarded(t, b.itt.row[t], 1);
+    if (n >= 0) e.ctr = itt_forward[t][n].data.ctr;
+    n = itt_forwarded(t, b.itt.row[t], 2);
+    if (n >= 0) e.u = itt_forward[t][n].data.u;
+    n = itt_forwarded(t, b.itt.row[t], 3);
+    if (n >= 0) e.valid = 1;
+    return e;
+  endfunction
+
+  // ITTAGE update of a block whose new entry ends at an indirect jump or call
+  function bit itt_train(longint unsigned cycle, block_record_t b, bit [VADDR_W-1:0] target);
+    itt_update_t update;
+    itt_entry_t view[ITT_TABLES];
+    itt_target_t stored;
+    int pointer;
+    int p, upd;
+    bit right, wrong, attempt;
+
+    update.cycle = cycle;
+    update.idx = b.idx;
+    update.start = b.start;
+    update.region_we = 0;
+    update.region_idx = 0;
+    update.region = '0;
+    update.alloc = 0;
+    for (int t = 0; t < ITT_TABLES; t++) begin
+      update.writes[t] = '{default: 0};
+      update.writes[t].row = b.itt.row[t];
+      update.writes[t].data = '0;
+    end
+
+    // Region of the committed target
+    pointer = -1;
+    for (int i = 0; i < REGIONS; i++) begin
+      if (regions_train[i].valid && regions_train[i].high == target[VADDR_W-1:REGION_LOW]) begin
+        pointer = i;
+        break;
+      end
+    end
+    if (pointer < 0) begin
+      pointer = region_rr;
+      region_rr = (region_rr + 1) % REGIONS;
+      regions_train[pointer].valid = 1;
+      regions_train[pointer].high = target[VADDR_W-1:REGION_LOW];
+      update.region_we = 1;
+      update.region_idx = pointer;
+      update.region = regions_train[pointer];
+      region_replacements++;
+    end
+    stored.region = REGION_PTR_W'(pointer);
+    stored.offset = target[REGION_LOW-1:1];
+
+    for (int t = 0; t < ITT_TABLES; t++) view[t] = itt_training_view(b, t);
+    p = b.itt.provider;
+    upd = p >= 1 ? p : 0;
+
+    // Provider, or the base entry without one
+    right = view[upd].target == stored;
+    update.writes[upd].valid = 1;
+    update.writes[upd].data = view[upd];
+    if (right) begin
+      update.writes[upd].ctr_we = 1;
+      if (view[upd].ctr != 2'd3) update.writes[upd].data.ctr = view[upd].ctr + 1'b1;
+    end else if (view[upd].ctr != 0) begin
+      update.writes[upd].ctr_we = 1;
+      update.writes[upd].data.ctr = view[upd].ctr - 1'b1;
+    end else begin
+      update.writes[upd].target_we = 1;
+      update.writes[upd].data.target = stored;
+    end
+    if (upd == 0) update.writes[0].data.valid = 1;
+
+    // Useful bit when altpred differed or was missing
+    if (p >= 1 && (b.itt.alt_differs || b.itt.alt < 0)) begin
+      update.writes[p].u_we = 1;
+      update.writes[p].data.u = right;
+    end
+
+    // Allocate above the provider when ITTAGE was wrong or had no target
+    wrong = b.itt.used < 0 || b.itt.used_target != stored;
+    attempt = 0;
+    if (wrong && p != ITT_TABLES - 1) begin
+      int candidates[$];
+      attempt = 1;
+      for (int k = (p >= 1 ? p + 1 : 1); k < ITT_TABLES; k++)
+        if (view[k].u == 0) candidates.push_back(k);
+      if (candidates.size() > 0) begin
+        int z, pick, chosen;
+        z = int'(lfsr[5:4]);
+        pick = z < 2 ? 0 : z - 1;
+        if (pick > candidates.size() - 1) pick = candidates.size() - 1;
+        chosen = candidates[pick];
+        update.writes[chosen].valid = 1;
+        update.writes[chosen].tag_we = 1;
+        update.writes[chosen].target_we = 1;
+        update.writes[chosen].ctr_we = 1;
+        update.writes[chosen].u_we = 1;
+        update.writes[chosen].data = '0;
+        update.writes[chosen].data.tag = ITTAGE_TAG_MAX_W'(b.itt.tag[chosen]);
+        update.writes[chosen].data.target = stored;
+        update.alloc = chosen;
+        itt_allocs[chosen]++;
+      end else begin
+        for (int k = (p >= 1 ? p + 1 : 1); k < ITT_TABLES; k++) begin
+          update.writes[k].valid = 1;
+          update.writes[k].u_we = 1;
+          update.writes[k].data.u = 0;
+        end
+        itt_decays++;
+      end
+    end
+
+    // Keep the last 8 writes of each table
+    for (int t = 0; t < ITT_TABLES; t++) begin
+      if (!update.writes[t].valid) continue;
+      itt_forward[t].push_back(update.writes[t]);
+      if (itt_forward[t].size() > ITT_FORWARD_DEPTH) void'(itt_forward[t].pop_front());
+    end
+    itt_updates++;
+    if (verbose)
+      $display("pred_itt %0d idx %0d start %h target %h region %0d provider %0d used %0d right %0d wrong %0d alloc %0d lfsr %h",
+               cycle, b.idx, b.start, target, pointer, p, b.itt.used, right, wrong, update.alloc,
+               lfsr);
+    itt_pending.push_back(update);
+    itt_expected.push_back(update);
+    return attempt;
+  endfunction
+
+  // ITTAGE writes and the region table change, seen from P1 in c + 3
+  function void apply_itt(itt_update_t update);
+    for (int t = 0; t < ITT_TABLES; t++) begin
+      itt_row_write_t w;
+      w = update.writes[t];
+      if (!w.valid) continue;
+      if (w.tag_we) itt_pred[t][w.row].tag = w.data.tag;
+      if (w.target_we) itt_pred[t][w.row].target = w.data.target;
+      if (w.ctr_we) itt_pred[t][w.row].ctr = w.data.ctr;
+      if (w.u_we) itt_pred[t][w.row].u = w.data.u;
+      if (t == 0 && (w.target_we || w.ctr_we)) itt_pred[t][w.row].valid = 1;
+    end
+    if (update.region_we) regions_pred[update.region_idx] = update.region;
+  endfunction
+
+  // ITTAGE and return stack results of the commit two cycles back
+  function void check_late_trace(longint unsigned cycle, trace_t tr);
+    itt_update_t update;
+    ras_commit_t step;
+    bit itt_due, ras_due;
+    while (itt_expected.size() > 0 && itt_expected[0].cycle + 2 < cycle) begin
+      update = itt_expected.pop_front();
+      fail(cycle, $sformatf("ITTAGE update of idx %0d start %h committed in %0d was not checked",
+                            update.idx, update.start, update.cycle));
+    end
+    itt_due = itt_expected.size() > 0 && itt_expected[0].cycle + 2 == cycle;
+    if (itt_due) update = itt_expected.pop_front();
+    if (tr.train_it_valid != itt_due)
+      fail(cycle, itt_due ?
+           $sformatf("no train_it_valid for idx %0d start %h committed in %0d", update.idx,
+                     update.start, update.cycle) :
+           "train_it_valid without an ITTAGE update two cycles back");
+    else if (itt_due && int'(tr.train_it_alloc) != update.alloc)
+      fail(cycle, $sformatf("ITTAGE update of idx %0d start %h committed in %0d: alloc %0d, seen %0d",
+                            update.idx, update.start, update.cycle, update.alloc,
+                            tr.train_it_alloc));
+
+    // Commit step of the return stack, made at the end of this cycle
+    while (ras_commits.size() > 0 && ras_commits[0].cycle + 2 < cycle) begin
+      step = ras_commits.pop_front();
+      fail(cycle, $sformatf("return stack %s of idx %0d committed in %0d was not checked",
+                            step.op.name(), step.idx, step.cycle));
+    end
+    ras_due = ras_commits.size() > 0 && ras_commits[0].cycle + 2 == cycle;
+    if (ras_due) step = ras_commits[0];
+    if (tr.ras_commit != ras_due)
+      fail(cycle, ras_due ?
+           $sformatf("no ras_commit for the %s of idx %0d start %h committed in %0d",
+                     step.op.name(), step.idx, step.start, step.cycle) :
+           $sformatf("ras_commit %s without a call or return committed two cycles back",
+                     tr.ras_commit_op.name()));
+    else if (ras_due && tr.ras_commit_op != step.op)
+      fail(cycle, $sformatf("ras_commit_op %s for idx %0d start %h committed in %0d, expected %s",
+                            tr.ras_commit_op.name(), step.idx, step.start, step.cycle,
+                            step.op.name()));
+  endfunction
+
+  // Apply the commit step that is due, after P1's own operation of this cycle
+  function void ras_commit_due(longint unsigned cycle);
+    if (ras_commits.size() > 0 && ras_commits[0].cycle + 2 == cycle) begin
+      ras_commit_t step;
+      step = ras_commits.pop_front();
+      ras_commit_step(step.op);
+    end
   endfunction
 
   // Training results of the commit two cycles back
@@ -1575,8 +2250,21 @@ class dif_pred_model;
         if (p.slots[i].taken != c.taken[p.slots[i].offset]) mispredicts_by_dir[p.dir_src[i]]++;
       end
     end
-    if (actual_taken != p.taken || (actual_taken && p.target != c.target) ||
-        (actual_taken && p.end_offset != OFFSET_W'(last_parcel)))
+
+
+    // A right end with a wrong target is charged to the target's source
+    if (actual_taken && p.taken && p.end_offset == OFFSET_W'(last_parcel)) begin
+      br_kind_e kind;
+      kind = taken_kind(p);
+      if (kind == BR_RET) returns_committed++;
+      if (kind inside {BR_IJUMP, BR_ICALL}) indirects_committed++;
+      if (p.target == c.target) return;
+      if (kind == BR_RET) returns_wrong[p.tgt_src]++;
+      else if (kind inside {BR_IJUMP, BR_ICALL}) indirects_wrong[p.tgt_src]++;
+      else targets_wrong_other++;
+      return;
+    end
+    if (actual_taken != p.taken || (actual_taken && p.end_offset != OFFSET_W'(last_parcel)))
       mispredicts_by_src[p.btb_src]++;
   endfunction
 
@@ -1604,6 +2292,7 @@ class dif_pred_model;
     apply_pending(cycle);
     if (verbose) print_trace(cycle, tr);
     check_train_trace(cycle, tr);
+    check_late_trace(cycle, tr);
     if (dump) print_dumps(cycle, tr);
 
     // P3 final of the block that passed P2 last cycle
@@ -1618,19 +2307,21 @@ class dif_pred_model;
 
     // The winner frees and repairs before P1 allocates the corrected successor
     if (tr.redirect_valid) on_redirect(cycle, tr);
+    check_ras_full(cycle, tr);
     if (tr.alloc_valid) begin
-      if (tr.redirect_valid && tr.redirect_src != RSRC_P2) begin
+      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3})) begin
         fail(cycle, $sformatf("alloc idx %0d start %h in a cycle that %s wins", tr.alloc_idx,
                               tr.alloc_pred.start, tr.redirect_src.name()));
       end else begin
         if (tr.redirect_valid && tr.alloc_idx != ftq_next(tr.redirect_idx))
-          fail(cycle, $sformatf("alloc idx %0d after the P2 override of idx %0d", tr.alloc_idx,
-                                tr.redirect_idx));
+          fail(cycle, $sformatf("alloc idx %0d after the %s override of idx %0d", tr.alloc_idx,
+                                tr.redirect_src.name(), tr.redirect_idx));
         on_alloc(cycle, tr);
         in_p2 = 1;
         p2_idx = int'(tr.alloc_idx);
       end
     end
+    ras_commit_due(cycle);
 
     // Training sees the commit in the cycle it is taken
     if (tr.train_valid != vif.commit_valid)
@@ -1640,6 +2331,22 @@ class dif_pred_model;
       fail(cycle, $sformatf("train_idx %0d, commit names idx %0d", tr.train_idx,
                             vif.commit.ftq_idx));
     if (vif.commit_valid) on_commit(cycle, vif.commit);
+  endfunction
+
+  // P1 waits exactly while every buffer entry is in flight. The state of a back-end or predecode
+  // win is already repaired here, one cycle before the pipeline repairs it, so that cycle is skipped.
+  function void check_ras_full(longint unsigned cycle, trace_t tr);
+    bit full;
+    bit late_repair;
+    full = ras_full();
+    late_repair = tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE};
+    if (vif.events.ras_full) ras_full_cycles++;
+    if (late_repair || tr.sweep_busy) return;
+    if (vif.events.ras_full && !full)
+      fail(cycle, $sformatf("ras_full with %0d of %0d buffer entries in flight",
+                            ras_pushes_in_flight(), RAS_INFLIGHT));
+    else if (!vif.events.ras_full && full)
+      fail(cycle, $sformatf("no ras_full with all %0d buffer entries in flight", RAS_INFLIGHT));
   endfunction
 
   // Fetch block log
@@ -1677,6 +2384,7 @@ class dif_pred_model;
       entry.alt[s] = table_src(b.tage[s].alt);
       entry.alt_used[s] = b.tage[s].alt_used;
     end
+    entry.it_provider = b.it_provider;
     dumps.push_back(entry);
   endfunction
 
@@ -1702,6 +2410,15 @@ class dif_pred_model;
           else if (tr.train_decay[s]) text = {text, " decay"};
         end
       end
+      if (p.taken && p.tgt_src != TGT_BTB)
+        text = {text, $sformatf(" | %s target by %s", taken_kind(p).name(), p.tgt_src.name())};
+      if (entry.it_provider != ITT_NONE)
+        text = {text, $sformatf(" provider %s", entry.it_provider == 0 ? "base" :
+                                                $sformatf("I%0d", entry.it_provider))};
+      if (entry.cycle + 2 == cycle && tr.train_it_valid && tr.train_it_alloc != 0)
+        text = {text, $sformatf(" | ITTAGE alloc I%0d", tr.train_it_alloc)};
+      if (entry.cycle + 2 == cycle && tr.ras_commit)
+        text = {text, $sformatf(" | stack %s", tr.ras_commit_op == RAS_PUSH ? "push" : "pop")};
       if (entry.cycle + 2 == cycle && tr.u_reset) text = {text, " | useful reset"};
       $display("%s", text);
     end
@@ -1737,14 +2454,21 @@ class dif_pred_model;
     $display("pred_model: %0d blocks predicted, %0d final, %0d committed, %0d P2 overrides (%0d dropped), %0d errors",
              blocks_predicted, blocks_final, blocks_committed, overrides_p2, overrides_dropped,
              errors);
-    $display("pred_model: history repairs: %0d back-end, %0d predecode, %0d P2", repairs[RSRC_BACKEND],
-             repairs[RSRC_PREDECODE], repairs[RSRC_P2]);
+    $display("pred_model: history repairs: %0d back-end, %0d predecode, %0d P2, %0d P3",
+             repairs[RSRC_BACKEND], repairs[RSRC_PREDECODE], repairs[RSRC_P2], repairs[RSRC_P3]);
     $display("pred_model: %0d TAGE updates, allocations T1..T8 %0d %0d %0d %0d %0d %0d %0d %0d, %0d decays, %0d useful resets",
              tage_updates, tage_allocs[0], tage_allocs[1], tage_allocs[2], tage_allocs[3],
              tage_allocs[4], tage_allocs[5], tage_allocs[6], tage_allocs[7], tage_decays,
              useful_resets);
     $display("pred_model: nonzero useful counters cleared at training: %0d by the block epoch, %0d by a stale forwarded write",
              epoch_u_cleared, stale_u_cleared);
+    $display("pred_model: %0d P3 overrides (%0d dropped), %0d P2 overrides lost to a P3 override",
+             overrides_p3, overrides_p3_dropped, overrides_p2_lost);
+    $display("pred_model: return stack %0d pushes, %0d pops, %0d pops of an empty stack, %0d cycles full",
+             ras_pushes, ras_pops, ras_empty_pops, ras_full_cycles);
+    $display("pred_model: %0d ITTAGE updates, allocations I1..I6 %0d %0d %0d %0d %0d %0d, %0d decays, %0d region writes",
+             itt_updates, itt_allocs[1], itt_allocs[2], itt_allocs[3], itt_allocs[4],
+             itt_allocs[5], itt_allocs[6], itt_decays, region_replacements);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
@@ -1759,6 +2483,17 @@ class dif_pred_model;
         $display("stats:   end or target by %s %0d wrong, %6.2f MPKI", src.name(),
                  mispredicts_by_src[s], mpki(mispredicts_by_src[s]));
     end
+    $display("stats:   return targets %0d of %0d wrong, %6.2f MPKI (from the stack %0d, from the BTB %0d)",
+             returns_wrong[TGT_RAS] + returns_wrong[TGT_BTB], returns_committed,
+             mpki(returns_wrong[TGT_RAS] + returns_wrong[TGT_BTB]), returns_wrong[TGT_RAS],
+             returns_wrong[TGT_BTB]);
+    $display("stats:   indirect targets %0d of %0d wrong, %6.2f MPKI (from ITTAGE %0d, from the BTB %0d)",
+             indirects_wrong[TGT_ITTAGE] + indirects_wrong[TGT_BTB], indirects_committed,
+             mpki(indirects_wrong[TGT_ITTAGE] + indirects_wrong[TGT_BTB]),
+             indirects_wrong[TGT_ITTAGE], indirects_wrong[TGT_BTB]);
+    if (targets_wrong_other != 0)
+      $display("stats:   other targets %0d wrong, %6.2f MPKI", targets_wrong_other,
+               mpki(targets_wrong_other));
     $display("stats:   direction by bimodal T0  %6d of %6d wrong, %6.2f MPKI",
              mispredicts_by_dir[DIR_BASE], branches_by_dir[DIR_BASE],
              mpki(mispredicts_by_dir[DIR_BASE]));
