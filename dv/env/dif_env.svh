@@ -149,6 +149,8 @@ class dif_env;
     if (events.fill_issued) event_count["fill_issued"]++;
     if (events.prefetch_issued) event_count["prefetch_issued"]++;
     if (events.override_p2) event_count["override_p2"]++;
+    if (events.override_p3) event_count["override_p3"]++;
+    if (events.ras_full) event_count["ras_full"]++;
     if (events.redirect_predecode) event_count["redirect_predecode"]++;
     if (events.redirect_backend) event_count["redirect_backend"]++;
     if (events.ftq_full) event_count["ftq_full"]++;
@@ -212,6 +214,8 @@ class dif_env;
              count_of("itlb_miss"), count_of("override_p2"), count_of("redirect_predecode"));
     $display("stats: %0d demand fills, %0d prefetch fills", count_of("fill_issued"),
              count_of("prefetch_issued"));
+    $display("stats: %0d P3 overrides, %0d cycles of P1 waiting on a full return stack buffer",
+             count_of("override_p3"), count_of("ras_full"));
   endfunction
 
   task run();
