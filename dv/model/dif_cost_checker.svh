@@ -22,6 +22,7 @@ class dif_cost_checker;
     longint unsigned  start;
     longint unsigned  due;
     bit [VADDR_W-1:0] target;
+    int               waits;
   } p1_wait_t;
 
   // One fill burst as seen on AXI
@@ -118,6 +119,7 @@ class dif_cost_checker;
   longint unsigned class_count[COST_CLASSES];
   longint unsigned class_bubbles[COST_CLASSES];
   longint unsigned ftq_full_cycles;
+  longint unsigned ras_full_waits;
   longint unsigned fault_count;
   longint unsigned joined_count;
 
@@ -131,6 +133,7 @@ class dif_cost_checker;
       class_bubbles[i] = 0;
     end
     ftq_full_cycles = 0;
+    ras_full_waits = 0;
     fault_count = 0;
     joined_count = 0;
     next_fill = 0;
@@ -189,9 +192,9 @@ class dif_cost_checker;
     // An override requests in the cycle after its P2 or P3 cycle, and its successor may enter P1
     // at once
     if (tr.redirect_valid && tr.redirect_src == RSRC_P2)
-      p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target});
+      p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target, 0});
     if (tr.redirect_valid && tr.redirect_src == RSRC_P3)
-      p1_waits.push_back('{COST_P3, cycle - 3, cycle, tr.redirect_target});
+      p1_waits.push_back('{COST_P3, cycle - 3, cycle, tr.redirect_target, 0});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -203,15 +206,15 @@ class dif_cost_checker;
       kind = tr.alloc_pred.tgt_src == TGT_RAS ? COST_RAS_RETURN : COST_L0_TAKEN;
       if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3}))
         count(COST_SQUASHED, 0);
-      else p1_waits.push_back('{kind, cycle, cycle + 1, tr.alloc_pred.target});
+      else p1_waits.push_back('{kind, cycle, cycle + 1, tr.alloc_pred.target, 0});
     end
     if (tr.redirect_valid) begin
       case (tr.redirect_src)
         RSRC_P2, RSRC_P3: ;
         RSRC_PREDECODE:
-          p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target});
+          p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target, 0});
         RSRC_RESET:
-          p1_waits.push_back('{COST_RESET, cycle, cycle + 1, tr.redirect_target});
+          p1_waits.push_back('{COST_RESET, cycle, cycle + 1, tr.redirect_target, 0});
         RSRC_BACKEND: ;
         default:
           fail(cycle, $sformatf("redirect from %s, which no built stage raises",
@@ -266,13 +269,18 @@ class dif_cost_checker;
         continue;
       end
       if (tr.alloc_valid && tr.alloc_pred.start == w.target) begin
-        count(w.kind, w.due - w.start - 1);
+        count(w.kind, w.due - w.start - 1 - w.waits);
+        if (w.waits != 0) count(COST_P1_WAIT, w.waits);
       end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle) &&
                    !(w.kind == COST_P3 && w.start + 3 == cycle)) begin
         // The winner replaces the successor, and only an override lets P1 allocate with it
         count(COST_SQUASHED, 0);
-      end else if (!tr.alloc_valid && vif.events.ftq_full) begin
-        count(COST_FTQ_FULL, 0);
+      end else if (!tr.alloc_valid && (vif.events.ftq_full || vif.events.ras_full)) begin
+        // A wait of the measured block in P1 adds one cycle to its cost
+        w.due++;
+        w.waits++;
+        keep.push_back(w);
+        if (vif.events.ras_full) ras_full_waits++;
       end else if (!tr.alloc_valid && tr.sweep_busy) begin
         count(COST_SWEEP, 0);
       end else begin
@@ -787,8 +795,8 @@ class dif_cost_checker;
     if (backend_active && vif.cycle > backend.start + 1000)
       fail(vif.cycle, $sformatf("back-end redirect at cycle %0d to %h: no micro-op in 1000 cycles",
                                 backend.start, backend.target));
-    $display("cost_checker: %0d errors, %0d cycles with P1 held by a full FTQ", errors,
-             ftq_full_cycles);
+    $display("cost_checker: %0d errors, %0d cycles with P1 held by a full FTQ, %0d measured waits on a full return stack buffer",
+             errors, ftq_full_cycles, ras_full_waits);
     for (int i = 0; i < COST_CLASSES; i++) begin
       cost_class_e kind;
       kind = cost_class_e'(i);

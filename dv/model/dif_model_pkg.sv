@@ -239,6 +239,7 @@ package dif_model_pkg;
     int                 tage_use_alt;
     tage_slot_read_t    tage[SLOTS];
     ras_ckpt_t          ras_ckpt;
+    ras_op_e            ras_op;
     bit                 ras_top_valid;
     bit [VADDR_W-1:0]   ras_top;
     itt_read_t          itt;
@@ -273,7 +274,7 @@ package dif_model_pkg;
     COST_BACKEND_BOTH_MISS,
     COST_SQUASHED,
     COST_SUPERSEDED,
-    COST_FTQ_FULL,
+    COST_P1_WAIT,
     COST_SWEEP
   } cost_class_e;
 

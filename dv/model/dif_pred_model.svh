@@ -417,9 +417,10 @@ class dif_pred_model;
     return text;
   endfunction
 
-  // P2 overrides P1 when the end, the target or the added history differ
+  // A stage overrides when the end, the target, the added history or the stack operation differ
   static function automatic bit pred_differs(block_pred_t a, block_pred_t b);
     if (a.end_offset != b.end_offset || a.taken != b.taken || a.target != b.target) return 1;
+    if (ras_op_of(a) != ras_op_of(b)) return 1;
     return history_differs(history_of(a), history_of(b));
   endfunction
 
@@ -604,6 +605,7 @@ class dif_pred_model;
     ras_spec = blocks[idx].ras_ckpt;
     if (ras_spec.top.valid && !ras_in_flight(ras_spec.top.seq)) ras_spec.top.valid = 0;
     ras_apply(op, return_addr);
+    blocks[idx].ras_op = op;
     if (verbose)
       $display("pred_ras repair idx %0d %s pos %0d depth %0d nseq %0d top %0d/%0d", idx, op.name(),
                ras_spec.pos, ras_spec.depth, ras_spec.nseq, ras_spec.top.valid,
@@ -923,6 +925,7 @@ class dif_pred_model;
       b.tage_tag[t] = 0;
     end
     b.ras_ckpt = '0;
+    b.ras_op = RAS_NONE;
     b.ras_top_valid = 0;
     b.ras_top = '0;
     for (int t = 0; t < ITT_TABLES; t++) begin
@@ -1239,6 +1242,7 @@ class dif_pred_model;
 
     // History and stack operation of the P1 prediction
     add_history(history_of(b.p1));
+    blocks[b.idx].ras_op = ras_op_of(b.p1);
     ras_apply(ras_op_of(b.p1), after_offset(b.start, b.p1.end_offset));
   endfunction
 
@@ -1622,6 +1626,17 @@ class dif_pred_model;
     end
     blocks[c.ftq_idx].valid = 0;
     blocks_committed++;
+
+    // Replay the stack operation last applied for the block
+    if (b.ras_op != RAS_NONE) begin
+      ras_commit_t step;
+      step.cycle = cycle;
+      step.idx = b.idx;
+      step.start = b.start;
+      step.op = b.ras_op;
+      ras_commits.push_back(step);
+    end
+
     insts_committed += $countones(c.committed);
     if (c.committed == '0) return;
 
@@ -1767,7 +1782,6 @@ class dif_pred_model;
       bit tage_attempt;
       bit itt_attempt;
       br_kind_e kind;
-      ras_commit_t step;
       train = '0;
       outcome = '0;
       for (int i = 0; i < SLOTS; i++) begin
@@ -1780,7 +1794,7 @@ class dif_pred_model;
       tage_attempt = 0;
       if (train != '0) tage_attempt = tage_train(cycle, b, train, outcome, old_ctr);
 
-      // ITTAGE and the return stack follow the new entry's taken slot
+      // ITTAGE follows the new entry's taken slot
       kind = BR_NONE;
       for (int i = 0; i < SLOTS; i++)
         if (new_entry.slots[i].valid && c.taken[new_entry.slots[i].offset]) begin
@@ -1789,11 +1803,6 @@ class dif_pred_model;
         end
       itt_attempt = 0;
       if (kind inside {BR_IJUMP, BR_ICALL}) itt_attempt = itt_train(cycle, b, c.target);
-      step.cycle = cycle;
-      step.idx = b.idx;
-      step.start = b.start;
-      step.op = kind inside {BR_CALL, BR_ICALL} ? RAS_PUSH : (kind == BR_RET ? RAS_POP : RAS_NONE);
-      if (step.op != RAS_NONE) ras_commits.push_back(step);
 
       // Step the LFSR once when TAGE or ITTAGE made an allocation attempt
       if (tage_attempt || itt_attempt) lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
