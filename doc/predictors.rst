@@ -662,7 +662,7 @@ Training.
 ITTAGE
 ------
 
-ITTAGE is not built yet. It predicts the target of a block whose taken slot
+ITTAGE predicts the target of a block whose taken slot
 is an indirect jump or call (``BR_IJUMP``, ``BR_ICALL``). Returns use the
 return stack. One entry serves a whole block, because an indirect jump
 always ends its block.
