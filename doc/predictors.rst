@@ -802,9 +802,12 @@ takes the stored reference below the top (invalid when the top is in
 the deepest entries, which read as empty.
 
 A reference is in flight when ``(q - cseq) mod 128`` is less than ``(nseq
-- cseq) mod 128``. The speculative state's top reference is made invalid in
-the cycle that the push it names commits, and a reference that a pop or a
-repair loads is stored as invalid when it is not in flight. Sequence
+- cseq) mod 128``. The speculative state's top reference is made invalid at
+the end of the cycle in which the push it names commits, unless a P1
+push of that cycle replaces it, and a reference that a pop or a repair
+loads is stored as invalid when it is not in flight. A checkpoint taken in
+the commit cycle still holds the valid reference, which its repair then
+drops. Sequence
 numbers therefore never alias.
 
 The stack operation of a block is that of its taken slot: a call
@@ -843,9 +846,8 @@ effect at the end of cycle ``c + 2``, so P1 sees it from ``c + 3`` on,
 like the table writes. A push writes
 ``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
 and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
-decrements ``cpos`` and ``cd``. A push that commits in the same cycle as
-the speculative top reference that names it becomes invalid, and a P1 push
-in that cycle takes the new reference. Commit keeps the committed state
+decrements ``cpos`` and ``cd``. ``full_o`` and the in-flight test use
+``cseq`` as it was before the cycle's commit step. Commit keeps the committed state
 equal to the speculative state at the committed block, because both apply
 the same operations from reset. The 16 spare slots keep every slot that a
 live checkpoint can reach from being overwritten.
