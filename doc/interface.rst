@@ -492,6 +492,9 @@ Each bit of ``events_o`` pulses for one cycle per event.
      - A redirect from that source was taken.
    * - ``ftq_full``
      - P1 waited because the FTQ had fewer than two free entries.
+   * - ``ras_full``
+     - P1 waited because every entry of the return stack's in-flight
+       buffer was in flight.
    * - ``icache_access``, ``icache_miss``
      - A demand lookup, and one that missed.
    * - ``itlb_access``, ``itlb_miss``

@@ -819,7 +819,8 @@ the operation of its prediction from the L0 guess, with the return's
 target from the stack, and every repair applies the corrected one. Every
 block waits in P1 while all 16 buffer entries are in flight, so that an
 override or repair that turns a block into a call always finds a free
-entry. Each such cycle pulses the ``ras_full`` event.
+entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
+FTQ space would pulse ``ftq_full``.
 
 After reset every position, depth and sequence number is 0 and the top
 reference is invalid. The contents of ``CS`` and ``IB`` are not reset,
@@ -957,13 +958,12 @@ outcome is:
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
        set, and the path bits are then those of ``S + 2 * o``. When
        ``taken`` is set, the stack operation is that of the slot ending at
-       ``o``, or without such a slot, that of a call or return ending at
-       ``o`` among the block's first two predecoded branches. Predecode
-       leaves returns and indirect calls that the BTB missed to the back
-       end, so this case is common after a cold miss. The FTQ keeps the
-       kinds and end offsets of the first two predecoded branches of every
-       entry in flops for this rule. Otherwise there is no stack
-       operation.
+       ``o``, or without such a slot, that of a call or return that
+       predecode found ending at ``o`` (``pd_info.call_end`` and
+       ``ret_end``). Predecode leaves returns and indirect calls that the
+       BTB missed to the back end, so this case follows every cold miss,
+       at any offset of the block. The FTQ keeps both masks of every entry
+       in flops for this rule. Otherwise there is no stack operation.
    * - FENCE.I or SFENCE.VMA at ``o``
      - The conditional slots before ``o`` as not taken, and not taken at
        the end. No stack operation.

@@ -139,8 +139,9 @@ for the first of these, in parcel order:
   replaced.
 * A predicted slot at an offset where no instruction of the slot's kind
   ends, or a slot whose kind differs from the decoded one. The slot is
-  removed, and the block continues to its next direct jump or call, or to
-  parcel 15, with the remaining conditional slots kept as predicted.
+  removed, and the block continues to its next direct jump or call, which
+  takes a slot and ends the block taken, or to parcel 15, with the
+  remaining conditional slots kept as predicted.
 
 Conditional branches that the BTB missed, returns and indirect jumps are
 left to the back end. A corrected block is marked ``SRC_PREDECODE``.
@@ -425,7 +426,7 @@ redirect that names the committing block in the same cycle.
 and drives the stack operation of P1 and of every repair. It writes the P3
 prediction through the FTQ's P3 write port (``p3_write_i``, ``p3_idx_i``,
 ``p3_pred_i``), and the FTQ's checkpoint array holds ``ckpt_t``. The FTQ
-also keeps in flops, per entry, the recorded stack operation and the kinds
-and end offsets of the first two predecoded branches. The
+also keeps in flops, per entry, the recorded stack operation and the call
+and return masks of the block's predecode information. The
 checkpoint that the array returns is kept one more cycle in
 ``dif_predict`` for the repair of a P3 override.

@@ -534,6 +534,8 @@ package dif_pkg;
   typedef struct packed {
     logic [PARCELS-1:0]     inst_end;
     logic [PARCELS-1:0]     br_end;
+    logic [PARCELS-1:0]     call_end;
+    logic [PARCELS-1:0]     ret_end;
     pd_branch_t [SLOTS-1:0] first;
     logic                   more;
   } pd_info_t;

@@ -464,6 +464,10 @@ module dif_predecode
     info          = '0;
     info.inst_end = block_end;
     info.br_end   = branch_any & end_mask;
+    for (int e = 0; e < PARCELS; e++) begin
+      info.call_end[e] = block_end[e] && (end_kind[e] == BR_CALL || end_kind[e] == BR_ICALL);
+      info.ret_end[e]  = block_end[e] && (end_kind[e] == BR_RET);
+    end
     for (int k = 0; k < SLOTS; k++) begin
       if (branch_found[k] && branch_offset[k] <= corr.end_offset) begin
         info.first[k] = '{
