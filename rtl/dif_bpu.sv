@@ -395,8 +395,10 @@ module dif_bpu
   // then raises none. The next-address register alone takes the target now.
   assign p2_override = p2_valid_q && p2_differs && !win_o.valid;
 
-  // Write P2 back unless an older winner frees the block
-  assign p2_kill = CountW'(ftq_age(p2_idx_q, head_i)) >= keep_i;
+  // Write P2 back unless a winner frees the block. Every winner names an older
+  // block than the one in P2, so the winner's valid replaces the age compare
+  // against keep_i, which sits on the FTQ's write enables.
+  assign p2_kill = flush_o.valid;
   assign p2_write_o = p2_valid_q && !p2_kill;
   assign p2_idx_o = p2_idx_q;
   assign p2_pred_o = p2_pred;
@@ -451,7 +453,7 @@ module dif_bpu
   // flush and the early mark is never used. Under a registered P3 override the
   // P3 block is always freed, so it is not marked and its entry can be taken
   // again at once.
-  assign p3_kill = CountW'(ftq_age(p3_idx_q, head_i)) >= keep_i;
+  assign p3_kill = flush_o.valid && !p2_win;
   assign p3_write_o = p3_valid_q && !p3_kill;
   assign p3_idx_o = p3_idx_q;
   assign p3_pred_o = p3_pred;
@@ -734,6 +736,10 @@ module dif_bpu
   `DIF_ASSERT(P3BeforeP2_A, override3_q && override_q |-> override_idx_q == ftq_next(
                             override3_idx_q), clk_i, rst_ni)
   `DIF_ASSERT(P3OverrideKept_A, p3_override |-> !p3_kill, clk_i, rst_ni)
+  `DIF_ASSERT(P2KillByAge_A, p2_valid_q |-> p2_kill == (CountW'(ftq_age(p2_idx_q, head_i
+                             )) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P3KillByAge_A, p3_valid_q |-> p3_kill == (CountW'(ftq_age(p3_idx_q, head_i
+                             )) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3CheckpointRead_A, p2_write_o |-> ckpt_rd_idx_o == p2_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(ResetWinAlone_A, reset_win |-> !pd_valid && !override_q && !override3_q, clk_i,
               rst_ni)
