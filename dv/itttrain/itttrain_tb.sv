@@ -451,12 +451,10 @@ module itttrain_tb;
     snapshots[cycle%4][region] = ref_regions[region];
   endfunction
 
-  // Run one cycle: check, drive, settle, check attempt_o, then clock
-  task automatic step(itt_train_t block, bit sweep_now);
+  // Check, drive, settle and check attempt_o in the current cycle
+  task automatic apply(itt_train_t block, bit sweep_now);
     bit attempted;
 
-    @(negedge clk);
-    cycle++;
     if (rst_n) begin
       check_registered();
       check_regions();
@@ -472,8 +470,15 @@ module itttrain_tb;
     take_snapshot();
   endtask
 
-  // Hold reset in the middle of traffic, then sweep and train at once
-  task automatic reset_in_traffic(int unsigned hold);
+  task automatic step(itt_train_t block, bit sweep_now);
+    @(negedge clk);
+    cycle++;
+    apply(block, sweep_now);
+  endtask
+
+  // Hold reset in the middle of traffic. Train in the first cycle after the
+  // reset, or after a sweep that starts in that cycle.
+  task automatic reset_in_traffic(int unsigned hold, bit sweep_after);
     @(negedge clk);
     cycle++;
     rst_n = 1'b0;
@@ -486,7 +491,13 @@ module itttrain_tb;
     end
     rst_n = 1'b1;
     events[EVENT_RESET]++;
-    repeat (SWEEP_CYCLES) step('0, 1'b1);
+    if (sweep_after) begin
+      apply('0, 1'b1);
+      repeat (SWEEP_CYCLES - 1) step('0, 1'b1);
+      step(random_block(100), 1'b0);
+    end else begin
+      apply(random_block(100), 1'b0);
+    end
   endtask
 
   task automatic run_phase(string name, int unsigned length, int unsigned busy);
@@ -557,13 +568,18 @@ module itttrain_tb;
     run_phase("dense traffic", cycles / 2, 95);
     run_phase("sparse traffic", cycles / 4, 35);
 
-    $display("itttrain: reset in traffic");
-    reset_in_traffic(2 + below(4));
-    run_phase("after reset", cycles / 8, 90);
+    $display("itttrain: reset in traffic, then a sweep");
+    reset_in_traffic(2 + below(4), 1'b1);
+    run_phase("after reset and sweep", cycles / 8, 90);
+
+    $display("itttrain: reset in traffic, training at once");
+    reset_in_traffic(1 + below(3), 1'b0);
+    run_phase("after reset", cycles / 16, 90);
 
     $display("itttrain: sweep in traffic");
     events[EVENT_SWEEP]++;
     repeat (SWEEP_CYCLES) step('0, 1'b1);
+    step(random_block(100), 1'b0);
     run_phase("after sweep", cycles / 8, 90);
     repeat (4) step('0, 1'b0);
 
