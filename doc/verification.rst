@@ -197,8 +197,12 @@ Tests
        window.
      - Predecode redirects for missed calls.
    * - ``indirect``
-     - Indirect jumps with several targets, in Sv39.
-     - Back-end mispredicts of indirect targets.
+     - Indirect jumps with several targets, in Sv39, and switch loops and
+       virtual calls whose target follows one or two random branches
+       before them.
+     - Back-end mispredicts of indirect targets. ITTAGE gives final targets
+       from its tagged tables, and at most 20% of the correlated jumps
+       mispredict after their first half.
    * - ``rvc_split``
      - 60% compressed code in Sv39. Each split instruction is reached by
        straight code from a 32-byte aligned target one to three windows
@@ -293,6 +297,41 @@ Tests
        ``tage_alloc``.
      - Decays on ``train_decay`` (cover point), each one checked by the
        predictor model.
+   * - ``call_return_mispredict``
+     - A call and a return in one 32-byte window, in either address order,
+       with a random branch before each of them in the window and one after
+       it. Calls to nested functions and shallow recursion. 3% of the
+       correct micro-ops get a forced mispredict, and 20% of the redirects
+       are sent twice.
+     - The return check below, over all returns after the first 30% of the
+       run and over the first return after each winner.
+   * - ``ras_overflow``
+     - Recursion 33 to 60 deep and back, with a random branch on the way
+       down and on the way up, 2% injected exceptions, trap returns and
+       replays, 2% forced mispredicts, slow commits and rename bursts.
+     - The return check below. At least one cycle waits on a full
+       in-flight buffer (``ras_full``).
+   * - ``ras_repair``
+     - Calls, returns, recursion, virtual calls and switch loops mixed with
+       FENCE.I, SFENCE.VMA, injected redirects of every cause and forced
+       mispredicts, 30% of them sent twice, with at most one cycle of delay
+       and commits in the redirect's cycle.
+     - The return check below on the wrong paths of every winner source,
+       back to back and in one cycle with a P2 or P3 request.
+   * - ``indirect_history``
+     - Switch loops and virtual calls, 16 passes each, whose target follows
+       one or two random branches before them, behind a filler of 30
+       history bits.
+     - ITTAGE gives final targets from its tagged tables, and at most 10%
+       of the correlated jumps mispredict after their first half.
+   * - ``ittage_alloc``
+     - A loop with one random branch and six indirect jumps whose target
+       follows it, run for 80 passes. The jumps lie 10, 40, 80, 170, 350
+       and 700 history bits after the branch, which is beyond the length of
+       the table below I1 to I6 in turn, with the filler of ``tage_alloc``.
+     - I1 to I6 each provide a final target and take an allocation. After
+       the first half of its runs, each jump mispredicts at most 10% of its
+       remaining runs.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -343,6 +382,45 @@ T8 then holds one context, and T7 trains only in the other one because T8
 provides in the first, so T7 learns it. A run of that form reached no
 decay, and the second random branch is there to break it.
 
+Return stack and ITTAGE checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The program oracle keeps the depth that the return stack must have on the
+correct path: a call adds one up to 32, and a return takes one away down to
+0. The back-end model checks every correct-path return whose final
+prediction ends at it. A return predicted from the stack (``TGT_RAS``)
+must have the correct target and a depth above 0. In the three return
+stack tests, a return at a depth above 0 must also come from the stack,
+and one at depth 0 from the BTB. Every test checks the first rule, which
+holds whether or not the stack is built.
+
+The three tests also count the returns after the first 30% of the run
+that lie at a depth above 0 and whose final prediction ends at them, which
+means that the BTB knew them. Each of them must be predicted right, both
+over the rest of the run and for the first return after each winner, which
+is the return that a repair must get right. The rules of the stack leave
+no other outcome, so the bound is 0. A return that the BTB did not know,
+because its block start was new or its entry was evicted, is counted
+apart, because the stack cannot serve it, and so is a return at depth 0.
+The test fails unless it counts at least 200 returns and 20 first returns
+after a winner.
+
+A switch loop or virtual call takes its target from the last outcomes of
+one or two random branches in front of it, so it has at most four contexts.
+Each pass starts with a filler of 30 history bits, which is longer than the
+history of I1, so I1 sees each context with the same older bits every
+time. The jump's block always starts at the same 32-byte aligned address,
+so the BTB holds one target for it whatever the branches did. A context costs the first mispredict that allocates its entry, one
+more while the new entry's ``ctr`` is 0 and it yields, and a few more when
+the allocation lands in I2 or I3 first. With 16 passes per visit, the first
+half of a jump's runs gives each context well over that, and the later runs
+should then mispredict only through aliasing, so ``indirect_history``
+allows 10%. ``indirect`` also runs jumps with random targets, whose
+allocations take entries with ``u`` 0 from the correlated ones, so it
+allows 20%. Before ITTAGE was built, 49% to 60% of these jumps
+mispredicted after warm-up in seeds 1 and 17 of both tests. The bound of ``ittage_alloc`` follows
+``tage_alloc``, with two contexts per jump.
+
 These tests are planned for units that are not built yet.
 
 .. list-table::
@@ -356,12 +434,6 @@ These tests are planned for units that are not built yet.
        after a back-end redirect.
    * - ``loop_repair``
      - Mispredicts whose wrong path passes an inner loop branch.
-   * - ``ras_overflow``
-     - Recursion deeper than 32 and a full in-flight buffer, returns that
-       hit in the L0 BTB.
-   * - ``call_return_block``
-     - A call and a return in one 32-byte window followed by a mispredict.
-       The repaired stack equals the stack at the checkpoint.
    * - ``l2_btb``
      - Working sets larger than the L1 BTB, training writes that take the
        L2 port.
@@ -394,8 +466,8 @@ Corner cases
      - ``tage_useful_reset`` (cover points ``alloc_on_u_reset`` and
        ``tage_alloc_on_reset``)
    * - A call and a return in one fetch block, followed by a mispredict
-     - ``calls_returns`` for fetch and predecode. The return stack is not
-       built yet (``call_return_block``).
+     - ``call_return_mispredict``, and ``calls_returns`` for fetch and
+       predecode
    * - A redirect with the FTQ full
      - ``ftq_full_redirect``, ``ftq_unit``
    * - Redirect and commit of the same entry in one cycle
@@ -525,6 +597,41 @@ coverage``.
      - Slots reported with ``train_decay``, when a mispredicting slot finds
        every table above its provider useful
      - ``tage_decay``
+   * - ``p3_override``
+     - A P3 override wins
+     - ``indirect_history``
+   * - ``p3_after_p2``
+     - A P3 override of a block whose P2 override won in the cycle before
+     - ``indirect_history``
+   * - ``p3_lost``
+     - A back-end or predecode redirect wins in the cycle of a due P3
+       override. The override is due when a final target from ITTAGE
+       differs from the block's P2 target, which is its P1 target unless a
+       P2 override replaced it.
+     - ``ras_repair``
+   * - ``ras_full_wait``
+     - A cycle with ``ras_full`` in ``events_o``
+     - ``ras_overflow``
+   * - ``ras_pop_empty``
+     - A block on ``alloc_*`` that ends at a return with a checkpoint depth
+       of 0
+     - ``ras_overflow``
+   * - ``ras_l0_return``
+     - A block on ``alloc_*`` that hits in the L0 BTB and ends at a return
+       predicted from the stack
+     - ``call_return_mispredict``
+   * - ``ras_commit_push``, ``ras_commit_pop``
+     - ``ras_commit`` with each operation
+     - ``call_return_mispredict``
+   * - ``ittage_base``
+     - A final target from the base entry (``final_it_provider`` 0)
+     - ``indirect_history``
+   * - ``ittage_i1`` to ``ittage_i6``
+     - A final target from each tagged table
+     - ``ittage_alloc``
+   * - ``ittage_alloc``
+     - ``train_it_valid`` with an allocation
+     - ``indirect_history``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the

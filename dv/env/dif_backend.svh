@@ -105,6 +105,29 @@ class dif_backend;
   longint unsigned allocations[16];
   bit copy_missed[int][$];
 
+  // Returns by stack depth, and the first return after each winner
+  longint unsigned returns_total;
+  longint unsigned returns_from_stack;
+  longint unsigned returns_dropped;
+  longint unsigned returns_late;
+  longint unsigned returns_late_missed;
+  longint unsigned returns_after_repair;
+  longint unsigned returns_after_repair_missed;
+  int returns_since_repair;
+  longint unsigned returns_unknown;
+  bit path_block_seen[bit [VADDR_W-1:0]];
+
+  // Final predictions that only a predecode redirect replaces, unlike final_pred, which every
+  // winner but the back end drops
+  block_pred_t kept_final[1 << FTQ_IDX_W];
+  bit kept_final_known[1 << FTQ_IDX_W];
+
+  // Indirect jumps whose target follows branch outcomes, and ITTAGE as the trace shows it
+  bit indirect_missed[bit [63:0]][$];
+  longint unsigned it_providers[8];
+  longint unsigned it_allocations[8];
+  longint unsigned ras_full_cycles;
+
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
                dif_axi_model axi, dif_tlb_model tlb);
     this.vif = vif;
@@ -169,6 +192,7 @@ class dif_backend;
     tage_updates = 0;
     foreach (start_known[i]) start_known[i] = 1'b0;
     foreach (final_known[i]) final_known[i] = 1'b0;
+    foreach (kept_final_known[i]) kept_final_known[i] = 1'b0;
     oracle.reset();
     vif.redirect_valid <= 1'b0;
     vif.commit_valid <= 1'b0;
@@ -283,6 +307,7 @@ class dif_backend;
           end
         end
       end
+      if (start_known[uop.ftq_idx]) path_block_seen[block_start[uop.ftq_idx]] = 1'b1;
       block = '{idx: uop.ftq_idx, committed: '0, taken: '0, target: '0, complete: 1'b0,
                 complete_cycle: 0};
       blocks.push_back(block);
@@ -481,6 +506,64 @@ class dif_backend;
                      prediction.target));
   endfunction
 
+  // A return that the stack can serve must come from it with the right target, and one that
+  // finds the stack empty must not. The stack depth is that of the correct path, saturating at
+  // the stack size, because deeper entries are dropped.
+  function void check_return(uop_t uop, path_entry_t expected);
+    block_pred_t prediction;
+    bit missed;
+    bit known;
+    bit first_after_winner;
+    int depth;
+    depth = oracle.ras_depth;
+    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    first_after_winner = returns_since_repair == 0;
+    returns_since_repair++;
+    returns_total++;
+
+    // Find whether the final prediction ends at the return
+    known = 1'b0;
+    if (kept_final_known[uop.ftq_idx] && uop.block_last) begin
+      prediction = kept_final[uop.ftq_idx];
+      if (prediction.taken && prediction.end_offset == uop.offset)
+        for (int i = 0; i < SLOTS; i++)
+          if (prediction.slots[i].valid && prediction.slots[i].kind == BR_RET &&
+              prediction.slots[i].offset == uop.offset)
+            known = 1'b1;
+    end
+
+    // Count the returns that the stack serves after warm-up
+    if (depth == 0) begin
+      returns_dropped++;
+    end else if (checked > longint'(cfg.instructions) * cfg.return_warmup_percent / 100) begin
+      if (!known) begin
+        returns_unknown++;
+      end else begin
+        returns_late++;
+        returns_late_missed += missed;
+        if (first_after_winner) begin
+          returns_after_repair++;
+          returns_after_repair_missed += missed;
+        end
+      end
+    end
+    if (!known) return;
+
+    // Check the target source
+    if (prediction.tgt_src == TGT_RAS) begin
+      returns_from_stack++;
+      if (depth == 0)
+        fail($sformatf("return at %h predicted from the stack to %h, but the stack is empty on the correct path",
+                       expected.pc, prediction.target));
+      else if (missed)
+        fail($sformatf("return at %h predicted from the stack to %h, expected %h at depth %0d",
+                       expected.pc, prediction.target, expected.next_pc, depth));
+    end else if (cfg.check_return_stack && depth > 0) begin
+      fail($sformatf("return at %h at stack depth %0d predicted from %s to %h, expected the stack",
+                     expected.pc, depth, prediction.tgt_src.name(), prediction.target));
+    end
+  endfunction
+
   // One accepted micro-op of the correct path
   task take_uop(uop_t uop);
     path_entry_t expected;
@@ -533,6 +616,9 @@ class dif_backend;
     end
 
     check_block_end(uop);
+    if (expected.kind == K_RET) check_return(uop, expected);
+    if (expected.kind inside {K_IJUMP, K_ICALL} && oracle.correlated_sites.exists(expected.pc))
+      indirect_missed[expected.pc].push_back(sign_extend(uop.pred_target) != expected.next_pc);
 
     // Commit the instruction
     blocks[$].committed[uop.offset] = 1'b1;
@@ -597,6 +683,28 @@ class dif_backend;
     end
   endtask
 
+  // ITTAGE provider of a final prediction, which names no table unless the block ends taken at an
+  // indirect jump or call
+  function void watch_it_provider(trace_t trace);
+    bit indirect_end;
+    indirect_end = 1'b0;
+    for (int i = 0; i < SLOTS; i++)
+      if (trace.final_pred.taken && trace.final_pred.slots[i].valid &&
+          trace.final_pred.slots[i].offset == trace.final_pred.end_offset &&
+          trace.final_pred.slots[i].kind inside {BR_IJUMP, BR_ICALL})
+        indirect_end = 1'b1;
+    if (indirect_end) it_providers[trace.final_it_provider]++;
+    if (!cfg.check_ittage) return;
+    if (!indirect_end && trace.final_it_provider != ITTAGE_SRC_NONE)
+      fail($sformatf("block %0d at %h does not end at an indirect jump but names ITTAGE provider %0d",
+                     trace.final_idx, trace.final_pred.start, trace.final_it_provider));
+    if (indirect_end && (trace.final_pred.tgt_src == TGT_ITTAGE) !=
+                        (trace.final_it_provider != ITTAGE_SRC_NONE))
+      fail($sformatf("block %0d at %h ends at an indirect jump with target from %s and ITTAGE provider %0d",
+                     trace.final_idx, trace.final_pred.start, trace.final_pred.tgt_src.name(),
+                     trace.final_it_provider));
+  endfunction
+
   // Trace of the prediction side
   function void watch_trace();
     trace_t trace;
@@ -621,6 +729,17 @@ class dif_backend;
                  trace.final_pred.dir_src[0].name(), trace.final_pred.dir_src[1].name(),
                  trace.final_pred.tgt_src.name());
     end
+    if (trace.redirect_valid && trace.redirect_src != RSRC_RESET) returns_since_repair = 0;
+    if (trace.alloc_valid) kept_final_known[trace.alloc_idx] = 1'b0;
+    if (trace.redirect_valid && trace.redirect_src == RSRC_PREDECODE)
+      kept_final_known[trace.redirect_idx] = 1'b0;
+    if (trace.final_valid) begin
+      kept_final[trace.final_idx] = trace.final_pred;
+      kept_final_known[trace.final_idx] = 1'b1;
+    end
+    if (trace.final_valid) watch_it_provider(trace);
+    if (trace.train_it_valid) it_allocations[trace.train_it_alloc]++;
+    if (vif.events.ras_full) ras_full_cycles++;
     if (trace.redirect_valid) begin
       youngest = trace.redirect_idx;
       if (trace.redirect_src != RSRC_BACKEND) final_known[trace.redirect_idx] = 1'b0;
@@ -887,8 +1006,100 @@ class dif_backend;
     was_active = 1'b1;
   endtask
 
+  // Returns against their bound after warm-up
+  function void check_returns();
+    $display("ras: %0d returns, %0d predicted from the stack, %0d at depth 0 on the correct path, %0d cycles waiting on a full in-flight buffer",
+             returns_total, returns_from_stack, returns_dropped, ras_full_cycles);
+    $display("ras: after warm-up (%0d%% of the run) %0d of %0d returns known to the BTB at a depth above 0 mispredicted, %0d of %0d first returns after a winner (bound %0d%%), %0d not known to the BTB",
+             cfg.return_warmup_percent, returns_late_missed, returns_late,
+             returns_after_repair_missed, returns_after_repair, cfg.return_bound_percent,
+             returns_unknown);
+    $display("ras: %0d block starts on the correct path", path_block_seen.num());
+    if (!cfg.check_return_stack) return;
+    if (returns_late < 200 || returns_after_repair < 20)
+      fail($sformatf("%0d returns and %0d first returns after a winner counted after warm-up, 200 and 20 needed",
+                     returns_late, returns_after_repair));
+    if (returns_late_missed * 100 > cfg.return_bound_percent * returns_late)
+      fail($sformatf("%0d of %0d returns mispredicted after warm-up, bound %0d%%",
+                     returns_late_missed, returns_late, cfg.return_bound_percent));
+    if (returns_after_repair_missed * 100 > cfg.return_bound_percent * returns_after_repair)
+      fail($sformatf("%0d of %0d first returns after a winner mispredicted, bound %0d%%",
+                     returns_after_repair_missed, returns_after_repair, cfg.return_bound_percent));
+    if (ras_full_cycles < cfg.min_ras_full)
+      fail($sformatf("%0d cycles waited on a full in-flight buffer, at least %0d expected",
+                     ras_full_cycles, cfg.min_ras_full));
+  endfunction
+
+  // Split the runs of one jump at its warm-up and count the misses after it
+  function void count_late(bit missed[$], output int late, output int missed_late);
+    int warmup;
+    warmup = missed.size() * cfg.indirect_warmup_percent / 100;
+    late = missed.size() - warmup;
+    missed_late = 0;
+    for (int n = warmup; n < missed.size(); n++) missed_late += missed[n];
+  endfunction
+
+  // ITTAGE providers, and correlated indirect jumps against their bound after warm-up
+  function void check_ittage();
+    longint unsigned from_tables;
+    int late_total;
+    int missed_total;
+    from_tables = 0;
+    $display("ittage: final targets from base %0d, I1 to I6 %0d %0d %0d %0d %0d %0d",
+             it_providers[0], it_providers[1], it_providers[2], it_providers[3],
+             it_providers[4], it_providers[5], it_providers[6]);
+    $display("ittage: allocations in I1 to I6 %0d %0d %0d %0d %0d %0d", it_allocations[1],
+             it_allocations[2], it_allocations[3], it_allocations[4], it_allocations[5],
+             it_allocations[6]);
+    for (int k = 1; k <= ITTAGE_TABLES; k++) from_tables += it_providers[k];
+    late_total = 0;
+    missed_total = 0;
+    foreach (indirect_missed[site]) begin
+      int late;
+      int missed_late;
+      count_late(indirect_missed[site], late, missed_late);
+      late_total += late;
+      missed_total += missed_late;
+    end
+    $display("ittage: %0d correlated jumps, %0d of %0d runs after warm-up (%0d%%) mispredicted (bound %0d%%)",
+             indirect_missed.num(), missed_total, late_total, cfg.indirect_warmup_percent,
+             cfg.indirect_bound_percent);
+    foreach (oracle.itt_copy_pcs[i]) begin
+      int late;
+      int missed_late;
+      bit [63:0] site;
+      site = oracle.itt_copy_pcs[i];
+      late = 0;
+      missed_late = 0;
+      if (indirect_missed.exists(site)) count_late(indirect_missed[site], late, missed_late);
+      $display("ittage: jump at %h for I%0d, %0d of %0d runs after warm-up mispredicted", site,
+               oracle.itt_copy_tables[i], missed_late, late);
+      if (!cfg.check_ittage_tables) continue;
+      if (late < 20)
+        fail($sformatf("jump at %h ran %0d times after warm-up, 20 needed", site, late));
+      else if (missed_late * 100 > cfg.indirect_bound_percent * late)
+        fail($sformatf("jump at %h for I%0d mispredicted %0d of %0d times after warm-up, bound %0d%%",
+                       site, oracle.itt_copy_tables[i], missed_late, late,
+                       cfg.indirect_bound_percent));
+    end
+    if (!cfg.check_ittage) return;
+    if (from_tables == 0) fail("ITTAGE never gave a final target from I1 to I6");
+    if (late_total < 100)
+      fail($sformatf("%0d runs of correlated jumps after warm-up, 100 needed", late_total));
+    else if (missed_total * 100 > cfg.indirect_bound_percent * late_total)
+      fail($sformatf("%0d of %0d correlated jumps mispredicted after warm-up, bound %0d%%",
+                     missed_total, late_total, cfg.indirect_bound_percent));
+    if (cfg.check_ittage_tables)
+      for (int k = 1; k <= ITTAGE_TABLES; k++)
+        if (it_providers[k] == 0 || it_allocations[k] == 0)
+          fail($sformatf("I%0d never provided (%0d) or was never allocated (%0d)", k,
+                         it_providers[k], it_allocations[k]));
+  endfunction
+
   function void report();
     check_tage();
+    check_returns();
+    check_ittage();
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);

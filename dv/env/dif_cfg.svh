@@ -50,10 +50,18 @@ class dif_cfg;
   int w_system = 0;
   int w_illegal = 0;
   int w_fault = 0;
+  int w_call_return_branch = 0;
+  int w_switch = 0;
+  int w_virtual = 0;
+  int w_itt_chain = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
   int chain_iterations = 0;
+  int recursion_min = 2;
+  int recursion_max = 40;
+  bit recursion_branches = 1'b0;
+  int switch_trips = 12;
 
   // Back end
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -86,6 +94,19 @@ class dif_cfg;
   bit check_long_tables = 1'b0;
   int copy_warmup_percent = 50;
   int copy_bound_percent = 10;
+
+  // Return stack checks: every return that the stack can serve must be predicted from it, and
+  // the share of those known to the BTB that mispredict after warm-up must stay within the bound
+  bit check_return_stack = 1'b0;
+  int return_warmup_percent = 30;
+  int return_bound_percent = 0;
+  int min_ras_full = 0;
+
+  // ITTAGE checks on the jumps whose target follows branch outcomes
+  bit check_ittage = 1'b0;
+  bit check_ittage_tables = 1'b0;
+  int indirect_warmup_percent = 50;
+  int indirect_bound_percent = 10;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -137,12 +158,90 @@ class dif_cfg;
         add_regime(PRIV_S, SATP_SV48, 16'h7);
       end
       "indirect": begin
-        instructions = 8000;
+        instructions = 20000;
         w_straight = 3;
         w_indirect = 6;
         w_call = 2;
         w_cond = 1;
+        w_switch = 2;
+        w_virtual = 2;
+        check_ittage = 1'b1;
+        indirect_bound_percent = 20;
         add_regime(PRIV_S, SATP_SV39, 16'h11);
+      end
+      "indirect_history": begin
+        instructions = 60000;
+        segments = 16;
+        w_straight = 1;
+        w_cond = 1;
+        w_switch = 4;
+        w_virtual = 4;
+        w_call = 1;
+        switch_trips = 16;
+        check_ittage = 1'b1;
+        add_regime(PRIV_S, SATP_SV39, 16'h12);
+      end
+      "ittage_alloc": begin
+        segments = 1;
+        w_straight = 0;
+        w_itt_chain = 1;
+        chain_iterations = 80;
+        check_ittage = 1'b1;
+        check_ittage_tables = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "call_return_mispredict": begin
+        instructions = 30000;
+        w_straight = 1;
+        w_call_return_branch = 6;
+        w_call = 2;
+        w_recursion = 1;
+        w_cond = 1;
+        inject_mispredict_percent = 3;
+        repeat_redirect_percent = 20;
+        redirect_delay_max = 1;
+        check_return_stack = 1'b1;
+        add_regime(PRIV_S, SATP_SV39, 16'h13);
+      end
+      "ras_overflow": begin
+        instructions = 40000;
+        segments = 20;
+        w_straight = 1;
+        w_recursion = 4;
+        w_call_return_branch = 1;
+        w_call = 1;
+        recursion_min = 33;
+        recursion_max = 60;
+        recursion_branches = 1'b1;
+        inject_percent = 2;
+        inject_mispredict_percent = 2;
+        commit_delay_max = 8;
+        ready_mode = READY_BURSTS;
+        check_return_stack = 1'b1;
+        min_ras_full = 1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ras_repair": begin
+        instructions = 40000;
+        w_straight = 1;
+        w_cond = 2;
+        w_call = 3;
+        w_call_return_branch = 3;
+        w_recursion = 2;
+        w_virtual = 2;
+        w_switch = 1;
+        w_indirect = 1;
+        w_fence_i = 1;
+        w_sfence = 1;
+        recursion_branches = 1'b1;
+        inject_percent = 5;
+        inject_mispredict_percent = 4;
+        repeat_redirect_percent = 30;
+        same_cycle_commit = 1'b1;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        check_return_stack = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
       end
       "rvc_split": begin
         instructions = 6000;

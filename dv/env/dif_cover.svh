@@ -131,6 +131,25 @@ class dif_cover;
   longint unsigned table_allocations[16];
   longint unsigned tage_decays;
 
+  // P3 overrides: the P2 target of each block, and the block whose override is due
+  bit [VADDR_W-1:0]   p2_target[FTQ_ENTRIES];
+  longint unsigned    p2_win_cycle[FTQ_ENTRIES];
+  bit                 p2_won[FTQ_ENTRIES];
+  bit                 p3_due;
+  bit [FTQ_IDX_W-1:0] p3_due_idx;
+  longint unsigned    p3_override;
+  longint unsigned    p3_after_p2;
+  longint unsigned    p3_lost;
+
+  // Return stack and ITTAGE
+  longint unsigned ras_full_wait;
+  longint unsigned ras_pop_empty;
+  longint unsigned ras_l0_return;
+  longint unsigned ras_commit_push;
+  longint unsigned ras_commit_pop;
+  longint unsigned it_provider[8];
+  longint unsigned it_allocations;
+
   // Back-end redirect waiting for its first micro-op
   bit                 first_uop_pending;
   bit [VADDR_W-1:0]   first_uop_target;
@@ -165,6 +184,8 @@ class dif_cover;
     last_alloc_valid = 1'b0;
     p2_due_next = 1'b0;
     u_reset_seen = 1'b0;
+    p3_due = 1'b0;
+    foreach (p2_won[i]) p2_won[i] = 1'b0;
     train_due.delete();
     train_alloc_cycle.delete();
   endfunction
@@ -203,6 +224,7 @@ class dif_cover;
     watch_tlb();
     watch_repairs(tr);
     watch_useful_reset(tr);
+    watch_later_predictors(tr);
     watch_trace(tr);
   endfunction
 
@@ -297,6 +319,64 @@ class dif_cover;
       u_reset_seen = 1'b1;
       last_u_reset_cycle = vif.cycle;
     end
+  endfunction
+
+  // Slot that ends a taken prediction
+  static function br_kind_e taken_kind(block_pred_t prediction);
+    for (int i = 0; i < SLOTS; i++)
+      if (prediction.slots[i].valid && prediction.slots[i].taken &&
+          prediction.slots[i].offset == prediction.end_offset)
+        return prediction.slots[i].kind;
+    return BR_NONE;
+  endfunction
+
+  // P3 overrides, return stack operations and ITTAGE providers. A P3 override is due in the
+  // cycle after a final prediction whose target differs from the P2 target of its block, which
+  // is the P1 target unless a P2 override replaced it.
+  function void watch_later_predictors(trace_t tr);
+    bit p3_was_due;
+    bit [FTQ_IDX_W-1:0] due_idx;
+
+    // Settle the override due in this cycle
+    p3_was_due = p3_due;
+    due_idx = p3_due_idx;
+    p3_due = 1'b0;
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P3) begin
+      p3_override++;
+      if (p2_won[tr.redirect_idx] && p2_win_cycle[tr.redirect_idx] + 1 == vif.cycle) p3_after_p2++;
+    end else if (p3_was_due && tr.redirect_valid &&
+                 tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) begin
+      p3_lost++;
+    end
+
+    // Record the P2 target of each block
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P2) begin
+      p2_target[tr.redirect_idx] = tr.redirect_target;
+      p2_won[tr.redirect_idx] = 1'b1;
+      p2_win_cycle[tr.redirect_idx] = vif.cycle;
+    end
+    if (tr.alloc_valid) begin
+      p2_target[tr.alloc_idx] = tr.alloc_pred.target;
+      p2_won[tr.alloc_idx] = 1'b0;
+      if (taken_kind(tr.alloc_pred) == BR_RET && tr.alloc_pred.taken) begin
+        if (tr.alloc_ras.depth == 0) ras_pop_empty++;
+        if (tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.tgt_src == TGT_RAS) ras_l0_return++;
+      end
+    end
+    if (tr.final_valid && tr.final_pred.tgt_src == TGT_ITTAGE &&
+        tr.final_pred.target != p2_target[tr.final_idx]) begin
+      p3_due = 1'b1;
+      p3_due_idx = tr.final_idx;
+    end
+
+    // Count stack and ITTAGE events
+    if (vif.events.ras_full) ras_full_wait++;
+    if (tr.ras_commit && tr.ras_commit_op == RAS_PUSH) ras_commit_push++;
+    if (tr.ras_commit && tr.ras_commit_op == RAS_POP) ras_commit_pop++;
+    if (tr.final_valid && tr.final_pred.taken &&
+        taken_kind(tr.final_pred) inside {BR_IJUMP, BR_ICALL})
+      it_provider[tr.final_it_provider]++;
+    if (tr.train_it_valid && tr.train_it_alloc != 0) it_allocations++;
   endfunction
 
   // One line per cycle of fetch-side activity, for debugging a point
@@ -745,6 +825,18 @@ class dif_cover;
       $display("cover: alloc_long_tables %0d", fewest);
     end
     $display("cover: tage_decay %0d", tage_decays);
+    $display("cover: p3_override %0d", p3_override);
+    $display("cover: p3_after_p2 %0d", p3_after_p2);
+    $display("cover: p3_lost %0d", p3_lost);
+    $display("cover: ras_full_wait %0d", ras_full_wait);
+    $display("cover: ras_pop_empty %0d", ras_pop_empty);
+    $display("cover: ras_l0_return %0d", ras_l0_return);
+    $display("cover: ras_commit_push %0d", ras_commit_push);
+    $display("cover: ras_commit_pop %0d", ras_commit_pop);
+    $display("cover: ittage_base %0d", it_provider[0]);
+    for (int k = 1; k <= ITTAGE_TABLES; k++)
+      $display("cover: ittage_i%0d %0d", k, it_provider[k]);
+    $display("cover: ittage_alloc %0d", it_allocations);
 
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",

@@ -66,11 +66,14 @@ package dif_env_pkg;
     bit [63:0] source;
   } cond_rule_t;
 
-  // Target rule of one indirect jump or call
+  // Target rule of one indirect jump or call. With selectors, the target index is made of the
+  // last outcomes of the selector branches, selector 0 in bit 0.
   typedef struct {
     bit [63:0] targets[8];
     int        count;
     bit        random_order;
+    bit [63:0] selectors[3];
+    int        selector_count;
   } indirect_rule_t;
 
   // Code that a fence or a remap changes

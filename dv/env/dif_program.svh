@@ -12,6 +12,7 @@ class dif_program;
   localparam int DECAY_SOURCES = 2;
   localparam int DECAY_PAIR_GAP = 10;
   localparam int DECAY_COPY_GAP = 600;
+  localparam int ITT_FILLER_BITS = 30;
 
   typedef enum int {
     FIX_B,
@@ -56,10 +57,16 @@ class dif_program;
   int copy_tables[$];
   int chain_length;
 
+  // Indirect jumps whose target follows branch outcomes, and the ITTAGE table of each copy
+  bit correlated_sites[bit [63:0]];
+  bit [63:0] itt_copy_pcs[$];
+  int itt_copy_tables[$];
+
   // Oracle state
   bit [63:0] pc;
   bit last_outcome[bit [63:0]];
   bit [63:0] return_stack[$];
+  int ras_depth;
   int cond_count[bit [63:0]];
   int loop_iteration[bit [63:0]];
   int loop_trip[bit [63:0]];
@@ -424,13 +431,162 @@ class dif_program;
     emit_plains($urandom_range(0, 3));
     rule = random_cond_rule();
     rule.rule = DIR_RECURSE;
-    rule.depth = $urandom_range(2, 40);
+    rule.depth = $urandom_range(cfg.recursion_min, cfg.recursion_max);
+    if (cfg.recursion_branches) emit_random_skip();
     emit_cond_forward(done, rule, 1'b0);
     emit_ref(entry, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
     place(done);
     emit_plains($urandom_range(0, 2));
+    if (cfg.recursion_branches) emit_random_skip();
     emit_return(1'b0);
     place(over);
+  endfunction
+
+  // Short forward branch with a random outcome over one compressed instruction
+  function void emit_random_skip();
+    cond_rule_t rule;
+    int skip;
+    skip = new_label();
+    rule = random_cond_rule();
+    if ($urandom_range(0, 3) != 0) begin
+      rule.rule = DIR_BIAS;
+      rule.bias = 50;
+    end
+    emit_cond_forward(skip, rule, 1'b1);
+    emit16(dif_isa::random_plain16());
+    place(skip);
+  endfunction
+
+  // A call and a return in one 32-byte window, in either address order, with a random branch
+  // before each of them in the window and one after the window
+  function void seg_call_return_branch();
+    int leaf;
+    int over;
+    int call_site;
+    fill_to((cursor + 31) & ~64'd31);
+    leaf = new_label();
+    if ($urandom_range(0, 1)) begin
+      over = new_label();
+      emit_random_skip();
+      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+      emit_jump(over, 1'b1);
+      place(leaf);
+      emit_random_skip();
+      emit_return(1'b0);
+      place(over);
+    end else begin
+      call_site = new_label();
+      emit_jump(call_site, 1'b1);
+      place(leaf);
+      emit_random_skip();
+      emit_return(1'b0);
+      place(call_site);
+      emit_random_skip();
+      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    end
+    emit_random_skip();
+    emit_plains($urandom_range(0, 3));
+  endfunction
+
+  // Indirect jump or call whose target index is made of the last outcomes of the given branches
+  function void emit_correlated(bit [63:0] selectors[$], int cases[$], bit call);
+    bit [63:0] site;
+    bit [63:0] no_targets[$];
+    indirect_rule_t rule;
+    site = cursor;
+    emit_indirect(no_targets, call, 1'b0);
+    rule = indirect_rules[site];
+    rule.selector_count = selectors.size();
+    foreach (selectors[i]) rule.selectors[i] = selectors[i];
+    indirect_rules[site] = rule;
+    indirect_labels[site] = cases;
+    correlated_sites[site] = 1'b1;
+  endfunction
+
+  // Loop around a switch or virtual call whose case follows one or two branches before it.
+  // A filler longer than the history of I1 opens each pass, so that I1 sees the selector
+  // outcomes in front of the same fixed bits every time.
+  function void seg_switch(bit call);
+    bit [63:0] selectors[$];
+    bit [63:0] top;
+    bit [63:0] offset;
+    int cases[$];
+    int count;
+    int merge;
+    int site;
+    count = $urandom_range(1, 2);
+    top = cursor;
+    emit_filler(ITT_FILLER_BITS);
+    for (int i = 0; i < count; i++) begin
+      cond_rule_t rule;
+      int skip;
+      skip = new_label();
+      rule = fixed_rule(DIR_BIAS, 1);
+      rule.bias = 50;
+      selectors.push_back(cursor);
+      emit_cond_forward(skip, rule, 1'b1);
+      emit16(dif_isa::random_plain16());
+      place(skip);
+    end
+
+    // Start the jump's block at one address whatever the selectors did
+    site = new_label();
+    emit_jump(site, 1'b1);
+    fill_to((cursor + 31) & ~64'd31);
+    place(site);
+    emit_plains($urandom_range(0, 2));
+    count = $urandom_range(2, 1 << count);
+    for (int i = 0; i < count; i++) cases.push_back(new_label());
+    merge = new_label();
+    emit_correlated(selectors, cases, call);
+    if (call) emit_jump(merge, 1'b0);
+    foreach (cases[i]) begin
+      place(cases[i]);
+      emit_plains($urandom_range(1, 4));
+      if (call) emit_return(1'b0);
+      else emit_jump(merge, $urandom_range(0, 1));
+    end
+    place(merge);
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.switch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // A random branch and indirect jumps whose target follows its outcome. Each jump lies further
+  // from the branch in history bits than the table below its own covers, so that only I1 to I6
+  // in turn can learn them.
+  function void seg_itt_chain();
+    int gaps[6];
+    int added;
+    cond_rule_t rule;
+    bit [63:0] source[$];
+    gaps = '{10, 40, 80, 170, 350, 700};
+    fill_to((cursor + 31) & ~64'd31);
+    source.push_back(cursor);
+    rule = fixed_rule(DIR_BIAS, 1);
+    rule.bias = 50;
+    emit_window_branch(rule);
+    added = 0;
+    foreach (gaps[i]) begin
+      int cases[$];
+      int merge;
+      emit_filler(gaps[i] - added);
+      added = gaps[i];
+      cases.push_back(new_label());
+      cases.push_back(new_label());
+      merge = new_label();
+      itt_copy_pcs.push_back(cursor);
+      itt_copy_tables.push_back(i + 1);
+      emit_correlated(source, cases, 1'b0);
+      foreach (cases[c]) begin
+        place(cases[c]);
+        emit_plains($urandom_range(1, 3));
+        emit_jump(merge, 1'b0);
+      end
+      place(merge);
+      chain_length += 6;
+    end
+    emit_filler(60);
   endfunction
 
   function void seg_indirect();
@@ -760,13 +916,14 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[17];
+    int weights[21];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
                 cfg.w_recursion, cfg.w_indirect, cfg.w_split, cfg.w_fence_i, cfg.w_sfence,
                 cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
-                cfg.w_chain, cfg.w_decay};
+                cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
+                cfg.w_virtual, cfg.w_itt_chain};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -818,7 +975,11 @@ class dif_program;
         13: seg_fault();
         14: seg_cond_pair();
         15: seg_chain();
-        default: seg_decay();
+        16: seg_decay();
+        17: seg_call_return_branch();
+        18: seg_switch(1'b0);
+        19: seg_switch(1'b1);
+        default: seg_itt_chain();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
@@ -867,6 +1028,7 @@ class dif_program;
   function void reset();
     pc = start_pc;
     return_stack.delete();
+    ras_depth = 0;
     cond_count.delete();
     loop_iteration.delete();
     loop_trip.delete();
@@ -950,6 +1112,14 @@ class dif_program;
     if (!indirect_rules.exists(at)) return at + 4;
     rule = indirect_rules[at];
     if (rule.count == 0) return at + 4;
+    if (rule.selector_count > 0) begin
+      int index;
+      index = 0;
+      for (int i = 0; i < rule.selector_count; i++)
+        if (last_outcome.exists(rule.selectors[i]) && last_outcome[rule.selectors[i]])
+          index += 1 << i;
+      return rule.targets[index % rule.count];
+    end
     count = indirect_count.exists(at) ? indirect_count[at] : 0;
     if (rule.random_order) return rule.targets[mix(at, count) % rule.count];
     return rule.targets[count % rule.count];
@@ -1074,13 +1244,20 @@ class dif_program;
           cond_count[entry.pc] = (cond_count.exists(entry.pc) ? cond_count[entry.pc] : 0) + 1;
           last_outcome[entry.pc] = entry.taken;
         end
-        K_CALL: return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
+        K_CALL: begin
+          return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
+          if (ras_depth < RAS_DEPTH) ras_depth++;
+        end
         K_ICALL: begin
           return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
+          if (ras_depth < RAS_DEPTH) ras_depth++;
           indirect_count[entry.pc] = (indirect_count.exists(entry.pc) ?
                                       indirect_count[entry.pc] : 0) + 1;
         end
-        K_RET: if (return_stack.size() > 0) void'(return_stack.pop_back());
+        K_RET: begin
+          if (return_stack.size() > 0) void'(return_stack.pop_back());
+          if (ras_depth > 0) ras_depth--;
+        end
         K_IJUMP: begin
           indirect_count[entry.pc] = (indirect_count.exists(entry.pc) ?
                                       indirect_count[entry.pc] : 0) + 1;
