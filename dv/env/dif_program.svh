@@ -458,32 +458,58 @@ class dif_program;
   endfunction
 
   // A call and a return in one 32-byte window, in either address order, with a random branch
-  // before each of them in the window and one after the window
+  // before each of them in the window and one after the window. In the last two forms the return
+  // or an indirect call is the third branch of its window, behind two random branches.
   function void seg_call_return_branch();
     int leaf;
     int over;
     int call_site;
     fill_to((cursor + 31) & ~64'd31);
     leaf = new_label();
-    if ($urandom_range(0, 1)) begin
-      over = new_label();
-      emit_random_skip();
-      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
-      emit_jump(over, 1'b1);
-      place(leaf);
-      emit_random_skip();
-      emit_return(1'b0);
-      place(over);
-    end else begin
-      call_site = new_label();
-      emit_jump(call_site, 1'b1);
-      place(leaf);
-      emit_random_skip();
-      emit_return(1'b0);
-      place(call_site);
-      emit_random_skip();
-      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
-    end
+    over = new_label();
+    case ($urandom_range(0, 3))
+      0: begin
+        emit_random_skip();
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_return(1'b0);
+      end
+      1: begin
+        call_site = new_label();
+        emit_jump(call_site, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_return(1'b0);
+        place(call_site);
+        emit_random_skip();
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+      end
+      2: begin
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_random_skip();
+        emit_return(1'b0);
+      end
+      default: begin
+        bit [63:0] site;
+        int cases[$];
+        bit [63:0] no_targets[$];
+        emit_random_skip();
+        emit_random_skip();
+        site = cursor;
+        cases.push_back(leaf);
+        emit_indirect(no_targets, 1'b1, 1'b0);
+        indirect_labels[site] = cases;
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_return(1'b0);
+      end
+    endcase
+    place(over);
     emit_random_skip();
     emit_plains($urandom_range(0, 3));
   endfunction
