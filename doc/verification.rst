@@ -300,7 +300,9 @@ Tests
    * - ``call_return_mispredict``
      - A call and a return in one 32-byte window, in either address order,
        with a random branch before each of them in the window and one after
-       it. Calls to nested functions and shallow recursion. 3% of the
+       it. In other windows the return, or an indirect call, is the third
+       branch behind two random branches. Calls to nested functions and
+       shallow recursion. 3% of the
        correct micro-ops get a forced mispredict, and 20% of the redirects
        are sent twice.
      - The return check below, over all returns after the first 30% of the
