@@ -322,8 +322,8 @@ Tests
        back to back and in one cycle with a P2 or P3 request.
    * - ``indirect_history``
      - Switch loops and virtual calls, 16 passes each, whose target follows
-       one or two random branches before them, behind a filler of 30
-       history bits.
+       one or two random branches before them, each in a window of its own,
+       behind a filler of 30 history bits.
      - ITTAGE gives final targets from its tagged tables, and at most 10%
        of the correlated jumps mispredict after their first half.
    * - ``ittage_alloc``
@@ -411,16 +411,22 @@ A switch loop or virtual call takes its target from the last outcomes of
 one or two random branches in front of it, so it has at most four contexts.
 Each pass starts with a filler of 30 history bits, which is longer than the
 history of I1, so I1 sees each context with the same older bits every
-time. The jump's block always starts at the same 32-byte aligned address,
-so the BTB holds one target for it whatever the branches did. A context costs the first mispredict that allocates its entry, one
+time. Each of the branches has a 32-byte window of its own, as in
+``tage_alloc``. A second branch in its block would add a history bit only
+while the BTB entry holds it, and the entry drops that branch whenever the
+first one is taken, because training keeps the branches up to the last
+committed instruction. The jump's block starts where both paths of the
+last branch meet, so the BTB holds one target for it whatever the branches
+did. A context costs the first mispredict that allocates its entry, one
 more while the new entry's ``ctr`` is 0 and it yields, and a few more when
 the allocation lands in I2 or I3 first. With 16 passes per visit, the first
 half of a jump's runs gives each context well over that, and the later runs
 should then mispredict only through aliasing, so ``indirect_history``
 allows 10%. ``indirect`` also runs jumps with random targets, whose
 allocations take entries with ``u`` 0 from the correlated ones, so it
-allows 20%. Before ITTAGE was built, 49% to 60% of these jumps
-mispredicted after warm-up in seeds 1 and 17 of both tests. The bound of ``ittage_alloc`` follows
+allows 20%. A BTB that repeats the last target mispredicts these jumps at
+least half the time, because every branch in front of them is taken with a
+probability of one half. The bound of ``ittage_alloc`` follows
 ``tage_alloc``, with two contexts per jump.
 
 These tests are planned for units that are not built yet.

@@ -1060,6 +1060,8 @@ class dif_backend;
       count_late(indirect_missed[site], late, missed_late);
       late_total += late;
       missed_total += missed_late;
+      $display("ittage: jump at %h with %0d targets, %0d of %0d runs after warm-up mispredicted",
+               site, oracle.indirect_rules[site].count, missed_late, late);
     end
     $display("ittage: %0d correlated jumps, %0d of %0d runs after warm-up (%0d%%) mispredicted (bound %0d%%)",
              indirect_missed.num(), missed_total, late_total, cfg.indirect_warmup_percent,
@@ -1072,8 +1074,6 @@ class dif_backend;
       late = 0;
       missed_late = 0;
       if (indirect_missed.exists(site)) count_late(indirect_missed[site], late, missed_late);
-      $display("ittage: jump at %h for I%0d, %0d of %0d runs after warm-up mispredicted", site,
-               oracle.itt_copy_tables[i], missed_late, late);
       if (!cfg.check_ittage_tables) continue;
       if (late < 20)
         fail($sformatf("jump at %h ran %0d times after warm-up, 20 needed", site, late));

@@ -531,7 +531,9 @@ class dif_program;
 
   // Loop around a switch or virtual call whose case follows one or two branches before it.
   // A filler longer than the history of I1 opens each pass, so that I1 sees the selector
-  // outcomes in front of the same fixed bits every time.
+  // outcomes in front of the same fixed bits every time. Each selector has a window of its own,
+  // because a second branch in its block would add a history bit only while the BTB entry holds
+  // it, and the entry drops it whenever the selector is taken.
   function void seg_switch(bit call);
     bit [63:0] selectors[$];
     bit [63:0] top;
@@ -539,27 +541,19 @@ class dif_program;
     int cases[$];
     int count;
     int merge;
-    int site;
     count = $urandom_range(1, 2);
     top = cursor;
     emit_filler(ITT_FILLER_BITS);
+    fill_to((cursor + 31) & ~64'd31);
     for (int i = 0; i < count; i++) begin
       cond_rule_t rule;
-      int skip;
-      skip = new_label();
       rule = fixed_rule(DIR_BIAS, 1);
       rule.bias = 50;
       selectors.push_back(cursor);
-      emit_cond_forward(skip, rule, 1'b1);
-      emit16(dif_isa::random_plain16());
-      place(skip);
+      emit_window_branch(rule);
     end
 
-    // Start the jump's block at one address whatever the selectors did
-    site = new_label();
-    emit_jump(site, 1'b1);
-    fill_to((cursor + 31) & ~64'd31);
-    place(site);
+    // Start the jump's block at the window end, where both paths of the last selector meet
     emit_plains($urandom_range(0, 2));
     count = $urandom_range(2, 1 << count);
     for (int i = 0; i < count; i++) cases.push_back(new_label());
