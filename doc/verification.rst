@@ -302,9 +302,8 @@ Tests
        with a random branch before each of them in the window and one after
        it. In other windows the return, or an indirect call, is the third
        branch behind two random branches. Calls to nested functions and
-       shallow recursion. 3% of the
-       correct micro-ops get a forced mispredict, and 20% of the redirects
-       are sent twice.
+       shallow recursion. 3% of the correct micro-ops get a forced
+       mispredict, and 20% of the redirects are sent twice.
      - The return check below, over all returns after the first 30% of the
        run and over the first return after each winner.
    * - ``ras_overflow``
