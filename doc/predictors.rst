@@ -802,9 +802,12 @@ takes the stored reference below the top (invalid when the top is in
 the deepest entries, which read as empty.
 
 A reference is in flight when ``(q - cseq) mod 128`` is less than ``(nseq
-- cseq) mod 128``. The speculative state's top reference is made invalid in
-the cycle that the push it names commits, and a reference that a pop or a
-repair loads is stored as invalid when it is not in flight. Sequence
+- cseq) mod 128``. The speculative state's top reference is made invalid at
+the end of the cycle in which the push it names commits, unless a P1
+push of that cycle replaces it, and a reference that a pop or a repair
+loads is stored as invalid when it is not in flight. A checkpoint taken in
+the commit cycle still holds the valid reference, which its repair then
+drops. Sequence
 numbers therefore never alias.
 
 The stack operation of a block is that of its taken slot: a call
@@ -816,7 +819,8 @@ the operation of its prediction from the L0 guess, with the return's
 target from the stack, and every repair applies the corrected one. Every
 block waits in P1 while all 16 buffer entries are in flight, so that an
 override or repair that turns a block into a call always finds a free
-entry. Each such cycle pulses the ``ras_full`` event.
+entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
+FTQ space would pulse ``ftq_full``.
 
 After reset every position, depth and sequence number is 0 and the top
 reference is invalid. The contents of ``CS`` and ``IB`` are not reset,
@@ -843,9 +847,8 @@ effect at the end of cycle ``c + 2``, so P1 sees it from ``c + 3`` on,
 like the table writes. A push writes
 ``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
 and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
-decrements ``cpos`` and ``cd``. A push that commits in the same cycle as
-the speculative top reference that names it becomes invalid, and a P1 push
-in that cycle takes the new reference. Commit keeps the committed state
+decrements ``cpos`` and ``cd``. ``full_o`` and the in-flight test use
+``cseq`` as it was before the cycle's commit step. Commit keeps the committed state
 equal to the speculative state at the committed block, because both apply
 the same operations from reset. The 16 spare slots keep every slot that a
 live checkpoint can reach from being overwritten.
@@ -955,13 +958,12 @@ outcome is:
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
        set, and the path bits are then those of ``S + 2 * o``. When
        ``taken`` is set, the stack operation is that of the slot ending at
-       ``o``, or without such a slot, that of a call or return ending at
-       ``o`` among the block's first two predecoded branches. Predecode
-       leaves returns and indirect calls that the BTB missed to the back
-       end, so this case is common after a cold miss. The FTQ keeps the
-       kinds and end offsets of the first two predecoded branches of every
-       entry in flops for this rule. Otherwise there is no stack
-       operation.
+       ``o``, or without such a slot, that of a call or return that
+       predecode found ending at ``o`` (``pd_info.call_end`` and
+       ``ret_end``). Predecode leaves returns and indirect calls that the
+       BTB missed to the back end, so this case follows every cold miss,
+       at any offset of the block. The FTQ keeps both masks of every entry
+       in flops for this rule. Otherwise there is no stack operation.
    * - FENCE.I or SFENCE.VMA at ``o``
      - The conditional slots before ``o`` as not taken, and not taken at
        the end. No stack operation.
