@@ -213,6 +213,10 @@ module dif_bpu
   hist_update_t                    p2_update;
   ras_update_t                     p2_ras_update;
   logic                            p2_differs;
+  logic         [     L1_WAYS-1:0] way_first;
+  logic         [     L1_WAYS-1:0] way_differs;
+  logic                            l0_differs;
+
   logic                            p2_override;
   logic         [     L1_WAYS-1:0] way_hit;
   logic                            l1_hit;
@@ -384,11 +388,32 @@ module dif_bpu
 
   assign p2_update = hist_update_of(p2_pred);
   assign p2_ras_update = ras_update_of(p2_pred);
-  assign p2_differs = (p2_pred.end_offset != p2_p1_end_q) ||
-                      (p2_pred.taken != p2_p1_taken_q) ||
-                      (p2_pred.target != p2_p1_target_q) ||
-                      (p2_update != p2_p1_update_q) ||
-                      (p2_ras_update.op != p2_p1_ras_op_q);
+
+  // A P2 prediction differs from the P1 prediction of its block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic differs_from_p1(block_pred_t pred);
+    hist_update_t history;
+    ras_update_t  stack;
+    logic         differs;
+    history = hist_update_of(pred);
+    stack   = ras_update_of(pred);
+    differs = (pred.end_offset != p2_p1_end_q) || (pred.taken != p2_p1_taken_q);
+    differs = differs || (pred.target != p2_p1_target_q) || (history != p2_p1_update_q);
+    return differs || (stack.op != p2_p1_ras_op_q);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Compare every way's prediction with P1 before the way is known, so that
+  // only a one-hot select follows the tag compare on the way to the override.
+  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_differs
+    logic [L1_WAYS-1:0] below;
+    assign below            = (L1_WAYS'(1) << way) - 1'b1;
+    assign way_first[way]   = way_hit[way] && ((way_hit & below) == '0);
+    assign way_differs[way] = differs_from_p1(way_pred[way]);
+  end
+
+  assign l0_differs = differs_from_p1(l0_pred);
+  assign p2_differs = |(way_first & way_differs) || (!l1_hit && l0_differs);
 
   // Register the override for the next cycle. Any winner in this cycle frees
   // the P2 block, or is an override of the block before it, so the P2 block
