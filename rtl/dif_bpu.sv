@@ -391,15 +391,17 @@ module dif_bpu
 
   // A P2 prediction differs from the P1 prediction of its block
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic differs_from_p1(block_pred_t pred);
+  function automatic logic differs_from_p1(block_pred_t pred, logic [OFFSET_W-1:0] p1_end,
+                                           logic p1_taken, logic [VADDR_W-1:0] p1_target,
+                                           hist_update_t p1_update, ras_op_e p1_op);
     hist_update_t history;
     ras_update_t  stack;
     logic         differs;
     history = hist_update_of(pred);
     stack   = ras_update_of(pred);
-    differs = (pred.end_offset != p2_p1_end_q) || (pred.taken != p2_p1_taken_q);
-    differs = differs || (pred.target != p2_p1_target_q) || (history != p2_p1_update_q);
-    return differs || (stack.op != p2_p1_ras_op_q);
+    differs = (pred.end_offset != p1_end) || (pred.taken != p1_taken);
+    differs = differs || (pred.target != p1_target) || (history != p1_update);
+    return differs || (stack.op != p1_op);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -407,12 +409,16 @@ module dif_bpu
   // only a one-hot select follows the tag compare on the way to the override.
   for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_differs
     logic [L1_WAYS-1:0] below;
-    assign below            = (L1_WAYS'(1) << way) - 1'b1;
-    assign way_first[way]   = way_hit[way] && ((way_hit & below) == '0);
-    assign way_differs[way] = differs_from_p1(way_pred[way]);
+    assign below = (L1_WAYS'(1) << way) - 1'b1;
+    assign way_first[way] = way_hit[way] && ((way_hit & below) == '0);
+    assign way_differs[way] = differs_from_p1(
+        way_pred[way], p2_p1_end_q, p2_p1_taken_q, p2_p1_target_q, p2_p1_update_q, p2_p1_ras_op_q
+    );
   end
 
-  assign l0_differs = differs_from_p1(l0_pred);
+  assign l0_differs = differs_from_p1(
+      l0_pred, p2_p1_end_q, p2_p1_taken_q, p2_p1_target_q, p2_p1_update_q, p2_p1_ras_op_q
+  );
   assign p2_differs = |(way_first & way_differs) || (!l1_hit && l0_differs);
 
   // Register the override for the next cycle. Any winner in this cycle frees
