@@ -127,6 +127,7 @@ module dif_ittage_train
   itt_target_t [ITTAGE_TABLES:0] target_read;
   logic [ITTAGE_TABLES:0][ITTAGE_CTR_W-1:0] ctr_read;
   logic [ITTAGE_TABLES:1] u_read;
+  logic base_valid_read;
 
   always_comb begin
     for (int unsigned table_index = 0; table_index <= ITTAGE_TABLES; table_index++) begin
@@ -152,6 +153,16 @@ module dif_ittage_train
       end
       if (table_index != 0) begin
         u_read[table_index] = u_value;
+      end
+    end
+  end
+
+  // Every base write leaves the entry valid
+  always_comb begin
+    base_valid_read = train_i.meta.provider_entry.valid;
+    for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
+      if (forward_valid[0][depth] && (forward[0][depth].row == train_i.meta.row[0])) begin
+        base_valid_read = 1'b1;
       end
     end
   end
@@ -191,7 +202,8 @@ module dif_ittage_train
     end
   end
 
-  assign provider_right = provider_target == committed;
+  // An invalid base entry is never right, so its first update writes the target and the valid bit
+  assign provider_right = (provider_target == committed) && (has_provider || base_valid_read);
 
   always_comb begin
     provider_ctr_we    = 1'b1;
@@ -267,7 +279,7 @@ module dif_ittage_train
   always_comb begin
     for (int unsigned table_index = 0; table_index <= ITTAGE_TABLES; table_index++) begin
       wr_d[table_index]     = '0;
-      wr_d[table_index].row = train_i.meta.row[table_index];
+      wr_d[table_index].row = train ? train_i.meta.row[table_index] : '0;
       if (train && (provider_table == ITTAGE_SRC_W'(table_index))) begin
         wr_d[table_index].ctr_we      = provider_ctr_we;
         wr_d[table_index].target_we   = provider_target_we;

@@ -192,6 +192,14 @@ module itttrain_tb;
     return read;
   endfunction
 
+  // Any buffered base write of the row leaves the entry valid
+  function automatic bit base_written(logic [ITTAGE_ROW_W-1:0] row);
+    for (int index = 0; index < buffers[0].size(); index++) begin
+      if (buffers[0][index].row == row) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic logic newest_u(int table_index, logic [ITTAGE_ROW_W-1:0] row, logic read);
     for (int index = 0; index < buffers[table_index].size(); index++) begin
       if (buffers[table_index][index].row == row && buffers[table_index][index].u_we) begin
@@ -221,10 +229,10 @@ module itttrain_tb;
     expected_alloc = '0;
     expected_valid = block.valid;
     attempted = 0;
+    if (!block.valid) return;
     for (int table_index = 0; table_index < TABLES; table_index++) begin
       expected_wr[table_index].row = block.meta.row[table_index];
     end
-    if (!block.valid) return;
     commits++;
 
     // Look up the region, writing a new one at the pointer
@@ -246,7 +254,8 @@ module itttrain_tb;
     provider_target =
         newest_target(provider, block.meta.row[provider], block.meta.provider_entry.target);
     provider_ctr = newest_ctr(provider, block.meta.row[provider], block.meta.provider_entry.ctr);
-    right = provider_target == target;
+    right = provider_target == target &&
+        (provider != 0 || block.meta.provider_entry.valid || base_written(block.meta.row[0]));
     expected_wr[provider].valid = 1'b1;
     expected_wr[provider].data.valid = provider == 0;
     if (right) begin
