@@ -16,9 +16,8 @@ operation and a metadata record for training. The checkpoint, the metadata
 and the predecode information are arrays in ``dif_ram_1r1w``. The
 prediction stays in flops, because fetch requests, prefetch requests,
 cuts and the final read index it in the same cycle. The stack operation
-and the kinds and end offsets of the first two predecoded branches are
-also kept in flops, because a back-end redirect reads them in the cycle
-it arrives. Flags, pointers and the other per-entry control are flops.
+and the call and return masks of the predecode information are also kept
+in flops, because a back-end redirect reads them in the cycle it arrives. Flags, pointers and the other per-entry control are flops.
 
 All inputs are sampled at the rising edge of ``clk_i``, and every output
 named combinational below depends on inputs of the same cycle. The module
@@ -128,8 +127,8 @@ Ports
      - in
      - logic, index, ``pd_info_t``
      - Stores predecode information in a held entry and marks it present.
-       The kinds and end offsets of its first two branches (``first``) are
-       also kept for ``redirect_ras_op_o``.
+       Its ``call_end`` and ``ret_end`` masks are also kept for
+       ``redirect_ras_op_o``.
    * - ``redirect_idx_i``
      - in
      - ``[FTQ_IDX_W-1:0]``
@@ -147,10 +146,10 @@ Ports
      - Combinational. The stack operation of the branch that ends at
        ``redirect_i.offset`` in the entry that ``redirect_idx_i`` names:
        that of the first slot of ``redirect_pred_o`` ending there, else,
-       with predecode information present, that of the first of its first
-       two branches ending there. A call (``BR_CALL``, ``BR_ICALL``) gives
-       ``RAS_PUSH``, a return ``RAS_POP`` and every other case
-       ``RAS_NONE``. The cause and ``taken`` bit are applied by the
+       with predecode information present, a call when ``call_end`` has
+       the offset and a return when ``ret_end`` has it. A call
+       (``BR_CALL``, ``BR_ICALL``) gives ``RAS_PUSH``, a return
+       ``RAS_POP`` and every other case ``RAS_NONE``. The cause and ``taken`` bit are applied by the
        prediction side.
    * - ``redirect_ready_o``
      - out

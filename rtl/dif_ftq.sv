@@ -109,16 +109,16 @@ module dif_ftq
   endfunction
 
   // Entry storage
-  block_pred_t [FTQ_ENTRIES-1:0]                               pred_q;
-  ras_op_e     [FTQ_ENTRIES-1:0]                               ras_op_q;
-  br_kind_e    [FTQ_ENTRIES-1:0][     SLOTS-1:0]               pd_kind_q;
-  logic        [FTQ_ENTRIES-1:0][     SLOTS-1:0][OFFSET_W-1:0] pd_offset_q;
-  logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0]               start_hi_q;
-  logic        [FTQ_ENTRIES-1:0]                               restart_q;
-  logic        [FTQ_ENTRIES-1:0]                               final_q;
-  logic        [FTQ_ENTRIES-1:0]                               pd_valid_q;
-  logic        [FTQ_ENTRIES-1:0]                               held_q;
-  logic        [FTQ_ENTRIES-1:0]                               flushed;
+  block_pred_t [FTQ_ENTRIES-1:0]                 pred_q;
+  ras_op_e     [FTQ_ENTRIES-1:0]                 ras_op_q;
+  logic        [FTQ_ENTRIES-1:0][   PARCELS-1:0] call_end_q;
+  logic        [FTQ_ENTRIES-1:0][   PARCELS-1:0] ret_end_q;
+  logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0] start_hi_q;
+  logic        [FTQ_ENTRIES-1:0]                 restart_q;
+  logic        [FTQ_ENTRIES-1:0]                 final_q;
+  logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
+  logic        [FTQ_ENTRIES-1:0]                 held_q;
+  logic        [FTQ_ENTRIES-1:0]                 flushed;
 
   // Pointers and counts, the counts taken from the head
   logic [FTQ_IDX_W-1:0] head_q, head_d;
@@ -204,7 +204,7 @@ module dif_ftq
   assign prefetch_start = in_ring(prefetch_ptr_q) ? pred_q[prefetch_ptr_q].start : '0;
 
   // Find the stack operation of a branch ending at the redirect's offset, from
-  // the entry's slots, else from the first two branches that predecode found.
+  // the entry's slots, else from the calls and returns that predecode found.
   // The back end meets returns and indirect calls that the BTB missed here.
   always_comb begin
     br_kind_e kind;
@@ -219,12 +219,11 @@ module dif_ftq
           found = 1'b1;
         end
       end
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (!found && pd_valid_q[redirect_idx_i] &&
-            (pd_kind_q[redirect_idx_i][slot] != BR_NONE) &&
-            (pd_offset_q[redirect_idx_i][slot] == redirect_i.offset)) begin
-          kind  = pd_kind_q[redirect_idx_i][slot];
-          found = 1'b1;
+      if (!found && pd_valid_q[redirect_idx_i]) begin
+        if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
+          kind = BR_CALL;
+        end else if (ret_end_q[redirect_idx_i][redirect_i.offset]) begin
+          kind = BR_RET;
         end
       end
     end
@@ -492,14 +491,11 @@ module dif_ftq
       end
     end
 
-    // Keep the kinds and ends of the first two predecoded branches
+    // Keep the call and return masks of the predecode information
     always_ff @(posedge clk_i) begin
       if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
-        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-          pd_kind_q[entry][slot]   <= pd_info_i.first[slot].valid ? pd_info_i.first[slot].kind :
-                                                                    BR_NONE;
-          pd_offset_q[entry][slot] <= pd_info_i.first[slot].offset;
-        end
+        call_end_q[entry] <= pd_info_i.call_end;
+        ret_end_q[entry]  <= pd_info_i.ret_end;
       end
     end
 

@@ -870,8 +870,8 @@ package ftq_tb_pkg;
       check_ckpt();
     endfunction
 
-    // Operation of the branch ending at an offset, from the slots, else from the first two
-    // branches that predecode found
+    // Operation of the branch ending at an offset, from the slots, else from the call and
+    // return masks of predecode
     function automatic ras_op_e expected_ras_op(entry_t e, logic [OFFSET_W-1:0] offset);
       br_kind_e kind;
       bit found;
@@ -884,14 +884,9 @@ package ftq_tb_pkg;
         end
       end
       if (!found && e.pd_valid) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (!found && e.pd_info.first[slot].valid && e.pd_info.first[slot].kind != BR_NONE &&
-              e.pd_info.first[slot].offset == offset) begin
-            kind = e.pd_info.first[slot].kind;
-            found = 1;
-            cover_ras_op_pd++;
-          end
-        end
+        if (e.pd_info.call_end[offset]) kind = BR_CALL;
+        else if (e.pd_info.ret_end[offset]) kind = BR_RET;
+        if (kind != BR_NONE) cover_ras_op_pd++;
       end else if (found) begin
         cover_ras_op_slot++;
       end
