@@ -752,7 +752,8 @@ committed block whose new BTB entry's taken slot is ``BR_IJUMP`` or
 * The provider, or the base entry without one, is updated: when its target
   equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
   ``ctr`` is above 0 it is decremented, else its target is replaced by
-  ``T``. A base entry is also made valid.
+  ``T``. A base entry is also made valid. An invalid base entry never
+  equals ``T``, so its first update writes ``T``.
 * When a provider's target differed from altpred's, or there was no
   altpred, the provider's ``u`` is set when the provider was right and
   cleared when it was wrong.
