@@ -111,6 +111,9 @@ class dif_pred_model;
   longint unsigned overrides_p3;
   longint unsigned overrides_p3_dropped;
   longint unsigned overrides_p2_lost;
+  longint unsigned overrides_p3_after_p2;
+  longint unsigned last_p2_cycle;
+  int              last_p2_idx;
   longint unsigned ras_full_cycles;
   longint unsigned ras_pushes;
   longint unsigned ras_pops;
@@ -155,6 +158,9 @@ class dif_pred_model;
     overrides_p3 = 0;
     overrides_p3_dropped = 0;
     overrides_p2_lost = 0;
+    overrides_p3_after_p2 = 0;
+    last_p2_cycle = 0;
+    last_p2_idx = -1;
     ras_full_cycles = 0;
     ras_pushes = 0;
     ras_pops = 0;
@@ -1082,17 +1088,29 @@ class dif_pred_model;
       target = p.target;
     end
 
-    // Remaining conditional slots up to the new end, as predicted
+    // Keep the other slot up to the new end when it is conditional or the predicted taken slot
     for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
     fixed.dir_src = '0;
     n = 0;
     for (int i = 0; i < SLOTS; i++) begin
       if (i == slot || !p.slots[i].valid || int'(p.slots[i].offset) > new_end) continue;
-      if (p.slots[i].kind != BR_COND) continue;
+      if (p.slots[i].kind != BR_COND && !(p.taken && int'(p.slots[i].offset) == final_end))
+        continue;
       fixed.slots[n] = p.slots[i];
       fixed.slots[n].taken = ends_taken && int'(p.slots[i].offset) == new_end &&
                              p.slots[i].taken;
+      fixed.dir_src[n] = p.dir_src[i];
       n++;
+    end
+
+    // A direct jump or call that the block now runs to takes the free slot
+    if (ends_taken && !(n > 0 && fixed.slots[n-1].taken)) begin
+      fixed.slots[n].valid = 1;
+      fixed.slots[n].kind = b.br_kind[new_end];
+      fixed.slots[n].offset = OFFSET_W'(new_end);
+      fixed.slots[n].rvc = b.br_rvc[new_end];
+      fixed.slots[n].taken = 1;
+      fixed.dir_src[n] = DIR_NONE;
     end
     fixed.end_offset = OFFSET_W'(new_end);
     fixed.taken = ends_taken;
@@ -1296,6 +1314,7 @@ class dif_pred_model;
       b = blocks[p3_override_idx];
       if (is_p3) begin
         overrides_p3++;
+        if (last_p2_cycle + 1 == cycle && last_p2_idx == p3_override_idx) overrides_p3_after_p2++;
         if (int'(tr.redirect_idx) != p3_override_idx)
           fail(cycle, $sformatf("P3 override names idx %0d, expected idx %0d start %h",
                                 tr.redirect_idx, p3_override_idx, b.start));
@@ -1325,6 +1344,8 @@ class dif_pred_model;
     b = blocks[override_idx];
     if (is_p2) begin
       overrides_p2++;
+      last_p2_cycle = cycle;
+      last_p2_idx = int'(tr.redirect_idx);
       if (p3_requested)
         fail(cycle, $sformatf("P2 override of idx %0d won over the P3 override of idx %0d",
                               tr.redirect_idx, p3_override_idx));
@@ -1545,25 +1566,15 @@ class dif_pred_model;
     return update;
   endfunction
 
-  // A mispredict taken at a slot of the FTQ entry's prediction applies that slot's operation.
-  // Predecode does not correct a missed indirect call or return, so without a slot the kind of
-  // the instruction at the offset is taken, when it is one of the block's first two branches,
-  // as training will commit it.
+  // A mispredict taken at a slot of the FTQ entry's prediction applies that slot's operation, and
+  // without one that of a call or return that predecode found at the offset
   static function automatic ras_op_e backend_ras_op(block_record_t b, redirect_t r);
     block_pred_t p;
-    int seen;
     p = b.ftq_pred;
     if (r.cause != CAUSE_MISPREDICT || !r.taken) return RAS_NONE;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (!p.slots[i].valid || p.slots[i].offset != r.offset) continue;
-      return kind_op(p.slots[i].kind);
-    end
-    seen = 0;
-    for (int n = 0; n < PARCELS && seen < SLOTS; n++) begin
-      if (!b.inst_end[n] || b.br_kind[n] == BR_NONE) continue;
-      if (n == int'(r.offset)) return kind_op(b.br_kind[n]);
-      seen++;
-    end
+    for (int i = 0; i < SLOTS; i++)
+      if (p.slots[i].valid && p.slots[i].offset == r.offset) return kind_op(p.slots[i].kind);
+    if (b.inst_end[r.offset]) return kind_op(b.br_kind[r.offset]);
     return RAS_NONE;
   endfunction
 
@@ -2304,14 +2315,13 @@ class dif_pred_model;
     check_late_trace(cycle, tr);
     if (dump) print_dumps(cycle, tr);
 
-    // P3 final of the block that passed P2 last cycle
+    // Overrides registered last cycle, P3 of the block that passed P2 last cycle, then P2 of the
+    // block allocated last cycle
+    check_override(cycle, tr);
     expect_final = in_p3;
     final_idx = p3_idx;
     in_p3 = 0;
     check_final(cycle, tr, expect_final, final_idx);
-
-    // The override registered last cycle, then P2 of the block allocated last cycle
-    check_override(cycle, tr);
     check_p2(cycle, tr);
 
     // The winner frees and repairs before P1 allocates the corrected successor
@@ -2471,8 +2481,8 @@ class dif_pred_model;
              useful_resets);
     $display("pred_model: nonzero useful counters cleared at training: %0d by the block epoch, %0d by a stale forwarded write",
              epoch_u_cleared, stale_u_cleared);
-    $display("pred_model: %0d P3 overrides (%0d dropped), %0d P2 overrides lost to a P3 override",
-             overrides_p3, overrides_p3_dropped, overrides_p2_lost);
+    $display("pred_model: %0d P3 overrides (%0d dropped, %0d right after the block's own P2 override), %0d P2 overrides lost to a P3 override",
+             overrides_p3, overrides_p3_dropped, overrides_p3_after_p2, overrides_p2_lost);
     $display("pred_model: return stack %0d pushes, %0d pops, %0d pops of an empty stack, %0d cycles full",
              ras_pushes, ras_pops, ras_empty_pops, ras_full_cycles);
     $display("pred_model: %0d ITTAGE updates, allocations I1..I6 %0d %0d %0d %0d %0d %0d, %0d decays, %0d region writes",
