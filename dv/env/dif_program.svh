@@ -458,32 +458,58 @@ class dif_program;
   endfunction
 
   // A call and a return in one 32-byte window, in either address order, with a random branch
-  // before each of them in the window and one after the window
+  // before each of them in the window and one after the window. In the last two forms the return
+  // or an indirect call is the third branch of its window, behind two random branches.
   function void seg_call_return_branch();
     int leaf;
     int over;
     int call_site;
     fill_to((cursor + 31) & ~64'd31);
     leaf = new_label();
-    if ($urandom_range(0, 1)) begin
-      over = new_label();
-      emit_random_skip();
-      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
-      emit_jump(over, 1'b1);
-      place(leaf);
-      emit_random_skip();
-      emit_return(1'b0);
-      place(over);
-    end else begin
-      call_site = new_label();
-      emit_jump(call_site, 1'b1);
-      place(leaf);
-      emit_random_skip();
-      emit_return(1'b0);
-      place(call_site);
-      emit_random_skip();
-      emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
-    end
+    over = new_label();
+    case ($urandom_range(0, 3))
+      0: begin
+        emit_random_skip();
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_return(1'b0);
+      end
+      1: begin
+        call_site = new_label();
+        emit_jump(call_site, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_return(1'b0);
+        place(call_site);
+        emit_random_skip();
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+      end
+      2: begin
+        emit_ref(leaf, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_random_skip();
+        emit_random_skip();
+        emit_return(1'b0);
+      end
+      default: begin
+        bit [63:0] site;
+        int cases[$];
+        bit [63:0] no_targets[$];
+        emit_random_skip();
+        emit_random_skip();
+        site = cursor;
+        cases.push_back(leaf);
+        emit_indirect(no_targets, 1'b1, 1'b0);
+        indirect_labels[site] = cases;
+        emit_jump(over, 1'b1);
+        place(leaf);
+        emit_return(1'b0);
+      end
+    endcase
+    place(over);
     emit_random_skip();
     emit_plains($urandom_range(0, 3));
   endfunction
@@ -505,7 +531,9 @@ class dif_program;
 
   // Loop around a switch or virtual call whose case follows one or two branches before it.
   // A filler longer than the history of I1 opens each pass, so that I1 sees the selector
-  // outcomes in front of the same fixed bits every time.
+  // outcomes in front of the same fixed bits every time. Each selector has a window of its own,
+  // because a second branch in its block would add a history bit only while the BTB entry holds
+  // it, and the entry drops it whenever the selector is taken.
   function void seg_switch(bit call);
     bit [63:0] selectors[$];
     bit [63:0] top;
@@ -513,27 +541,19 @@ class dif_program;
     int cases[$];
     int count;
     int merge;
-    int site;
     count = $urandom_range(1, 2);
     top = cursor;
     emit_filler(ITT_FILLER_BITS);
+    fill_to((cursor + 31) & ~64'd31);
     for (int i = 0; i < count; i++) begin
       cond_rule_t rule;
-      int skip;
-      skip = new_label();
       rule = fixed_rule(DIR_BIAS, 1);
       rule.bias = 50;
       selectors.push_back(cursor);
-      emit_cond_forward(skip, rule, 1'b1);
-      emit16(dif_isa::random_plain16());
-      place(skip);
+      emit_window_branch(rule);
     end
 
-    // Start the jump's block at one address whatever the selectors did
-    site = new_label();
-    emit_jump(site, 1'b1);
-    fill_to((cursor + 31) & ~64'd31);
-    place(site);
+    // Start the jump's block at the window end, where both paths of the last selector meet
     emit_plains($urandom_range(0, 2));
     count = $urandom_range(2, 1 << count);
     for (int i = 0; i < count; i++) cases.push_back(new_label());
