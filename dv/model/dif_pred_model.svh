@@ -1481,6 +1481,9 @@ class dif_pred_model;
       RSRC_BACKEND: begin
         if (!empty && !tr.sweep_busy) begin
           repair(idx, backend_history(blocks[idx], vif.redirect), RSRC_BACKEND);
+          if (verbose) $display("pred_backend idx %0d %s offset %0d taken %0d%s", idx,
+                                vif.redirect.cause.name(), vif.redirect.offset, vif.redirect.taken,
+                                describe_branches(blocks[idx]));
           ras_repair(idx, backend_ras_op(blocks[idx], vif.redirect),
                      after_offset(blocks[idx].start, vif.redirect.offset));
           rewrite_backend(idx);
@@ -1576,6 +1579,15 @@ class dif_pred_model;
       if (p.slots[i].valid && p.slots[i].offset == r.offset) return kind_op(p.slots[i].kind);
     if (b.inst_end[r.offset]) return kind_op(b.br_kind[r.offset]);
     return RAS_NONE;
+  endfunction
+
+  static function automatic string describe_branches(block_record_t b);
+    string text;
+    text = " branches";
+    for (int n = 0; n < PARCELS; n++)
+      if (b.inst_end[n] && b.br_kind[n] != BR_NONE)
+        text = {text, $sformatf(" %s@%0d", b.br_kind[n].name(), n)};
+    return text;
   endfunction
 
   static function automatic ras_op_e kind_op(br_kind_e kind);
