@@ -2269,11 +2269,12 @@ class dif_pred_model;
   endfunction
 
   // Outcome of the committed block against its final prediction
+  // The prediction that reached the back end, after any predecode correction
   function void count_mispredicts(block_record_t b, commit_t c, int last_parcel);
     bit actual_taken;
     block_pred_t p;
     if (!b.final_got) return;
-    p = b.final_seen;
+    p = b.ftq_pred;
     actual_taken = c.taken != '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (p.slots[i].valid && p.slots[i].kind == BR_COND && int'(p.slots[i].offset) <= last_parcel &&
