@@ -2095,8 +2095,8 @@ class dif_pred_model;
     p = b.itt.provider;
     upd = p >= 1 ? p : 0;
 
-    // Provider, or the base entry without one
-    right = view[upd].target == stored;
+    // Provider, or the base entry without one. An invalid base entry is never right.
+    right = view[upd].target == stored && (upd != 0 || view[0].valid);
     update.writes[upd].valid = 1;
     update.writes[upd].data = view[upd];
     if (right) begin
