@@ -314,11 +314,13 @@ Tests
        in-flight buffer (``ras_full``).
    * - ``ras_repair``
      - Calls, returns, recursion, virtual calls and switch loops mixed with
-       FENCE.I, SFENCE.VMA, injected redirects of every cause and forced
-       mispredicts, 30% of them sent twice, with at most one cycle of delay
-       and commits in the redirect's cycle.
+       FENCE.I and SFENCE.VMA, each followed by a call, injected redirects
+       of every cause and forced mispredicts, 30% of them sent twice, with
+       at most one cycle of delay and commits in the redirect's cycle.
      - The return check below on the wrong paths of every winner source,
-       back to back and in one cycle with a P2 or P3 request.
+       back to back and in one cycle with a P2 or P3 request. Each
+       back-end cause, predecode, P2 and P3 repairs a block with a stack
+       operation (cover point).
    * - ``indirect_history``
      - Switch loops and virtual calls, 16 passes each, whose target follows
        one or two random branches before them, each in a window of its own,
@@ -639,6 +641,15 @@ coverage``.
    * - ``ittage_alloc``
      - ``train_it_valid`` with an allocation
      - ``indirect_history``
+   * - ``ras_repair_sources``
+     - Repairs of a block with a stack operation by all six back-end
+       causes, predecode, P2 and P3, which is reported only when all nine
+       occur. A repair applies an operation when the successor's
+       checkpoint on ``alloc_ras`` differs from the named block's in
+       position, depth or next sequence number, and it drops one when the
+       successor's checkpoint differs from that of the block that followed
+       the named one before the winner.
+     - ``ras_repair``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the

@@ -62,6 +62,7 @@ class dif_cfg;
   int recursion_max = 40;
   bit recursion_branches = 1'b0;
   int switch_trips = 12;
+  bit fence_call = 1'b0;
 
   // Back end
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -233,6 +234,7 @@ class dif_cfg;
         w_indirect = 1;
         w_fence_i = 1;
         w_sfence = 1;
+        fence_call = 1'b1;
         recursion_branches = 1'b1;
         inject_percent = 5;
         inject_mispredict_percent = 4;

@@ -150,6 +150,21 @@ class dif_cover;
   longint unsigned it_provider[8];
   longint unsigned it_allocations;
 
+  // Repairs of a block with a stack operation, by back-end cause (0 to 5), predecode (6), P2 (7)
+  // and P3 (8). The repair applies an operation when the successor's checkpoint differs from the
+  // named block's, and drops one when it differs from that of the block that followed the named
+  // one before the winner.
+  ras_ckpt_t          alloc_ras_of[FTQ_ENTRIES];
+  longint unsigned    alloc_serial[FTQ_ENTRIES];
+  longint unsigned    serial_count;
+  bit                 stack_repair_pending;
+  int                 stack_repair_kind;
+  bit [FTQ_IDX_W-1:0] stack_repair_idx;
+  ras_ckpt_t          stack_repair_old;
+  bit                 stack_repair_old_valid;
+  ras_ckpt_t          stack_repair_named;
+  longint unsigned    stack_repairs[9];
+
   // Back-end redirect waiting for its first micro-op
   bit                 first_uop_pending;
   bit [VADDR_W-1:0]   first_uop_target;
@@ -185,6 +200,8 @@ class dif_cover;
     p2_due_next = 1'b0;
     u_reset_seen = 1'b0;
     p3_due = 1'b0;
+    stack_repair_pending = 1'b0;
+    foreach (alloc_serial[i]) alloc_serial[i] = 0;
     foreach (p2_won[i]) p2_won[i] = 1'b0;
     train_due.delete();
     train_alloc_cycle.delete();
@@ -321,6 +338,11 @@ class dif_cover;
     end
   endfunction
 
+  // Position, depth or next sequence number differ
+  static function bit ras_state_differs(ras_ckpt_t first, ras_ckpt_t second);
+    return first.pos != second.pos || first.depth != second.depth || first.nseq != second.nseq;
+  endfunction
+
   // Slot that ends a taken prediction
   static function br_kind_e taken_kind(block_pred_t prediction);
     for (int i = 0; i < SLOTS; i++)
@@ -349,6 +371,30 @@ class dif_cover;
       p3_lost++;
     end
 
+    // Remember the successor of a repair and the checkpoint that it replaces
+    if (tr.redirect_valid) stack_repair_pending = 1'b0;
+    if (tr.redirect_valid && !tr.sweep_busy && tr.redirect_src != RSRC_RESET &&
+        (tr.redirect_src != RSRC_BACKEND || held_any)) begin
+      bit [FTQ_IDX_W-1:0] old_idx;
+      old_idx = ftq_next(tr.redirect_idx);
+      stack_repair_pending = 1'b1;
+      stack_repair_old_valid = alloc_serial[old_idx] > alloc_serial[tr.redirect_idx];
+      stack_repair_old = alloc_ras_of[old_idx];
+      stack_repair_named = alloc_ras_of[tr.redirect_idx];
+      stack_repair_idx = old_idx;
+      case (tr.redirect_src)
+        RSRC_BACKEND: begin
+          stack_repair_kind = int'(vif.redirect.cause);
+          if (vif.redirect.cause inside {CAUSE_EXCEPTION, CAUSE_TRAP_RETURN, CAUSE_REPLAY} &&
+              vif.redirect.offset == '0)
+            stack_repair_idx = tr.redirect_idx;
+        end
+        RSRC_PREDECODE: stack_repair_kind = 6;
+        RSRC_P2: stack_repair_kind = 7;
+        default: stack_repair_kind = 8;
+      endcase
+    end
+
     // Record the P2 target of each block
     if (tr.redirect_valid && tr.redirect_src == RSRC_P2) begin
       p2_target[tr.redirect_idx] = tr.redirect_target;
@@ -356,6 +402,14 @@ class dif_cover;
       p2_win_cycle[tr.redirect_idx] = vif.cycle;
     end
     if (tr.alloc_valid) begin
+      if (stack_repair_pending && tr.alloc_idx == stack_repair_idx) begin
+        if (stack_repair_old_valid && ras_state_differs(tr.alloc_ras, stack_repair_old) ||
+            ras_state_differs(tr.alloc_ras, stack_repair_named))
+          stack_repairs[stack_repair_kind]++;
+        stack_repair_pending = 1'b0;
+      end
+      alloc_ras_of[tr.alloc_idx] = tr.alloc_ras;
+      alloc_serial[tr.alloc_idx] = ++serial_count;
       p2_target[tr.alloc_idx] = tr.alloc_pred.target;
       p2_won[tr.alloc_idx] = 1'b0;
       if (taken_kind(tr.alloc_pred) == BR_RET && tr.alloc_pred.taken) begin
@@ -837,6 +891,16 @@ class dif_cover;
     for (int k = 1; k <= ITTAGE_TABLES; k++)
       $display("cover: ittage_i%0d %0d", k, it_provider[k]);
     $display("cover: ittage_alloc %0d", it_allocations);
+    begin
+      int kinds;
+      kinds = 0;
+      foreach (stack_repairs[i]) if (stack_repairs[i] > 0) kinds++;
+      $display("cover: ras_repair_sources %0d", kinds == 9 ? kinds : 0);
+      $display("stats: repairs of a block with a stack operation: mispredict %0d, exception %0d, trap return %0d, replay %0d, FENCE.I %0d, SFENCE.VMA %0d, predecode %0d, P2 %0d, P3 %0d",
+               stack_repairs[0], stack_repairs[1], stack_repairs[2], stack_repairs[3],
+               stack_repairs[4], stack_repairs[5], stack_repairs[6], stack_repairs[7],
+               stack_repairs[8]);
+    end
 
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",

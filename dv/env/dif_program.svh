@@ -742,7 +742,15 @@ class dif_program;
       1: add_jump_patch(fence_pc, 1'b0);
       default: add_patch(fence_pc);
     endcase
+    if (cfg.fence_call) emit_fence_call();
     emit_plains($urandom_range(0, 4));
+  endfunction
+
+  // Call a function right behind a fence and its patch, so that the fence's block can end at the
+  // call and the fence's redirect drops the push
+  function void emit_fence_call();
+    emit_ref(function_labels[$urandom_range(0, function_labels.size() - 1)], FIX_JAL,
+             dif_isa::enc_jal(5'd1, 21'd0));
   endfunction
 
   function void seg_sfence();
@@ -755,6 +763,7 @@ class dif_program;
     fence_pc = cursor;
     emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, rs1, rs2));
     add_patch(fence_pc);
+    if (cfg.fence_call) emit_fence_call();
     emit_plains($urandom_range(0, 4));
   endfunction
 
