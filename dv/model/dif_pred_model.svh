@@ -1481,9 +1481,12 @@ class dif_pred_model;
       RSRC_BACKEND: begin
         if (!empty && !tr.sweep_busy) begin
           repair(idx, backend_history(blocks[idx], vif.redirect), RSRC_BACKEND);
-          if (verbose) $display("pred_backend idx %0d %s offset %0d taken %0d%s", idx,
-                                vif.redirect.cause.name(), vif.redirect.offset, vif.redirect.taken,
-                                describe_branches(blocks[idx]));
+          if (verbose)
+            $display("pred_backend idx %0d %s offset %0d taken %0d entry %s slots %s@%0d %s@%0d%s",
+                     idx, vif.redirect.cause.name(), vif.redirect.offset, vif.redirect.taken,
+                     blocks[idx].ftq_pred.btb_src.name(), blocks[idx].ftq_pred.slots[0].kind.name(),
+                     blocks[idx].ftq_pred.slots[0].offset, blocks[idx].ftq_pred.slots[1].kind.name(),
+                     blocks[idx].ftq_pred.slots[1].offset, describe_branches(blocks[idx]));
           ras_repair(idx, backend_ras_op(blocks[idx], vif.redirect),
                      after_offset(blocks[idx].start, vif.redirect.offset));
           rewrite_backend(idx);
