@@ -617,7 +617,7 @@ coverage``.
        override. The override is due when a final target from ITTAGE
        differs from the block's P2 target, which is its P1 target unless a
        P2 override replaced it.
-     - ``ras_repair``
+     - ``ras_repair``, ``indirect_history``
    * - ``ras_full_wait``
      - A cycle with ``ras_full`` in ``events_o``
      - ``ras_overflow``
@@ -628,10 +628,10 @@ coverage``.
    * - ``ras_l0_return``
      - A block on ``alloc_*`` that hits in the L0 BTB and ends at a return
        predicted from the stack
-     - ``call_return_mispredict``
+     - ``call_return_mispredict``, ``ras_overflow``
    * - ``ras_commit_push``, ``ras_commit_pop``
      - ``ras_commit`` with each operation
-     - ``call_return_mispredict``
+     - ``call_return_mispredict``, ``ras_overflow``
    * - ``ittage_base``
      - A final target from the base entry (``final_it_provider`` 0)
      - ``indirect_history``

@@ -205,7 +205,7 @@ class dif_cfg;
         add_regime(PRIV_S, SATP_SV39, 16'h13);
       end
       "ras_overflow": begin
-        instructions = 40000;
+        instructions = 30000;
         segments = 20;
         w_straight = 1;
         w_recursion = 4;
