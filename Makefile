@@ -52,7 +52,7 @@ help:
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
 	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
-	@echo "make formal                    FTQ and history proofs at reduced sizes"
+	@echo "make formal                    FTQ, history and return stack proofs at reduced sizes"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
 	@echo "make mutants                   mutation table against its tests"
@@ -345,8 +345,13 @@ $(PROGRAM_LOGS): $(TEST_DIR)/program.%.log: FORCE $(if $(filter verilator,$(SIM)
 FORMAL_DIR         := $(BUILD)/formal
 FORMAL_TASKS       ?= prove induct cover prove4
 HIST_FORMAL_TASKS  ?= induct cover
-FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS))
+RAS_FORMAL_TASKS   ?= induct cover
+FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS)) \
+                      $(addprefix ras:,$(RAS_FORMAL_TASKS))
 HIST_FORMAL_BITS   := $(shell sed -n '/ifdef DIF_HIST_FORMAL/,/else/ s/.*GHIST_BITS = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
+RAS_FORMAL_SIZES   := $(shell sed -n '/ifdef DIF_RAS_FORMAL/,/else/ s/.*RAS_[A-Z_]* = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
+RAS_FORMAL_SIZE    := stack of $(word 1,$(RAS_FORMAL_SIZES)), $(word 2,$(RAS_FORMAL_SIZES)) in flight, \
+                      $(word 3,$(RAS_FORMAL_SIZES))-bit sequence numbers
 
 # Run every task, and fail unless each one reports PASS
 formal:
@@ -366,6 +371,8 @@ formal:
 	  if [ $$proof = ftq ]; then \
 	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
 	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
+	  elif [ $$proof = ras ]; then \
+	    size="$(RAS_FORMAL_SIZE)"; \
 	  else \
 	    size="$(HIST_FORMAL_BITS)-bit history buffer"; \
 	  fi; \

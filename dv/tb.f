@@ -6,3 +6,4 @@ dv/env/dif_env_pkg.sv
 dv/tb/tb.sv
 dv/formal/ftq_props.sv
 dv/formal/hist_props.sv
+dv/formal/ras_props.sv

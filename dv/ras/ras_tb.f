@@ -1,3 +1,4 @@
 +incdir+rtl
 dv/ras/ras_tb_pkg.sv
 dv/ras/ras_tb.sv
+dv/formal/ras_props.sv
