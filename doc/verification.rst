@@ -94,7 +94,7 @@ Running tests
      - Reads the whole design into synthesis and checks it for unintended
        latches, combinational loops and undriven or multiply driven nets.
    * - ``make formal``
-     - The FTQ proofs described below.
+     - The FTQ, history and return stack proofs described below.
    * - ``make mutants``
      - The mutant table against its tests.
    * - ``make coverage``
@@ -554,8 +554,8 @@ resets anyway after a quarter of the step between resets.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the FTQ and on the history manager in
-``build/formal``. The harness
+``make formal`` runs SymbiYosys on the FTQ, the history manager and the
+return stack in ``build/formal``. The harness
 ``dv/formal/ftq_formal.sv`` drives every input of ``dif_ftq`` freely and
 keeps a shadow of the queue written from the Fetch target queue chapter:
 one held bit per entry and the oldest entry, moved by allocations, commits
@@ -729,8 +729,158 @@ that it checked.
 The induction is unbounded. abc pdr did not finish in 5 minutes on this
 harness, and induction with Yices did not finish in 10 minutes.
 
-The return-stack proof is planned with that unit: the repaired return
-stack equals the stack at the checkpoint, bounded at 24 cycles.
+The return stack repair is proved on ``dif_ras`` at a reduced size, set by
+the ``DIF_RAS_FORMAL`` define: a stack of 4 entries, 4 in-flight buffer
+entries, 8 committed slots and 4-bit sequence numbers. Return addresses
+keep their full 47 bits. The stack of a state is the list of addresses
+that ``d`` successive pops return. It is read by following the top
+reference through the buffer links while the reference is in flight, and
+then the committed slots downward from the state's position.
+
+The harness ``dv/formal/ras_formal.sv`` drives the unit as the prediction
+side and the commit path do. It keeps the live blocks in order, each with
+the checkpoint that ``ckpt_o`` gave it and the operation that it applied
+last. A free input picks a block as its checkpoint is taken, so the proof
+covers every block. The harness records the stack of that checkpoint and
+asserts that a repair naming the block, at any later time in its life,
+rebuilds the recorded stack with the corrected operation applied. Pushes
+are written at the end of their cycle, so both stacks are read in the cycle
+after their state is formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``RepairedStack_A``, ``RepairedStackOp_A``
+     - A repair of the tracked block without an operation gives the
+       recorded stack. With a push or a pop, it gives the recorded stack
+       after that operation.
+   * - ``TrackedStackKept_A``
+     - The stack of the tracked checkpoint stays as recorded while the
+       block is live.
+   * - ``TopValid_A``, ``TopAddr_A``, ``CkptDepth_A``
+     - ``top_valid_o``, ``top_addr_o`` and the depth of ``ckpt_o`` are
+       those of the current stack, after any repair of the same cycle.
+   * - ``ChainFollows_A``, ``StateFollows_A``, ``CheckFollows_A``
+     - Each live checkpoint is the one before it with that block's
+       operation applied, in position, depth, ``nseq`` and top reference,
+       and for a push in the buffer entry's address and link. The
+       speculative state and the repaired state follow in the same way.
+   * - ``CommittedOldest_A``, ``CommittedState_A``, ``YoungestNotFull_A``
+     - ``cpos``, ``cd`` and ``cseq`` equal those of the oldest live
+       checkpoint, or of the speculative state when no block is live, and
+       every live checkpoint leaves a buffer entry free.
+   * - ``OldestRecent_A``, ``LiveOp_A``, ``CommittedRange_A``
+     - A valid reference is at most 4 pushes older than the state that
+       holds it, and operations, depths and positions are in range.
+   * - ``InflightBound_A`` to ``CommitPushInFlight_A``
+     - The unit's own assertions and elaboration checks, restated as
+       immediate assertions because Yosys reads no implication.
+       ``PosRange_A`` has no unused position code at 8 slots. The X checks
+       (``ControlKnown_A`` to ``TopKnown_A``) have no meaning in a
+       two-valued proof and are left to simulation.
+
+The inputs are constrained as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Rule
+   * - ``ResetFirst_M``
+     - Reset is asserted in the first cycle. It may also come at any time
+       later.
+   * - ``P1Op_M``, ``RepairOp_M``
+     - Every operation is a push, a pop or none.
+   * - ``RepairLive_M``
+     - A repair names a live block and frees every younger one.
+   * - ``RepairNotCommitted_M``
+     - A repair does not name the block whose commit step falls in the
+       same cycle. In the pipeline that step comes two cycles after the
+       block leaves the FTQ, and a repair comes one cycle after a winner
+       that names a block still held, so the two never meet.
+   * - ``CommitLive_M``
+     - A commit step retires the oldest live block with the operation
+       that the block applied last.
+   * - ``P1NotFull_M``, ``P1Room_M``
+     - P1 does not fire while ``full_o`` is set, or when the harness
+       already holds its limit of live blocks (6, or 12 in ``induct12``).
+
+The harness leaves out the two cycles between a block's FTQ commit and its
+commit step. A commit step may come in any cycle, which includes every
+timing that the pipeline can produce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 30 12 12 16
+
+   * - Task
+     - Live blocks
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``induct``
+     - 6
+     - smtbmc with Bitwuzla, k-induction
+     - 1
+     - pass
+     - about 80 s
+   * - ``cover``
+     - 6
+     - smtbmc with Bitwuzla
+     - 12
+     - all 7 reached by step 9
+     - about 10 s
+   * - ``induct12``
+     - 12
+     - smtbmc with Bitwuzla, k-induction
+     - 1
+     - pass
+     - about 10 min
+   * - ``bmc``
+     - 6
+     - smtbmc with Bitwuzla
+     - 8
+     - pass
+     - about 85 s
+
+The induction is unbounded. ``make formal`` runs ``induct`` and ``cover``,
+about 90 s in all.
+You can run the others with ``make formal RAS_FORMAL_TASKS=induct12``, and
+``bmc`` gives a trace that starts from reset when an induction fails.
+
+``dv/formal/ras_props.sv`` holds the same property as concurrent SVA at
+full size. It is bound into ``dif_ras`` in the return stack testbench and
+in the top-level testbench. The unit does not see which block a repair
+names, so the properties record the stack of every checkpoint by its value,
+with the sequence number of an invalid top ignored. At every repair they
+assert that the next cycle's stack of the repaired state equals the
+recorded stack with the corrected operation applied, and that
+``top_valid_o`` and ``top_addr_o`` in the repair cycle give its top. Live
+blocks with equal checkpoints have equal stacks, so the newest record of a
+value serves them all. Each run prints the cycles, checkpoints and repairs
+that were checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Run
+     - Simulator
+     - Result
+     - Repairs checked
+   * - ``ras_unit`` seed 1
+     - simulator and Verilator
+     - pass
+     - 18,807 (4,637 none, 7,442 push, 6,728 pop)
+   * - ``ras_unit`` seed 2
+     - simulator and Verilator
+     - pass
+     - 19,565 (4,893 none, 7,759 push, 6,913 pop)
 
 Coverage
 --------
