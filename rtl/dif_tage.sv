@@ -85,7 +85,10 @@ module dif_tage
     localparam int unsigned PathBits = tage_path_bits(t);
     localparam logic [TAGE_ROW_W-1:0] PathMask = TAGE_ROW_W'((1 << PathBits) - 1);
 
+    // The 9-bit row fold serves the 512-row tables only.
+    /* verilator lint_off UNUSEDSIGNAL */
     hist_fold_t                 fold;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic       [     TagW-1:0] tag_hash;
     logic       [    SLOTS-1:0] bank_we;
     logic                       wr_en;
