@@ -97,11 +97,11 @@ Units
      - ``dif_loop_pred``
      - Not built yet
    * - ITTAGE
-     - ``dif_ittage``
-     - Not built yet
+     - ``dif_ittage``, ``dif_ittage_train``
+     - Present
    * - Return stack
      - ``dif_ras``
-     - Not built yet
+     - Present
    * - L2 BTB
      - ``dif_btb_l2``
      - Not built yet
@@ -126,17 +126,19 @@ its target in P1 of the next cycle, with no bubble.
      - Work now
      - Added later
    * - P1
-     - Next-address mux, L0 lookup, history update from the L0 guess,
-       predictor hashes and RAM addresses, FTQ entry and checkpoint
-       written.
-     - Return-stack update from the L0 guess.
+     - Next-address mux, L0 lookup, history and return-stack update from
+       the L0 guess, a return's target from the stack, predictor hashes
+       and RAM addresses, FTQ entry and checkpoint written.
+     -
    * - P2
-     - L1 BTB, T0 and TAGE results. Override registered, and taken in the
-       next cycle at 1 bubble. FTQ entry rewritten.
-     - Corrector sum, loop lookup and ITTAGE target prepared.
+     - L1 BTB, T0 and TAGE results, ITTAGE target prepared. Override
+       registered, and taken in the next cycle at 1 bubble. FTQ entry
+       rewritten.
+     - Corrector sum and loop lookup.
    * - P3
-     - Prediction final for all blocks.
-     - Corrector, loop and ITTAGE decisions, override at 2 bubbles.
+     - ITTAGE target selected and the prediction final for all blocks.
+       Override registered, and taken in the next cycle at 2 bubbles.
+     - Corrector and loop decisions.
    * - P4
      - Nothing.
      - L2 BTB for blocks that missed the L1 BTB, override at 3 bubbles.
@@ -144,7 +146,7 @@ its target in P1 of the next cycle, with no bubble.
 An override squashes the younger blocks, rewrites the block's FTQ entry
 and runs P1 for the corrected successor. It first restores the history
 from the block's checkpoint and applies the later stage's outcome. The
-return stack will be restored the same way once it is built.
+return stack is restored from the same checkpoint in the same cycle.
 
 P3 is built to only compare and select values that P2 registered. This
 keeps a block's micro-ops from reaching rename with a prediction that a

@@ -99,7 +99,7 @@ Stage timing
 same cycle, so a block stays in F2 until delivery takes it or a flush drops
 it. A flush with ``all`` set, or one that names an older block, drops the
 F2 block and any request offered in the same cycle. The named block itself
-is kept. The flush of a P2 override has ``keep_next`` set, and a request
+is kept. The flush of a P2 or P3 override has ``keep_next`` set, and a request
 offered in that cycle for the block after the named one is then kept too,
 because it is the override's new block.
 
