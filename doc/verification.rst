@@ -760,9 +760,11 @@ after their state is formed.
    * - ``TrackedStackKept_A``
      - The stack of the tracked checkpoint stays as recorded while the
        block is live.
-   * - ``TopValid_A``, ``TopAddr_A``, ``CkptDepth_A``
+   * - ``TopValid_A``, ``TopAddr_A``, ``CkptDepth_A``, ``Full_A``
      - ``top_valid_o``, ``top_addr_o`` and the depth of ``ckpt_o`` are
        those of the current stack, after any repair of the same cycle.
+       ``full_o`` is set when the state of ``ckpt_o`` has 4 pushes in
+       flight.
    * - ``ChainFollows_A``, ``StateFollows_A``, ``CheckFollows_A``
      - Each live checkpoint is the one before it with that block's
        operation applied, in position, depth, ``nseq`` and top reference,
@@ -849,7 +851,8 @@ timing that the pipeline can produce.
      - about 85 s
 
 The induction is unbounded. ``make formal`` runs ``induct`` and ``cover``,
-about 90 s in all.
+about 90 s in all. A copy of ``dif_ras`` that writes a committed
+push one slot low fails ``TrackedStackKept_A`` at step 4 of ``bmc``.
 You can run the others with ``make formal RAS_FORMAL_TASKS=induct12``, and
 ``bmc`` gives a trace that starts from reset when an induction fails.
 
@@ -863,7 +866,8 @@ recorded stack with the corrected operation applied, and that
 ``top_valid_o`` and ``top_addr_o`` in the repair cycle give its top. Live
 blocks with equal checkpoints have equal stacks, so the newest record of a
 value serves them all. Each run prints the cycles, checkpoints and repairs
-that were checked.
+that were checked. The same faulty copy fails ``RepairedStack_A`` in
+``ras_unit`` seed 1, where the unit's own assertions stay silent.
 
 .. list-table::
    :header-rows: 1

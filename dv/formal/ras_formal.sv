@@ -423,7 +423,7 @@ module ras_formal
     end
   end
 
-  // P1 reads the top of the stack, after any repair of the same cycle
+  // P1 reads the top of the stack and the full flag, after any repair of the same cycle
   stack_t view_stack;
 
   assign view_stack = repair_i ? stack_after(
@@ -439,6 +439,7 @@ module ras_formal
         TopAddr_A : assert (top_addr == view_stack.addr[0]);
       end
       CkptDepth_A : assert (ckpt.depth == view_stack.depth);
+      Full_A : assert (full == (seq_t'(ckpt.nseq - cseq) == seq_t'(RAS_INFLIGHT)));
     end
   end
 
