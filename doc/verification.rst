@@ -198,8 +198,8 @@ Tests
      - Predecode redirects for missed calls.
    * - ``indirect``
      - Indirect jumps with several targets, in Sv39, and switch loops and
-       virtual calls whose target follows one or two random branches
-       before them.
+       virtual calls, 16 passes each, whose target follows one or two
+       random branches before them, for 40,000 instructions.
      - Back-end mispredicts of indirect targets. ITTAGE gives final targets
        from its tagged tables, and at most 20% of the correlated jumps
        mispredict after their first half.
@@ -420,10 +420,10 @@ committed instruction. The jump's block starts where both paths of the
 last branch meet, so the BTB holds one target for it whatever the branches
 did. A context costs the first mispredict that allocates its entry, one
 more while the new entry's ``ctr`` is 0 and it yields, and a few more when
-the allocation lands in I2 or I3 first. With 16 passes per visit, the first
-half of a jump's runs gives each context well over that, and the later runs
-should then mispredict only through aliasing, so ``indirect_history``
-allows 10%. ``indirect`` also runs jumps with random targets, whose
+the allocation lands in I2 or I3 first. Only jumps that ran at least 32
+times are counted, so that the first half of a jump's runs gives each
+context several runs to learn in, and the later runs should then
+mispredict only through aliasing, so ``indirect_history`` allows 10%. ``indirect`` also runs jumps with random targets, whose
 allocations take entries with ``u`` 0 from the correlated ones, so it
 allows 20%. A BTB that repeats the last target mispredicts these jumps at
 least half the time, because every branch in front of them is taken with a
@@ -467,7 +467,7 @@ following. No return that the stack served was mispredicted.
      - 1, 17
      -
      -
-     - 18 of 181, 12 of 185
+     - 21 of 367, 26 of 373
    * - ``ittage_alloc``
      - 1, 17
      -

@@ -1044,6 +1044,7 @@ class dif_backend;
     longint unsigned from_tables;
     int late_total;
     int missed_total;
+    int counted;
     from_tables = 0;
     $display("ittage: final targets from base %0d, I1 to I6 %0d %0d %0d %0d %0d %0d",
              it_providers[0], it_providers[1], it_providers[2], it_providers[3],
@@ -1054,18 +1055,21 @@ class dif_backend;
     for (int k = 1; k <= ITTAGE_TABLES; k++) from_tables += it_providers[k];
     late_total = 0;
     missed_total = 0;
+    counted = 0;
     foreach (indirect_missed[site]) begin
       int late;
       int missed_late;
       count_late(indirect_missed[site], late, missed_late);
-      late_total += late;
-      missed_total += missed_late;
       $display("ittage: jump at %h with %0d targets, %0d of %0d runs after warm-up mispredicted",
                site, oracle.indirect_rules[site].count, missed_late, late);
+      if (indirect_missed[site].size() < cfg.indirect_min_runs) continue;
+      counted++;
+      late_total += late;
+      missed_total += missed_late;
     end
-    $display("ittage: %0d correlated jumps, %0d of %0d runs after warm-up (%0d%%) mispredicted (bound %0d%%)",
-             indirect_missed.num(), missed_total, late_total, cfg.indirect_warmup_percent,
-             cfg.indirect_bound_percent);
+    $display("ittage: %0d of %0d correlated jumps ran %0d times or more, %0d of %0d of their runs after warm-up (%0d%%) mispredicted (bound %0d%%)",
+             counted, indirect_missed.num(), cfg.indirect_min_runs, missed_total, late_total,
+             cfg.indirect_warmup_percent, cfg.indirect_bound_percent);
     foreach (oracle.itt_copy_pcs[i]) begin
       int late;
       int missed_late;

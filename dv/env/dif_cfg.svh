@@ -108,6 +108,7 @@ class dif_cfg;
   bit check_ittage_tables = 1'b0;
   int indirect_warmup_percent = 50;
   int indirect_bound_percent = 10;
+  int indirect_min_runs = 32;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -159,13 +160,14 @@ class dif_cfg;
         add_regime(PRIV_S, SATP_SV48, 16'h7);
       end
       "indirect": begin
-        instructions = 20000;
+        instructions = 40000;
         w_straight = 3;
         w_indirect = 6;
         w_call = 2;
         w_cond = 1;
         w_switch = 2;
         w_virtual = 2;
+        switch_trips = 16;
         check_ittage = 1'b1;
         indirect_bound_percent = 20;
         add_regime(PRIV_S, SATP_SV39, 16'h11);
