@@ -336,9 +336,11 @@ the RTL already handles, and the wording has been fixed.
      - A registered P2 override and a P3 decision of the same block fall in
        one cycle, with the same index and offset.
      - low
-     - For the P3 predictors, which are not built yet. Their request cycle
-       and the order among requests of one block must be set with them.
-     - Not applicable yet.
+     - The P3 override is registered and requests in the cycle after the
+       P2 override of the same block, and a P3 override wins over a P2
+       override of a younger block in the same cycle.
+     - ``p3_after_p2`` cover point in ``indirect_history``, and
+       the predictor model's check of every winner.
 
 The reviewer also recomputed, and found sound, the costs of an L0 hit, a
 P2 override at P1, a predecode redirect and a back-end redirect, the
@@ -347,3 +349,109 @@ one read port, freeing and allocating one entry in one cycle, the fold
 update and its leaving-bit index, the size of the history buffer, and the
 useful-reset visibility with flags sampled in P1, the epoch and the stale
 bits.
+
+Review of the return stack, ITTAGE and the P3 override
+------------------------------------------------------
+
+The plan for the return stack, ITTAGE and the P3 override stage went to a
+reviewer with the requirements and the project's documents alone, before
+the RTL was finished. Row 28 of the previous review is settled by the P3
+timing: the P3 request is registered and falls in the cycle after a P2
+override of the same block, and it then frees that override's successor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - An indirect call or a return that the BTB missed has no slot, and
+       predecode leaves it to the back end. The back-end repair applies no
+       stack operation, but commit, taking the operation from the new BTB
+       entry, pushes or pops. ``cseq`` passes ``nseq`` and P1 waits for
+       ever on a full in-flight buffer.
+     - high
+     - Predecode records call and return masks, which the FTQ keeps per
+       entry in flops, and the back-end repair takes the operation at the
+       redirect's offset from them. Commit replays the operation that the
+       speculative side applied last, so both sides match by
+       construction.
+     - ``call_return_mispredict``, ``ras_repair`` and the model's check of
+       ``alloc_ras`` for every block, with ``InflightBound_A`` in the
+       return stack
+   * - 30
+     - A block with two not-taken conditional branches and a call is cut
+       by predecode after the call, which pushes. The new BTB entry keeps
+       the two conditional branches, so commit replays no push and the
+       in-flight count stays one high for ever.
+     - high
+     - Commit replays the recorded operation (row 29). P2 and P3 also
+       override when the stack operation alone differs, so a write that
+       does not override never changes the recorded operation.
+     - ``call_return_mispredict`` (windows with a call behind two
+       branches) and ``ras_repair``
+   * - 31
+     - The P3 prediction is written at the end of the P3 cycle, but the
+       block is already final in that cycle, so predecode and delivery
+       can read the P2 target of an indirect jump that ITTAGE corrected.
+     - high
+     - The FTQ bypasses the P3 write to the final read that names the
+       same entry.
+     - The FTQ bench, whose check of every final read fails without the
+       bypass, and ``indirect`` and ``indirect_history`` with the
+       scoreboard's check of every micro-op's predicted target
+   * - 32
+     - Block B's P3 override wins and the new block takes the entry after
+       B, which B+1, then in P3, held. B+1's P3 write and final mark name
+       the reused entry.
+     - high
+     - A block in P3 writes nothing and sets no final mark in a cycle with
+       a winner that frees it. The FTQ's rule on the entries an override
+       may name covers P3.
+     - The FTQ bench, the FTQ proof's cover of a P3 override that frees
+       two blocks, and ``ftq_flush_storm``
+   * - 33
+     - A wait of a block in P1 for the return stack's in-flight buffer
+       has no cost in the plan, so a redirect's successor that waits
+       breaks the stated cost.
+     - medium
+     - A wait of the measured block in P1, for FTQ space or for the
+       in-flight buffer, adds one cycle to its cost.
+     - The cost checker in every test, ``ras_repair``
+   * - 34
+     - Reset values of the return stack's positions, depths, sequence
+       numbers and top reference are not given.
+     - low
+     - All are zero and the top reference invalid. The slots and buffer
+       entries are not reset, because a push writes them before any read.
+     - ``ras_unit`` from an unknown start state
+   * - 35
+     - ITTAGE's "wrong" target and the LFSR's "allocation attempt" can be
+       read in two ways when a region is replaced between prediction and
+       training.
+     - low
+     - Wording. The stored target that ITTAGE predicted is compared with
+       ``T`` through ``T``'s region pointer, and the attempt conditions of
+       TAGE and ITTAGE are given.
+     - ``ittage_alloc`` and the model's check of every allocation
+   * - 36
+     - A JALR whose destination and source are both link registers is
+       treated as a call only, so coroutine switches leave the stack one
+       entry deeper.
+     - low
+     - Not changed. The limitation is listed in the README.
+     - Not applicable.
+
+The reviewer also worked through, and found sound, the drop of a top
+reference that is no longer in flight, the 7-bit sequence numbers over a
+checkpoint's life, the 16 spare committed slots, the in-flight buffer
+wait, a back-end redirect and a commit of one block in the same cycle,
+the P1 and P2 return targets, the P3 cost of 2 bubbles, the arbitration
+of a P3 override with a P2 override of the next block and a predecode
+redirect of the same block, the checkpoint kept one cycle for the P3
+repair, ITTAGE's folds shared with TAGE, the region table's visibility and
+the LFSR shared with TAGE.
