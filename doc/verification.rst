@@ -335,6 +335,20 @@ Tests
      - I1 to I6 each provide a final target and take an allocation. After
        the first half of its runs, each jump mispredicts at most 10% of its
        remaining runs.
+   * - ``ittage_regions``
+     - Switch loops, virtual calls and short loops around a jump with
+       random targets, in machine mode without translation. The cases are
+       placed in 24 regions of 1 MiB from ``0x1_0000_0000`` on, each case in
+       the next region, so that the targets wrap the 16-entry region table
+       many times. A jump case comes back through a second
+       indirect jump with one target. Commits lag by up to 12 cycles.
+     - More than 16 regions are trained. ITTAGE sends at least one block
+       to the right bits 19 to 1 in another region (a stale pointer). At
+       least one ITTAGE target lies in a region written by the commit of
+       cycle ``c`` for a block whose P1 is in ``c + 3`` or ``c + 4``, and
+       none for a block whose P1 is earlier. The accuracy of the jumps is
+       not bounded, because the replaced regions make them mispredict by
+       design.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -430,7 +444,7 @@ least half the time, because every branch in front of them is taken with a
 probability of one half. The bound of ``ittage_alloc`` follows
 ``tage_alloc``, with two contexts per jump.
 
-In the last run of ``make test`` in the simulator, with the return stack
+In a run of ``make test`` in the simulator, with the return stack
 and ITTAGE in place, all 68 runs passed, and the checks measured the
 following. No return that the stack served was mispredicted.
 
@@ -473,6 +487,33 @@ following. No return that the stack served was mispredicted.
      -
      -
      - 0 of 245, 0 of 245
+
+The run of ``make test`` that added ``ittage_regions`` passed all 70 runs.
+Its seeds 1 and 17 measured the following, and the reference model
+reported no error in either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Seed
+     - Regions trained
+     - Region table writes
+     - Stale-pointer targets
+     - Targets in a region written 3 or 4 cycles before P1
+   * - 1
+     - 25
+     - 349
+     - 509
+     - 9 and 11
+   * - 17
+     - 25
+     - 409
+     - 713
+     - 6 and 11
+
+No ITTAGE target fell in a region written 0 to 2 cycles before the block's
+P1.
 
 These tests are planned for units that are not built yet.
 
@@ -685,6 +726,21 @@ coverage``.
    * - ``ittage_alloc``
      - ``train_it_valid`` with an allocation
      - ``indirect_history``
+   * - ``ittage_regions_trained``
+     - Distinct ``target[47:20]`` of the commits reported on
+       ``train_it_valid``, reported only when there are more than 16
+     - ``ittage_regions``
+   * - ``ittage_stale_region``
+     - A commit whose final target came from ITTAGE and matches the
+       committed target in bits 19 to 1 but not in bits 47 to 20
+     - ``ittage_regions``
+   * - ``ittage_region_fresh``
+     - A final target from ITTAGE in a region that the commit of cycle
+       ``c`` wrote, for a block on ``alloc_*`` in ``c + 3`` or ``c + 4``.
+       The monitor keeps its own copy of the region table from the
+       committed targets, with the round-robin pointer of the
+       specification.
+     - ``ittage_regions``
    * - ``ras_repair_sources``
      - Repairs of a block with a stack operation by all six back-end
        causes, predecode, P2 and P3, which is reported only when all nine

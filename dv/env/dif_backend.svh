@@ -1100,10 +1100,26 @@ class dif_backend;
                          it_providers[k], it_allocations[k]));
   endfunction
 
+  // Region-table cases that the cover monitor counted
+  function void check_regions();
+    if (!cfg.check_ittage_regions) return;
+    if (itt_regions_trained <= REGIONS)
+      fail($sformatf("%0d target regions trained, more than %0d needed", itt_regions_trained,
+                     REGIONS));
+    if (itt_stale_regions == 0)
+      fail("no ITTAGE target at the right offset in a replaced region");
+    if (itt_fresh_regions == 0)
+      fail("no ITTAGE target in a region written 3 or 4 cycles before the block's P1");
+    if (itt_early_regions > 0)
+      fail($sformatf("%0d ITTAGE targets in a region written less than 3 cycles before the block's P1",
+                     itt_early_regions));
+  endfunction
+
   function void report();
     check_tage();
     check_returns();
     check_ittage();
+    check_regions();
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);

@@ -54,6 +54,9 @@ class dif_cfg;
   int w_switch = 0;
   int w_virtual = 0;
   int w_itt_chain = 0;
+  int w_region_switch = 0;
+  int w_region_virtual = 0;
+  int w_region_spin = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -109,6 +112,7 @@ class dif_cfg;
   int indirect_warmup_percent = 50;
   int indirect_bound_percent = 10;
   int indirect_min_runs = 32;
+  bit check_ittage_regions = 1'b0;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -191,6 +195,20 @@ class dif_cfg;
         chain_iterations = 80;
         check_ittage = 1'b1;
         check_ittage_tables = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ittage_regions": begin
+        instructions = 40000;
+        segments = 12;
+        w_straight = 0;
+        w_region_switch = 1;
+        w_region_virtual = 1;
+        w_region_spin = 2;
+        switch_trips = 8;
+        commit_delay_max = 12;
+        check_ittage = 1'b1;
+        indirect_bound_percent = 100;
+        check_ittage_regions = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "call_return_mispredict": begin

@@ -150,6 +150,21 @@ class dif_cover;
   longint unsigned it_provider[8];
   longint unsigned it_allocations;
 
+  // Region table as the committed ITTAGE targets fill it, with the commit cycle of each write
+  typedef struct {
+    longint unsigned     cycle;
+    bit [VADDR_W-1:0]    target;
+    bit                  stale;
+  } region_train_t;
+  region_train_t       region_trains[$];
+  bit                  region_valid[REGIONS];
+  bit [REGION_W-1:0]   region_high[REGIONS];
+  longint unsigned     region_write_cycle[REGIONS];
+  int                  region_pointer;
+  bit                  regions_seen[bit [REGION_W-1:0]];
+  longint unsigned     region_writes;
+  longint unsigned     fresh_distance[5];
+
   // Repairs of a block with a stack operation, by back-end cause (0 to 5), predecode (6), P2 (7)
   // and P3 (8). The repair applies an operation when the successor's checkpoint differs from the
   // named block's, and drops one when it differs from that of the block that followed the named
@@ -205,6 +220,9 @@ class dif_cover;
     foreach (p2_won[i]) p2_won[i] = 1'b0;
     train_due.delete();
     train_alloc_cycle.delete();
+    region_trains.delete();
+    foreach (region_valid[i]) region_valid[i] = 1'b0;
+    region_pointer = 0;
   endfunction
 
   task run();
@@ -242,7 +260,60 @@ class dif_cover;
     watch_repairs(tr);
     watch_useful_reset(tr);
     watch_later_predictors(tr);
+    watch_regions(tr);
     watch_trace(tr);
+  endfunction
+
+  // ITTAGE region table. A commit in cycle c reports its ITTAGE training in c + 2, and the
+  // region that it writes is seen by blocks whose P1 is in c + 3 or later.
+  function void watch_regions(trace_t tr);
+    // Settle the commit of two cycles ago
+    while (region_trains.size() > 0 && region_trains[0].cycle + 2 <= vif.cycle) begin
+      region_train_t train;
+      bit [REGION_W-1:0] high;
+      bit found;
+      train = region_trains.pop_front();
+      if (train.cycle + 2 != vif.cycle || !tr.train_it_valid) continue;
+      high = train.target[VADDR_W-1:REGION_LOW];
+      regions_seen[high] = 1'b1;
+      if (train.stale) itt_stale_regions++;
+      found = 1'b0;
+      foreach (region_valid[i]) if (region_valid[i] && region_high[i] == high) found = 1'b1;
+      if (!found) begin
+        region_valid[region_pointer] = 1'b1;
+        region_high[region_pointer] = high;
+        region_write_cycle[region_pointer] = train.cycle;
+        region_pointer = (region_pointer + 1) % REGIONS;
+        region_writes++;
+      end
+    end
+    itt_regions_trained = regions_seen.num();
+
+    // Record a commit, and whether ITTAGE sent it to the right offset in another region
+    if (tr.train_valid && vif.commit_valid && vif.commit.ftq_idx == tr.train_idx) begin
+      region_train_t train;
+      block_pred_t prediction;
+      train.cycle = vif.cycle;
+      train.target = vif.commit.target;
+      train.stale = 1'b0;
+      prediction = final_pred[tr.train_idx];
+      if (final_known[tr.train_idx] && prediction.taken && prediction.tgt_src == TGT_ITTAGE &&
+          vif.commit.taken[prediction.end_offset])
+        train.stale = prediction.target[REGION_LOW-1:1] == train.target[REGION_LOW-1:1] &&
+                      prediction.target[VADDR_W-1:REGION_LOW] != train.target[VADDR_W-1:REGION_LOW];
+      region_trains.push_back(train);
+    end
+
+    // Count an ITTAGE target in a region written shortly before the block's P1
+    if (tr.final_valid && tr.final_pred.taken && tr.final_pred.tgt_src == TGT_ITTAGE)
+      foreach (region_valid[i])
+        if (region_valid[i] && region_high[i] == tr.final_pred.target[VADDR_W-1:REGION_LOW] &&
+            alloc_cycle[tr.final_idx] >= region_write_cycle[i] &&
+            alloc_cycle[tr.final_idx] <= region_write_cycle[i] + 4) begin
+          fresh_distance[alloc_cycle[tr.final_idx] - region_write_cycle[i]]++;
+          if (alloc_cycle[tr.final_idx] >= region_write_cycle[i] + 3) itt_fresh_regions++;
+          else itt_early_regions++;
+        end
   endfunction
 
   // History and path bits that a prediction adds, as P2 compares them
@@ -891,6 +962,13 @@ class dif_cover;
     for (int k = 1; k <= ITTAGE_TABLES; k++)
       $display("cover: ittage_i%0d %0d", k, it_provider[k]);
     $display("cover: ittage_alloc %0d", it_allocations);
+    $display("cover: ittage_regions_trained %0d",
+             itt_regions_trained > REGIONS ? itt_regions_trained : 0);
+    $display("cover: ittage_stale_region %0d", itt_stale_regions);
+    $display("cover: ittage_region_fresh %0d", itt_fresh_regions);
+    $display("stats: %0d target regions trained, %0d region table writes, ITTAGE targets in a region written 0 to 4 cycles before P1: %0d %0d %0d %0d %0d",
+             itt_regions_trained, region_writes, fresh_distance[0], fresh_distance[1],
+             fresh_distance[2], fresh_distance[3], fresh_distance[4]);
     begin
       int kinds;
       kinds = 0;

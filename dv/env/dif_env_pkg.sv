@@ -12,6 +12,12 @@ package dif_env_pkg;
   // TAGE updates between useful-counter resets, as the testbench builds the design
   int unsigned u_reset_period = 262144;
 
+  // ITTAGE region events, counted by the cover monitor and checked by the back end
+  longint unsigned itt_regions_trained;
+  longint unsigned itt_stale_regions;
+  longint unsigned itt_fresh_regions;
+  longint unsigned itt_early_regions;
+
   // Control-flow class of an instruction on the path
   typedef enum int {
     K_PLAIN,

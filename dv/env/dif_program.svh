@@ -13,6 +13,9 @@ class dif_program;
   localparam int DECAY_PAIR_GAP = 10;
   localparam int DECAY_COPY_GAP = 600;
   localparam int ITT_FILLER_BITS = 30;
+  localparam bit [63:0] REGION_BASE = 64'h0000_0001_0000_0000;
+  localparam bit [63:0] REGION_BYTES = 64'h0000_0000_0010_0000;
+  localparam int TARGET_REGIONS = 24;
 
   typedef enum int {
     FIX_B,
@@ -61,6 +64,10 @@ class dif_program;
   bit correlated_sites[bit [63:0]];
   bit [63:0] itt_copy_pcs[$];
   int itt_copy_tables[$];
+
+  // Code placed in the 1 MiB regions of the region-table test
+  bit [63:0] region_cursor[TARGET_REGIONS];
+  int next_region;
 
   // Oracle state
   bit [63:0] pc;
@@ -609,6 +616,117 @@ class dif_program;
     emit_filler(60);
   endfunction
 
+  // Switch or virtual call as in seg_switch, with each case in the next 1 MiB region, so that
+  // the targets of all sites together wrap the ITTAGE region table. A jump case comes back
+  // through a second indirect jump with one target, because no direct jump reaches that far.
+  function void seg_itt_regions(bit call);
+    bit [63:0] selectors[$];
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    int cases[$];
+    int count;
+    int merge;
+
+    // Open the pass with a fixed filler and the selectors
+    count = $urandom_range(1, 2);
+    top = cursor;
+    emit_filler(ITT_FILLER_BITS);
+    fill_to((cursor + 31) & ~64'd31);
+    for (int i = 0; i < count; i++) begin
+      cond_rule_t rule;
+      rule = fixed_rule(DIR_BIAS, 1);
+      rule.bias = 50;
+      selectors.push_back(cursor);
+      emit_window_branch(rule);
+    end
+
+    // Emit the site
+    emit_plains($urandom_range(0, 2));
+    count = $urandom_range(2, 1 << count);
+    for (int i = 0; i < count; i++) cases.push_back(new_label());
+    merge = new_label();
+    emit_correlated(selectors, cases, call);
+    if (call) emit_jump(merge, 1'b0);
+    main_cursor = cursor;
+
+    // Place each case in the next region
+    foreach (cases[i]) begin
+      int region;
+      region = next_region;
+      next_region = (next_region + 1) % TARGET_REGIONS;
+      cursor = region_cursor[region];
+      place(cases[i]);
+      emit_plains($urandom_range(1, 4));
+      if (call) begin
+        emit_return(1'b0);
+      end else begin
+        bit [63:0] site;
+        bit [63:0] no_targets[$];
+        int back[$];
+        site = cursor;
+        back.push_back(merge);
+        emit_indirect(no_targets, 1'b0, 1'b0);
+        indirect_labels[site] = back;
+      end
+      region_cursor[region] = (cursor + 64'd63) & ~64'd63;
+    end
+
+    // Close the loop
+    cursor = main_cursor;
+    place(merge);
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.switch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Short loop around an indirect jump with targets in random order, each in the next region.
+  // The base entry then names the region that the last commit wrote, and the next pass can read
+  // it a few cycles after that commit.
+  function void seg_region_spin();
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] site;
+    bit [63:0] main_cursor;
+    bit [63:0] no_targets[$];
+    int cases[$];
+    int merge;
+
+    // Emit the site
+    fill_to((cursor + 31) & ~64'd31);
+    top = cursor;
+    emit_plains($urandom_range(0, 2));
+    for (int i = 0; i < 4; i++) cases.push_back(new_label());
+    merge = new_label();
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, 1'b1);
+    indirect_labels[site] = cases;
+    main_cursor = cursor;
+
+    // Place each case in the next region, with a jump back
+    foreach (cases[i]) begin
+      int region;
+      int back[$];
+      region = next_region;
+      next_region = (next_region + 1) % TARGET_REGIONS;
+      cursor = region_cursor[region];
+      place(cases[i]);
+      emit_plains($urandom_range(0, 2));
+      site = cursor;
+      back.push_back(merge);
+      emit_indirect(no_targets, 1'b0, 1'b0);
+      indirect_labels[site] = back;
+      region_cursor[region] = (cursor + 64'd63) & ~64'd63;
+    end
+
+    // Close the loop
+    cursor = main_cursor;
+    place(merge);
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.switch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
   function void seg_indirect();
     int merge;
     int cases[$];
@@ -945,14 +1063,15 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[21];
+    int weights[24];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
                 cfg.w_recursion, cfg.w_indirect, cfg.w_split, cfg.w_fence_i, cfg.w_sfence,
                 cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
-                cfg.w_virtual, cfg.w_itt_chain};
+                cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
+                cfg.w_region_spin};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -982,6 +1101,10 @@ class dif_program;
       emit_return(1'b0);
     end
 
+    // Stagger the region cursors over the cache sets
+    foreach (region_cursor[i]) region_cursor[i] = REGION_BASE + REGION_BYTES * i + 64'h80 * i;
+    next_region = 0;
+
     // Emit the main loop
     repeat ($urandom_range(4, 8)) function_labels.push_back(new_label());
     cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
@@ -1008,7 +1131,10 @@ class dif_program;
         17: seg_call_return_branch();
         18: seg_switch(1'b0);
         19: seg_switch(1'b1);
-        default: seg_itt_chain();
+        20: seg_itt_chain();
+        21: seg_itt_regions(1'b0);
+        22: seg_itt_regions(1'b1);
+        default: seg_region_spin();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
