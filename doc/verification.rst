@@ -1231,8 +1231,8 @@ faulty line.
 Results
 ~~~~~~~
 
-The table must reach 30 rows. The 25 rows drawn so far cover 25 units,
-14 in control logic and 11 in data paths, and the other 5 rows will be
+The table must reach 30 rows. The 28 rows drawn so far cover 28 units,
+16 in control logic and 12 in data paths, and the other 2 rows will be
 drawn with the units that are not built yet.
 
 .. list-table::
@@ -1371,8 +1371,24 @@ drawn with the units that are not built yet.
      - inverted condition
      - ``tage_useful_reset`` 1
      - Killed by the testbench's check of the useful-reset period
+   * - m026
+     - ``dif_ras``
+     - swapped equality
+     - ``ras_repair`` 1
+     - Killed by the predictor model (``alloc_ras``)
+   * - m027
+     - ``dif_ittage``
+     - stuck at zero
+     - ``ittage_alloc`` 1
+     - Killed by the predictor model (``tgt_src`` and provider)
+   * - m028
+     - ``dif_ittage_train``
+     - off by one
+     - ``ittage_alloc`` 1
+     - Killed by ``RegionsFollowTraining_A`` in the unit, and by the
+       predictor model's check of ITTAGE allocation
 
-In all, 23 rows are killed and 2 are waived. No row timed out or failed to
+In all, 26 rows are killed and 2 are waived. No row timed out or failed to
 build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -1426,8 +1442,25 @@ pointer equals the head plus ``ahead_q``. The FTQ testbench's check of
 ``prefetch_req_o`` passes on this mutant, so the wrong pointer has not
 been shown at the ports.
 
-With three jobs on 8 cores, ``make mutants`` runs the 25 rows and their
-baselines in about 45 s.
+The return stack, ITTAGE and ITTAGE training units got their rows (m026
+to m028) from a fourth draw in the landing where their tests first
+passed, one line per unit. The draw gave the test ``ras_repair`` to all
+three, and the two ITTAGE rows were moved to ``ittage_alloc`` before the
+table was committed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit \
+     --draw-seed 11 --test ras_repair --seed 1 rtl/dif_ras.sv \
+     rtl/dif_ittage.sv rtl/dif_ittage_train.sv
+
+The same landing rewrote parts of ``dif_bpu``, ``dif_bpu_train``,
+``dif_ftq``, ``dif_predict``, ``dif_hist``, ``dif_tage`` and
+``dif_tage_train``, and rows m005, m014, m017, m018 and m023 to m025
+follow their unchanged statements to the new line numbers.
+
+With three jobs on 8 cores, ``make mutants`` runs the 28 rows and their
+baselines in about two minutes.
 
 Targets
 -------

@@ -1,4 +1,5 @@
 +incdir+dv/env
++incdir+dv/formal
 dv/tb/dif_ifu_if.sv
 dv/env/dif_mem_pkg.sv
 -f dv/model.f

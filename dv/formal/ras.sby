@@ -26,4 +26,5 @@ prep -top ras_formal
 rtl/dif_assert.svh
 rtl/dif_pkg.sv
 rtl/dif_ras.sv
+dv/formal/ras_stack.svh
 dv/formal/ras_formal.sv

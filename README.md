@@ -12,7 +12,7 @@ vector differ between instances.
               |          |
   +-----------v----------v------------------------------------+
   | Prediction                                                 |
-  |  P1 L0 BTB (32), history -> P2 L1 BTB (1K), TAGE -> P3, P4 |
+  |  P1 L0 BTB, RAS, history -> P2 L1 BTB, TAGE -> P3 ITTAGE  |
   |  FTQ (64 + 1 entries, checkpoints) -> training, 1 a cycle  |
   +------+----------------------------^--------------^--------+
          | blocks in order             | final pred,  | predecode
@@ -47,6 +47,13 @@ vector differ between instances.
   2,048 entries, history lengths 6 to 1,000, allocation by a 16-bit LFSR
   seeded from the hart ID, and a periodic useful-counter reset by row
   flags that training never waits for.
+- A 32-entry return stack with an in-flight buffer of 16 pushes and a
+  committed stack with 16 spare slots, restored exactly from each block's
+  checkpoint on every redirect and override, whose top gives a return's
+  target in P1 at no bubble.
+- ITTAGE with a base table and six tagged tables of 512 entries, targets
+  stored through a 16-entry region table, overriding the indirect target
+  in P3 at two bubbles.
 - Training of one committed block per cycle that never stalls prediction,
   with forwarding of its own recent writes, and a post-reset sweep of the
   predictor tables.
@@ -58,19 +65,20 @@ vector differ between instances.
   lines and pages, and decode of six RV64GC instructions per cycle with
   compressed expansion.
 - Fixed redirect costs, measured by the testbench on every event: 0
-  bubbles for an L0 hit, 1 for a P2 override, and 6 cycles from a
-  back-end redirect to the first micro-op from the instruction cache.
+  bubbles for an L0 hit and for a return from the stack, 1 for a P2
+  override, 2 for a P3 override, and 6 cycles from a back-end redirect to
+  the first micro-op from the instruction cache.
 
-The statistical corrector, the loop predictor, ITTAGE, the return stack,
-the L2 BTB and the micro-op cache are specified in `doc/predictors.rst`
-and `doc/design.rst` but not built yet.
+The statistical corrector, the loop predictor, the L2 BTB and the
+micro-op cache are specified in `doc/predictors.rst` and `doc/design.rst`
+but not built yet.
 
 ## Using it
 
 | Command | Does |
 |---|---|
 | `make lint elab test mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, and the mutant table |
-| `make coverage formal` | Coverage with the cover points, and the FTQ and folded-history proofs. They run before a change lands, and join CI once every unit is built |
+| `make coverage formal` | Coverage with the cover points, and the FTQ, folded-history and return-stack proofs. They run before a change lands, and join CI once every unit is built |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make coverage` | Line and branch coverage of the RTL over the test list, and the test plan's cover points |
@@ -115,17 +123,19 @@ the constraints in `syn/`.
 | Micro-ops per cycle from the micro-op cache, loop kernels | 8 | not built | |
 | Micro-op cache hit rate, loop kernels | at least 85% | not built | |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
-| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (1,729 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
-| MPKI, `interp_dispatch.c` | none | 36.6 (36.0 from indirect targets, which wait for ITTAGE) | `make run PROG=sw/interp_dispatch.c` |
+| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (246 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
+| P3 override | 2 bubbles | 2 on every event (1,860 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c`, `make test` |
+| MPKI, `interp_dispatch.c` | none | 5.2 (4.6 from indirect targets, of which 4.5 from ITTAGE's; no return mispredicted) | `make run PROG=sw/interp_dispatch.c` |
 | MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 9.1, 28.4 | `make run PROG=sw/loop_*.c` |
-| Predictor reference model disagreements, history checkpoints and TAGE included | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 51 of 51 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.3% of lines, 98.6% of branches, 38 of 38 cover points | `make coverage` |
+| Predictor reference model disagreements, return stack, ITTAGE and P3 included | 0 | 0 | `make test`, `make run` |
+| Tests passing | all | TESTS_FIGURE | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | COVERAGE_FIGURE | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
-| Mutants killed | 30, at most 2 waived | 23 of 25 drawn rows killed, 2 waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -975 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 78 ps | `make synth` |
-| Cells and area | none | 493,019 cells, 126,877 um2 | `make synth` |
+| Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight and up to 6 blocks in flight | `make formal` |
+| Mutants killed | 30, at most 2 waived | 26 of 28 drawn rows killed, 2 waived | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,494 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 53 ps | `make synth` |
+| Cells and area | none | 540,910 cells, 145,059 um2 | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -133,39 +143,53 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- The statistical corrector, loop predictor, ITTAGE, return stack and L2
-  BTB are not built yet. P3 and P4 pass the P2 prediction through, and no
-  P3 or P4 override occurs. Returns and indirect jumps take the BTB's last
-  target, which gives most of the MPKI of `interp_dispatch.c`.
+- The statistical corrector, loop predictor and L2 BTB are not built yet.
+  P3 applies ITTAGE alone, and no P4 override occurs.
 - The micro-op cache is not built yet. The targets of eight micro-ops per
   cycle, the 85% hit rate and the three-cycle redirect from the micro-op
   cache cannot be measured until it is.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -975 ps against the 2.60 ns clock. The worst paths run from P2's FTQ
-  index through the age compare of the P2 write into the FTQ's prediction
-  store, and from the back-end redirect port through the redirect
-  arbitration into the fetch side's prefetch counters. On both, one
-  unbuffered gate drives 40 to 120 loads and takes about 1 ns of the
-  path. The synthesis estimate of the layout, with buffers, meets the
-  clock with 78 ps. The paths from P2's predictor RAMs through the
-  arbitration are gone, because the P2 override is registered. Two passes
-  before this one moved the figure from -630 ps to -329 ps. Layout
-  (`make pnr`), equivalence of the layout and the gate-level test are not
-  run.
+  of -1,494 ps against the 2.60 ns clock. The worst paths run from the
+  back-end redirect port through the redirect arbitration into the fetch
+  side's prefetch counters, and from the commit port's FTQ index, which
+  drives 55 loads unbuffered, through the FTQ's free count into P1's next
+  address (-304 ps). The synthesis estimate of the layout, with buffers,
+  meets the clock with 53 ps. The new paths meet by ideal clocks: the
+  return stack into P1's next address with 1,087 ps, the checkpoint read
+  into the next address with 585 ps, and the P3 compare into the
+  registered override with 699 ps. Layout, equivalence of the layout and
+  the gate-level test are not run.
 - Training sets a BTB entry's end offset after its second slot only when
   predecode saw a further branch, and predecode sees only up to the
   block's predicted end. A block with three branches therefore alternates
   between the two ends from one training to the next, and loses history
   bits and predictions on every other pass.
-- Swept TAGE entries have tag 0 and no valid bit, as specified, so after
-  reset a block whose tag hash is 0 hits in every table with a zero
-  counter.
-- The mutant table holds 25 of its 30 rows. The other 5 are drawn with the
+- Swept TAGE and ITTAGE entries have tag 0 and no valid bit, as
+  specified, so after reset a block whose tag hash is 0 hits with a zero
+  counter. In ITTAGE such a hit predicts the address of region 0 and
+  offset 0, which 14 blocks of `interp_dispatch.c` took.
+- ITTAGE training uses `alt_differs` as it was at prediction, not
+  recomputed from forwarded writes as every other training value is.
+  Training compares targets through the committed target's region
+  pointer, so when that pointer takes over the slot of a replaced region,
+  a wrong prediction whose offset matches trains as right.
+- ITTAGE misses the `indirect` test's 20% bound on seed 4 (37% of
+  correlated jumps wrong after warm-up), with the model and the RTL in
+  agreement. The list's seeds 1 and 17 meet it.
+- On `interp_dispatch.c` the predictor model counts 251 wrongly
+  predicted committed blocks against 247 back-end redirects. The
+  difference is not explained yet.
+- A JALR whose destination and source are both link registers is taken
+  as a call only, so coroutine switches leave the return stack one entry
+  deeper.
+- The mutant table holds 28 of its 30 rows. The other 2 are drawn with the
   units that are not built yet. Both waivers are used, by m001 and m010,
   whose mutants change a reset value that no test can observe and which no
   equivalence run could decide.
-- The return-stack proof waits for that unit. The folded-history proof
-  runs at a reduced size only.
+- The return-stack proof runs at a stack of 4 with 4 pushes in flight,
+  4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
+  by hand, in 560 s). Induction at the shipped size did not finish in 50
+  minutes. The folded-history proof runs at a reduced size only.
 - The TAGE decay step is reached only by `tage_decay`, with 7 and 52
   decays on its two seeds. The epoch and stale rules of the useful reset
   clear a nonzero useful counter a few times per run of
