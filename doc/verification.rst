@@ -361,6 +361,30 @@ Tests
        and 300,000 random words.
      - Expansion and decoded fields against the decode model, and every
        micro-op operation decoded at least once.
+   * - ``ras_unit``
+     - Return stack testbench (``dv/ras``): random P1 pushes and pops,
+       repairs to stored checkpoints with random corrected operations,
+       commits that replay each block's last operation, and a reset in
+       traffic, in five traffic mixes.
+     - ``top_valid_o``, ``top_addr_o``, ``ckpt_o`` and ``full_o`` every
+       cycle against a list model of the stack, and 15 corner cases
+       reached, among them a full buffer and a repair whose checkpoint top
+       commits in that cycle.
+   * - ``ittage_unit``
+     - ITTAGE testbench (``dv/ittage``): lookups from a pool of repeating
+       starts and histories, random region tables, random field writes,
+       30% of them to the row read in the same cycle, and a reset with a
+       second sweep.
+     - Every P2 output every cycle against a model of the tables, and each
+       source, the yield rule and both same-cycle and next-cycle row
+       collisions reached.
+   * - ``itttrain_unit``, ``itttrain_commit``
+     - ITTAGE training testbench (``dv/itttrain``) with random committed
+       blocks and forwarding, and a testbench of the ITTAGE hand-off and
+       stack step of BTB training.
+     - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
+       ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``.
+       These references were written by the units' designers.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
