@@ -855,6 +855,8 @@ about 90 s in all. A copy of ``dif_ras`` that writes a committed
 push one slot low fails ``TrackedStackKept_A`` at step 4 of ``bmc``.
 You can run the others with ``make formal RAS_FORMAL_TASKS=induct12``, and
 ``bmc`` gives a trace that starts from reset when an induction fails.
+At the shipped size, with 20 live blocks, the same induction did not
+finish in 50 minutes, so no task is given for it.
 
 ``dv/formal/ras_props.sv`` holds the same property as concurrent SVA at
 full size. It is bound into ``dif_ras`` in the return stack testbench and
