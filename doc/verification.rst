@@ -1163,7 +1163,7 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, ``make coverage`` passed all 51 runs of the test list
+In its last run, ``make coverage`` passed all 70 runs of the test list
 under Verilator, the program run included, with the exclusions of
 ``lint/coverage_exclusions.txt``.
 
@@ -1176,19 +1176,20 @@ under Verilator, the program run included, with the exclusions of
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.3% (2,619 of 2,637)
+     - 99.5% (3,099 of 3,116)
    * - Branches of the RTL
      - 90%
-     - 98.6% (1,186 of 1,203)
+     - 98.8% (1,366 of 1,382)
    * - Cover points reached
-     - 38
-     - 38
+     - 58
+     - 58
 
 The lines left are FTQ pointer corrections for a commit that meets a
-winner with every block sent, counter saturation in TAGE training, the
-BTB training rule that keeps a not-taken indirect slot's old target, the
-ITLB's round-robin replacement once all 48 entries are full, and guard
-arms of the decode and micro-op queue reads that no index reaches.
+winner or a quiet cycle with no block sent, and the FTQ's index sum when
+it passes twice the ring, counter saturation in TAGE training, the ITLB's
+round-robin replacement once all 48 entries are full, and guard arms of
+the decode and micro-op queue reads that no index reaches. Every line and
+branch of the return stack and ITTAGE units is reached.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17
