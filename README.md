@@ -173,9 +173,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   Training compares targets through the committed target's region
   pointer, so when that pointer takes over the slot of a replaced region,
   a wrong prediction whose offset matches trains as right.
-- ITTAGE misses the `indirect` test's 20% bound on seed 4 (37% of
-  correlated jumps wrong after warm-up), with the model and the RTL in
-  agreement. The list's seeds 1 and 17 meet it.
 - On `interp_dispatch.c` the predictor model counts 251 wrongly
   predicted committed blocks against 247 back-end redirects. The
   difference is not explained yet.
