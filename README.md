@@ -125,7 +125,8 @@ the constraints in `syn/`.
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
 | First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (246 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
 | P3 override | 2 bubbles | 2 on every event (1,860 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c`, `make test` |
-| MPKI, `interp_dispatch.c` | none | 5.2 (4.6 from indirect targets, of which 4.5 from ITTAGE's; no return mispredicted) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `interp_dispatch.c` | none | 5.2 (4.6 from indirect targets, of which 4.5 from ITTAGE's; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
+| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 774 to 2,960 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 9.1, 28.4 | `make run PROG=sw/loop_*.c` |
 | Predictor reference model disagreements, return stack, ITTAGE and P3 included | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 70 of 70 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
