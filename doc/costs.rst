@@ -19,8 +19,7 @@ or the cycle a back-end redirect is accepted.
    * - Override by the L1 BTB or TAGE in P2
      - P1 of the corrected successor
      - t+2 (1 bubble)
-   * - Override by ITTAGE in P3, and by the corrector or loop predictor
-       once built
+   * - Override by the corrector, the loop predictor or ITTAGE in P3
      - P1 of the corrected successor
      - t+3 (2 bubbles)
    * - Return predicted from the return stack in P1
@@ -28,7 +27,7 @@ or the cycle a back-end redirect is accepted.
      - t+1 (0 bubbles)
    * - Override by the L2 BTB in P4
      - P1 of the corrected successor
-     - t+4 (3 bubbles), not built yet
+     - t+4 (3 bubbles)
    * - Predecode redirect raised in the F3 cycle ``f`` of a block
      - P1 of the corrected successor
      - f+2

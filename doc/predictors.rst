@@ -85,16 +85,36 @@ and the P2 slots are kept with the block for training.
 P3 and P4
 ---------
 
-ITTAGE decides in P3. The P3 prediction is the P2 prediction with one
-change: when it ends at an indirect jump or call (``BR_IJUMP`` or
-``BR_ICALL``) and ITTAGE has a target, ``target`` becomes ITTAGE's target
-and ``tgt_src`` becomes ``TGT_ITTAGE``. P3 writes its prediction to the
-block's FTQ entry and the block becomes final in its P3 cycle. The
-corrector and loop predictor will decide in P3 too, and the L2 BTB in P4.
-They are not built yet, so no P4 override occurs.
+The corrector, the loop predictor and ITTAGE decide in P3. The P3
+prediction is built from the entry that P2 used, as P2 builds its own,
+with two changes. Each conditional slot takes its P3 direction: the loop
+predictor's direction when it decides the slot (see Trackers), else the
+corrector's when it overrides TAGE (see Statistical corrector), else
+TAGE's. When the prediction then ends at an indirect jump or call
+(``BR_IJUMP`` or ``BR_ICALL``) and ITTAGE has a target, ``target`` becomes
+ITTAGE's target and ``tgt_src`` becomes ``TGT_ITTAGE``. A return takes the
+top address that the block's P1 cycle read, as in P2. P3 writes its
+prediction to the block's FTQ entry.
+
+A block that hit in the L1 BTB, or is the first block after a back-end
+redirect, becomes final in its P3 cycle. Every other block goes on to P4,
+which uses the L2 BTB (see L2 BTB) and becomes final in its P4 cycle, one
+cycle after P3. The first block after a back-end redirect is the block that
+P1 runs in the cycle after the redirect wins.
+
+The P4 prediction is the P3 prediction, except for a block whose L2 lookup
+hit. It is then built from the L2 entry with ``btb_src`` ``SRC_L2``.
+Conditional slot ``i`` takes the direction that slot index ``i`` had in P3
+without the loop predictor: the corrector's when it overrides TAGE for
+bank ``i``, else TAGE's, with the matching ``dir_src``. The directions are
+formed in P3 for both slot indices, whatever P3's own entry holds. A return
+takes the stack top of the block's P1 cycle and an indirect jump or call
+ITTAGE's target, as in P3. P4 writes its prediction to the FTQ entry.
 
 P3 overrides when its prediction differs from the P2 prediction in end
-offset, taken flag, target, added history or stack operation. The override is registered
+offset, taken flag, target, added history or stack operation, and P4
+overrides when its prediction differs from the P3 prediction in the same
+way. The override is registered
 at the end of the P3 cycle ``t`` and requests in cycle ``t+1``, the P3
 override cycle, in which P1 runs at the corrected successor, marked as a
 restart. The successor's P1 is therefore three cycles after the block's
@@ -104,13 +124,21 @@ override of a block and its P3 override therefore fall in consecutive
 cycles, and the P3 override then frees the successor that the P2 override
 started.
 
+A P4 override follows the same rules one stage later. It is registered at
+the end of the P4 cycle ``t`` and requests in cycle ``t+1``, the P4
+override cycle, in which P1 runs at the corrected successor. The
+successor's P1 is four cycles after the block's own, which is 3 bubbles.
+It is decided unless a winner in the P4 cycle other than a P2 or P3
+override of the same block takes the cycle.
+
 Redirects and overrides
 -----------------------
 
 Back-end redirects, predecode redirects and overrides meet in one
 arbiter. An accepted back-end redirect always wins. Otherwise a predecode
-redirect wins over an override, and a P3 override wins over a P2 override,
-whose block is always younger. The winner's block keeps its FTQ entry,
+redirect wins over an override, a P4 override wins over a P3 override, and
+a P3 override wins over a P2 override. The block of the later stage is
+always the older one. The winner's block keeps its FTQ entry,
 and every younger entry is freed. A redirect or predecode redirect that
 names an entry the FTQ does not hold, while it holds some, takes no part.
 A back-end redirect into an empty FTQ always wins.
@@ -129,9 +157,9 @@ When the override wins, that block may take the entry after the
 overriding block in the same cycle, which no other winner allows. When a
 back-end or predecode redirect wins in cycle ``t`` or ``t+1``, the
 override is dropped, and the block that P1 handled in ``t+1`` takes no
-entry. A P3 override follows the same rules one cycle later: its new
-block may take the entry after the named block in the P3 override cycle,
-and the flush carries ``keep_next``.
+entry. P3 and P4 overrides follow the same rules one and two cycles
+later: the new block may take the entry after the named block in the
+override cycle, and the flush carries ``keep_next``.
 
 This order is the oldest-first rule without its age compares. Micro-ops
 of a block reach rename only after the block has left predecode and its
@@ -139,8 +167,8 @@ prediction is final, so a back-end redirect always names an instruction
 older than every block that a predecode redirect or an override can
 name. A predecode redirect names a block that has left F3, which is
 older than the P2 block and no younger than the block of a registered P3
-override. A predecode redirect of that same block wins, because predecode
-checked the block's final prediction, which is the P3 prediction. Measured by FTQ age from the oldest entry, and
+or P4 override. A predecode redirect of that same block wins, because
+predecode checked the block's final prediction. Measured by FTQ age from the oldest entry, and
 within a block by offset (predecode redirects and overrides at offset
 15), the winner is therefore always the oldest request. The pipeline
 asserts this whenever a back-end and a predecode redirect meet, so a
@@ -246,7 +274,8 @@ Trace timing
 
 ``alloc_*`` reports a block in its P1 cycle, with ``alloc_hist`` the
 history before its own update, which is the block's checkpoint.
-``final_*`` reports it in its P3 cycle with the final prediction, and
+``final_*`` reports it in the cycle it becomes final (P3 or P4) with the
+final prediction and ``final_loop`` its tracker checkpoint, and
 ``final_alt`` and ``final_alt_used`` give each conditional slot's altpred
 and whether TAGE's direction came from it (``DIR_NONE`` and 0 for other
 slots). ``redirect_*`` reports the winner of arbitration in the cycle it
@@ -259,7 +288,7 @@ each slot, 0 for none) and ``train_decay`` (the slot made an allocation
 attempt, found no candidate and decayed).
 ``u_reset`` is set in the cycle that the row flags are set.
 
-A block freed by a winner in its P2 or P3 cycle is not reported on
+A block freed by a winner in its P2, P3 or P4 cycle is not reported on
 ``final_*``. ``redirect_target`` is the next fetch address: the redirect's
 target, the corrected prediction's target, or the P2 prediction's target.
 ``head`` is the oldest FTQ entry before this cycle's commit.
@@ -535,9 +564,11 @@ it, although that change reaches the predictions one cycle later.
 Statistical corrector
 ---------------------
 
-The corrector is not built yet. It has four tables, C0 to C3, each of 512
-rows of two slot banks holding 6-bit signed counters (-32 to 31, reset 0).
-Slot ``s`` uses bank ``s``.
+The corrector has four tables, C0 to C3, each of 512 rows of two slot
+banks holding 6-bit signed counters (-32 to 31, reset 0). Slot ``s`` uses
+bank ``s``. The tables are read in the block's P1 cycle, and the four
+``(2*c_k + 1)`` terms of each bank are summed in P2 and registered, for
+both banks whatever the entry holds.
 
 .. list-table::
    :header-rows: 1
@@ -559,8 +590,10 @@ Slot ``s`` uses bank ``s``.
      - ``L_3`` (26)
      - ``S[9:1] ^ S[18:10] ^ fold_9(26)``
 
-For a conditional slot, with ``c_k`` the counters read and ``q`` the
-counter that gave TAGE's direction, the sum is::
+The row folds are the 9-bit row folds (``index_small``) of the first three
+lengths of the series. For slot index ``s``, with ``c_k`` the counters read
+and ``q`` the counter that gave TAGE's direction for bank ``s`` (altpred's
+when TAGE used it, else the provider's), the sum is::
 
    sum = 8 * T + (2*c_0 + 1) + (2*c_1 + 1) + (2*c_2 + 1) + (2*c_3 + 1)
    T   = 2*q + 1      for a tagged counter
@@ -568,12 +601,19 @@ counter that gave TAGE's direction, the sum is::
 
 The corrector's direction is taken when ``sum >= 0``. It overrides TAGE
 when its direction differs from TAGE's and ``|sum| >= theta``, and the slot
-then reports ``DIR_SC``.
+then reports ``DIR_SC``. The compare uses ``theta`` as training had left
+it in the block's P1 cycle, as for every other register that training
+updates.
 
 ``theta`` is an 8-bit threshold (reset 24, kept between 8 and 255) with a
 6-bit signed damping counter ``TC`` (reset 0). It adapts in the manner of
-Seznec, *Analysis of the O-GEHL branch predictor*. At training, for every
-conditional slot that TAGE trains, slot 0 first:
+Seznec, *Analysis of the O-GEHL branch predictor*. Training uses the
+block's sum as it was at prediction, recomputed from the counters and
+TAGE's counter that the block read then, and ``theta`` and ``TC`` as every
+earlier commit left them. Each counter update starts from the value read
+at prediction, replaced by the newest of the last 8 writes of its table
+that wrote the same row and bank. At training, for every conditional slot
+that TAGE trains, slot 0 first:
 
 * When the corrector's direction was wrong, or ``|sum| < theta``, each of
   the four counters moves by one towards the outcome and saturates.
@@ -582,11 +622,15 @@ conditional slot that TAGE trains, slot 0 first:
 * When the direction was right and ``|sum| < theta``, ``TC`` is
   decremented. At -32 it is cleared and ``theta`` is decremented.
 
+Slot 1 sees ``theta`` and ``TC`` as slot 0 left them. The counter writes
+are made in cycle ``c + 2`` for a commit in cycle ``c``, with the table
+writes of the other predictors, and ``theta`` and ``TC`` change in the
+same cycle.
+
 Loop predictor
 --------------
 
-The loop predictor is not built yet. Its 64 entries are in flops, 16 sets of
-4 ways. A conditional slot is keyed by the address of its last parcel
+The loop predictor's 64 entries are in flops, 16 sets of 4 ways. A conditional slot is keyed by the address of its last parcel
 ``A = S + 2 * o``, with set ``A[4:1] ^ A[8:5]`` and tag ``A[18:5]``.
 
 .. list-table::
@@ -626,7 +670,7 @@ valid bit, a key ``A[18:1]``, a 10-bit count of ``dir`` outcomes and a
 ``begun`` flag. A 2-bit round-robin pointer chooses the tracker to replace.
 
 Entries are looked up in P2 for every conditional slot of the P2
-prediction. In P3, a slot whose entry hits and whose key matches a tracker
+prediction, and the lowest hitting way wins. In P3, a slot whose entry hits and whose key matches a tracker
 with ``begun`` set and a confident entry gets the direction ``not dir``
 when the tracker's count equals ``trip``, and ``dir`` otherwise. The slot
 reports ``DIR_LOOP``. This decision overrides the corrector and TAGE.
@@ -636,8 +680,38 @@ adds a history bit and whose entry hit updates its tracker. A slot without
 a tracker first allocates the one that the pointer names (slot 0 first)
 with count 0 and ``begun`` clear. An outcome equal to ``dir`` increments
 the count, saturating. The other outcome clears the count and sets
-``begun``, because the next occurrence starts a new run. A block whose entry comes from the L2 BTB does not use or
-update the trackers.
+``begun``, because the next occurrence starts a new run. Slot 0 is
+applied before slot 1. Every block updates the trackers in its P3 cycle,
+including one that goes on to P4. A block freed by a winner in its P3
+cycle updates nothing.
+
+The block's tracker checkpoint (``loop_ckpt_t``, the four trackers and the
+pointer) is the state before its own P3 update, and P3 writes it into the
+FTQ. Repairs restore the trackers as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Trackers after the repair
+   * - P2 or P3 override
+     - Unchanged. The named block's own P3 update already used its final
+       P3 prediction, and no younger block has passed P3.
+   * - P4 override
+     - The named block's checkpoint, kept with the block from P3. A block
+       whose entry comes from the L2 BTB does not use or update the
+       trackers.
+   * - Back-end or predecode redirect
+     - The named block's checkpoint, then the corrected outcome's
+       conditional slots that add a history bit (the bits of the repaired
+       history, keyed by their offsets in the named block), applied in slot
+       order to the tracker with the same key. A slot without a matching
+       tracker allocates none. Nothing is applied when the block's final
+       prediction came from the L2 BTB.
+
+The restored trackers are used from the cycle after the repair. No block
+is in P3 in the repair cycle of a back-end or predecode redirect.
 
 Loop training
 ~~~~~~~~~~~~~
@@ -656,8 +730,11 @@ outcome ``t``:
   not t``, ``trip`` 0, ``count`` 0, ``conf`` 0 and ``age`` 3. With no such
   way, the ``age`` of every way of the set is decremented, saturating at 0.
 
-Entries written at training are seen by predictions as given under
-Training.
+The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
+cycle ``c``, and the write is made in that cycle. The P2 lookup of a block
+whose P1 is in cycle ``c + 3`` or later therefore sees the write, as
+Training requires, and an earlier one does not. The loop predictor has no
+sweep, because reset clears every valid bit and every tracker.
 
 ITTAGE
 ------
@@ -857,47 +934,59 @@ live checkpoint can reach from being overwritten.
 L2 BTB
 ------
 
-The L2 BTB is not built yet. It has 1,024 sets of 8 ways in a single-port
-RAM, with valid bits and a 3-bit round-robin pointer per set in flops. The
+The L2 BTB has 1,024 sets of 8 ways in a single-port RAM, with valid bits
+and a 3-bit round-robin pointer per set in flops. The
 set is ``S[10:1]`` and the tag ``S[26:11] ^ S[42:27]`` (16 bits). The
 lowest hitting way wins.
 
-It is read in P1 and used in P4 when the block missed the L1 BTB. A hit
-gives the entry with ``SRC_L2``. Its conditional slots take the directions
-that their slot index had in P3, and the loop predictor is not consulted.
-The block's prediction is then final in P4. Two blocks get no L2 result for
-their prediction:
+It is read in the block's P1 cycle for every block and used in P4 when
+the block missed the L1 BTB (see P3 and P4). Two blocks get no L2 result
+for their prediction:
 
-* the block in P1 in a cycle in which training writes the L2, which loses
-  its read,
+* the block that takes its FTQ entry in a cycle in which training writes
+  the L2, which loses its read and is counted (``l2_read_lost``),
 * the first block after a back-end redirect, whose lookup serves training
   only, so that the redirect keeps its stated cost.
 
-Training writes the L2 when the new entry differs from the entry that the
-block was predicted with, or when the block missed in the L2, except for a
-block that lost its read. It writes the way that hit, else the lowest
+The lookup (hit and way, or lost) is kept with every block for training.
+For a block whose final prediction came from the L2, the entry that the
+block used at prediction is the L2 entry, for the indirect-target rule of
+Training and for the rule below.
+
+Training keeps its last 8 L2 writes. A block that lost its read writes
+nothing. For any other block that writes a BTB entry, let ``F`` be the
+newest of those writes that named the block's set and tag. The L2 is
+written when
+
+* there is an ``F`` and its entry differs from the new entry,
+* there is no ``F`` and the block missed in the L2,
+* there is no ``F``, the block hit, and the new entry differs from the
+  entry that the block used at prediction.
+
+The write goes to ``F``'s way, else the way that hit, else the lowest
 invalid way, else the way that the set's pointer names, which then
-advances. The write is made in cycle ``c + 2`` for a commit in cycle ``c``.
-An L2 hit with an L1 miss fills the L1 through the ordinary L1 training
-write.
+advances by one. The valid bits and pointers are those of cycle ``c + 2``,
+when the write is made, for a commit in cycle ``c``. A block that hit in
+the L2 and missed in the L1 fills the L1 through the ordinary L1 training
+write, and every entry that the L1 holds was written to the L2 when it
+was trained, so L1 victims stay in the L2 until the L2 replaces them.
 
 Overrides with the later predictors
 -----------------------------------
 
-These rules apply once the predictors above are built. P2 uses TAGE's
-directions. P3 applies the corrector, the loop predictor and ITTAGE, and
-P4 the L2 BTB. A stage overrides the one before when its prediction differs
-in end offset, taken flag or target, or in the history bits that the block
-adds. A block that hit in the L1 BTB, or is the first after a back-end
-redirect, is final in P3, and any other block in P4.
+P2 uses TAGE's directions. P3 applies the loop predictor, the corrector
+and ITTAGE, and P4 the L2 BTB. A stage overrides the one before when its
+prediction differs in end offset, taken flag, target, the history bits that
+the block adds or its stack operation. The costs are in :doc:`costs`.
 
 Checkpoints and repair
 ----------------------
 
 Every block's checkpoint (``ckpt_t``) holds the history and return stack
 state before its own update, and P1 writes it into the FTQ's checkpoint
-array with the allocation. The loop trackers will add their fields to it,
-written in the block's P3 cycle. Each fold is stored at the widest width
+array with the allocation. The loop trackers' part (``loop_ckpt_t``) is
+kept in a separate array of the FTQ, written in the block's P3 cycle, and
+read with the rest. The rules for the trackers are under Trackers. Each fold is stored at the widest width
 of its kind, with the bits above a table's own width zero.
 
 .. list-table::
@@ -939,7 +1028,9 @@ that a back-end or predecode redirect wins, and the repair is made in the
 next cycle, when P1 runs the successor. For a P2 override the array is
 read in the block's P2 cycle, and the repair is made in the override
 cycle. For a P3 override the checkpoint read in the block's P2 cycle is
-kept one more cycle, and the repair is made in the P3 override cycle. The repaired state is written into the history at the end of the
+kept one more cycle, and the repair is made in the P3 override cycle, and
+for a P4 override it is kept two more cycles, and the repair is made in
+the P4 override cycle. The repaired state is written into the history at the end of the
 repair cycle, whether or not the P1 block takes an entry. A back-end
 redirect into an empty FTQ, and any redirect during the sweep, leaves the
 history as it is, after any repair of the same cycle. The corrected
@@ -978,8 +1069,7 @@ branches that the prediction did not know add none.
 Trace fields of the later predictors
 ------------------------------------
 
-The fields of ITTAGE and the return stack are in ``trace_t``. The others
-will be added with the predictors that they describe.
+The fields of the later predictors in ``trace_t`` are:
 
 .. list-table::
    :header-rows: 1
@@ -1002,3 +1092,9 @@ will be added with the predictors that they describe.
        finds the committed stack empty.
    * - ``l2_write``
      - Set in the cycle that training writes the L2 BTB.
+   * - ``alloc_l2_lost``
+     - The block on ``alloc_*`` lost its L2 read.
+   * - ``final_loop``
+     - The tracker checkpoint of the block on ``final_*``.
+   * - ``sc_theta``
+     - ``theta`` in this cycle, before this cycle's training.

@@ -491,3 +491,181 @@ the P3 override is of the block before the P2 override's block, and P1
 takes the P3 target. ``final_set_o`` is dropped in a cycle with a
 registered P3 override, because that override or an older winner always
 frees the block in P3.
+
+Corrector, loop predictor and L2 BTB units
+------------------------------------------
+
+``dif_sc`` holds the corrector's four tables in ``dif_ram_1r1w``, hashes
+their rows in P1 and forms the partial sums in P2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_en_i``, ``rd_start_i``, ``rd_hist_i``
+     - in
+     - logic, address, ``hist_ckpt_t``
+     - P1 lookup of a block start with the history before its update.
+   * - ``p2_part_o``
+     - out
+     - ``sc_part_t``
+     - Partial sum of each bank for the block in P2, from the counters
+       read. ``dif_bpu`` registers it for P3.
+   * - ``p2_meta_o``
+     - out
+     - ``sc_meta_t``
+     - Rows and counters read, for the FTQ metadata.
+   * - ``wr_i``
+     - in
+     - ``sc_write_t [SC_TABLES-1:0]``
+     - One training write per table and cycle.
+   * - ``sweep_i``, ``sweep_row_i``
+     - in
+     - logic, ``[SC_ROW_W-1:0]``
+     - Post-reset sweep writing every row to zero.
+
+``dif_sc_train`` computes the corrector update of one committed block per
+cycle and holds ``theta``, ``TC`` and the forwarding buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``train_i``
+     - in
+     - ``sc_train_t``
+     - The block committed in the previous cycle, from ``dif_bpu_train``
+       in its T2 stage, with the slots that TAGE trains and the sums as
+       the block formed them.
+   * - ``wr_o``
+     - out
+     - ``sc_write_t [SC_TABLES-1:0]``
+     - Registered writes, one cycle after ``train_i``.
+   * - ``theta_o``
+     - out
+     - ``[SC_THETA_W-1:0]``
+     - ``theta`` for P3. A change made for the commit of cycle ``c``
+       appears in cycle ``c + 5``, the P3 cycle of the first block that
+       sees the writes.
+   * - ``theta_now_o``
+     - out
+     - ``[SC_THETA_W-1:0]``
+     - The register itself, for the trace's ``sc_theta``.
+
+``dif_loop_pred`` holds the 64 loop entries and the four trackers in
+flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``p2_cond_i``, ``p2_key_i``
+     - in
+     - ``[SLOTS-1:0]``, ``[SLOTS-1:0][LOOP_KEY_W-1:0]``
+     - Conditional slots of the P2 prediction and their keys.
+   * - ``p2_hit_o``
+     - out
+     - ``loop_hit_t [SLOTS-1:0]``
+     - Entry found for each slot, registered by ``dif_bpu`` for P3.
+   * - ``p3_key_i``, ``p3_hit_i``
+     - in
+     - ``[SLOTS-1:0][LOOP_KEY_W-1:0]``, ``loop_hit_t [SLOTS-1:0]``
+     - Keys and registered lookups of the block in P3.
+   * - ``p3_valid_o``, ``p3_dir_o``
+     - out
+     - ``[SLOTS-1:0]``, ``[SLOTS-1:0]``
+     - The loop predictor decides the slot, and its direction. Only
+       registered values and the trackers feed them.
+   * - ``p3_fire_i``, ``p3_outcome_i``
+     - in
+     - logic, ``loop_outcome_t [SLOTS-1:0]``
+     - The P3 block is not freed in its P3 cycle, and the slots of its P3
+       prediction that add a history bit and whose entry hit, with their
+       directions. Applied at the end of the cycle, with allocation.
+   * - ``ckpt_o``
+     - out
+     - ``loop_ckpt_t``
+     - Trackers before this cycle's P3 update, which is the P3 block's
+       checkpoint.
+   * - ``repair_i``, ``repair_ckpt_i``, ``repair_outcome_i``
+     - in
+     - logic, ``loop_ckpt_t``, ``loop_outcome_t [SLOTS-1:0]``
+     - Restore the trackers from a checkpoint and apply the outcomes to
+       matching trackers without allocation. Never in the same cycle as
+       ``p3_fire_i``.
+   * - ``train_i``
+     - in
+     - ``loop_train_t``
+     - Commit of cycle ``c``, valid in cycle ``c + 3``, when the entries
+       are looked up and written.
+
+``dif_btb_l2`` holds the L2 RAM (``dif_ram_1rw``), its valid bits and
+pointers, and the training decision with its forwarding buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``rd_en_i``, ``rd_start_i``
+     - in
+     - logic, address
+     - P1 lookup. It is dropped in a cycle with a write.
+   * - ``rd_lost_o``
+     - out
+     - logic
+     - A training write takes the port in this cycle, so the P1 block
+       gets no lookup. It does not depend on ``rd_en_i``.
+   * - ``p2_hit_o``, ``p2_way_o``, ``p2_entry_o``
+     - out
+     - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
+     - Lookup of the block in P2, with the valid bits as they were in its
+       P1 cycle. ``dif_bpu`` registers them for P3 and P4.
+   * - ``train_i``
+     - in
+     - ``l2_train_t``
+     - The block committed in the previous cycle, from ``dif_bpu_train``
+       in its T2 stage.
+   * - ``write_o``
+     - out
+     - logic
+     - Training writes the RAM in this cycle, cycle ``c + 2``.
+   * - ``sweep_i``, ``sweep_set_i``
+     - in
+     - logic, ``[L2_SET_W-1:0]``
+     - Post-reset sweep writing every set to zero. The read is dropped
+       meanwhile.
+
+``dif_bpu_train`` adds ``sc_train_o`` (``sc_train_t``) and ``l2_train_o``
+(``l2_train_t``) in its T2 stage and ``loop_train_o`` (``loop_train_t``) in
+cycle ``c + 3``. It forms the corrector's sums with ``sc_part`` and
+``sc_tage_term`` from the metadata, and ``l2_train_o.used`` from the L2
+entry that the FTQ keeps for a block whose final prediction came from the
+L2. The L1 training uses that entry for the indirect-target rule too.
+
+``dif_bpu`` registers the corrector's partial sums, the loop lookups and
+the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms the P3 prediction and the per-bank directions
+without the loop predictor, updates the trackers, and writes the tracker
+checkpoint through the FTQ's loop checkpoint port (``loop_write_i``,
+``loop_idx_i``, ``loop_ckpt_i``). Its P4 stage writes the P4 prediction
+through ``p4_write_i``, ``p4_idx_i`` and ``p4_pred_i``, and the L2 entry of
+a block it makes final from the L2 through ``p4_entry_i``. The FTQ marks a
+block final from either stage. The P4 override is registered at the end
+of the P4 cycle like the P3 override, and the checkpoint is kept two
+cycles for its repair. The pipeline's P4 stage and arbitration may sit in
+a module of their own.

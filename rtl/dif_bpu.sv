@@ -441,6 +441,8 @@ module dif_bpu
   assign p2_meta_o.slots = p2_pred.slots;
   assign p2_meta_o.tage = tage_meta_i;
   assign p2_meta_o.ittage = itt_meta_i;
+  assign p2_meta_o.sc = '0;
+  assign p2_meta_o.l2 = '0;
 
   // Keep altpred of the conditional slots for the trace
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alt

@@ -426,6 +426,7 @@ package dif_pkg;
     logic redirect_predecode;
     logic ftq_full;
     logic ras_full;
+    logic l2_read_lost;
     logic icache_access;
     logic icache_miss;
     logic itlb_access;
@@ -933,6 +934,216 @@ package dif_pkg;
     itt_meta_t          meta;
   } itt_train_t;
 
+  // ---------------------------------------------------------------------------
+  // Statistical corrector
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SC_TABLES = 4;
+  localparam int unsigned SC_ROWS = 512;
+  localparam int unsigned SC_ROW_W = $clog2(SC_ROWS);
+  localparam int unsigned SC_CTR_W = 6;
+  localparam int unsigned SC_PART_W = 9;
+  localparam int unsigned SC_SUM_W = 10;
+  localparam int unsigned SC_THETA_W = 8;
+  localparam int unsigned SC_TC_W = 6;
+  localparam logic [SC_THETA_W-1:0] SC_THETA_RESET = 8'd24;
+  localparam logic [SC_THETA_W-1:0] SC_THETA_MIN = 8'd8;
+  localparam logic [SC_THETA_W-1:0] SC_THETA_MAX = 8'd255;
+
+  // Two signed counters of one corrector row, indexed by slot
+  typedef logic [SLOTS-1:0][SC_CTR_W-1:0] sc_row_t;
+
+  // Rows and counters that a block read from the corrector, kept for training
+  typedef struct packed {
+    logic [SC_TABLES-1:0][SC_ROW_W-1:0] row;
+    sc_row_t [SC_TABLES-1:0]            ctr;
+  } sc_meta_t;
+
+  // Partial sum of one slot, formed in P2: the four (2c + 1) terms
+  typedef logic [SLOTS-1:0][SC_PART_W-1:0] sc_part_t;
+
+  // Training write of one corrector table, with bank enables
+  typedef struct packed {
+    logic                valid;
+    logic [SC_ROW_W-1:0] row;
+    logic [SLOTS-1:0]    we;
+    sc_row_t             data;
+  } sc_write_t;
+
+  // Committed block handed to corrector training. sum is recomputed from the
+  // counters read at prediction and TAGE's counter, as the block saw them.
+  typedef struct packed {
+    logic                           valid;
+    logic [SLOTS-1:0]               train;
+    logic [SLOTS-1:0]               outcome;
+    logic [SLOTS-1:0][SC_SUM_W-1:0] sum;
+    sc_meta_t                       meta;
+  } sc_train_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Partial sum of one slot: the four (2c + 1) terms
+  function automatic logic [SC_PART_W-1:0] sc_part(sc_row_t [SC_TABLES-1:0] ctr, int unsigned slot);
+    logic signed [SC_PART_W-1:0] part;
+    part = '0;
+    for (int unsigned table_i = 0; table_i < SC_TABLES; table_i++) begin
+      part = part + {{(SC_PART_W - SC_CTR_W) {ctr[table_i][slot][SC_CTR_W-1]}}, ctr[table_i][slot]} +
+          {{(SC_PART_W - SC_CTR_W) {ctr[table_i][slot][SC_CTR_W-1]}}, ctr[table_i][slot]} + 1'b1;
+    end
+    return part;
+  endfunction
+
+  // TAGE term 8 * T of one slot, from the counter that gave TAGE's direction
+  function automatic logic [SC_SUM_W-1:0] sc_tage_term(tage_slot_meta_t slot_meta,
+                                                       logic [CTR_W-1:0] t0_ctr);
+    dir_src_e                     source;
+    logic signed [SC_SUM_W-1:0]   term;
+    logic signed [TAGE_CTR_W-1:0] ctr;
+    source = slot_meta.alt_used ? slot_meta.alt : slot_meta.provider;
+    if (source >= DIR_T1 && source <= DIR_T8) begin
+      ctr  = slot_meta.ctr[source-DIR_T1];
+      term = 8 * (2 * SC_SUM_W'(ctr) + 1);
+    end else begin
+      term = 8 * (2 * $signed({1'b0, t0_ctr}) - 3);
+    end
+    return term;
+  endfunction
+
+  // Full sum of one slot
+  function automatic logic [SC_SUM_W-1:0] sc_sum(logic [SC_PART_W-1:0] part,
+                                                 logic [SC_SUM_W-1:0] term);
+    return {{(SC_SUM_W - SC_PART_W) {part[SC_PART_W-1]}}, part} + term;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Loop predictor
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LOOP_WAYS = 4;
+  localparam int unsigned LOOP_SETS = LOOP_ENTRIES / LOOP_WAYS;
+  localparam int unsigned LOOP_SET_W = $clog2(LOOP_SETS);
+  localparam int unsigned LOOP_WAY_W = $clog2(LOOP_WAYS);
+  localparam int unsigned LOOP_TAG_W = 14;
+  localparam int unsigned LOOP_KEY_W = 18;
+  localparam int unsigned LOOP_CNT_W = 10;
+  localparam int unsigned LOOP_CONF_W = 2;
+  localparam int unsigned LOOP_AGE_W = 3;
+  localparam int unsigned LOOP_TRACKERS = 4;
+  localparam int unsigned LOOP_TRK_W = $clog2(LOOP_TRACKERS);
+
+  // Loop entry
+  typedef struct packed {
+    logic                   valid;
+    logic [LOOP_TAG_W-1:0]  tag;
+    logic                   dir;
+    logic [LOOP_CNT_W-1:0]  trip;
+    logic [LOOP_CNT_W-1:0]  count;
+    logic [LOOP_CONF_W-1:0] conf;
+    logic [LOOP_AGE_W-1:0]  age;
+  } loop_entry_t;
+
+  // Speculative iteration count of one loop branch
+  typedef struct packed {
+    logic                  valid;
+    logic [LOOP_KEY_W-1:0] key;
+    logic [LOOP_CNT_W-1:0] count;
+    logic                  begun;
+  } loop_tracker_t;
+
+  // Trackers before a block's own P3 update, kept per FTQ entry
+  typedef struct packed {
+    loop_tracker_t [LOOP_TRACKERS-1:0] trk;
+    logic [LOOP_TRK_W-1:0]             ptr;
+  } loop_ckpt_t;
+
+  // Entry found in P2 for one slot, registered for P3
+  typedef struct packed {
+    logic                  hit;
+    logic                  dir;
+    logic [LOOP_CNT_W-1:0] trip;
+    logic                  confident;
+  } loop_hit_t;
+
+  // Outcome of one conditional slot applied to the trackers
+  typedef struct packed {
+    logic                  valid;
+    logic [LOOP_KEY_W-1:0] key;
+    logic                  taken;
+  } loop_outcome_t;
+
+  // Committed block handed to loop training
+  typedef struct packed {
+    logic                              valid;
+    logic [SLOTS-1:0]                  train;
+    logic [SLOTS-1:0]                  outcome;
+    logic [SLOTS-1:0]                  wrong;
+    logic [SLOTS-1:0][LOOP_KEY_W-1:0]  key;
+  } loop_train_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Loop key of the parcel at an end offset: bits 18:1 of its address
+  function automatic logic [LOOP_KEY_W-1:0] loop_key(logic [VADDR_W-1:0] start,
+                                                     logic [OFFSET_W-1:0] offset);
+    logic [VADDR_W-1:0] addr;
+    addr = start + {(VADDR_W - OFFSET_W - 1)'(0), offset, 1'b0};
+    return addr[LOOP_KEY_W:1];
+  endfunction
+
+  // Loop set and tag of a key
+  function automatic logic [LOOP_SET_W-1:0] loop_set(logic [LOOP_KEY_W-1:0] key);
+    return key[3:0] ^ key[7:4];
+  endfunction
+
+  function automatic logic [LOOP_TAG_W-1:0] loop_tag(logic [LOOP_KEY_W-1:0] key);
+    return key[17:4];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // L2 BTB
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned L2_SET_W = $clog2(L2_SETS);
+  localparam int unsigned L2_WAY_W = $clog2(L2_WAYS);
+  localparam int unsigned L2_TAG_W = 16;
+  localparam int unsigned L2_FWD_DEPTH = 8;
+
+  // One L2 way as stored in its RAM
+  typedef struct packed {
+    logic [L2_TAG_W-1:0] tag;
+    btb_entry_t          entry;
+  } l2_line_t;
+
+  // L2 lookup of a block, kept for training. lost is set when the block got
+  // no lookup because a training write took the port.
+  typedef struct packed {
+    logic                lost;
+    logic                hit;
+    logic [L2_WAY_W-1:0] way;
+  } l2_meta_t;
+
+  // Committed block handed to L2 training. used is the entry the block was
+  // predicted with (L1, L0 or L2), entry the new one.
+  typedef struct packed {
+    logic               valid;
+    logic [VADDR_W-1:0] start;
+    l2_meta_t           meta;
+    btb_entry_t         used;
+    btb_entry_t         entry;
+  } l2_train_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // L2 set of a block start
+  function automatic logic [L2_SET_W-1:0] l2_set(logic [VADDR_W-1:0] start);
+    return start[L2_SET_W:1];
+  endfunction
+
+  // L2 tag of a block start
+  function automatic logic [L2_TAG_W-1:0] l2_tag(logic [VADDR_W-1:0] start);
+    return start[26:11] ^ start[42:27];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Verification trace of the prediction side
   typedef struct packed {
     logic                    alloc_valid;
@@ -960,6 +1171,10 @@ package dif_pkg;
     logic [ITTAGE_SRC_W-1:0] train_it_alloc;
     logic                    ras_commit;
     ras_op_e                 ras_commit_op;
+    logic                    alloc_l2_lost;
+    loop_ckpt_t              final_loop;
+    logic [SC_THETA_W-1:0]   sc_theta;
+    logic                    l2_write;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
   } trace_t;
@@ -973,6 +1188,8 @@ package dif_pkg;
     slot_pred_t [SLOTS-1:0] slots;
     tage_meta_t             tage;
     itt_meta_t              ittage;
+    sc_meta_t               sc;
+    l2_meta_t               l2;
   } pred_meta_t;
 
   // Retired block handed from the FTQ to training, with the stack operation to replay
