@@ -654,18 +654,21 @@ pointers, and the training decision with its forwarding buffer.
 ``dif_bpu_train`` adds ``sc_train_o`` (``sc_train_t``) and ``l2_train_o``
 (``l2_train_t``) in its T2 stage and ``loop_train_o`` (``loop_train_t``) in
 cycle ``c + 3``. It forms the corrector's sums with ``sc_part`` and
-``sc_tage_term`` from the metadata, and ``l2_train_o.used`` from the L2
-entry that the FTQ keeps for a block whose final prediction came from the
-L2. The L1 training uses that entry for the indirect-target rule too.
+``sc_tage_term`` from the metadata. The final prediction's slots, which
+the T0, TAGE and loop rules compare with, come from the retire record's
+``final_meta`` (``pred_final_t``), which the FTQ writes in the cycle the
+block becomes final, together with the L2 entry of a block made final from
+the L2. That entry is then the entry the block used at prediction, for
+``l2_train_o.used`` and for the L1 indirect-target rule.
 
 ``dif_bpu`` registers the corrector's partial sums, the loop lookups and
 the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms the P3 prediction and the per-bank directions
 without the loop predictor, updates the trackers, and writes the tracker
 checkpoint through the FTQ's loop checkpoint port (``loop_write_i``,
 ``loop_idx_i``, ``loop_ckpt_i``). Its P4 stage writes the P4 prediction
-through ``p4_write_i``, ``p4_idx_i`` and ``p4_pred_i``, and the L2 entry of
-a block it makes final from the L2 through ``p4_entry_i``. The FTQ marks a
-block final from either stage. The P4 override is registered at the end
+through ``p4_write_i``, ``p4_idx_i`` and ``p4_pred_i``. The FTQ marks a
+block final from either stage and stores its ``pred_final_t`` then
+(``final_meta_i``). The P4 override is registered at the end
 of the P4 cycle like the P3 override, and the checkpoint is kept two
 cycles for its repair. The pipeline's P4 stage and arbitration may sit in
 a module of their own.

@@ -121,6 +121,11 @@ module dif_bpu_train
   pd_branch_t [   SLOTS-1:0] found;
   logic                      more;
 
+  // Final-prediction record, taken over from meta.slots once the FTQ fills it
+  logic unused_final;
+
+  assign unused_final = ^retire_i.final_meta;
+
   assign found = retire_i.pd_info.first;
   assign more  = retire_i.pd_info.more;
 

@@ -602,6 +602,7 @@ module dif_ftq
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;
   assign retire_o.meta = retire_meta;
+  assign retire_o.final_meta = '0;
 
   // Occupancy
   assign head_o = head_q;

@@ -1192,6 +1192,15 @@ package dif_pkg;
     l2_meta_t               l2;
   } pred_meta_t;
 
+  // What training needs from a block's final prediction, written in the cycle
+  // the block becomes final. l2_entry is the entry of a block made final from
+  // the L2 BTB.
+  typedef struct packed {
+    slot_pred_t [SLOTS-1:0] slots;
+    logic                   from_l2;
+    btb_entry_t             l2_entry;
+  } pred_final_t;
+
   // Retired block handed from the FTQ to training, with the stack operation to replay
   typedef struct packed {
     ras_op_e            ras_op;
@@ -1199,6 +1208,7 @@ package dif_pkg;
     logic               pd_valid;
     pd_info_t           pd_info;
     pred_meta_t         meta;
+    pred_final_t        final_meta;
   } ftq_retire_t;
 
   // Winner of redirect and override arbitration
