@@ -96,20 +96,25 @@ ITTAGE's target and ``tgt_src`` becomes ``TGT_ITTAGE``. A return takes the
 top address that the block's P1 cycle read, as in P2. P3 writes its
 prediction to the block's FTQ entry.
 
-A block that hit in the L1 BTB, or is the first block after a back-end
-redirect, becomes final in its P3 cycle. Every other block goes on to P4,
-which uses the L2 BTB (see L2 BTB) and becomes final in its P4 cycle, one
-cycle after P3. The first block after a back-end redirect is the block that
-P1 runs in the cycle after the redirect wins.
+A block goes on to P4 when it missed the L1 BTB, its L2 lookup hit, and
+it is neither the first block after a back-end redirect nor a block that
+lost its L2 read (see L2 BTB). It becomes final in its P4 cycle, one cycle
+after P3. Every other block becomes final in its P3 cycle. The first block
+after a back-end redirect is the first block that takes an FTQ entry after
+the redirect wins, whether or not it waited in P1. A block freed by the
+winner of its P3 or P4 cycle is not marked final, and a block that is not
+freed always is, so a P3 block and a P4 block can become final in the same
+cycle.
 
-The P4 prediction is the P3 prediction, except for a block whose L2 lookup
-hit. It is then built from the L2 entry with ``btb_src`` ``SRC_L2``.
-Conditional slot ``i`` takes the direction that slot index ``i`` had in P3
-without the loop predictor: the corrector's when it overrides TAGE for
-bank ``i``, else TAGE's, with the matching ``dir_src``. The directions are
-formed in P3 for both slot indices, whatever P3's own entry holds. A return
-takes the stack top of the block's P1 cycle and an indirect jump or call
-ITTAGE's target, as in P3. P4 writes its prediction to the FTQ entry.
+The P4 prediction is built from the L2 entry with ``btb_src`` ``SRC_L2``.
+Conditional slot ``i`` of the entry takes, when the P3 prediction lists a
+conditional slot at the same offset, that slot's P3 direction and
+``dir_src``. Otherwise it takes the direction that slot index ``i`` had in
+P3 without the loop predictor: the corrector's when it overrides TAGE for
+bank ``i``, else TAGE's, with the matching ``dir_src``. These directions are
+formed in P3 for both slot indices, whatever P3's own entry holds. A
+return takes the stack top of the block's P1 cycle and an indirect jump or
+call ITTAGE's target, as in P3. P4 writes its prediction to the FTQ entry.
 
 P3 overrides when its prediction differs from the P2 prediction in end
 offset, taken flag, target, added history or stack operation, and P4
@@ -128,8 +133,8 @@ A P4 override follows the same rules one stage later. It is registered at
 the end of the P4 cycle ``t`` and requests in cycle ``t+1``, the P4
 override cycle, in which P1 runs at the corrected successor. The
 successor's P1 is four cycles after the block's own, which is 3 bubbles.
-It is decided unless a winner in the P4 cycle other than a P2 or P3
-override of the same block takes the cycle.
+It is decided unless the winner of the P4 cycle frees the block, which
+only a back-end or predecode redirect can do.
 
 Redirects and overrides
 -----------------------
@@ -274,11 +279,13 @@ Trace timing
 
 ``alloc_*`` reports a block in its P1 cycle, with ``alloc_hist`` the
 history before its own update, which is the block's checkpoint.
-``final_*`` reports it in the cycle it becomes final (P3 or P4) with the
+``final_*`` reports a block that becomes final in its P3 cycle, with the
 final prediction and ``final_loop`` its tracker checkpoint, and
 ``final_alt`` and ``final_alt_used`` give each conditional slot's altpred
 and whether TAGE's direction came from it (``DIR_NONE`` and 0 for other
-slots). ``redirect_*`` reports the winner of arbitration in the cycle it
+slots). ``final4_*`` reports a block that becomes final in its P4 cycle
+with the same fields. When both report in one cycle, the ``final4_*``
+block is the older. ``redirect_*`` reports the winner of arbitration in the cycle it
 wins, which for a P2 override is the override cycle. ``alloc_*`` can then
 report the corrected successor in the same cycle. ``train_valid`` and
 ``train_idx`` report a commit in the cycle ``c`` it is taken.
@@ -289,7 +296,7 @@ attempt, found no candidate and decayed).
 ``u_reset`` is set in the cycle that the row flags are set.
 
 A block freed by a winner in its P2, P3 or P4 cycle is not reported on
-``final_*``. ``redirect_target`` is the next fetch address: the redirect's
+``final_*`` or ``final4_*``. ``redirect_target`` is the next fetch address: the redirect's
 target, the corrected prediction's target, or the P2 prediction's target.
 ``head`` is the oldest FTQ entry before this cycle's commit.
 
@@ -556,8 +563,8 @@ TAGE, the corrector and ITTAGE forward as given under Forwarding, with a
 buffer of the last 8 writes of each table. A forwarded write supplies only
 the fields that it wrote, and the newest such write wins. The registers
 that training updates (``USE_ALT``, ``theta``, ``TC``, the loop entries and
-the region table) change together with the table writes of the same commit
-and are seen by the same predictions. Training uses them as every earlier
+the region table) are seen by the same predictions as the table writes of
+the same commit. Training uses them as every earlier
 commit left them, so a commit always sees the change of the one before
 it, although that change reaches the predictions one cycle later.
 
@@ -666,8 +673,9 @@ Trackers
 ~~~~~~~~
 
 Four trackers hold the speculative iteration counts. A tracker holds a
-valid bit, a key ``A[18:1]``, a 10-bit count of ``dir`` outcomes and a
-``begun`` flag. A 2-bit round-robin pointer chooses the tracker to replace.
+valid bit, a key ``A[18:1]``, the entry's ``dir`` as it was at allocation,
+a 10-bit count of ``dir`` outcomes and a ``begun`` flag. A 2-bit
+round-robin pointer chooses the tracker to replace.
 
 Entries are looked up in P2 for every conditional slot of the P2
 prediction, and the lowest hitting way wins. In P3, a slot whose entry hits and whose key matches a tracker
@@ -675,15 +683,16 @@ with ``begun`` set and a confident entry gets the direction ``not dir``
 when the tracker's count equals ``trip``, and ``dir`` otherwise. The slot
 reports ``DIR_LOOP``. This decision overrides the corrector and TAGE.
 
-In the same P3 cycle, each conditional slot of the final prediction that
+In the same P3 cycle, each conditional slot of the P3 prediction that
 adds a history bit and whose entry hit updates its tracker. A slot without
-a tracker first allocates the one that the pointer names (slot 0 first)
-with count 0 and ``begun`` clear. An outcome equal to ``dir`` increments
-the count, saturating. The other outcome clears the count and sets
+a tracker allocates the one that the pointer names, with the entry's
+``dir``, count 0 and ``begun`` clear, only when its entry is confident,
+and the pointer then advances by one. An outcome equal to the tracker's
+``dir`` increments the count, saturating. The other outcome clears the count and sets
 ``begun``, because the next occurrence starts a new run. Slot 0 is
-applied before slot 1. Every block updates the trackers in its P3 cycle,
-including one that goes on to P4. A block freed by a winner in its P3
-cycle updates nothing.
+applied before slot 1, so slot 1 sees slot 0's allocation. Every block
+updates the trackers in its P3 cycle, including one that goes on to P4. A
+block freed by a winner in its P3 cycle updates nothing.
 
 The block's tracker checkpoint (``loop_ckpt_t``, the four trackers and the
 pointer) is the state before its own P3 update, and P3 writes it into the
@@ -699,16 +708,15 @@ FTQ. Repairs restore the trackers as follows:
      - Unchanged. The named block's own P3 update already used its final
        P3 prediction, and no younger block has passed P3.
    * - P4 override
-     - The named block's checkpoint, kept with the block from P3. A block
-       whose entry comes from the L2 BTB does not use or update the
-       trackers.
+     - The named block's checkpoint, kept with the block from P3, then the
+       conditional slots of the P4 prediction that add a history bit,
+       applied in slot order to the tracker with the same key. A slot
+       without a matching tracker allocates none.
    * - Back-end or predecode redirect
      - The named block's checkpoint, then the corrected outcome's
        conditional slots that add a history bit (the bits of the repaired
-       history, keyed by their offsets in the named block), applied in slot
-       order to the tracker with the same key. A slot without a matching
-       tracker allocates none. Nothing is applied when the block's final
-       prediction came from the L2 BTB.
+       history, keyed by their offsets in the named block), applied in the
+       same way.
 
 The restored trackers are used from the cycle after the repair. No block
 is in P3 in the repair cycle of a back-end or predecode redirect.
@@ -720,7 +728,9 @@ At commit, each conditional slot trained by TAGE looks up its entry with
 outcome ``t``:
 
 * On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
-  then exceeds a nonzero ``trip``, ``conf`` is cleared.
+  then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
+  reaches 1,023, ``trip`` and ``conf`` are cleared, so a loop of 1,023 or
+  more iterations is never predicted.
 * On a hit with ``t != dir``, when ``count`` equals a nonzero ``trip``,
   ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise
   ``trip`` takes ``count`` and ``conf`` is cleared. ``count`` is then
@@ -1096,5 +1106,9 @@ The fields of the later predictors in ``trace_t`` are:
      - The block on ``alloc_*`` lost its L2 read.
    * - ``final_loop``
      - The tracker checkpoint of the block on ``final_*``.
+   * - ``final4_*``
+     - A block made final in its P4 cycle, with the fields of ``final_*``
+       (``valid``, ``idx``, ``pred``, ``alt``, ``alt_used``,
+       ``it_provider``, ``loop``).
    * - ``sc_theta``
      - ``theta`` in this cycle, before this cycle's training.

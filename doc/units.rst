@@ -593,7 +593,9 @@ flops.
      - logic, ``loop_outcome_t [SLOTS-1:0]``
      - The P3 block is not freed in its P3 cycle, and the slots of its P3
        prediction that add a history bit and whose entry hit, with their
-       directions. Applied at the end of the cycle, with allocation.
+       directions. Applied at the end of the cycle. A slot without a
+       tracker allocates one only when ``p3_hit_i`` shows a confident
+       entry, and the tracker takes that entry's ``dir``.
    * - ``ckpt_o``
      - out
      - ``loop_ckpt_t``
@@ -603,8 +605,8 @@ flops.
      - in
      - logic, ``loop_ckpt_t``, ``loop_outcome_t [SLOTS-1:0]``
      - Restore the trackers from a checkpoint and apply the outcomes to
-       matching trackers without allocation. Never in the same cycle as
-       ``p3_fire_i``.
+       matching trackers by their own ``dir``, without allocation. Never in
+       the same cycle as ``p3_fire_i``.
    * - ``train_i``
      - in
      - ``loop_train_t``
@@ -666,9 +668,12 @@ the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms t
 without the loop predictor, updates the trackers, and writes the tracker
 checkpoint through the FTQ's loop checkpoint port (``loop_write_i``,
 ``loop_idx_i``, ``loop_ckpt_i``). Its P4 stage writes the P4 prediction
-through ``p4_write_i``, ``p4_idx_i`` and ``p4_pred_i``. The FTQ marks a
-block final from either stage and stores its ``pred_final_t`` then
-(``final_meta_i``). The P4 override is registered at the end
+through ``p4_write_i``, ``p4_idx_i`` and ``p4_pred_i``, bypassed to the
+final read in the same cycle like the P3 write. The FTQ has a final mark
+and a ``pred_final_t`` write for each of P3 and P4, because a P3 block and
+an older P4 block can become final in the same cycle, and the FTQ treats
+``RSRC_P4`` as an override like ``RSRC_P3`` (``keep_next``, the successor
+allocating after the named block). The P4 override is registered at the end
 of the P4 cycle like the P3 override, and the checkpoint is kept two
 cycles for its repair. The pipeline's P4 stage and arbitration may sit in
 a module of their own.
