@@ -208,7 +208,9 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))
 endif
 
-# A run passes only if the simulator exits cleanly and the bench reports a pass
+# A run passes only if the simulator exits cleanly, the bench reports a pass
+# and no assertion reported an error. Verilator goes on after an $$error under
+# its error limit and may still exit 0.
 $(TEST_DIR)/%.log: FORCE $(TEST_DEPS)
 	@mkdir -p $(@D)
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); start=$$(date +%s); \
@@ -216,7 +218,8 @@ $(TEST_DIR)/%.log: FORCE $(TEST_DEPS)
 	status=0; timeout $(TEST_TIMEOUT) $(call test_command,$(basename $*),$(patsubst .%,%,$(suffix $*))) \
 	  > $@ 2>&1 || status=$$?; \
 	elapsed=$$(( $$(date +%s) - start )); \
-	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$name seed $$seed" $@ && ! grep -q "TEST FAILED" $@; then \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $$name seed $$seed" $@ && ! grep -q "TEST FAILED" $@ \
+	   && ! grep -q -E '%Error|Assertion failed' $@; then \
 	  echo PASS > $(@:.log=.result); echo "test: $$name seed $$seed PASSED ($${elapsed} s)"; \
 	else \
 	  echo FAIL > $(@:.log=.result); \
