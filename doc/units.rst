@@ -558,7 +558,9 @@ cycle and holds ``theta``, ``TC`` and the forwarding buffers.
    * - ``theta_now_o``
      - out
      - ``[SC_THETA_W-1:0]``
-     - The register itself, for the trace's ``sc_theta``.
+     - The register itself, for the trace's ``sc_theta``. It changes with
+       the table writes, so a change made for the commit of cycle ``c``
+       appears in cycle ``c + 3``.
 
 ``dif_loop_pred`` holds the 64 loop entries and the four trackers in
 flops.
