@@ -41,6 +41,13 @@ module dif_bpu_train
     // Committed block handed to ITTAGE training
     output itt_train_t itt_train_o,
 
+    // Committed block handed to corrector and L2 training
+    output sc_train_t sc_train_o,
+    output l2_train_t l2_train_o,
+
+    // Committed block handed to loop training in c+3
+    output loop_train_t loop_train_o,
+
     // Committed return stack step in c+2
     output logic    ras_commit_o,
     output ras_op_e ras_commit_op_o,
@@ -121,11 +128,6 @@ module dif_bpu_train
   pd_branch_t [   SLOTS-1:0] found;
   logic                      more;
 
-  // Final-prediction record, taken over from meta.slots once the FTQ fills it
-  logic unused_final;
-
-  assign unused_final = ^retire_i.final_meta;
-
   assign found = retire_i.pd_info.first;
   assign more  = retire_i.pd_info.more;
 
@@ -180,6 +182,12 @@ module dif_bpu_train
     end
   end
 
+  // Take the entry that the block was predicted with
+  btb_entry_t used_entry;
+
+  assign used_entry = retire_i.final_meta.from_l2 ? retire_i.final_meta.l2_entry :
+                                                    retire_i.meta.entry;
+
   // Build the new entry
   /* verilator lint_off UNUSEDSIGNAL */
   btb_entry_t             old_entry;
@@ -188,7 +196,7 @@ module dif_bpu_train
   logic       [SLOTS-1:0] outcome;
   logic       [SLOTS-1:0] hint;
 
-  assign old_entry = l1_forward_hit ? l1_forward_entry : retire_i.meta.entry;
+  assign old_entry = l1_forward_hit ? l1_forward_entry : used_entry;
 
   always_comb begin
     new_entry            = '0;
@@ -246,9 +254,9 @@ module dif_bpu_train
     new_ctr = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       cond[slot] = branch[slot] && (found[slot].kind == BR_COND);
-      predicted[slot] = retire_i.meta.slots[slot].valid &&
-                        (retire_i.meta.slots[slot].kind == BR_COND) &&
-                        (retire_i.meta.slots[slot].offset == found[slot].offset);
+      predicted[slot] = retire_i.final_meta.slots[slot].valid &&
+                        (retire_i.final_meta.slots[slot].kind == BR_COND) &&
+                        (retire_i.final_meta.slots[slot].offset == found[slot].offset);
       if (predicted[slot]) begin
         if (outcome[slot]) begin
           new_ctr[slot] = (old_ctr[slot] == CtrMax) ? CtrMax : old_ctr[slot] + 1'b1;
@@ -268,6 +276,86 @@ module dif_bpu_train
   assign tage_train_o.outcome = outcome;
   assign tage_train_o.t0_ctr  = old_ctr;
   assign tage_train_o.meta    = retire_i.meta.tage;
+
+  // Hand the same slots to the corrector with the sums the block formed
+  logic [SLOTS-1:0][SC_PART_W-1:0] sc_parts;
+  logic [SLOTS-1:0][ SC_SUM_W-1:0] sc_terms;
+  logic [SLOTS-1:0][ SC_SUM_W-1:0] sc_sums;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      sc_parts[slot] = sc_part(retire_i.meta.sc.ctr, slot);
+      sc_terms[slot] = sc_tage_term(retire_i.meta.tage.slots[slot], retire_i.meta.t0_ctr[slot]);
+      sc_sums[slot]  = sc_sum(sc_parts[slot], sc_terms[slot]);
+    end
+  end
+
+  assign sc_train_o = '{
+          valid: t2_valid_q,
+          train: cond & predicted,
+          outcome: outcome,
+          sum: sc_sums,
+          meta: retire_i.meta.sc
+      };
+
+  // Hand every block that writes a BTB entry to the L2
+  assign l2_train_o.valid = branch[0];
+  assign l2_train_o.start = retire_i.start;
+  assign l2_train_o.meta = retire_i.meta.l2;
+  assign l2_train_o.used = used_entry;
+  assign l2_train_o.entry = new_entry;
+
+  // Delay loop training to c+3, when the loop entries are looked up
+  logic                             t3_loop_valid_q;
+  logic                             t4_loop_valid_q;
+  logic [SLOTS-1:0]                 t3_loop_train_q;
+  logic [SLOTS-1:0]                 t4_loop_train_q;
+  logic [SLOTS-1:0]                 t3_loop_outcome_q;
+  logic [SLOTS-1:0]                 t4_loop_outcome_q;
+  logic [SLOTS-1:0]                 t3_loop_wrong_q;
+  logic [SLOTS-1:0]                 t4_loop_wrong_q;
+  logic [SLOTS-1:0][LOOP_KEY_W-1:0] t3_loop_key_q;
+  logic [SLOTS-1:0][LOOP_KEY_W-1:0] t4_loop_key_q;
+  logic [SLOTS-1:0]                 final_wrong;
+  logic [SLOTS-1:0][LOOP_KEY_W-1:0] loop_keys;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      final_wrong[slot] = retire_i.final_meta.slots[slot].taken != outcome[slot];
+      loop_keys[slot]   = loop_key(retire_i.start, found[slot].offset);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_loop_valid_q <= 1'b0;
+      t4_loop_valid_q <= 1'b0;
+    end else begin
+      t3_loop_valid_q <= t2_valid_q;
+      t4_loop_valid_q <= t3_loop_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_valid_q) begin
+      t3_loop_train_q   <= cond & predicted;
+      t3_loop_outcome_q <= outcome;
+      t3_loop_wrong_q   <= final_wrong;
+      t3_loop_key_q     <= loop_keys;
+    end
+    if (t3_loop_valid_q) begin
+      t4_loop_train_q   <= t3_loop_train_q;
+      t4_loop_outcome_q <= t3_loop_outcome_q;
+      t4_loop_wrong_q   <= t3_loop_wrong_q;
+      t4_loop_key_q     <= t3_loop_key_q;
+    end
+  end
+
+  assign loop_train_o.valid   = t4_loop_valid_q;
+  assign loop_train_o.train   = t4_loop_train_q;
+  assign loop_train_o.outcome = t4_loop_outcome_q;
+  assign loop_train_o.wrong   = t4_loop_wrong_q;
+  assign loop_train_o.key     = t4_loop_key_q;
 
   // Find the taken slot of the new entry
   logic     taken_found;
