@@ -93,6 +93,7 @@ class dif_env;
     pred.dump = cfg.dump_ftq;
     cost = new(vif, mem);
     cost.seed = cfg.seed;
+    cost.pred = pred;
     cover_monitor = new(vif);
     cover_monitor.pred = pred;
     return 1'b1;
@@ -150,6 +151,8 @@ class dif_env;
     if (events.prefetch_issued) event_count["prefetch_issued"]++;
     if (events.override_p2) event_count["override_p2"]++;
     if (events.override_p3) event_count["override_p3"]++;
+    if (events.override_p4) event_count["override_p4"]++;
+    if (events.l2_read_lost) event_count["l2_read_lost"]++;
     if (events.ras_full) event_count["ras_full"]++;
     if (events.redirect_predecode) event_count["redirect_predecode"]++;
     if (events.redirect_backend) event_count["redirect_backend"]++;
@@ -194,6 +197,7 @@ class dif_env;
       $display("stats:   %s %6d mispredicts, %0.2f MPKI", provider,
                backend.mispredicts[provider], 1000.0 * backend.mispredicts[provider] / instructions);
     pred.print_mpki();
+    cost.print_override_bubbles();
     for (int i = 0; i < 6; i++) begin
       if (backend.bubble_count[i] > 0)
         $display("stats: %s redirects %6d, first micro-op %0.2f cycles after (min %0d, max %0d)",
@@ -216,6 +220,8 @@ class dif_env;
              count_of("prefetch_issued"));
     $display("stats: %0d P3 overrides, %0d cycles of P1 waiting on a full return stack buffer",
              count_of("override_p3"), count_of("ras_full"));
+    $display("stats: %0d P4 overrides, %0d lost L2 reads", count_of("override_p4"),
+             count_of("l2_read_lost"));
   endfunction
 
   task run();

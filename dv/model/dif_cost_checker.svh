@@ -10,6 +10,9 @@ class dif_cost_checker;
   virtual dif_ifu_if vif;
   dif_mem_pkg::dif_mem_image mem;
 
+  // Names the cause of each P3 override
+  dif_pred_model pred;
+
   int errors;
   int unsigned seed;
   int max_messages = 40;
@@ -194,7 +197,9 @@ class dif_cost_checker;
     if (tr.redirect_valid && tr.redirect_src == RSRC_P2)
       p1_waits.push_back('{COST_P2, cycle - 2, cycle, tr.redirect_target, 0});
     if (tr.redirect_valid && tr.redirect_src == RSRC_P3)
-      p1_waits.push_back('{COST_P3, cycle - 3, cycle, tr.redirect_target, 0});
+      p1_waits.push_back('{p3_cause(tr.redirect_idx), cycle - 3, cycle, tr.redirect_target, 0});
+    if (tr.redirect_valid && tr.redirect_src == RSRC_P4)
+      p1_waits.push_back('{COST_P4, cycle - 4, cycle, tr.redirect_target, 0});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
     watch_memory(cycle);
@@ -204,13 +209,13 @@ class dif_cost_checker;
     if (tr.alloc_valid && tr.alloc_pred.btb_src == SRC_L0 && tr.alloc_pred.taken) begin
       cost_class_e kind;
       kind = tr.alloc_pred.tgt_src == TGT_RAS ? COST_RAS_RETURN : COST_L0_TAKEN;
-      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3}))
+      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3, RSRC_P4}))
         count(COST_SQUASHED, 0);
       else p1_waits.push_back('{kind, cycle, cycle + 1, tr.alloc_pred.target, 0});
     end
     if (tr.redirect_valid) begin
       case (tr.redirect_src)
-        RSRC_P2, RSRC_P3: ;
+        RSRC_P2, RSRC_P3, RSRC_P4: ;
         RSRC_PREDECODE:
           p1_waits.push_back('{COST_PREDECODE, cycle - 1, cycle + 1, tr.redirect_target, 0});
         RSRC_RESET:
@@ -243,12 +248,16 @@ class dif_cost_checker;
     expected["redirect_predecode"] = tr.redirect_valid && tr.redirect_src == RSRC_PREDECODE;
     expected["override_p2"] = tr.redirect_valid && tr.redirect_src == RSRC_P2;
     expected["override_p3"] = tr.redirect_valid && tr.redirect_src == RSRC_P3;
+    expected["override_p4"] = tr.redirect_valid && tr.redirect_src == RSRC_P4;
+    expected["l2_read_lost"] = tr.alloc_valid && tr.alloc_l2_lost;
     expected["bus_stall"] = |vif.uop_valid && !vif.uop_ready;
     expected["bus_empty"] = !vif.uop_valid[0];
     seen["redirect_backend"] = events.redirect_backend;
     seen["redirect_predecode"] = events.redirect_predecode;
     seen["override_p2"] = events.override_p2;
     seen["override_p3"] = events.override_p3;
+    seen["override_p4"] = events.override_p4;
+    seen["l2_read_lost"] = events.l2_read_lost;
     seen["bus_stall"] = events.bus_stall;
     seen["bus_empty"] = events.bus_empty;
     foreach (expected[name]) begin
@@ -271,8 +280,8 @@ class dif_cost_checker;
       if (tr.alloc_valid && tr.alloc_pred.start == w.target) begin
         count(w.kind, w.due - w.start - 1 - w.waits);
         if (w.waits != 0) count(COST_P1_WAIT, w.waits);
-      end else if (tr.redirect_valid && !(w.kind == COST_P2 && w.start + 2 == cycle) &&
-                   !(w.kind == COST_P3 && w.start + 3 == cycle)) begin
+      end else if (tr.redirect_valid && !(is_override(w.kind) && w.start + lag(w.kind) == cycle))
+      begin
         // The winner replaces the successor, and only an override lets P1 allocate with it
         count(COST_SQUASHED, 0);
       end else if (!tr.alloc_valid && (vif.events.ftq_full || vif.events.ras_full)) begin
@@ -291,6 +300,38 @@ class dif_cost_checker;
       end
     end
     p1_waits = keep;
+  endfunction
+
+  static function automatic bit is_override(cost_class_e kind);
+    return kind inside {COST_P2, COST_P3_ITTAGE, COST_P3_SC, COST_P3_LOOP, COST_P4};
+  endfunction
+
+  // Cycles from the overridden block's P1 to its override cycle
+  static function automatic int lag(cost_class_e kind);
+    case (kind)
+      COST_P2: return 2;
+      COST_P4: return 4;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic cost_class_e p3_cause(logic [FTQ_IDX_W-1:0] idx);
+    if (pred == null) return COST_P3_ITTAGE;
+    return pred.blocks[idx].p3_cause;
+  endfunction
+
+  // Events and bubbles of each override cause, for make run
+  function void print_override_bubbles();
+    cost_class_e kinds[5];
+    kinds = '{COST_P2, COST_P3_ITTAGE, COST_P3_SC, COST_P3_LOOP, COST_P4};
+    $display("stats: bubbles by override cause");
+    foreach (kinds[n]) begin
+      cost_class_e kind;
+      kind = kinds[n];
+      $display("stats:   %s %0d overrides, %0d bubbles, %0.2f each", kind.name(),
+               class_count[kind], class_bubbles[kind],
+               class_count[kind] == 0 ? 0.0 : real'(class_bubbles[kind]) / class_count[kind]);
+    end
   endfunction
 
   // Open a back-end redirect and apply its fence

@@ -202,6 +202,72 @@ package dif_model_pkg;
     ras_op_e          op;
   } ras_commit_t;
 
+  // Classes of fetch-stream changes that the cost checker counts
+  typedef enum int {
+    COST_L0_TAKEN,
+    COST_RAS_RETURN,
+    COST_P2,
+    COST_P3_ITTAGE,
+    COST_P3_SC,
+    COST_P3_LOOP,
+    COST_P4,
+    COST_PREDECODE,
+    COST_RESET,
+    COST_BACKEND_HIT,
+    COST_BACKEND_TLB_MISS,
+    COST_BACKEND_CACHE_MISS,
+    COST_BACKEND_BOTH_MISS,
+    COST_SQUASHED,
+    COST_SUPERSEDED,
+    COST_P1_WAIT,
+    COST_SWEEP
+  } cost_class_e;
+
+  localparam int COST_CLASSES = 17;
+
+  // Corrector update of one commit, seen from P1 in c + 3
+  typedef struct {
+    bit               valid;
+    int               row;
+    bit [SLOTS-1:0]   we;
+    int               ctr[SLOTS];
+  } sc_row_write_t;
+
+  typedef struct {
+    longint unsigned  cycle;
+    sc_row_write_t    writes[SC_TABLES];
+    int               theta;
+  } sc_update_t;
+
+  // Entry found in P2 for one slot
+  typedef struct {
+    bit                    looked_up;
+    bit                    hit;
+    bit                    dir;
+    int                    trip;
+    bit                    confident;
+    bit [LOOP_KEY_W-1:0]   key;
+  } loop_read_t;
+
+  // Loop sets written by one commit, copied whole into the prediction view
+  typedef struct {
+    longint unsigned  cycle;
+    int               count;
+    int               set[SLOTS];
+    loop_entry_t      ways[SLOTS][LOOP_WAYS];
+  } loop_update_t;
+
+  // L2 BTB write of one commit
+  typedef struct {
+    longint unsigned       cycle;
+    int                    idx;
+    bit [VADDR_W-1:0]      start;
+    int                    set;
+    bit [L2_TAG_W-1:0]     tag;
+    int                    way;
+    model_entry_t          entry;
+  } l2_write_t;
+
   // One predicted block and what the model worked out for it
   typedef struct {
     bit                 valid;
@@ -245,6 +311,27 @@ package dif_model_pkg;
     itt_read_t          itt;
     block_pred_t        p3;
     int                 it_provider;
+    btb_src_e           p2_src;
+    bit                 p2_has_entry;
+    int                 sc_row[SC_TABLES];
+    int                 sc_ctr[SC_TABLES][SLOTS];
+    int                 sc_sum[SLOTS];
+    int                 sc_theta;
+    bit                 sc_taken[SLOTS];
+    bit                 sc_override[SLOTS];
+    loop_read_t         loop[SLOTS];
+    loop_ckpt_t         loop_ckpt;
+    bit                 loop_ckpt_valid;
+    bit                 first_after_backend;
+    bit                 l2_lost;
+    bit                 l2_hit;
+    int                 l2_way;
+    model_entry_t       l2_entry;
+    bit                 to_p4;
+    block_pred_t        p4;
+    int                 p4_it_provider;
+    bit                 from_l2;
+    cost_class_e        p3_cause;
   } block_record_t;
 
   // Predictor indexes
@@ -260,25 +347,6 @@ package dif_model_pkg;
     return int'({20'b0, start[12:1] ^ start[24:13]});
   endfunction
 
-  // Classes of fetch-stream changes that the cost checker counts
-  typedef enum int {
-    COST_L0_TAKEN,
-    COST_RAS_RETURN,
-    COST_P2,
-    COST_P3,
-    COST_PREDECODE,
-    COST_RESET,
-    COST_BACKEND_HIT,
-    COST_BACKEND_TLB_MISS,
-    COST_BACKEND_CACHE_MISS,
-    COST_BACKEND_BOTH_MISS,
-    COST_SQUASHED,
-    COST_SUPERSEDED,
-    COST_P1_WAIT,
-    COST_SWEEP
-  } cost_class_e;
-
-  localparam int COST_CLASSES = 14;
 
   `include "dif_decode_model.svh"
   `include "dif_pred_model.svh"

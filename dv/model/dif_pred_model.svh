@@ -64,6 +64,34 @@ class dif_pred_model;
   itt_update_t    itt_pending[$];
   itt_update_t    itt_expected[$];
 
+  // Corrector as predictions see it, and its training state
+  byte           sc_pred[SC_TABLES][SC_ROWS][SLOTS];
+  int            theta_pred;
+  int            theta_train;
+  int            tc_train;
+  sc_row_write_t sc_forward[SC_TABLES][$];
+  sc_update_t    sc_pending[$];
+
+  // Loop entries as predictions and training see them, and the trackers
+  loop_entry_t  loop_pred[LOOP_SETS][LOOP_WAYS];
+  loop_entry_t  loop_table[LOOP_SETS][LOOP_WAYS];
+  loop_update_t loop_pending[$];
+  loop_ckpt_t   trackers;
+
+  // L2 BTB as predictions see it, and the valid bits and pointers of training
+  bit                l2_valid_pred[L2_SETS][L2_WAYS];
+  bit [L2_TAG_W-1:0] l2_tag_pred[L2_SETS][L2_WAYS];
+  model_entry_t      l2_entry_pred[L2_SETS][L2_WAYS];
+  bit                l2_valid_train[L2_SETS][L2_WAYS];
+  bit [L2_WAY_W-1:0] l2_rr[L2_SETS];
+  l2_write_t         l2_forward[$];
+  l2_write_t         l2_pending[$];
+  l2_write_t         l2_expected[$];
+
+  // The next block to take an entry is the first after a back-end redirect
+  bit backend_first;
+  bit l2_write_now;
+
   // Global history, head and path history
   bit [GHIST_BITS-1:0]  ghist;
   bit [GHIST_PTR_W-1:0] ghead;
@@ -84,6 +112,10 @@ class dif_pred_model;
   int  override_idx;
   bit  p3_override_pending;
   int  p3_override_idx;
+  bit  in_p4;
+  int  p4_idx;
+  bit  p4_override_pending;
+  int  p4_override_idx;
 
   // Expected start of the next block
   bit               next_known;
@@ -128,6 +160,20 @@ class dif_pred_model;
   longint unsigned indirects_wrong[3];
   longint unsigned targets_wrong_other;
   longint unsigned mispredicts_by_src[5];
+  longint unsigned overrides_p4;
+  longint unsigned overrides_p4_dropped;
+  longint unsigned overrides_p3_by_cause[COST_CLASSES];
+  longint unsigned finals_unreported;
+  longint unsigned sc_updates;
+  longint unsigned sc_theta_changes;
+  longint unsigned loop_decisions;
+  longint unsigned loop_allocs;
+  longint unsigned loop_ages;
+  longint unsigned tracker_allocs;
+  longint unsigned l2_writes;
+  longint unsigned l2_lost;
+  longint unsigned l2_finals;
+  longint unsigned l2_targets_wrong;
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
 
@@ -177,6 +223,20 @@ class dif_pred_model;
     foreach (repairs[i]) repairs[i] = 0;
     foreach (tage_allocs[i]) tage_allocs[i] = 0;
     foreach (mispredicts_by_src[i]) mispredicts_by_src[i] = 0;
+    foreach (overrides_p3_by_cause[i]) overrides_p3_by_cause[i] = 0;
+    overrides_p4 = 0;
+    overrides_p4_dropped = 0;
+    finals_unreported = 0;
+    sc_updates = 0;
+    sc_theta_changes = 0;
+    loop_decisions = 0;
+    loop_allocs = 0;
+    loop_ages = 0;
+    tracker_allocs = 0;
+    l2_writes = 0;
+    l2_lost = 0;
+    l2_finals = 0;
+    l2_targets_wrong = 0;
     foreach (mispredicts_by_dir[i]) mispredicts_by_dir[i] = 0;
     foreach (branches_by_dir[i]) branches_by_dir[i] = 0;
   endfunction
@@ -250,14 +310,55 @@ class dif_pred_model;
     itt_pending.delete();
     itt_expected.delete();
 
+    // Swept corrector tables and reset thresholds
+    for (int t = 0; t < SC_TABLES; t++) begin
+      for (int r = 0; r < SC_ROWS; r++) begin
+        sc_pred[t][r][0] = 0;
+        sc_pred[t][r][1] = 0;
+      end
+      sc_forward[t].delete();
+    end
+    theta_pred = int'(SC_THETA_RESET);
+    theta_train = int'(SC_THETA_RESET);
+    tc_train = 0;
+    sc_pending.delete();
+
+    // Loop entries and trackers are cleared by the reset itself
+    for (int set = 0; set < LOOP_SETS; set++) begin
+      for (int way = 0; way < LOOP_WAYS; way++) begin
+        loop_pred[set][way] = '0;
+        loop_table[set][way] = '0;
+      end
+    end
+    loop_pending.delete();
+    trackers = '0;
+
+    // Swept L2 with cleared valid bits and pointers
+    for (int set = 0; set < L2_SETS; set++) begin
+      for (int way = 0; way < L2_WAYS; way++) begin
+        l2_valid_pred[set][way] = 0;
+        l2_tag_pred[set][way] = '0;
+        l2_entry_pred[set][way] = '0;
+        l2_valid_train[set][way] = 0;
+      end
+      l2_rr[set] = '0;
+    end
+    l2_forward.delete();
+    l2_pending.delete();
+    l2_expected.delete();
+    backend_first = 0;
+    l2_write_now = 0;
+
     pending.delete();
     l1_forward.delete();
     t0_forward.delete();
     foreach (blocks[i]) blocks[i].valid = 0;
     in_p2 = 0;
     in_p3 = 0;
+    in_p4 = 0;
     override_pending = 0;
     p3_override_pending = 0;
+    p4_override_pending = 0;
     next_known = 0;
     have_last = 0;
   endfunction
@@ -720,15 +821,13 @@ class dif_pred_model;
     b.itt = r;
   endfunction
 
-  // P3: the P2 prediction with ITTAGE's target at an indirect jump or call
-  function void p3_predict(ref block_record_t b);
-    b.p3 = b.p2;
-    b.it_provider = ITT_NONE;
-    if (!(taken_kind(b.p2) inside {BR_IJUMP, BR_ICALL})) return;
-    if (b.itt.used < 0) return;
-    b.p3.target = b.itt.target;
-    b.p3.tgt_src = TGT_ITTAGE;
-    b.it_provider = b.itt.used;
+  // ITTAGE's target at an indirect jump or call that ends the prediction
+  static function automatic int take_ittage(ref block_pred_t p, input block_record_t b);
+    if (!(taken_kind(p) inside {BR_IJUMP, BR_ICALL})) return ITT_NONE;
+    if (b.itt.used < 0) return ITT_NONE;
+    p.target = b.itt.target;
+    p.tgt_src = TGT_ITTAGE;
+    return b.itt.used;
   endfunction
 
   function automatic string describe_itt(block_record_t b);
@@ -810,6 +909,287 @@ class dif_pred_model;
         r.dir_src = table_src(r.provider);
       end
       b.tage[s] = r;
+    end
+  endfunction
+
+  // Statistical corrector
+
+  static function automatic int sc_row_of(bit [VADDR_W-1:0] start, hist_ckpt_t ckpt, int t);
+    bit [SC_ROW_W-1:0] row;
+    row = start[9:1] ^ start[18:10];
+    if (t > 0) row = row ^ ckpt.folds[t-1].index_small;
+    return int'(row);
+  endfunction
+
+  // TAGE term of the sum, from the counter that gave TAGE's direction
+  static function automatic int sc_tage_value(tage_slot_read_t r, bit [1:0] t0_ctr);
+    int source;
+    source = r.alt_used ? r.alt : r.provider;
+    if (source >= 0) return 8 * (2 * r.ctr[source] + 1);
+    return 8 * (2 * int'(t0_ctr) - 3);
+  endfunction
+
+  static function automatic int magnitude(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Read the four tables in P1 and form both banks' sums and decisions
+  function void sc_predict(ref block_record_t b, input hist_ckpt_t ckpt);
+    b.sc_theta = theta_pred;
+    for (int t = 0; t < SC_TABLES; t++) begin
+      b.sc_row[t] = sc_row_of(b.start, ckpt, t);
+      for (int s = 0; s < SLOTS; s++) b.sc_ctr[t][s] = sc_pred[t][b.sc_row[t]][s];
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      int sum;
+      sum = sc_tage_value(b.tage[s], b.t0_ctr[s]);
+      for (int t = 0; t < SC_TABLES; t++) sum += 2 * b.sc_ctr[t][s] + 1;
+      b.sc_sum[s] = sum;
+      b.sc_taken[s] = sum >= 0;
+      b.sc_override[s] = b.sc_taken[s] != b.tage[s].taken && magnitude(sum) >= b.sc_theta;
+    end
+  endfunction
+
+  // Loop predictor
+
+  function automatic int loop_way_of(bit [LOOP_KEY_W-1:0] key, bit training);
+    int set;
+    set = int'(loop_set(key));
+    for (int way = 0; way < LOOP_WAYS; way++) begin
+      loop_entry_t e;
+      e = training ? loop_table[set][way] : loop_pred[set][way];
+      if (e.valid && e.tag == loop_tag(key)) return way;
+    end
+    return -1;
+  endfunction
+
+  // P2 lookup of the conditional slots of the P2 prediction
+  function void loop_lookup(ref block_record_t b);
+    for (int s = 0; s < SLOTS; s++) begin
+      loop_read_t r;
+      int way;
+      r = '{default: 0};
+      if (listed_cond(b.p2, s)) begin
+        r.looked_up = 1;
+        r.key = loop_key(b.start, b.p2.slots[s].offset);
+        way = loop_way_of(r.key, 0);
+        if (way >= 0) begin
+          loop_entry_t e;
+          e = loop_pred[loop_set(r.key)][way];
+          r.hit = 1;
+          r.dir = e.dir;
+          r.trip = int'(e.trip);
+          r.confident = e.conf == 2'd3;
+        end
+      end
+      b.loop[s] = r;
+    end
+  endfunction
+
+  function automatic int tracker_of(bit [LOOP_KEY_W-1:0] key);
+    for (int i = 0; i < LOOP_TRACKERS; i++)
+      if (trackers.trk[i].valid && trackers.trk[i].key == key) return i;
+    return -1;
+  endfunction
+
+  // Count one outcome of a tracked branch
+  function void tracker_step(int i, bit taken, bit dir);
+    if (taken == dir) begin
+      if (trackers.trk[i].count != '1) trackers.trk[i].count++;
+    end else begin
+      trackers.trk[i].count = '0;
+      trackers.trk[i].begun = 1;
+    end
+  endfunction
+
+  // Direction of slot s without the loop predictor: the corrector's when it overrides, else TAGE's
+  static function automatic void plain_direction(block_record_t b, int s, output bit taken,
+                                                 output dir_src_e source);
+    if (b.sc_override[s]) begin
+      taken = b.sc_taken[s];
+      source = DIR_SC;
+    end else begin
+      taken = b.tage[s].taken;
+      source = b.tage[s].dir_src;
+    end
+  endfunction
+
+  // P3 prediction from the entry that P2 used, then the tracker update of the block
+  function void p3_stage(ref block_record_t b);
+    bit [SLOTS-1:0] dirs;
+    dir_src_e [SLOTS-1:0] srcs;
+    bit [SLOTS-1:0] plain;
+    block_pred_t without_loop;
+    for (int s = 0; s < SLOTS; s++) begin
+      bit taken;
+      dir_src_e source;
+      plain_direction(b, s, taken, source);
+      plain[s] = taken;
+      dirs[s] = taken;
+      srcs[s] = source;
+      if (b.loop[s].hit && b.loop[s].confident) begin
+        int i;
+        i = tracker_of(b.loop[s].key);
+        if (i >= 0 && trackers.trk[i].begun) begin
+          dirs[s] = int'(trackers.trk[i].count) == b.loop[s].trip ? !b.loop[s].dir : b.loop[s].dir;
+          srcs[s] = DIR_LOOP;
+        end
+      end
+    end
+    b.p3 = make_pred(b.start, b.p2_has_entry, b.used_entry, dirs, b.p2_src, srcs);
+    take_return(b, b.p3);
+    b.it_provider = take_ittage(b.p3, b);
+    for (int s = 0; s < SLOTS; s++)
+      if (listed_cond(b.p3, s) && b.p3.dir_src[s] == DIR_LOOP) loop_decisions++;
+
+    // Name the cause of a P3 override after the first source that changes the prediction
+    without_loop = make_pred(b.start, b.p2_has_entry, b.used_entry, plain, b.p2_src, srcs);
+    if (pred_differs(without_loop, b.p3)) b.p3_cause = COST_P3_LOOP;
+    else if (b.p3.dir_src[0] == DIR_SC || b.p3.dir_src[1] == DIR_SC) b.p3_cause = COST_P3_SC;
+    else b.p3_cause = COST_P3_ITTAGE;
+
+    // Trackers before and after the block's own update
+    b.loop_ckpt = trackers;
+    b.loop_ckpt_valid = 1;
+    for (int s = 0; s < SLOTS; s++) begin
+      int i;
+      if (!listed_cond(b.p3, s) || !b.loop[s].hit) continue;
+      i = tracker_of(b.loop[s].key);
+      if (i < 0) begin
+        i = int'(trackers.ptr);
+        trackers.trk[i].valid = 1;
+        trackers.trk[i].key = b.loop[s].key;
+        trackers.trk[i].count = '0;
+        trackers.trk[i].begun = 0;
+        trackers.ptr++;
+        tracker_allocs++;
+      end
+      tracker_step(i, b.p3.slots[s].taken, b.loop[s].dir);
+    end
+  endfunction
+
+  // P4 prediction: the L2 entry with the directions of P3 without the loop predictor
+  function void p4_stage(ref block_record_t b);
+    bit [SLOTS-1:0] dirs;
+    dir_src_e [SLOTS-1:0] srcs;
+    b.from_l2 = !b.l2_lost && b.l2_hit;
+    if (!b.from_l2) begin
+      b.p4 = b.p3;
+      b.p4_it_provider = b.it_provider;
+      return;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      bit taken;
+      dir_src_e source;
+      plain_direction(b, s, taken, source);
+      dirs[s] = taken;
+      srcs[s] = source;
+    end
+    b.p4 = make_pred(b.start, 1, b.l2_entry, dirs, SRC_L2, srcs);
+    take_return(b, b.p4);
+    b.p4_it_provider = take_ittage(b.p4, b);
+  endfunction
+
+  // Load a block's tracker checkpoint and count its corrected outcomes, without allocation
+  function void loop_repair(int idx, int count, int offsets[SLOTS], bit taken[SLOTS]);
+    block_record_t b;
+    b = blocks[idx];
+    if (!b.loop_ckpt_valid) return;
+    trackers = b.loop_ckpt;
+    if (b.from_l2) return;
+    for (int m = 0; m < count; m++) begin
+      bit [LOOP_KEY_W-1:0] key;
+      int i, way;
+      key = loop_key(b.start, OFFSET_W'(offsets[m]));
+      i = tracker_of(key);
+      way = loop_way_of(key, 0);
+      if (i < 0 || way < 0) continue;
+      tracker_step(i, taken[m], loop_pred[loop_set(key)][way].dir);
+    end
+  endfunction
+
+  // Conditional slots of a prediction that add a history bit
+  static function automatic int history_slots(block_pred_t p, output int offsets[SLOTS],
+                                              output bit taken[SLOTS]);
+    int count;
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      offsets[s] = 0;
+      taken[s] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!listed_cond(p, s)) continue;
+      offsets[count] = int'(p.slots[s].offset);
+      taken[count] = p.slots[s].taken;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Slots behind the corrected history of a back-end cut, as backend_history counts them
+  static function automatic int backend_slots(block_record_t b, redirect_t r,
+                                              output int offsets[SLOTS], output bit taken[SLOTS]);
+    block_pred_t p;
+    int count;
+    p = b.ftq_pred;
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      offsets[s] = 0;
+      taken[s] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!p.slots[s].valid || p.slots[s].kind != BR_COND) continue;
+      if (p.slots[s].offset < r.offset) begin
+        offsets[count] = int'(p.slots[s].offset);
+        taken[count] = 0;
+        count++;
+      end else if (r.cause == CAUSE_MISPREDICT && p.slots[s].offset == r.offset) begin
+        offsets[count] = int'(p.slots[s].offset);
+        taken[count] = r.taken;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  static function automatic string diff_loop(loop_ckpt_t expected, loop_ckpt_t seen);
+    string text;
+    text = "";
+    if (expected.ptr != seen.ptr)
+      text = {text, $sformatf(" ptr %0d/%0d", expected.ptr, seen.ptr)};
+    for (int i = 0; i < LOOP_TRACKERS; i++) begin
+      loop_tracker_t e, v;
+      e = expected.trk[i];
+      v = seen.trk[i];
+      if (e.valid != v.valid)
+        text = {text, $sformatf(" trk%0d.valid %0d/%0d", i, e.valid, v.valid)};
+      else if (e.valid && (e.key != v.key || e.count != v.count || e.begun != v.begun))
+        text = {text, $sformatf(" trk%0d key %h count %0d begun %0d/key %h count %0d begun %0d",
+                                i, e.key, e.count, e.begun, v.key, v.count, v.begun)};
+    end
+    return text;
+  endfunction
+
+  // L2 BTB
+
+  function void l2_lookup(ref block_record_t b, input longint unsigned cycle);
+    int set;
+    bit [L2_TAG_W-1:0] tag;
+    b.l2_lost = l2_write_now;
+    if (b.l2_lost) l2_lost++;
+    set = int'(l2_set(b.start));
+    tag = l2_tag(b.start);
+    b.l2_hit = 0;
+    b.l2_way = 0;
+    b.l2_entry = '0;
+    if (b.l2_lost) return;
+    for (int way = 0; way < L2_WAYS; way++) begin
+      if (l2_valid_pred[set][way] && l2_tag_pred[set][way] == tag) begin
+        b.l2_hit = 1;
+        b.l2_way = way;
+        b.l2_entry = l2_entry_pred[set][way];
+        break;
+      end
     end
   endfunction
 
@@ -948,6 +1328,32 @@ class dif_pred_model;
     b.itt.alt_differs = 0;
     b.p3 = '0;
     b.it_provider = ITT_NONE;
+    b.p2_src = SRC_NONE;
+    b.p2_has_entry = 0;
+    for (int t = 0; t < SC_TABLES; t++) begin
+      b.sc_row[t] = 0;
+      b.sc_ctr[t][0] = 0;
+      b.sc_ctr[t][1] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      b.sc_sum[s] = 0;
+      b.sc_taken[s] = 0;
+      b.sc_override[s] = 0;
+      b.loop[s] = '{default: 0};
+    end
+    b.sc_theta = 0;
+    b.loop_ckpt = '0;
+    b.loop_ckpt_valid = 0;
+    b.first_after_backend = 0;
+    b.l2_lost = 0;
+    b.l2_hit = 0;
+    b.l2_way = 0;
+    b.l2_entry = '0;
+    b.to_p4 = 0;
+    b.p4 = '0;
+    b.p4_it_provider = ITT_NONE;
+    b.from_l2 = 0;
+    b.p3_cause = COST_P3_ITTAGE;
     return b;
   endfunction
 
@@ -1136,6 +1542,53 @@ class dif_pred_model;
       apply_tage(tage_pending.pop_front());
     while (itt_pending.size() > 0 && itt_pending[0].cycle + 3 <= cycle)
       apply_itt(itt_pending.pop_front());
+    while (sc_pending.size() > 0 && sc_pending[0].cycle + 3 <= cycle)
+      apply_sc(sc_pending.pop_front());
+    while (loop_pending.size() > 0 && loop_pending[0].cycle + 3 <= cycle) begin
+      loop_update_t update;
+      update = loop_pending.pop_front();
+      for (int m = 0; m < update.count; m++)
+        for (int way = 0; way < LOOP_WAYS; way++)
+          loop_pred[update.set[m]][way] = update.ways[m][way];
+    end
+    while (l2_pending.size() > 0 && l2_pending[0].cycle + 3 <= cycle) begin
+      l2_write_t w;
+      w = l2_pending.pop_front();
+      l2_valid_pred[w.set][w.way] = 1;
+      l2_tag_pred[w.set][w.way] = w.tag;
+      l2_entry_pred[w.set][w.way] = w.entry;
+    end
+  endfunction
+
+  function void apply_sc(sc_update_t update);
+    for (int t = 0; t < SC_TABLES; t++) begin
+      sc_row_write_t w;
+      w = update.writes[t];
+      if (!w.valid) continue;
+      for (int s = 0; s < SLOTS; s++) if (w.we[s]) sc_pred[t][w.row][s] = byte'(w.ctr[s]);
+    end
+    theta_pred = update.theta;
+  endfunction
+
+  // Corrector threshold and L2 write of this cycle
+  function void check_later_trace(longint unsigned cycle, trace_t tr);
+    bit due;
+    l2_write_t w;
+    if (int'(tr.sc_theta) != theta_pred)
+      fail(cycle, $sformatf("sc_theta %0d, expected %0d", tr.sc_theta, theta_pred));
+    while (l2_expected.size() > 0 && l2_expected[0].cycle + 2 < cycle) begin
+      w = l2_expected.pop_front();
+      fail(cycle, $sformatf("L2 write of idx %0d start %h committed in %0d was not checked", w.idx,
+                            w.start, w.cycle));
+    end
+    due = l2_expected.size() > 0 && l2_expected[0].cycle + 2 == cycle;
+    if (due) w = l2_expected.pop_front();
+    l2_write_now = due;
+    if (due) l2_writes++;
+    if (tr.l2_write != due)
+      fail(cycle, due ? $sformatf("no l2_write for idx %0d start %h committed in %0d (set %0d way %0d)",
+                                  w.idx, w.start, w.cycle, w.set, w.way) :
+                        "l2_write without an L2 write of the commit two cycles back");
   endfunction
 
   // Tagged table writes, the row flag rule, then the useful reset
@@ -1234,17 +1687,29 @@ class dif_pred_model;
     end
     if (l1_hit) begin
       b.used_entry = b.l1_entry;
-      b.p2 = make_pred(b.start, 1, b.l1_entry, dirs, SRC_L1, srcs);
+      b.p2_src = SRC_L1;
     end else if (l0_hit) begin
       b.used_entry = b.l0_entry;
-      b.p2 = make_pred(b.start, 1, b.l0_entry, dirs, SRC_L0, srcs);
+      b.p2_src = SRC_L0;
     end else begin
       b.used_entry = '0;
-      b.p2 = make_pred(b.start, 0, b.l0_entry, dirs, SRC_NONE, srcs);
+      b.p2_src = SRC_NONE;
     end
+    b.p2_has_entry = l1_hit || l0_hit;
+    b.p2 = make_pred(b.start, b.p2_has_entry, b.used_entry, dirs, b.p2_src, srcs);
     take_return(b, b.p2);
     itt_predict(b, ckpt);
-    p3_predict(b);
+
+    // Corrector sums, loop lookups and the L2 read of the same cycle
+    sc_predict(b, ckpt);
+    loop_lookup(b);
+    l2_lookup(b, cycle);
+    b.first_after_backend = backend_first;
+    backend_first = 0;
+    b.to_p4 = !b.l1_hit && !b.first_after_backend;
+    if (tr.alloc_l2_lost != b.l2_lost)
+      fail(cycle, $sformatf("alloc idx %0d start %h alloc_l2_lost %0d, expected %0d", b.idx,
+                            b.start, tr.alloc_l2_lost, b.l2_lost));
     b.ftq_pred = b.p1;
 
     text = diff_pred(b.p1, tr.alloc_pred);
@@ -1298,101 +1763,111 @@ class dif_pred_model;
     override_idx = p2_idx;
   endfunction
 
-  // Overrides registered in the previous cycle request now, the P3 one of the older block first
+  // Overrides registered in the previous cycle request now. A P4 override wins over a P3
+  // override, which wins over a P2 override, and a back-end or predecode redirect drops them all.
   function void check_override(longint unsigned cycle, trace_t tr);
+    bit lost;
+    int expected_idx;
+    redirect_src_e expected_src;
     block_record_t b;
-    bit is_p2, is_p3, lost;
-    bit p3_requested;
-    is_p2 = tr.redirect_valid && tr.redirect_src == RSRC_P2;
-    is_p3 = tr.redirect_valid && tr.redirect_src == RSRC_P3;
     lost = tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE};
-    p3_requested = p3_override_pending;
 
-    // P3 override
-    if (p3_override_pending) begin
-      p3_override_pending = 0;
-      b = blocks[p3_override_idx];
-      if (is_p3) begin
-        overrides_p3++;
-        if (last_p2_cycle + 1 == cycle && last_p2_idx == p3_override_idx) overrides_p3_after_p2++;
-        if (int'(tr.redirect_idx) != p3_override_idx)
-          fail(cycle, $sformatf("P3 override names idx %0d, expected idx %0d start %h",
-                                tr.redirect_idx, p3_override_idx, b.start));
-        else if (tr.redirect_target != b.p3.target)
-          fail(cycle, $sformatf("P3 override of idx %0d start %h target %h, expected %h",
-                                p3_override_idx, b.start, tr.redirect_target, b.p3.target));
-      end else if (lost) begin
-        overrides_p3_dropped++;
-      end else begin
-        fail(cycle, $sformatf("missing P3 override of idx %0d start %h (P2 target %h %s, P3 target %h %s)%s",
-                              p3_override_idx, b.start, b.p2.target, b.p2.tgt_src.name(),
-                              b.p3.target, b.p3.tgt_src.name(), describe_itt(b)));
-      end
-    end else if (is_p3) begin
-      fail(cycle, $sformatf("P3 override of idx %0d target %h, but no block differed in its P3 cycle %0d",
-                            tr.redirect_idx, tr.redirect_target, cycle - 1));
+    // Oldest request first
+    expected_idx = -1;
+    expected_src = RSRC_RESET;
+    if (p4_override_pending) begin
+      expected_idx = p4_override_idx;
+      expected_src = RSRC_P4;
+    end else if (p3_override_pending) begin
+      expected_idx = p3_override_idx;
+      expected_src = RSRC_P3;
+    end else if (override_pending) begin
+      expected_idx = override_idx;
+      expected_src = RSRC_P2;
     end
 
-    // P2 override
-    if (!override_pending) begin
-      if (is_p2)
-        fail(cycle, $sformatf("P2 override of idx %0d target %h, but no block differed in its P2 cycle %0d",
-                              tr.redirect_idx, tr.redirect_target, cycle - 1));
+    // Requests that the winner leaves out
+    if (p4_override_pending && lost) overrides_p4_dropped++;
+    if (p3_override_pending && (lost || expected_src == RSRC_P4)) overrides_p3_dropped++;
+    if (override_pending && lost) overrides_dropped++;
+    else if (override_pending && expected_src != RSRC_P2) overrides_p2_lost++;
+    p4_override_pending = 0;
+    p3_override_pending = 0;
+    override_pending = 0;
+
+    if (tr.redirect_valid && tr.redirect_src inside {RSRC_P2, RSRC_P3, RSRC_P4}) begin
+      if (expected_idx < 0) begin
+        fail(cycle, $sformatf("%s override of idx %0d target %h, but no block differed in its stage in cycle %0d",
+                              tr.redirect_src.name(), tr.redirect_idx, tr.redirect_target,
+                              cycle - 1));
+        return;
+      end
+      if (tr.redirect_src != expected_src) begin
+        fail(cycle, $sformatf("%s override of idx %0d won, expected the %s override of idx %0d",
+                              tr.redirect_src.name(), tr.redirect_idx, expected_src.name(),
+                              expected_idx));
+        return;
+      end
+      b = blocks[expected_idx];
+      if (int'(tr.redirect_idx) != expected_idx) begin
+        fail(cycle, $sformatf("%s override names idx %0d, expected idx %0d start %h",
+                              expected_src.name(), tr.redirect_idx, expected_idx, b.start));
+        return;
+      end
+      case (expected_src)
+        RSRC_P4: begin
+          overrides_p4++;
+          if (tr.redirect_target != b.p4.target)
+            fail(cycle, $sformatf("P4 override of idx %0d start %h target %h, expected %h",
+                                  expected_idx, b.start, tr.redirect_target, b.p4.target));
+        end
+        RSRC_P3: begin
+          overrides_p3++;
+          overrides_p3_by_cause[b.p3_cause]++;
+          if (last_p2_cycle + 1 == cycle && last_p2_idx == expected_idx) overrides_p3_after_p2++;
+          if (tr.redirect_target != b.p3.target)
+            fail(cycle, $sformatf("P3 override of idx %0d start %h target %h, expected %h",
+                                  expected_idx, b.start, tr.redirect_target, b.p3.target));
+        end
+        default: begin
+          overrides_p2++;
+          last_p2_cycle = cycle;
+          last_p2_idx = expected_idx;
+          if (tr.redirect_target != b.p2.target)
+            fail(cycle, $sformatf("P2 override of idx %0d start %h target %h, expected %h",
+                                  expected_idx, b.start, tr.redirect_target, b.p2.target));
+        end
+      endcase
       return;
     end
-    override_pending = 0;
-    b = blocks[override_idx];
-    if (is_p2) begin
-      overrides_p2++;
-      last_p2_cycle = cycle;
-      last_p2_idx = int'(tr.redirect_idx);
-      if (p3_requested)
-        fail(cycle, $sformatf("P2 override of idx %0d won over the P3 override of idx %0d",
-                              tr.redirect_idx, p3_override_idx));
-      if (int'(tr.redirect_idx) != override_idx)
-        fail(cycle, $sformatf("P2 override names idx %0d, expected idx %0d start %h",
-                              tr.redirect_idx, override_idx, b.start));
-      else if (tr.redirect_target != b.p2.target)
-        fail(cycle, $sformatf("P2 override of idx %0d start %h target %h, expected %h",
-                              override_idx, b.start, tr.redirect_target, b.p2.target));
-    end else if (lost) begin
-      overrides_dropped++;
-    end else if (p3_requested) begin
-      overrides_p2_lost++;
-    end else begin
-      fail(cycle, $sformatf("missing P2 override of idx %0d start %h (P1 end %0d taken %0d %h %s, P2 end %0d taken %0d %h %s)",
-                            override_idx, b.start, b.p1.end_offset, b.p1.taken, b.p1.target,
-                            describe_history(history_of(b.p1)), b.p2.end_offset, b.p2.taken,
-                            b.p2.target, describe_history(history_of(b.p2))));
+    if (expected_idx >= 0 && !lost) begin
+      b = blocks[expected_idx];
+      case (expected_src)
+        RSRC_P4:
+          fail(cycle, $sformatf("missing P4 override of idx %0d start %h (P3 end %0d taken %0d %h, P4 end %0d taken %0d %h)%s",
+                                expected_idx, b.start, b.p3.end_offset, b.p3.taken, b.p3.target,
+                                b.p4.end_offset, b.p4.taken, b.p4.target, describe_later(b)));
+        RSRC_P3:
+          fail(cycle, $sformatf("missing P3 override of idx %0d start %h (P2 end %0d taken %0d %h %s, P3 end %0d taken %0d %h %s)%s%s",
+                                expected_idx, b.start, b.p2.end_offset, b.p2.taken, b.p2.target,
+                                b.p2.tgt_src.name(), b.p3.end_offset, b.p3.taken, b.p3.target,
+                                b.p3.tgt_src.name(), describe_later(b), describe_itt(b)));
+        default:
+          fail(cycle, $sformatf("missing P2 override of idx %0d start %h (P1 end %0d taken %0d %h %s, P2 end %0d taken %0d %h %s)",
+                                expected_idx, b.start, b.p1.end_offset, b.p1.taken, b.p1.target,
+                                describe_history(history_of(b.p1)), b.p2.end_offset, b.p2.taken,
+                                b.p2.target, describe_history(history_of(b.p2))));
+      endcase
     end
   endfunction
 
-  // Compare the final prediction of the block now in P3
-  function void check_final(longint unsigned cycle, trace_t tr, bit expect_final, int idx);
+  // Final prediction of one block against the trace
+  function void compare_final(longint unsigned cycle, trace_t tr, int idx, block_pred_t expected,
+                              int it_provider);
     string text;
-    if (!expect_final || !blocks[idx].valid || freed_now(tr, idx)) begin
-      if (tr.final_valid)
-        fail(cycle, $sformatf("final idx %0d start %h without a block in P3", tr.final_idx,
-                              tr.final_pred.start));
-      return;
-    end
-    if (!tr.final_valid) begin
-      fail(cycle, $sformatf("no final prediction for idx %0d start %h", idx, blocks[idx].start));
-      return;
-    end
-    if (int'(tr.final_idx) != idx) begin
-      fail(cycle, $sformatf("final idx %0d, expected idx %0d start %h", tr.final_idx, idx,
-                            blocks[idx].start));
-      return;
-    end
-    blocks_final++;
-    blocks[idx].final_seen = tr.final_pred;
-    blocks[idx].final_got = 1;
-    blocks[idx].ftq_pred = blocks[idx].p3;
-    text = diff_pred(blocks[idx].p3, tr.final_pred);
-    if (int'(tr.final_it_provider) != blocks[idx].it_provider)
-      text = {text, $sformatf(" it_provider %0d/%0d", blocks[idx].it_provider,
-                              tr.final_it_provider)};
+    text = diff_pred(expected, tr.final_pred);
+    if (int'(tr.final_it_provider) != it_provider)
+      text = {text, $sformatf(" it_provider %0d/%0d", it_provider, tr.final_it_provider)};
 
     // Altpred of each listed conditional slot
     for (int s = 0; s < SLOTS; s++) begin
@@ -1400,7 +1875,7 @@ class dif_pred_model;
       bit alt_used;
       alt = DIR_NONE;
       alt_used = 0;
-      if (listed_cond(blocks[idx].p2, s)) begin
+      if (listed_cond(expected, s)) begin
         alt = table_src(blocks[idx].tage[s].alt);
         alt_used = blocks[idx].tage[s].alt_used;
       end
@@ -1411,18 +1886,142 @@ class dif_pred_model;
                                 tr.final_alt_used[s])};
     end
     if (text != "")
-      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s%s", idx,
+      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s%s%s", idx,
                             blocks[idx].start, text, describe_tage(blocks[idx]),
-                            describe_itt(blocks[idx])));
+                            describe_later(blocks[idx]), describe_itt(blocks[idx])));
+    text = diff_loop(blocks[idx].loop_ckpt, tr.final_loop);
+    if (text != "")
+      fail(cycle, $sformatf("final_loop of idx %0d start %h (expected/seen):%s", idx,
+                            blocks[idx].start, text));
+  endfunction
 
-    // Register a P3 override unless another winner than this block's P2 override takes the cycle
-    if (!pred_differs(blocks[idx].p2, blocks[idx].p3)) return;
-    if (tr.redirect_valid && !(tr.redirect_src == RSRC_P2 && int'(tr.redirect_idx) == idx)) begin
-      overrides_p3_dropped++;
+  // Mark a block final with the model's prediction
+  function void make_final(int idx, block_pred_t p, block_pred_t seen, bit use_seen);
+    blocks_final++;
+    blocks[idx].final_seen = use_seen ? seen : p;
+    blocks[idx].final_got = 1;
+    blocks[idx].ftq_pred = p;
+    if (blocks[idx].from_l2) begin
+      blocks[idx].used_entry = blocks[idx].l2_entry;
+      l2_finals++;
+    end
+  endfunction
+
+  // P4 of the block that left P3 last cycle, then P3 of the block that left P2 last cycle.
+  // Either one or both can become final in this cycle.
+  function void later_stages(longint unsigned cycle, trace_t tr);
+    int finals[$];
+    int p4_next;
+    bit p4_due;
+
+    // P4
+    if (in_p4) begin
+      int idx;
+      in_p4 = 0;
+      idx = p4_idx;
+      if (blocks[idx].valid && !freed_now(tr, idx)) begin
+        p4_stage(blocks[idx]);
+        finals.push_back(idx);
+        if (pred_differs(blocks[idx].p3, blocks[idx].p4)) begin
+          if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3} &&
+                                     int'(tr.redirect_idx) == idx)) begin
+            overrides_p4_dropped++;
+          end else begin
+            p4_override_pending = 1;
+            p4_override_idx = idx;
+          end
+        end
+      end
+    end
+
+    // P3
+    p4_due = 0;
+    p4_next = 0;
+    if (in_p3) begin
+      int idx;
+      in_p3 = 0;
+      idx = p3_idx;
+      if (blocks[idx].valid && !freed_now(tr, idx)) begin
+        p3_stage(blocks[idx]);
+        blocks[idx].ftq_pred = blocks[idx].p3;
+        if (blocks[idx].to_p4) begin
+          p4_due = 1;
+          p4_next = idx;
+        end else begin
+          finals.push_back(idx);
+        end
+        if (pred_differs(blocks[idx].p2, blocks[idx].p3)) begin
+          if (tr.redirect_valid && !(tr.redirect_src == RSRC_P2 && int'(tr.redirect_idx) == idx))
+          begin
+            overrides_p3_dropped++;
+          end else begin
+            p3_override_pending = 1;
+            p3_override_idx = idx;
+          end
+        end
+      end
+    end
+    in_p4 = p4_due;
+    p4_idx = p4_next;
+
+    // Finals on the trace
+    if (finals.size() == 0) begin
+      if (tr.final_valid)
+        fail(cycle, $sformatf("final idx %0d start %h without a block in P3 or P4", tr.final_idx,
+                              tr.final_pred.start));
       return;
     end
-    p3_override_pending = 1;
-    p3_override_idx = idx;
+    if (!tr.final_valid) begin
+      foreach (finals[n])
+        fail(cycle, $sformatf("no final prediction for idx %0d start %h", finals[n],
+                              blocks[finals[n]].start));
+      foreach (finals[n]) make_final(finals[n], final_of(finals[n]), '0, 0);
+      return;
+    end
+    begin
+      bit matched;
+      matched = 0;
+      foreach (finals[n]) begin
+        int idx;
+        idx = finals[n];
+        if (int'(tr.final_idx) == idx) begin
+          matched = 1;
+          compare_final(cycle, tr, idx, final_of(idx), final_provider_of(idx));
+          make_final(idx, final_of(idx), tr.final_pred, 1);
+        end else begin
+          // Two blocks become final in this cycle and the trace reports the other one
+          finals_unreported++;
+          make_final(idx, final_of(idx), '0, 0);
+        end
+      end
+      if (!matched)
+        fail(cycle, $sformatf("final idx %0d, expected idx %0d start %h", tr.final_idx, finals[0],
+                              blocks[finals[0]].start));
+    end
+  endfunction
+
+  function automatic block_pred_t final_of(int idx);
+    return blocks[idx].to_p4 ? blocks[idx].p4 : blocks[idx].p3;
+  endfunction
+
+  function automatic int final_provider_of(int idx);
+    return blocks[idx].to_p4 ? blocks[idx].p4_it_provider : blocks[idx].it_provider;
+  endfunction
+
+  // Corrector, loop and L2 state behind a block's later stages, for messages
+  function automatic string describe_later(block_record_t b);
+    string text;
+    text = $sformatf("; theta %0d", b.sc_theta);
+    for (int s = 0; s < SLOTS; s++) begin
+      text = {text, $sformatf("; bank%0d sum %0d sc %0d tage %0d%s", s, b.sc_sum[s],
+                              b.sc_taken[s], b.tage[s].taken, b.sc_override[s] ? " override" : "")};
+      if (b.loop[s].hit)
+        text = {text, $sformatf(" loop key %h dir %0d trip %0d conf %0d", b.loop[s].key,
+                                b.loop[s].dir, b.loop[s].trip, b.loop[s].confident)};
+    end
+    text = {text, $sformatf("; l1 %0d first %0d l2 lost %0d hit %0d way %0d", b.l1_hit,
+                            b.first_after_backend, b.l2_lost, b.l2_hit, b.l2_way)};
+    return text;
   endfunction
 
   // A conditional slot that the prediction lists, up to the taken one
@@ -1452,6 +2051,7 @@ class dif_pred_model;
     int idx;
     next_start = tr.redirect_target;
     next_known = 1;
+    backend_first = tr.redirect_src == RSRC_BACKEND;
     if (tr.redirect_src == RSRC_BACKEND) begin
       if (!(vif.redirect_valid && vif.redirect_ready))
         fail(cycle, "back-end redirect won without an accepted redirect");
@@ -1489,6 +2089,13 @@ class dif_pred_model;
                      blocks[idx].ftq_pred.slots[1].offset, describe_branches(blocks[idx]));
           ras_repair(idx, backend_ras_op(blocks[idx], vif.redirect),
                      after_offset(blocks[idx].start, vif.redirect.offset));
+          begin
+            int offsets[SLOTS];
+            bit taken[SLOTS];
+            int count;
+            count = backend_slots(blocks[idx], vif.redirect, offsets, taken);
+            loop_repair(idx, count, offsets, taken);
+          end
           rewrite_backend(idx);
         end
       end
@@ -1508,6 +2115,13 @@ class dif_pred_model;
         blocks[idx].ftq_pred = fixed;
         repair(idx, history_of(fixed), RSRC_PREDECODE);
         ras_repair(idx, ras_op_of(fixed), after_offset(fixed.start, fixed.end_offset));
+        begin
+          int offsets[SLOTS];
+          bit taken[SLOTS];
+          int count;
+          count = history_slots(fixed, offsets, taken);
+          loop_repair(idx, count, offsets, taken);
+        end
       end
       RSRC_P2: begin
         repair(idx, history_of(blocks[idx].p2), RSRC_P2);
@@ -1518,6 +2132,12 @@ class dif_pred_model;
         repair(idx, history_of(blocks[idx].p3), RSRC_P3);
         ras_repair(idx, ras_op_of(blocks[idx].p3),
                    after_offset(blocks[idx].start, blocks[idx].p3.end_offset));
+      end
+      RSRC_P4: begin
+        repair(idx, history_of(blocks[idx].p4), RSRC_P4);
+        ras_repair(idx, ras_op_of(blocks[idx].p4),
+                   after_offset(blocks[idx].start, blocks[idx].p4.end_offset));
+        if (blocks[idx].loop_ckpt_valid) trackers = blocks[idx].loop_ckpt;
       end
       default: fail(cycle, $sformatf("redirect from %s, which no built stage raises",
                                      tr.redirect_src.name()));
@@ -1748,6 +2368,7 @@ class dif_pred_model;
     pending.push_back(w);
     l1_forward.push_back('{set: set, tag: tag, way: old_way, entry: new_entry});
     if (l1_forward.size() > 8) void'(l1_forward.pop_front());
+    l2_train(cycle, b, new_entry);
 
     // Bimodal counters of the conditional slots
     row = t0_row(b.start);
@@ -1820,6 +2441,15 @@ class dif_pred_model;
       tage_attempt = 0;
       if (train != '0) tage_attempt = tage_train(cycle, b, train, outcome, old_ctr);
 
+      // The corrector and the loop entries train the same slots as TAGE
+      if (train != '0) begin
+        bit [SLOTS-1:0] wrong;
+        for (int i = 0; i < SLOTS; i++)
+          wrong[i] = train[i] && b.final_seen.slots[i].taken != outcome[i];
+        sc_train(cycle, b, train, outcome);
+        loop_train(cycle, b, new_entry, train, outcome, wrong);
+      end
+
       // ITTAGE follows the new entry's taken slot
       kind = BR_NONE;
       for (int i = 0; i < SLOTS; i++)
@@ -1872,6 +2502,195 @@ class dif_pred_model;
       w.l0 = line;
       pending.push_back(w);
     end
+  endfunction
+
+  // Newest forwarded corrector write of a table, row and bank, -1 when none
+  function automatic int sc_forwarded(int t, int row, int s);
+    for (int n = sc_forward[t].size() - 1; n >= 0; n--)
+      if (sc_forward[t][n].row == row && sc_forward[t][n].we[s]) return n;
+    return -1;
+  endfunction
+
+  // Corrector update of the slots that TAGE trains, slot 0 first
+  function void sc_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
+                         bit [SLOTS-1:0] outcome);
+    sc_update_t update;
+    int theta_before;
+    update.cycle = cycle;
+    for (int t = 0; t < SC_TABLES; t++) begin
+      update.writes[t].valid = 0;
+      update.writes[t].row = b.sc_row[t];
+      update.writes[t].we = '0;
+      update.writes[t].ctr[0] = 0;
+      update.writes[t].ctr[1] = 0;
+    end
+    theta_before = theta_train;
+    for (int s = 0; s < SLOTS; s++) begin
+      bit wrong;
+      bit below_theta;
+      if (!train[s]) continue;
+      wrong = b.sc_taken[s] != outcome[s];
+      below_theta = magnitude(b.sc_sum[s]) < theta_train;
+
+      // Counters move towards the outcome from their newest value
+      if (wrong || below_theta) begin
+        for (int t = 0; t < SC_TABLES; t++) begin
+          int ctr, n;
+          ctr = b.sc_ctr[t][s];
+          n = sc_forwarded(t, b.sc_row[t], s);
+          if (n >= 0) ctr = sc_forward[t][n].ctr[s];
+          update.writes[t].valid = 1;
+          update.writes[t].we[s] = 1;
+          update.writes[t].ctr[s] = saturate(ctr + (outcome[s] ? 1 : -1), -32, 31);
+        end
+      end
+
+      // Threshold adaptation
+      if (wrong) begin
+        tc_train++;
+        if (tc_train == 31) begin
+          tc_train = 0;
+          if (theta_train < int'(SC_THETA_MAX)) theta_train++;
+        end
+      end else if (below_theta) begin
+        tc_train--;
+        if (tc_train == -32) begin
+          tc_train = 0;
+          if (theta_train > int'(SC_THETA_MIN)) theta_train--;
+        end
+      end
+    end
+    if (theta_train != theta_before) sc_theta_changes++;
+    for (int t = 0; t < SC_TABLES; t++) begin
+      if (!update.writes[t].valid) continue;
+      sc_forward[t].push_back(update.writes[t]);
+      if (sc_forward[t].size() > TRAIN_FWD_DEPTH) void'(sc_forward[t].pop_front());
+    end
+    update.theta = theta_train;
+    sc_updates++;
+    if (verbose)
+      $display("pred_sc %0d idx %0d start %h train %b outcome %b sums %0d/%0d theta %0d tc %0d",
+               cycle, b.idx, b.start, train, outcome, b.sc_sum[0], b.sc_sum[1], theta_train,
+               tc_train);
+    sc_pending.push_back(update);
+  endfunction
+
+  // Loop entry update of the slots that TAGE trains, slot 0 first
+  function void loop_train(longint unsigned cycle, block_record_t b, model_entry_t entry,
+                           bit [SLOTS-1:0] train, bit [SLOTS-1:0] outcome,
+                           bit [SLOTS-1:0] wrong);
+    loop_update_t update;
+    update.cycle = cycle;
+    update.count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      bit [LOOP_KEY_W-1:0] key;
+      int set, way;
+      bit t;
+      if (!train[s]) continue;
+      key = loop_key(b.start, entry.slots[s].offset);
+      set = int'(loop_set(key));
+      way = loop_way_of(key, 1);
+      t = outcome[s];
+      if (way >= 0) begin
+        loop_entry_t e;
+        e = loop_table[set][way];
+        if (t == e.dir) begin
+          if (e.count != '1) e.count++;
+          if (e.trip != '0 && e.count > e.trip) e.conf = '0;
+        end else begin
+          if (e.trip != '0 && e.count == e.trip) begin
+            if (e.conf != '1) e.conf++;
+            e.age = 3'd7;
+          end else begin
+            e.trip = e.count;
+            e.conf = '0;
+          end
+          e.count = '0;
+        end
+        loop_table[set][way] = e;
+      end else if (wrong[s]) begin
+        int victim;
+        victim = -1;
+        for (int w = 0; w < LOOP_WAYS; w++) begin
+          if (!loop_table[set][w].valid || loop_table[set][w].age == '0) begin
+            victim = w;
+            break;
+          end
+        end
+        if (victim >= 0) begin
+          loop_entry_t e;
+          e = '0;
+          e.valid = 1;
+          e.tag = loop_tag(key);
+          e.dir = !t;
+          e.age = 3'd3;
+          loop_table[set][victim] = e;
+          loop_allocs++;
+        end else begin
+          for (int w = 0; w < LOOP_WAYS; w++)
+            if (loop_table[set][w].age != '0) loop_table[set][w].age--;
+          loop_ages++;
+        end
+      end else begin
+        continue;
+      end
+      update.set[update.count] = set;
+      for (int w = 0; w < LOOP_WAYS; w++) update.ways[update.count][w] = loop_table[set][w];
+      update.count++;
+    end
+    if (update.count > 0) loop_pending.push_back(update);
+  endfunction
+
+  // L2 write of a block that writes a BTB entry and did not lose its read
+  function void l2_train(longint unsigned cycle, block_record_t b, model_entry_t entry);
+    l2_write_t w;
+    int forward;
+    bit write;
+    if (b.l2_lost) return;
+    w.cycle = cycle;
+    w.idx = b.idx;
+    w.start = b.start;
+    w.set = int'(l2_set(b.start));
+    w.tag = l2_tag(b.start);
+    w.entry = entry;
+    forward = -1;
+    for (int n = l2_forward.size() - 1; n >= 0; n--) begin
+      if (l2_forward[n].set == w.set && l2_forward[n].tag == w.tag) begin
+        forward = n;
+        break;
+      end
+    end
+    if (forward >= 0) write = l2_forward[forward].entry != entry;
+    else if (!b.l2_hit) write = 1;
+    else write = entry != b.used_entry;
+    if (!write) return;
+
+    // Way: the forwarded one, the hit, the lowest invalid, else the pointer
+    if (forward >= 0) begin
+      w.way = l2_forward[forward].way;
+    end else if (b.l2_hit) begin
+      w.way = b.l2_way;
+    end else begin
+      w.way = -1;
+      for (int way = 0; way < L2_WAYS; way++) begin
+        if (!l2_valid_train[w.set][way]) begin
+          w.way = way;
+          break;
+        end
+      end
+      if (w.way < 0) begin
+        w.way = int'(l2_rr[w.set]);
+        l2_rr[w.set]++;
+      end
+    end
+    l2_valid_train[w.set][w.way] = 1;
+    l2_forward.push_back(w);
+    if (l2_forward.size() > L2_FWD_DEPTH) void'(l2_forward.pop_front());
+    l2_pending.push_back(w);
+    l2_expected.push_back(w);
+    if (verbose)
+      $display("pred_l2 %0d idx %0d start %h set %0d way %0d forward %0d hit %0d", cycle, b.idx,
+               b.start, w.set, w.way, forward, b.l2_hit);
   endfunction
 
   // Newest forwarded write of one field of a table row and bank, -1 when none
@@ -2295,6 +3114,7 @@ class dif_pred_model;
       if (kind == BR_RET) returns_committed++;
       if (kind inside {BR_IJUMP, BR_ICALL}) indirects_committed++;
       if (p.target == c.target) return;
+      if (p.btb_src == SRC_L2 && p.tgt_src == TGT_BTB) l2_targets_wrong++;
       if (kind == BR_RET) returns_wrong[p.tgt_src]++;
       else if (kind inside {BR_IJUMP, BR_ICALL}) indirects_wrong[p.tgt_src]++;
       else targets_wrong_other++;
@@ -2315,9 +3135,6 @@ class dif_pred_model;
   function void sample();
     longint unsigned cycle;
     trace_t tr;
-    bit expect_final;
-    int final_idx;
-
     if (!vif.rst_n) begin
       reset_state();
       return;
@@ -2329,22 +3146,20 @@ class dif_pred_model;
     if (verbose) print_trace(cycle, tr);
     check_train_trace(cycle, tr);
     check_late_trace(cycle, tr);
+    check_later_trace(cycle, tr);
     if (dump) print_dumps(cycle, tr);
 
-    // Overrides registered last cycle, P3 of the block that passed P2 last cycle, then P2 of the
-    // block allocated last cycle
+    // Overrides registered last cycle, P4 and P3 of the blocks that passed P3 and P2 last cycle,
+    // then P2 of the block allocated last cycle
     check_override(cycle, tr);
-    expect_final = in_p3;
-    final_idx = p3_idx;
-    in_p3 = 0;
-    check_final(cycle, tr, expect_final, final_idx);
+    later_stages(cycle, tr);
     check_p2(cycle, tr);
 
     // The winner frees and repairs before P1 allocates the corrected successor
     if (tr.redirect_valid) on_redirect(cycle, tr);
     check_ras_full(cycle, tr);
     if (tr.alloc_valid) begin
-      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3})) begin
+      if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3, RSRC_P4})) begin
         fail(cycle, $sformatf("alloc idx %0d start %h in a cycle that %s wins", tr.alloc_idx,
                               tr.alloc_pred.start, tr.redirect_src.name()));
       end else begin
@@ -2489,8 +3304,9 @@ class dif_pred_model;
     $display("pred_model: %0d blocks predicted, %0d final, %0d committed, %0d P2 overrides (%0d dropped), %0d errors",
              blocks_predicted, blocks_final, blocks_committed, overrides_p2, overrides_dropped,
              errors);
-    $display("pred_model: history repairs: %0d back-end, %0d predecode, %0d P2, %0d P3",
-             repairs[RSRC_BACKEND], repairs[RSRC_PREDECODE], repairs[RSRC_P2], repairs[RSRC_P3]);
+    $display("pred_model: history repairs: %0d back-end, %0d predecode, %0d P2, %0d P3, %0d P4",
+             repairs[RSRC_BACKEND], repairs[RSRC_PREDECODE], repairs[RSRC_P2], repairs[RSRC_P3],
+             repairs[RSRC_P4]);
     $display("pred_model: %0d TAGE updates, allocations T1..T8 %0d %0d %0d %0d %0d %0d %0d %0d, %0d decays, %0d useful resets",
              tage_updates, tage_allocs[0], tage_allocs[1], tage_allocs[2], tage_allocs[3],
              tage_allocs[4], tage_allocs[5], tage_allocs[6], tage_allocs[7], tage_decays,
@@ -2504,6 +3320,16 @@ class dif_pred_model;
     $display("pred_model: %0d ITTAGE updates, allocations I1..I6 %0d %0d %0d %0d %0d %0d, %0d decays, %0d region writes",
              itt_updates, itt_allocs[1], itt_allocs[2], itt_allocs[3], itt_allocs[4],
              itt_allocs[5], itt_allocs[6], itt_decays, region_replacements);
+    $display("pred_model: P3 overrides by cause: %0d ITTAGE, %0d corrector, %0d loop predictor",
+             overrides_p3_by_cause[COST_P3_ITTAGE], overrides_p3_by_cause[COST_P3_SC],
+             overrides_p3_by_cause[COST_P3_LOOP]);
+    $display("pred_model: %0d P4 overrides (%0d dropped), %0d blocks final from the L2 BTB, %0d final pairs reported by one block",
+             overrides_p4, overrides_p4_dropped, l2_finals, finals_unreported);
+    $display("pred_model: %0d corrector updates, %0d theta changes, theta %0d, TC %0d",
+             sc_updates, sc_theta_changes, theta_train, tc_train);
+    $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d tracker allocations",
+             loop_decisions, loop_allocs, loop_ages, tracker_allocs);
+    $display("pred_model: %0d L2 writes, %0d lost L2 reads", l2_writes, l2_lost);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
@@ -2544,13 +3370,17 @@ class dif_pred_model;
       if (branches_by_dir[d] != 0)
         $display("stats:     T%0d %6d of %6d wrong, %6.2f MPKI", d - DIR_T1 + 1,
                  mispredicts_by_dir[d], branches_by_dir[d], mpki(mispredicts_by_dir[d]));
-    for (int d = DIR_SC; d < 13; d++) begin
-      dir_src_e src;
-      src = dir_src_e'(d);
-      if (branches_by_dir[d] != 0)
-        $display("stats:   direction by %s %0d of %6d wrong, %6.2f MPKI", src.name(),
-                 mispredicts_by_dir[d], branches_by_dir[d], mpki(mispredicts_by_dir[d]));
-    end
+    $display("stats:   direction by corrector %6d of %6d wrong, %6.2f MPKI",
+             mispredicts_by_dir[DIR_SC], branches_by_dir[DIR_SC], mpki(mispredicts_by_dir[DIR_SC]));
+    $display("stats:   direction by loop      %6d of %6d wrong, %6.2f MPKI",
+             mispredicts_by_dir[DIR_LOOP], branches_by_dir[DIR_LOOP],
+             mpki(mispredicts_by_dir[DIR_LOOP]));
+    $display("stats:   end or target by L2 BTB %5d wrong, %6.2f MPKI (%0d blocks final from it)",
+             mispredicts_by_src[SRC_L2] + l2_targets_wrong,
+             mpki(mispredicts_by_src[SRC_L2] + l2_targets_wrong), l2_finals);
+    if (branches_by_dir[DIR_L0] != 0)
+      $display("stats:   direction by DIR_L0 %0d of %6d wrong, %6.2f MPKI",
+               mispredicts_by_dir[DIR_L0], branches_by_dir[DIR_L0], mpki(mispredicts_by_dir[DIR_L0]));
   endfunction
 
   function real mpki(longint unsigned count);
