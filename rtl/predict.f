@@ -10,6 +10,7 @@ rtl/dif_tage.sv
 rtl/dif_tage_train.sv
 rtl/dif_ittage.sv
 rtl/dif_ittage_train.sv
+rtl/dif_loop_pred.sv
 rtl/dif_ftq.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv

@@ -1,0 +1,237 @@
+// Loop predictor reference model
+
+package loop_tb_pkg;
+
+  localparam int Sets = 16;
+  localparam int Ways = 4;
+  localparam int Trackers = 4;
+  localparam int CountLimit = 1023;
+  localparam int ConfLimit = 3;
+  localparam int AgeConfirmed = 7;
+  localparam int AgeAllocated = 3;
+
+  typedef struct {
+    bit valid;
+    int tag;
+    bit dir;
+    int trip;
+    int count;
+    int conf;
+    int age;
+  } ref_entry_t;
+
+  typedef struct {
+    bit valid;
+    int key;
+    int count;
+    bit begun;
+  } ref_tracker_t;
+
+  typedef struct {
+    ref_tracker_t trk[Trackers];
+    int ptr;
+  } ref_trackers_t;
+
+  typedef struct {
+    bit hit;
+    bit dir;
+    int trip;
+    bit confident;
+  } ref_hit_t;
+
+  // The key is bits 18:1 of the last parcel's address
+  function automatic longint unsigned key_addr(int key);
+    return longint'(key) << 1;
+  endfunction
+
+  function automatic int set_of(int key);
+    longint unsigned addr = key_addr(key);
+    return int'(((addr >> 1) & 15) ^ ((addr >> 5) & 15));
+  endfunction
+
+  function automatic int tag_of(int key);
+    longint unsigned addr = key_addr(key);
+    return int'((addr >> 5) & 'h3fff);
+  endfunction
+
+  // Key of a given set and tag
+  function automatic int key_for(int set, int tag);
+    int low = (set ^ tag) & 15;
+    return ((tag & 'h3fff) << 4) | low;
+  endfunction
+
+  // Events that the run must reach
+  class ref_events;
+    int unsigned entry_allocs;
+    int unsigned age_decays;
+    int unsigned trip_learned;
+    int unsigned conf_raised;
+    int unsigned conf_full;
+    int unsigned conf_dropped;
+    int unsigned entry_saturated;
+    int unsigned tracker_allocs;
+    int unsigned tracker_saturated;
+    int unsigned tracker_begun;
+    int unsigned repair_applied;
+    int unsigned repair_no_entry;
+    int unsigned repair_no_tracker;
+    int unsigned same_set_trains;
+  endclass
+
+  class loop_ref;
+    ref_entry_t    entries  [Sets][Ways];
+    ref_trackers_t trackers;
+    ref_events     events;
+
+    function new();
+      events = new();
+      reset();
+    endfunction
+
+    function void reset();
+      ref_entry_t   empty_entry;
+      ref_tracker_t empty_tracker;
+      empty_entry   = '{valid: 0, tag: 0, dir: 0, trip: 0, count: 0, conf: 0, age: 0};
+      empty_tracker = '{valid: 0, key: 0, count: 0, begun: 0};
+      foreach (entries[set, way]) entries[set][way] = empty_entry;
+      foreach (trackers.trk[index]) trackers.trk[index] = empty_tracker;
+      trackers.ptr = 0;
+    endfunction
+
+    // Lowest way holding the key, or -1
+    function int find(int key);
+      int set = set_of(key);
+      for (int way = 0; way < Ways; way++) begin
+        if (entries[set][way].valid && entries[set][way].tag == tag_of(key)) return way;
+      end
+      return -1;
+    endfunction
+
+    function ref_hit_t lookup(int key);
+      ref_hit_t   result;
+      ref_entry_t entry;
+      int         way = find(key);
+      result = '{hit: 0, dir: 0, trip: 0, confident: 0};
+      if (way < 0) return result;
+      entry            = entries[set_of(key)][way];
+      result.hit       = 1;
+      result.dir       = entry.dir;
+      result.trip      = entry.trip;
+      result.confident = entry.conf == ConfLimit;
+      return result;
+    endfunction
+
+    function int tracker_of(ref_trackers_t state, int key);
+      for (int index = 0; index < Trackers; index++) begin
+        if (state.trk[index].valid && state.trk[index].key == key) return index;
+      end
+      return -1;
+    endfunction
+
+    // P3 decision from the trackers before this cycle's update
+    function void decide(int key, ref_hit_t hit, output bit valid, output bit dir);
+      int index = tracker_of(trackers, key);
+      valid = 0;
+      dir   = hit.dir;
+      if (index < 0) return;
+      valid = hit.hit && hit.confident && trackers.trk[index].begun;
+      if (trackers.trk[index].count == hit.trip) dir = !hit.dir;
+    endfunction
+
+    function void count_outcome(int index, bit taken, bit dir);
+      if (taken == dir) begin
+        if (trackers.trk[index].count < CountLimit) trackers.trk[index].count++;
+        else events.tracker_saturated++;
+      end else begin
+        trackers.trk[index].count = 0;
+        trackers.trk[index].begun = 1;
+        events.tracker_begun++;
+      end
+    endfunction
+
+    function void p3_update(int key, bit taken, bit dir);
+      int index = tracker_of(trackers, key);
+      if (index < 0) begin
+        index = trackers.ptr;
+        trackers.trk[index] = '{valid: 1, key: key, count: 0, begun: 0};
+        trackers.ptr = (trackers.ptr + 1) % Trackers;
+        events.tracker_allocs++;
+      end
+      count_outcome(index, taken, dir);
+    endfunction
+
+    // Restore, then count each outcome whose key has an entry and a tracker
+    function void repair(ref_trackers_t saved, bit valid[2], int key[2], bit taken[2]);
+      trackers = saved;
+      for (int slot = 0; slot < 2; slot++) begin
+        int way;
+        int index;
+        if (!valid[slot]) continue;
+        way = find(key[slot]);
+        if (way < 0) begin
+          events.repair_no_entry++;
+          continue;
+        end
+        index = tracker_of(trackers, key[slot]);
+        if (index < 0) begin
+          events.repair_no_tracker++;
+          continue;
+        end
+        count_outcome(index, taken[slot], entries[set_of(key[slot])][way].dir);
+        events.repair_applied++;
+      end
+    endfunction
+
+    function void train(int key, bit taken, bit wrong);
+      int set = set_of(key);
+      int way = find(key);
+
+      if (way >= 0) begin
+        ref_entry_t entry = entries[set][way];
+        if (taken == entry.dir) begin
+          if (entry.count < CountLimit) entry.count++;
+          else events.entry_saturated++;
+          if (entry.trip != 0 && entry.count > entry.trip) begin
+            if (entry.conf != 0) events.conf_dropped++;
+            entry.conf = 0;
+          end
+        end else if (entry.trip != 0 && entry.count == entry.trip) begin
+          if (entry.conf < ConfLimit) entry.conf++;
+          entry.age   = AgeConfirmed;
+          entry.count = 0;
+          events.conf_raised++;
+          if (entry.conf == ConfLimit) events.conf_full++;
+        end else begin
+          entry.trip  = entry.count;
+          entry.conf  = 0;
+          entry.count = 0;
+          events.trip_learned++;
+        end
+        entries[set][way] = entry;
+        return;
+      end
+
+      if (!wrong) return;
+      for (int candidate = 0; candidate < Ways; candidate++) begin
+        if (!entries[set][candidate].valid || entries[set][candidate].age == 0) begin
+          entries[set][candidate] = '{
+              valid: 1,
+              tag: tag_of(key),
+              dir: !taken,
+              trip: 0,
+              count: 0,
+              conf: 0,
+              age: AgeAllocated
+          };
+          events.entry_allocs++;
+          return;
+        end
+      end
+      for (int candidate = 0; candidate < Ways; candidate++) begin
+        if (entries[set][candidate].age > 0) entries[set][candidate].age--;
+      end
+      events.age_decays++;
+    endfunction
+  endclass
+
+endpackage

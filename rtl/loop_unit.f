@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/dif_pkg.sv
+rtl/dif_loop_pred.sv
