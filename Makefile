@@ -24,6 +24,7 @@ RAS_LISTS    := -f rtl/ras_unit.f -f dv/ras/ras_tb.f
 ITTTRAIN_LISTS := -f dv/itttrain/itttrain_tb.f
 ITTAGE_LISTS := -f rtl/ittage_unit.f -f $(MACRO_LIST) -f dv/ittage/ittage_tb.f
 COMMIT_LISTS   := -f dv/itttrain/commit_tb.f
+LOOP_LISTS     := -f rtl/loop_unit.f -f dv/loop/loop_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -75,7 +76,7 @@ check-tools:
 # Lint
 
 LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver \
-                  ras_unit:dif_ras
+                  ras_unit:dif_ras loop_unit:dif_loop_pred
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
 
@@ -123,6 +124,7 @@ VERILATOR_RAS   := $(BUILD)/verilator/ras/Vras_tb
 VERILATOR_ITTTRAIN := $(BUILD)/verilator/itttrain/Vitttrain_tb
 VERILATOR_ITTAGE := $(BUILD)/verilator/ittage/Vittage_tb
 VERILATOR_COMMIT := $(BUILD)/verilator/commit/Vitttrain_commit_tb
+VERILATOR_LOOP  := $(BUILD)/verilator/loop/Vloop_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -173,27 +175,38 @@ $(VERILATOR_COMMIT): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(COMMIT_LISTS) --top-module itttrain_commit_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_LOOP): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: loop predictor bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(LOOP_LISTS) --top-module loop_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
-UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.%
+UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
+             loop_unit.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
   $(if $(filter ras_unit.%,$(TEST_RUNS)),$(VERILATOR_RAS)) \
   $(if $(filter itttrain_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTTRAIN)) \
   $(if $(filter ittage_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTAGE)) \
-  $(if $(filter itttrain_commit.%,$(TEST_RUNS)),$(VERILATOR_COMMIT))
-test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
+  $(if $(filter itttrain_commit.%,$(TEST_RUNS)),$(VERILATOR_COMMIT)) \
+  $(if $(filter loop_unit.%,$(TEST_RUNS)),$(VERILATOR_LOOP))
+test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
+  $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
   $(if $(filter ras_unit,$(1)),$(VERILATOR_RAS), \
   $(if $(filter itttrain_unit,$(1)),$(VERILATOR_ITTTRAIN), \
   $(if $(filter ittage_unit,$(1)),$(VERILATOR_ITTAGE), \
-  $(if $(filter itttrain_commit,$(1)),$(VERILATOR_COMMIT),$(VERILATOR_TB))))))) \
+  $(if $(filter itttrain_commit,$(1)),$(VERILATOR_COMMIT),$(VERILATOR_TB)))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
 TEST_DEPS :=
-test_command = $(if $(filter ftq_unit,$(1)), \
+test_command = $(if $(filter loop_unit,$(1)), \
+  $(call sim_run,$(LOOP_LISTS),loop_tb,$(2),dif_loop_pred,+TEST=$(1) +SEED=$(2)), \
+  $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
   $(call sim_run,$(DECODE_LISTS),decode_tb,$(2),dif_decoder,+TEST=$(1) +SEED=$(2)), \
@@ -205,7 +218,7 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(ITTAGE_LISTS),ittage_tb,$(2),dif_ittage,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter itttrain_commit,$(1)), \
   $(call sim_run,$(COMMIT_LISTS),itttrain_commit_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
