@@ -1,4 +1,4 @@
-// Prediction pipeline P1 to P3
+// Prediction pipeline
 
 `include "dif_assert.svh"
 
@@ -37,6 +37,32 @@ module dif_bpu
     input  dir_src_e   [  SLOTS-1:0] tage_dir_src_i,
     input  tage_meta_t               tage_meta_i,
 
+    // Corrector sums of the block in P2, and theta in P3
+    input sc_part_t                  sc_part_i,
+    input sc_meta_t                  sc_meta_i,
+    input logic     [SC_THETA_W-1:0] sc_theta_i,
+
+    // Loop lookup in P2, decision and tracker update in P3
+    output logic          [SLOTS-1:0]                 loop_p2_cond_o,
+    output logic          [SLOTS-1:0][LOOP_KEY_W-1:0] loop_p2_key_o,
+    input  loop_hit_t     [SLOTS-1:0]                 loop_p2_hit_i,
+    output logic          [SLOTS-1:0][LOOP_KEY_W-1:0] loop_p3_key_o,
+    output loop_hit_t     [SLOTS-1:0]                 loop_p3_hit_o,
+    input  logic          [SLOTS-1:0]                 loop_p3_valid_i,
+    input  logic          [SLOTS-1:0]                 loop_p3_dir_i,
+    output logic                                      loop_p3_fire_o,
+    output loop_outcome_t [SLOTS-1:0]                 loop_p3_outcome_o,
+    input  loop_ckpt_t                                loop_ckpt_i,
+    output logic                                      loop_repair_o,
+    output loop_ckpt_t                                loop_repair_ckpt_o,
+    output loop_outcome_t [SLOTS-1:0]                 loop_repair_outcome_o,
+
+    // L2 lookup result of the block in P2
+    input logic                      l2_rd_lost_i,
+    input logic                      l2_hit_i,
+    input logic       [L2_WAY_W-1:0] l2_way_i,
+    input btb_entry_t                l2_entry_i,
+
     // ITTAGE result of the block in P2
     input logic                         itt_valid_i,
     input logic      [     VADDR_W-1:0] itt_target_i,
@@ -55,6 +81,7 @@ module dif_bpu
     output logic         [FTQ_IDX_W-1:0] ckpt_rd_idx_o,
     output logic                         repair_o,
     output logic                         repair_kept_o,
+    output logic                         repair_kept2_o,
     output hist_update_t                 repair_update_o,
     output ras_update_t                  repair_ras_update_o,
 
@@ -74,6 +101,16 @@ module dif_bpu
     output block_pred_t                  p3_pred_o,
     output logic                         final_set_o,
     output logic        [ FTQ_IDX_W-1:0] final_idx_o,
+    output pred_final_t                  final_meta_o,
+    output logic                         p4_write_o,
+    output logic        [ FTQ_IDX_W-1:0] p4_idx_o,
+    output block_pred_t                  p4_pred_o,
+    output logic                         p4_final_o,
+    output pred_final_t                  p4_final_meta_o,
+    output logic                         loop_write_o,
+    output logic        [ FTQ_IDX_W-1:0] loop_idx_o,
+    output loop_ckpt_t                   loop_ckpt_o,
+    input  loop_ckpt_t                   loop_ckpt_rd_i,
 
     // FTQ occupancy
     input logic [  FTQ_IDX_W-1:0] head_i,
@@ -142,162 +179,124 @@ module dif_bpu
     return result;
   endfunction
 
-  // History that a back-end redirect leaves for the block it names
-  function automatic hist_update_t backend_update(slot_pred_t [SLOTS-1:0] slots,
-                                                  logic [1:0] start_low, redirect_cause_e cause,
-                                                  logic [OFFSET_W-1:0] offset, logic taken);
-    hist_update_t update;
-    logic         mispredict;
-    update     = '0;
-    mispredict = cause == CAUSE_MISPREDICT;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (slots[slot].valid && (slots[slot].kind == BR_COND)) begin
-        if (slots[slot].offset < offset) begin
-          update.bits[update.count[0]] = 1'b0;
-          update.count = update.count + 1'b1;
-        end else if (mispredict && (slots[slot].offset == offset)) begin
-          update.bits[update.count[0]] = taken;
-          update.count = update.count + 1'b1;
-        end
-      end
-    end
-    if (mispredict && taken) begin
-      update.taken     = 1'b1;
-      update.path_bits = start_low + offset[1:0];
-    end
-    return update;
-  endfunction
-
-  // Stack operation that a back-end redirect leaves for the block it names.
-  // The FTQ finds the kind of branch that ends at the redirect's offset.
-  function automatic ras_update_t backend_ras_update(
-      logic [VADDR_W-1:0] start, redirect_cause_e cause, logic [OFFSET_W-1:0] offset, logic taken,
-      ras_op_e op_at_offset);
-    ras_update_t               update;
-    logic        [VADDR_W-1:0] after;
-    update      = '0;
-    after       = fall_through(start, offset);
-    update.addr = after[VADDR_W-1:1];
-    if ((cause == CAUSE_MISPREDICT) && taken) begin
-      update.op = op_at_offset;
-    end
-    return update;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P1 state
-  logic         [     VADDR_W-1:0] p1_start;
-  logic         [  VADDR_HI_W-1:0] p1_start_hi;
-  logic                            p1_restart;
-  logic                            p1_active;
-  logic                            p1_fire;
-  logic                            p1_may_fire;
-  logic                            use_reset_vector;
-  block_pred_t                     p1_pred;
+  logic         [   VADDR_W-1:0]                                 p1_start;
+  logic         [VADDR_HI_W-1:0]                                 p1_start_hi;
+  logic                                                          p1_restart;
+  logic                                                          p1_active;
+  logic                                                          p1_fire;
+  logic                                                          p1_may_fire;
+  logic                                                          p1_first_q;
+  logic                                                          use_reset_vector;
+  block_pred_t                                                   p1_pred;
 
   // P2 state
-  logic                            p2_valid_q;
-  logic         [   FTQ_IDX_W-1:0] p2_idx_q;
-  logic         [     VADDR_W-1:0] p2_start_q;
-  logic         [    OFFSET_W-1:0] p2_p1_end_q;
-  logic                            p2_p1_taken_q;
-  logic         [     VADDR_W-1:0] p2_p1_target_q;
-  hist_update_t                    p2_p1_update_q;
-  ras_op_e                         p2_p1_ras_op_q;
-  logic                            p2_l0_hit_q;
-  btb_entry_t                      p2_l0_entry_q;
-  logic         [    L1_TAG_W-1:0] p2_tag_q;
-  logic                            p2_top_valid_q;
-  logic         [  RAS_ADDR_W-1:0] p2_top_addr_q;
-  logic                            p2_kill;
-  hist_update_t                    p2_update;
-  ras_update_t                     p2_ras_update;
-  logic                            p2_differs;
-  logic         [     L1_WAYS-1:0] way_first;
-  logic         [     L1_WAYS-1:0] way_differs;
-  logic                            l0_differs;
+  logic                                                          p2_valid_q;
+  logic         [ FTQ_IDX_W-1:0]                                 p2_idx_q;
+  logic         [   VADDR_W-1:0]                                 p2_start_q;
+  logic         [  OFFSET_W-1:0]                                 p2_p1_end_q;
+  logic                                                          p2_p1_taken_q;
+  logic         [   VADDR_W-1:0]                                 p2_p1_target_q;
+  hist_update_t                                                  p2_p1_update_q;
+  ras_op_e                                                       p2_p1_ras_op_q;
+  logic                                                          p2_l0_hit_q;
+  btb_entry_t                                                    p2_l0_entry_q;
+  logic         [  L1_TAG_W-1:0]                                 p2_tag_q;
+  logic                                                          p2_top_valid_q;
+  logic         [RAS_ADDR_W-1:0]                                 p2_top_addr_q;
+  logic                                                          p2_first_q;
+  logic                                                          p2_l2_lost_q;
+  logic                                                          p2_kill;
+  ras_op_e                                                       p2_ras_op;
+  logic                                                          p2_differs;
+  logic         [   L1_WAYS-1:0]                                 way_first;
+  logic         [   L1_WAYS-1:0]                                 way_differs;
+  logic                                                          l0_differs;
 
-  logic                            p2_override;
-  logic         [     L1_WAYS-1:0] way_hit;
-  logic                            l1_hit;
-  logic         [    L1_WAY_W-1:0] l1_way;
-  block_pred_t  [     L1_WAYS-1:0] way_pred;
-  block_pred_t                     l0_pred;
-  block_pred_t                     p2_pred;
-  btb_entry_t                      p2_entry;
+  logic                                                          p2_override;
+  logic         [   L1_WAYS-1:0]                                 way_hit;
+  logic                                                          l1_hit;
+  logic         [  L1_WAY_W-1:0]                                 l1_way;
+  block_pred_t  [   L1_WAYS-1:0]                                 way_pred;
+  block_pred_t                                                   l0_pred;
+  block_pred_t                                                   p2_pred;
+  btb_entry_t                                                    p2_entry;
+  dir_src_e     [     SLOTS-1:0]                                 p2_alt;
+  logic         [     SLOTS-1:0]                                 p2_alt_used;
+  logic         [     SLOTS-1:0][  SC_SUM_W-1:0]                 p2_tage_term;
+  logic                                                          p2_l2_hit;
+  logic         [     SLOTS-1:0][LOOP_KEY_W-1:0]                 l0_loop_key;
+  logic         [   L1_WAYS-1:0][     SLOTS-1:0][LOOP_KEY_W-1:0] way_loop_key;
 
   // Registered P2 override
-  logic                            override_q;
-  logic         [   FTQ_IDX_W-1:0] override_idx_q;
-  logic         [     VADDR_W-1:0] override_target_q;
-  ras_op_e                         override_ras_op_q;
+  logic                                                          override_q;
+  logic         [ FTQ_IDX_W-1:0]                                 override_idx_q;
+  logic         [   VADDR_W-1:0]                                 override_target_q;
+  ras_op_e                                                       override_ras_op_q;
 
-  // P3 state
-  logic                            p3_valid_q;
-  logic         [   FTQ_IDX_W-1:0] p3_idx_q;
-  block_pred_t                     p3_p2_pred_q;
-  ras_op_e                         p3_p2_ras_op_q;
-  logic                            p3_itt_valid_q;
-  logic         [     VADDR_W-1:0] p3_itt_target_q;
-  logic         [ITTAGE_SRC_W-1:0] p3_itt_src_q;
-  logic                            p3_kill;
-  dir_src_e     [       SLOTS-1:0] p3_alt_q;
-  logic         [       SLOTS-1:0] p3_alt_used_q;
-  dir_src_e     [       SLOTS-1:0] p2_alt;
-  logic         [       SLOTS-1:0] p2_alt_used;
-  logic                            p3_indirect;
-  block_pred_t                     p3_pred;
-  hist_update_t                    p3_update;
-  ras_update_t                     p3_ras_update;
-  hist_update_t                    p3_p2_update;
-  logic                            p3_differs;
-  logic                            p3_override;
+  // P3 and P4 stages
+  logic                                                          p3_valid;
+  logic                                                          p3_override;
+  logic         [ FTQ_IDX_W-1:0]                                 p3_idx;
+  block_pred_t                                                   p3_pred;
+  logic                                                          p4_valid;
+  logic                                                          p4_override;
+  block_pred_t                                                   p4_pred;
+  loop_ckpt_t                                                    p4_loop_ckpt;
+  // The late stages fill only the final fields of the trace.
+  /* verilator lint_off UNUSEDSIGNAL */
+  trace_t                                                        final_trace;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Registered P3 override
-  logic                            override3_q;
-  logic         [   FTQ_IDX_W-1:0] override3_idx_q;
-  logic         [     VADDR_W-1:0] override3_target_q;
-  ras_op_e                         override3_ras_op_q;
+  logic                                                          override3_q;
+  logic         [ FTQ_IDX_W-1:0]                                 override3_idx_q;
+  logic         [   VADDR_W-1:0]                                 override3_target_q;
+  ras_op_e                                                       override3_ras_op_q;
+
+  // Registered P4 override
+  logic                                                          override4_q;
+  logic         [ FTQ_IDX_W-1:0]                                 override4_idx_q;
+  logic         [   VADDR_W-1:0]                                 override4_target_q;
+  ras_op_e                                                       override4_ras_op_q;
 
   // Arbitration
-  logic                            empty;
-  logic                            backend_valid;
-  logic                            pd_valid;
-  logic         [        KeyW-1:0] backend_key;
-  logic         [        KeyW-1:0] pd_key;
-  logic         [        KeyW-1:0] p2_key;
-  logic         [        KeyW-1:0] override_key;
-  logic         [        KeyW-1:0] override3_key;
-  logic                            backend_win;
-  logic                            pd_win;
-  logic                            p3_win;
-  logic                            p2_win;
-  logic                            override_win;
-  logic                            reset_win;
+  logic                                                          empty;
+  logic                                                          backend_valid;
+  logic                                                          pd_valid;
+  logic         [      KeyW-1:0]                                 backend_key;
+  logic         [      KeyW-1:0]                                 pd_key;
+  logic         [      KeyW-1:0]                                 p2_key;
+  logic         [      KeyW-1:0]                                 override_key;
+  logic         [      KeyW-1:0]                                 override3_key;
+  logic         [      KeyW-1:0]                                 override4_key;
+  logic                                                          backend_win;
+  logic                                                          pd_win;
+  logic                                                          p4_win;
+  logic                                                          p3_win;
+  logic                                                          p2_win;
+  logic                                                          override_win;
+  logic                                                          reset_win;
 
-  // Repair of history and return stack
-  logic                            repair_d;
-  logic                            repair_kept_d;
-  hist_update_t                    repair_update_d;
-  ras_update_t                     repair_ras_update_d;
-  logic                            repair_q;
-  logic                            repair_kept_q;
-  hist_update_t                    repair_update_q;
-  ras_update_t                     repair_ras_update_q;
+  // Stack operation of a redirect that wins
+  ras_op_e                                                       win_ras_op;
 
-  // Run P1 with the L0 lookup, RAM reads and allocation. A P3 override decided
-  // in the same cycle as a P2 override is of an older block and wins next cycle.
+  // Run P1 with the L0 lookup, RAM reads and allocation. Of the overrides
+  // decided in one cycle, the one of the oldest block wins in the next.
   dif_fag u_fag (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .win_i             (win_o),
-      .override_i        (p3_override || p2_override),
-      .override_target_i (p3_override ? p3_pred.target : p2_pred.target),
-      .fire_i            (p1_fire),
-      .pred_target_i     (p1_pred.target),
-      .start_o           (p1_start),
-      .start_hi_o        (p1_start_hi),
-      .restart_o         (p1_restart),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .win_i(win_o),
+      .override_i(p4_override || p3_override || p2_override),
+      .override_target_i (p4_override ? p4_pred.target :
+                          p3_override ? p3_pred.target : p2_pred.target),
+      .fire_i(p1_fire),
+      .pred_target_i(p1_pred.target),
+      .start_o(p1_start),
+      .start_hi_o(p1_start_hi),
+      .restart_o(p1_restart),
       .use_reset_vector_o(use_reset_vector)
   );
 
@@ -333,7 +332,7 @@ module dif_bpu
   // Allocate unless a winner other than an override takes the cycle. P1 also
   // waits while every in-flight stack entry is taken, so that a repair that
   // turns a block into a call always finds a free entry.
-  assign override_win     = p2_win || p3_win;
+  assign override_win     = p2_win || p3_win || p4_win;
   assign p1_may_fire      = p1_active && (!win_o.valid || override_win);
   assign alloc_valid_o    = p1_active && !ras_full_i;
   assign alloc_restart_o  = p1_restart;
@@ -343,6 +342,19 @@ module dif_bpu
   assign p1_fire_o        = p1_fire;
   assign p1_update_o      = hist_update_of(p1_pred);
   assign p1_ras_update_o  = ras_update_of(p1_pred);
+
+  // Mark the first block that takes an entry after a back-end win, even after
+  // a wait in P1. It becomes final in P3 and ignores its L2 result, so that the
+  // redirect keeps its cost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_first_q <= 1'b0;
+    end else if (backend_win) begin
+      p1_first_q <= 1'b1;
+    end else if (p1_fire) begin
+      p1_first_q <= 1'b0;
+    end
+  end
 
   // Compare L1 tags in P2
   always_comb begin
@@ -386,8 +398,27 @@ module dif_bpu
     end
   end
 
-  assign p2_update = hist_update_of(p2_pred);
-  assign p2_ras_update = ras_update_of(p2_pred);
+  // Form the loop keys of every way's slots before the way is known
+  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_key
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+      assign way_loop_key[way][slot] = loop_key(
+          p2_start_q, l1_lines_i[way].entry.slots[slot].offset
+      );
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_l0_key
+    assign l0_loop_key[slot] = loop_key(p2_start_q, p2_l0_entry_q.slots[slot].offset);
+  end
+
+  // Look up the loop entries of the conditional slots of the P2 prediction
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_loop_lookup
+    assign loop_p2_cond_o[slot] = p2_pred.slots[slot].valid &&
+        (p2_pred.slots[slot].kind == BR_COND);
+    assign loop_p2_key_o[slot] = l1_hit ? way_loop_key[l1_way][slot] : l0_loop_key[slot];
+  end
+
+  assign p2_ras_op = ras_update_of(p2_pred).op;
 
   // A P2 prediction differs from the P1 prediction of its block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -441,70 +472,101 @@ module dif_bpu
   assign p2_meta_o.slots = p2_pred.slots;
   assign p2_meta_o.tage = tage_meta_i;
   assign p2_meta_o.ittage = itt_meta_i;
-  assign p2_meta_o.sc = '0;
-  assign p2_meta_o.l2 = '0;
+  assign p2_meta_o.sc = sc_meta_i;
+  assign p2_meta_o.l2.lost = p2_l2_lost_q;
+  assign p2_meta_o.l2.hit = p2_l2_hit;
+  assign p2_meta_o.l2.way = l2_way_i;
 
-  // Keep altpred of the conditional slots for the trace
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alt
-    logic conditional;
-    assign conditional = p2_pred.slots[slot].valid && (p2_pred.slots[slot].kind == BR_COND);
-    assign p2_alt[slot] = conditional ? tage_meta_i.slots[slot].alt : DIR_NONE;
-    assign p2_alt_used[slot] = conditional && tage_meta_i.slots[slot].alt_used;
+  // Drop the L2 result of a block that lost its read. The first block after a
+  // back-end redirect keeps it in its metadata, because training uses it.
+  assign p2_l2_hit = l2_hit_i && !p2_l2_lost_q;
+
+  // Keep altpred and the corrector's TAGE term of both banks for P3
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_bank
+    assign p2_alt[slot] = tage_meta_i.slots[slot].alt;
+    assign p2_alt_used[slot] = tage_meta_i.slots[slot].alt_used;
+    assign p2_tage_term[slot] = sc_tage_term(tage_meta_i.slots[slot], t0_ctr_i[slot]);
   end
 
-  // Replace an indirect target by ITTAGE's in P3. Only registered values meet
-  // here, so the compare feeds the override register directly.
-  assign p3_indirect = (taken_kind(
-      p3_p2_pred_q
-  ) == BR_IJUMP) || (taken_kind(
-      p3_p2_pred_q
-  ) == BR_ICALL);
 
-  always_comb begin
-    p3_pred = p3_p2_pred_q;
-    if (p3_indirect && p3_itt_valid_q) begin
-      p3_pred.target  = p3_itt_target_q;
-      p3_pred.tgt_src = TGT_ITTAGE;
-    end
-  end
+  // Run P3 and P4
+  dif_bpu_late u_late (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .p2_write_i     (p2_write_o),
+      .p2_idx_i       (p2_idx_q),
+      .p2_start_i     (p2_start_q),
+      .p2_pred_i      (p2_pred),
+      .p2_entry_i     (p2_entry),
+      .p2_l1_hit_i    (l1_hit),
+      .p2_first_i     (p2_first_q),
+      .p2_taken_i     (tage_taken_i),
+      .p2_dir_src_i   (tage_dir_src_i),
+      .p2_alt_i       (p2_alt),
+      .p2_alt_used_i  (p2_alt_used),
+      .p2_tage_term_i (p2_tage_term),
+      .p2_sc_part_i   (sc_part_i),
+      .p2_top_valid_i (p2_top_valid_q),
+      .p2_top_addr_i  (p2_top_addr_q),
+      .p2_itt_valid_i (itt_valid_i),
+      .p2_itt_target_i(itt_target_i),
+      .p2_itt_src_i   (itt_src_i),
+      .p2_loop_hit_i  (loop_p2_hit_i),
+      .p2_loop_key_i  (loop_p2_key_o),
+      .p2_l2_hit_i    (p2_l2_hit),
+      .p2_l2_entry_i  (l2_entry_i),
+      .theta_i        (sc_theta_i),
+      .loop_key_o     (loop_p3_key_o),
+      .loop_hit_o     (loop_p3_hit_o),
+      .loop_valid_i   (loop_p3_valid_i),
+      .loop_dir_i     (loop_p3_dir_i),
+      .loop_fire_o    (loop_p3_fire_o),
+      .loop_outcome_o (loop_p3_outcome_o),
+      .loop_ckpt_i    (loop_ckpt_i),
+      .win_valid_i    (win_o.valid),
+      .flush_i        (flush_o.valid),
+      .p2_win_i       (p2_win),
+      .p3_win_i       (p3_win),
+      .override3_i    (override3_q),
+      .override4_i    (override4_q),
+      .p3_valid_o     (p3_valid),
+      .p3_override_o  (p3_override),
+      .p3_write_o     (p3_write_o),
+      .p3_idx_o       (p3_idx),
+      .p3_pred_o      (p3_pred),
+      .final_set_o    (final_set_o),
+      .final_meta_o   (final_meta_o),
+      .loop_write_o   (loop_write_o),
+      .loop_ckpt_o    (loop_ckpt_o),
+      .p4_valid_o     (p4_valid),
+      .p4_override_o  (p4_override),
+      .p4_write_o     (p4_write_o),
+      .p4_idx_o       (p4_idx_o),
+      .p4_pred_o      (p4_pred),
+      .p4_loop_ckpt_o (p4_loop_ckpt),
+      .p4_final_o     (p4_final_o),
+      .p4_final_meta_o(p4_final_meta_o),
+      .final_trace_o  (final_trace)
+  );
 
-  assign p3_update = hist_update_of(p3_pred);
-  assign p3_p2_update = hist_update_of(p3_p2_pred_q);
-  assign p3_ras_update = ras_update_of(p3_pred);
-  assign p3_differs = (p3_pred.end_offset != p3_p2_pred_q.end_offset) ||
-                      (p3_pred.taken != p3_p2_pred_q.taken) ||
-                      (p3_pred.target != p3_p2_pred_q.target) ||
-                      (p3_update != p3_p2_update) ||
-                      (p3_ras_update.op != p3_p2_ras_op_q);
-
-  // Decide the P3 override unless a winner other than the same block's P2
-  // override takes the cycle. A P2 winner in the P3 cycle is always that one.
-  assign p3_override = p3_valid_q && p3_differs && (!win_o.valid || p2_win);
-
-  // Write P3 back and make the block final. The FTQ mark does not wait for the
-  // arbiter, because a block freed in this cycle leaves delivery by the same
-  // flush and the early mark is never used. Under a registered P3 override the
-  // P3 block is always freed, so it is not marked and its entry can be taken
-  // again at once.
-  assign p3_kill = flush_o.valid && !p2_win;
-  assign p3_write_o = p3_valid_q && !p3_kill;
-  assign p3_idx_o = p3_idx_q;
+  assign p3_idx_o = p3_idx;
   assign p3_pred_o = p3_pred;
-  assign final_set_o = p3_valid_q && !override3_q;
-  assign final_idx_o = p3_idx_q;
+  assign final_idx_o = p3_idx;
+  assign loop_idx_o = p3_idx;
+  assign p4_pred_o = p4_pred;
 
   // Stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_valid_q  <= 1'b0;
-      p3_valid_q  <= 1'b0;
       override_q  <= 1'b0;
       override3_q <= 1'b0;
+      override4_q <= 1'b0;
     end else begin
       p2_valid_q  <= p1_fire;
-      p3_valid_q  <= p2_write_o;
       override_q  <= p2_override;
       override3_q <= p3_override;
+      override4_q <= p4_override;
     end
   end
 
@@ -522,26 +584,23 @@ module dif_bpu
       p2_tag_q       <= l1_tag(p1_start);
       p2_top_valid_q <= ras_top_valid_i;
       p2_top_addr_q  <= ras_top_addr_i;
-    end
-    if (p2_write_o) begin
-      p3_idx_q        <= p2_idx_q;
-      p3_p2_pred_q    <= p2_pred;
-      p3_p2_ras_op_q  <= p2_ras_update.op;
-      p3_alt_q        <= p2_alt;
-      p3_alt_used_q   <= p2_alt_used;
-      p3_itt_valid_q  <= itt_valid_i;
-      p3_itt_target_q <= itt_target_i;
-      p3_itt_src_q    <= itt_src_i;
+      p2_first_q     <= p1_first_q;
+      p2_l2_lost_q   <= l2_rd_lost_i;
     end
     if (p2_override) begin
       override_idx_q    <= p2_idx_q;
       override_target_q <= p2_pred.target;
-      override_ras_op_q <= p2_ras_update.op;
+      override_ras_op_q <= p2_ras_op;
     end
     if (p3_override) begin
-      override3_idx_q    <= p3_idx_q;
+      override3_idx_q    <= p3_idx;
       override3_target_q <= p3_pred.target;
-      override3_ras_op_q <= p3_ras_update.op;
+      override3_ras_op_q <= ras_update_of(p3_pred).op;
+    end
+    if (p4_override) begin
+      override4_idx_q    <= p4_idx_o;
+      override4_target_q <= p4_pred.target;
+      override4_ras_op_q <= ras_update_of(p4_pred).op;
     end
   end
 
@@ -557,15 +616,18 @@ module dif_bpu
   assign p2_key = {ftq_age(p2_idx_q, head_i), BlockEnd};
   assign override_key = {ftq_age(override_idx_q, head_i), BlockEnd};
   assign override3_key = {ftq_age(override3_idx_q, head_i), BlockEnd};
+  assign override4_key = {ftq_age(override4_idx_q, head_i), BlockEnd};
 
   // An accepted back-end redirect wins without an age compare. Its block
   // reached rename, which happens only after that block left predecode, so
   // every block that a predecode correction or an override names is younger.
-  // BackendOldest_A keeps the oldest-first rule checked.
+  // BackendOldest_A keeps the oldest-first rule checked. Among the overrides
+  // the later stage holds the older block.
   assign backend_win = backend_valid;
   assign pd_win = pd_valid && !backend_valid;
-  assign p3_win = override3_q && !backend_valid && !pd_valid;
-  assign p2_win = override_q && !override3_q && !backend_valid && !pd_valid;
+  assign p4_win = override4_q && !backend_valid && !pd_valid;
+  assign p3_win = override3_q && !override4_q && !backend_valid && !pd_valid;
+  assign p2_win = override_q && !override3_q && !override4_q && !backend_valid && !pd_valid;
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
 
   always_comb begin
@@ -582,6 +644,12 @@ module dif_bpu
       win_o.ftq_idx   = pd_redirect_i.ftq_idx;
       win_o.target    = pd_redirect_i.pred.target;
       win_o.target_hi = {VADDR_HI_W{pd_redirect_i.pred.target[VADDR_W-1]}};
+    end else if (p4_win) begin
+      win_o.valid     = 1'b1;
+      win_o.src       = RSRC_P4;
+      win_o.ftq_idx   = override4_idx_q;
+      win_o.target    = override4_target_q;
+      win_o.target_hi = {VADDR_HI_W{override4_target_q[VADDR_W-1]}};
     end else if (p3_win) begin
       win_o.valid     = 1'b1;
       win_o.src       = RSRC_P3;
@@ -609,68 +677,46 @@ module dif_bpu
   assign flush_o.all = backend_win;
   assign flush_o.keep_next = override_win;
   assign flush_o.ftq_idx = pd_valid ? pd_redirect_i.ftq_idx :
+                           override4_q ? override4_idx_q :
                            override3_q ? override3_idx_q : override_idx_q;
 
   // Read the checkpoint of the block that a winner names, or of the P2 block
-  // for its override in the next cycle. The P3 override reuses that P2 read,
-  // which dif_predict keeps one more cycle. A redirect into an empty queue or
-  // during the sweep leaves the history as it is.
+  // for its override in the next cycle. The P3 and P4 overrides reuse that P2
+  // read, which dif_predict keeps one and two more cycles. A redirect into an
+  // empty queue or during the sweep leaves the history as it is.
   assign ckpt_rd_idx_o = backend_valid ? redirect_i.ftq_idx :
                          pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
 
-  always_comb begin
-    repair_d            = 1'b0;
-    repair_kept_d       = 1'b0;
-    repair_update_d     = '0;
-    repair_ras_update_d = '0;
-    if (backend_win) begin
-      repair_d = !empty && !sweep_busy_i;
-      repair_update_d = backend_update(
-        redirect_pred_i.slots,
-        redirect_pred_i.start[2:1],
-        redirect_i.cause,
-        redirect_i.offset,
-        redirect_i.taken
-      );
-      repair_ras_update_d = backend_ras_update(
-        redirect_pred_i.start,
-        redirect_i.cause,
-        redirect_i.offset,
-        redirect_i.taken,
-        redirect_ras_op_i
-      );
-    end else if (pd_win) begin
-      repair_d            = 1'b1;
-      repair_update_d     = hist_update_of(pd_redirect_i.pred);
-      repair_ras_update_d = ras_update_of(pd_redirect_i.pred);
-    end else if (p3_override) begin
-      repair_d            = 1'b1;
-      repair_kept_d       = 1'b1;
-      repair_update_d     = p3_update;
-      repair_ras_update_d = p3_ras_update;
-    end else if (p2_override) begin
-      repair_d            = 1'b1;
-      repair_update_d     = p2_update;
-      repair_ras_update_d = p2_ras_update;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_q      <= 1'b0;
-      repair_kept_q <= 1'b0;
-    end else begin
-      repair_q      <= repair_d;
-      repair_kept_q <= repair_kept_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (repair_d) begin
-      repair_update_q     <= repair_update_d;
-      repair_ras_update_q <= repair_ras_update_d;
-    end
-  end
+  // Work out the repair for the next cycle
+  dif_bpu_repair u_repair (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sweep_busy_i         (sweep_busy_i),
+      .empty_i              (empty),
+      .backend_win_i        (backend_win),
+      .pd_win_i             (pd_win),
+      .p4_override_i        (p4_override),
+      .p3_override_i        (p3_override),
+      .p2_override_i        (p2_override),
+      .redirect_i           (redirect_i),
+      .redirect_pred_i      (redirect_pred_i),
+      .redirect_ras_op_i    (redirect_ras_op_i),
+      .pd_pred_i            (pd_redirect_i.pred),
+      .p4_pred_i            (p4_pred),
+      .p3_pred_i            (p3_pred),
+      .p2_pred_i            (p2_pred),
+      .p4_loop_ckpt_i       (p4_loop_ckpt),
+      .loop_ckpt_rd_i       (loop_ckpt_rd_i),
+      .win_ras_op_o         (win_ras_op),
+      .repair_o             (repair_o),
+      .repair_kept_o        (repair_kept_o),
+      .repair_kept2_o       (repair_kept2_o),
+      .repair_update_o      (repair_update_o),
+      .repair_ras_update_o  (repair_ras_update_o),
+      .loop_repair_o        (loop_repair_o),
+      .loop_repair_ckpt_o   (loop_repair_ckpt_o),
+      .loop_repair_outcome_o(loop_repair_outcome_o)
+  );
 
   // Record the winner's stack operation for its block, which commit replays.
   // A repair of an override that loses needs no record, because an older
@@ -681,10 +727,13 @@ module dif_bpu
     ras_op_o       = RAS_NONE;
     if (backend_win) begin
       ras_op_write_o = !empty;
-      ras_op_o       = repair_ras_update_d.op;
+      ras_op_o       = win_ras_op;
     end else if (pd_win) begin
       ras_op_write_o = 1'b1;
-      ras_op_o       = repair_ras_update_d.op;
+      ras_op_o       = win_ras_op;
+    end else if (p4_win) begin
+      ras_op_write_o = 1'b1;
+      ras_op_o       = override4_ras_op_q;
     end else if (p3_win) begin
       ras_op_write_o = 1'b1;
       ras_op_o       = override3_ras_op_q;
@@ -694,39 +743,45 @@ module dif_bpu
     end
   end
 
-  assign repair_o            = repair_q;
-  assign repair_kept_o       = repair_kept_q;
-  assign repair_update_o     = repair_update_q;
-  assign repair_ras_update_o = repair_ras_update_q;
-
   // Events
   always_comb begin
     events_o                    = '0;
     events_o.block_predicted    = p1_fire;
     events_o.override_p2        = p2_win;
     events_o.override_p3        = p3_win;
+    events_o.override_p4        = p4_win;
     events_o.redirect_backend   = backend_win;
     events_o.redirect_predecode = pd_win;
     events_o.ftq_full           = p1_may_fire && !alloc_ready_i;
     events_o.ras_full           = p1_may_fire && ras_full_i;
+    events_o.l2_read_lost       = p1_fire && l2_rd_lost_i;
   end
 
   // Trace of allocation, final prediction and winner
   always_comb begin
-    trace_o                   = '0;
-    trace_o.alloc_valid       = p1_fire;
-    trace_o.alloc_idx         = alloc_idx_i;
-    trace_o.alloc_pred        = p1_pred;
-    trace_o.final_valid       = p3_valid_q && !p3_kill;
-    trace_o.final_idx         = p3_idx_q;
-    trace_o.final_pred        = p3_pred;
-    trace_o.final_alt         = p3_alt_q;
-    trace_o.final_alt_used    = p3_alt_used_q;
-    trace_o.final_it_provider = (p3_indirect && p3_itt_valid_q) ? p3_itt_src_q : ITTAGE_SRC_NONE;
-    trace_o.redirect_valid    = win_o.valid;
-    trace_o.redirect_src      = win_o.src;
-    trace_o.redirect_idx      = win_o.ftq_idx;
-    trace_o.redirect_target   = win_o.target;
+    trace_o                    = '0;
+    trace_o.alloc_valid        = p1_fire;
+    trace_o.alloc_idx          = alloc_idx_i;
+    trace_o.alloc_pred         = p1_pred;
+    trace_o.alloc_l2_lost      = p1_fire && l2_rd_lost_i;
+    trace_o.final_valid        = final_trace.final_valid;
+    trace_o.final_idx          = final_trace.final_idx;
+    trace_o.final_pred         = final_trace.final_pred;
+    trace_o.final_alt          = final_trace.final_alt;
+    trace_o.final_alt_used     = final_trace.final_alt_used;
+    trace_o.final_it_provider  = final_trace.final_it_provider;
+    trace_o.final_loop         = final_trace.final_loop;
+    trace_o.final4_valid       = final_trace.final4_valid;
+    trace_o.final4_idx         = final_trace.final4_idx;
+    trace_o.final4_pred        = final_trace.final4_pred;
+    trace_o.final4_alt         = final_trace.final4_alt;
+    trace_o.final4_alt_used    = final_trace.final4_alt_used;
+    trace_o.final4_it_provider = final_trace.final4_it_provider;
+    trace_o.final4_loop        = final_trace.final4_loop;
+    trace_o.redirect_valid     = win_o.valid;
+    trace_o.redirect_src       = win_o.src;
+    trace_o.redirect_idx       = win_o.ftq_idx;
+    trace_o.redirect_target    = win_o.target;
   end
 
   // Protocol errors, reported and ignored
@@ -737,14 +792,14 @@ module dif_bpu
               rst_ni)
 
   // Pipeline invariants
-  `DIF_ASSERT(OneWinner_A, $onehot0({backend_win, pd_win, p3_win, p2_win}), clk_i, rst_ni)
+  `DIF_ASSERT(OneWinner_A, $onehot0({backend_win, pd_win, p4_win, p3_win, p2_win}), clk_i, rst_ni)
   `DIF_ASSERT(BackendOldest_A, backend_valid && pd_valid && !empty |-> backend_key < pd_key, clk_i,
               rst_ni)
   `DIF_ASSERT(FlushIndexed_A, flush_o.valid && !flush_o.all |-> flush_o.ftq_idx == win_o.ftq_idx,
               clk_i, rst_ni)
   `DIF_ASSERT(
       KeepNextOverride_A,
-      flush_o.keep_next |-> flush_o.valid && !flush_o.all && (win_o.src == RSRC_P2 || win_o.src == RSRC_P3),
+      flush_o.keep_next |-> flush_o.valid && !flush_o.all && (win_o.src == RSRC_P2 || win_o.src == RSRC_P3 || win_o.src == RSRC_P4),
       clk_i, rst_ni)
   `DIF_ASSERT(BackendNotYounger_A, backend_valid && p2_valid_q && !empty |-> backend_key <= p2_key,
               clk_i, rst_ni)
@@ -753,32 +808,48 @@ module dif_bpu
   `DIF_ASSERT(BackendBeforeOverride3_A,
               backend_valid && override3_q && !empty |-> backend_key <= override3_key, clk_i,
               rst_ni)
+  `DIF_ASSERT(BackendBeforeOverride4_A,
+              backend_valid && override4_q && !empty |-> backend_key <= override4_key, clk_i,
+              rst_ni)
   `DIF_ASSERT(PredecodeOlder_A, pd_valid && p2_valid_q |-> pd_key < p2_key, clk_i, rst_ni)
   `DIF_ASSERT(PredecodeBeforeOverride_A, pd_valid && override_q |-> pd_key < override_key, clk_i,
               rst_ni)
   `DIF_ASSERT(PredecodeBeforeOverride3_A, pd_valid && override3_q |-> pd_key <= override3_key,
               clk_i, rst_ni)
+  `DIF_ASSERT(PredecodeBeforeOverride4_A, pd_valid && override4_q |-> pd_key <= override4_key,
+              clk_i, rst_ni)
   `DIF_ASSERT(P2Held_A, p2_valid_q |-> held_i[p2_idx_q], clk_i, rst_ni)
-  `DIF_ASSERT(P3Held_A, p3_valid_q |-> held_i[p3_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT(P3Held_A, p3_valid |-> held_i[p3_idx], clk_i, rst_ni)
+  `DIF_ASSERT(P4Held_A, p4_valid |-> held_i[p4_idx_o], clk_i, rst_ni)
   `DIF_ASSERT(OverrideHeld_A, override_q |-> held_i[override_idx_q], clk_i, rst_ni)
   `DIF_ASSERT(Override3Held_A, override3_q |-> held_i[override3_idx_q], clk_i, rst_ni)
-  `DIF_ASSERT(OverrideBlockInP3_A, override_q |-> p3_valid_q && (p3_idx_q == override_idx_q),
+  `DIF_ASSERT(Override4Held_A, override4_q |-> held_i[override4_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT(OverrideBlockInP3_A, override_q |-> p3_valid && (p3_idx == override_idx_q), clk_i,
+              rst_ni)
+  `DIF_ASSERT(Override3BlockInP4_A, override3_q && p4_valid |-> p4_idx_o == override3_idx_q, clk_i,
+              rst_ni)
+  `DIF_ASSERT(Override3NextInP3_A, override3_q && p3_valid |-> p3_idx == ftq_next(override3_idx_q),
               clk_i, rst_ni)
-  `DIF_ASSERT(Override3NextInP3_A, override3_q && p3_valid_q |-> p3_idx_q == ftq_next(
-                                   override3_idx_q), clk_i, rst_ni)
+  `DIF_ASSERT(Override4NextInP4_A, override4_q && p4_valid |-> p4_idx_o == ftq_next(override4_idx_q
+                                   ), clk_i, rst_ni)
   `DIF_ASSERT(P3BeforeP2_A, override3_q && override_q |-> override_idx_q == ftq_next(
                             override3_idx_q), clk_i, rst_ni)
-  `DIF_ASSERT(P3OverrideKept_A, p3_override |-> !p3_kill, clk_i, rst_ni)
+  `DIF_ASSERT(P4BeforeP3_A, override4_q && override3_q |-> override3_idx_q == ftq_next(
+                            override4_idx_q), clk_i, rst_ni)
+  `DIF_ASSERT(P4OlderThanP3_A, p4_valid && p3_valid |-> ftq_age(p4_idx_o, head_i) < ftq_age(
+                               p3_idx, head_i), clk_i, rst_ni)
   `DIF_ASSERT(P2KillByAge_A, p2_valid_q |-> p2_kill == (CountW'(ftq_age(p2_idx_q, head_i
                              )) >= keep_i), clk_i, rst_ni)
-  `DIF_ASSERT(P3KillByAge_A, p3_valid_q |-> p3_kill == (CountW'(ftq_age(p3_idx_q, head_i
+  `DIF_ASSERT(P3KillByAge_A, p3_valid |-> !p3_write_o == (CountW'(ftq_age(p3_idx, head_i
+                             )) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P4KillByAge_A, p4_valid |-> !p4_write_o == (CountW'(ftq_age(p4_idx_o, head_i
                              )) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3CheckpointRead_A, p2_write_o |-> ckpt_rd_idx_o == p2_idx_q, clk_i, rst_ni)
-  `DIF_ASSERT(ResetWinAlone_A, reset_win |-> !pd_valid && !override_q && !override3_q, clk_i,
-              rst_ni)
+  `DIF_ASSERT(ResetWinAlone_A,
+              reset_win |-> !pd_valid && !override_q && !override3_q && !override4_q, clk_i, rst_ni)
   `DIF_ASSERT(NoAllocInSweep_A, sweep_busy_i |-> !p1_fire, clk_i, rst_ni)
   `DIF_ASSERT(NoAllocStackFull_A, ras_full_i |-> !p1_fire, clk_i, rst_ni)
-  `DIF_ASSERT(NoRepairInSweep_A, sweep_busy_i |-> !repair_d, clk_i, rst_ni)
+  `DIF_ASSERT(LoopRepairNotInP3_A, loop_repair_o |-> !loop_p3_fire_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FlushKnown_A, flush_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -32,10 +32,11 @@ module dif_fag
 
   // An override that wins has already moved P1 to its target in the cycle
   // before, so only the other winners load an address here.
-  assign redirect = win_i.valid && (win_i.src != RSRC_P2) && (win_i.src != RSRC_P3);
+  assign redirect = win_i.valid && (win_i.src != RSRC_P2) && (win_i.src != RSRC_P3) &&
+                    (win_i.src != RSRC_P4);
 
-  // Select the next start. The P2 and P3 overrides come late in the cycle and
-  // drive only this register.
+  // Select the next start. The overrides come late in the cycle and drive only
+  // this register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q            <= '0;
@@ -65,7 +66,9 @@ module dif_fag
 
   `DIF_ASSERT_NEVER(FireOnRedirect_A, fire_i && redirect, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(OverrideOnRedirect_A, override_i && redirect, clk_i, rst_ni)
-  `DIF_ASSERT(OverrideOnOwnP2_A, override_i && win_i.valid |-> win_i.src == RSRC_P2, clk_i, rst_ni)
+  `DIF_ASSERT(OverrideOnOwnP2_A,
+              override_i && win_i.valid |-> win_i.src == RSRC_P2 || win_i.src == RSRC_P3, clk_i,
+              rst_ni)
   `DIF_ASSERT(StartEven_A, !start_q[0] || !restart_q, clk_i, rst_ni)
 
 endmodule

@@ -34,6 +34,23 @@ module dif_ftq
     input block_pred_t                 p3_pred_i,
     input logic                        final_set_i,
     input logic        [FTQ_IDX_W-1:0] final_idx_i,
+    // P3 never makes a block final from the L2, so only its slots are kept.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pred_final_t                 final_meta_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Prediction rewrite and final mark from P4
+    input logic                        p4_write_i,
+    input logic        [FTQ_IDX_W-1:0] p4_idx_i,
+    input block_pred_t                 p4_pred_i,
+    input logic                        p4_final_i,
+    input pred_final_t                 p4_final_meta_i,
+
+    // Tracker checkpoints from P3, read with the other checkpoints
+    input  logic                       loop_write_i,
+    input  logic       [FTQ_IDX_W-1:0] loop_idx_i,
+    input  loop_ckpt_t                 loop_ckpt_i,
+    output loop_ckpt_t                 loop_ckpt_rd_o,
 
     // Final prediction read
     input  logic       [FTQ_IDX_W-1:0] final_rd_idx_i,
@@ -116,6 +133,8 @@ module dif_ftq
   logic        [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0] start_hi_q;
   logic        [FTQ_ENTRIES-1:0]                 restart_q;
   logic        [FTQ_ENTRIES-1:0]                 final_q;
+  slot_pred_t  [FTQ_ENTRIES-1:0][     SLOTS-1:0] final_slots_q;
+  logic        [FTQ_ENTRIES-1:0]                 from_l2_q;
   logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
   logic        [FTQ_ENTRIES-1:0]                 held_q;
   logic        [FTQ_ENTRIES-1:0]                 flushed;
@@ -159,9 +178,10 @@ module dif_ftq
   logic [VADDR_W-1:0] prefetch_start;
 
   // Count the entries that the winner keeps. A P2 override names one of the two
-  // youngest entries and a P3 override one of the three youngest. Either keeps
-  // its block and frees only the blocks that P1 allocated after it.
-  assign win_override = (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3);
+  // youngest entries, a P3 override one of the three youngest and a P4
+  // override one of the four youngest. Each keeps its block and frees only the
+  // blocks that P1 allocated after it.
+  assign win_override = (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_P4);
   assign cut = win_i.valid && (count_q != '0) &&
                ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) || win_override);
   assign cut_backend = cut && (win_i.src == RSRC_BACKEND);
@@ -463,22 +483,40 @@ module dif_ftq
     end
 
     // Clear the flags of a new block, then set them as it moves on
+    logic final_p3;
+    logic final_p4;
+
+    assign final_p3 = final_set_i && (final_idx_i == FTQ_IDX_W'(entry)) && held_q[entry];
+    assign final_p4 = p4_final_i && (p4_idx_i == FTQ_IDX_W'(entry)) && held_q[entry];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         final_q[entry]    <= 1'b0;
+        from_l2_q[entry]  <= 1'b0;
         pd_valid_q[entry] <= 1'b0;
         restart_q[entry]  <= 1'b0;
       end else if (fill) begin
         final_q[entry]    <= 1'b0;
+        from_l2_q[entry]  <= 1'b0;
         pd_valid_q[entry] <= 1'b0;
         restart_q[entry]  <= alloc_restart_i;
       end else begin
-        if (final_set_i && (final_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
-          final_q[entry] <= 1'b1;
+        if (final_p3 || final_p4) begin
+          final_q[entry]   <= 1'b1;
+          from_l2_q[entry] <= final_p4 && p4_final_meta_i.from_l2;
         end
         if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
           pd_valid_q[entry] <= 1'b1;
         end
+      end
+    end
+
+    // Keep the slots of the final prediction for training
+    always_ff @(posedge clk_i) begin
+      if (final_p4) begin
+        final_slots_q[entry] <= p4_final_meta_i.slots;
+      end else if (final_p3) begin
+        final_slots_q[entry] <= final_meta_i.slots;
       end
     end
 
@@ -499,7 +537,7 @@ module dif_ftq
       end
     end
 
-    // Write the prediction at the allocation index, then by the winner, P3 or P2
+    // Write the prediction at the allocation index, then by the winner, P4, P3 or P2
     always_ff @(posedge clk_i) begin
       if (fill) begin
         pred_q[entry]     <= alloc_pred_i;
@@ -508,6 +546,8 @@ module dif_ftq
         pred_q[entry] <= cut_pred;
       end else if (cut_predecode && (win_i.ftq_idx == FTQ_IDX_W'(entry))) begin
         pred_q[entry] <= pd_pred_i;
+      end else if (p4_write_i && (p4_idx_i == FTQ_IDX_W'(entry))) begin
+        pred_q[entry] <= p4_pred_i;
       end else if (p3_write_i && (p3_idx_i == FTQ_IDX_W'(entry))) begin
         pred_q[entry] <= p3_pred_i;
       end else if (p2_write_i && (p2_idx_i == FTQ_IDX_W'(entry))) begin
@@ -516,16 +556,22 @@ module dif_ftq
     end
   end
 
-  // Final prediction read, marked final and bypassed from P3 in the P3 cycle
-  // itself, so that predecode checks the P3 prediction at once
+  // Final prediction read, marked final and bypassed from P3 and P4 in their
+  // own cycles, so that predecode checks the final prediction at once
   always_comb begin
     final_rd_o = '0;
     if (in_ring(final_rd_idx_i)) begin
       final_rd_o.valid = held_q[final_rd_idx_i];
       final_rd_o.final_pred = final_q[final_rd_idx_i] ||
-                              (final_set_i && (final_idx_i == final_rd_idx_i));
-      final_rd_o.pred = (p3_write_i && (p3_idx_i == final_rd_idx_i)) ? p3_pred_i :
-                        pred_q[final_rd_idx_i];
+                              (final_set_i && (final_idx_i == final_rd_idx_i)) ||
+                              (p4_final_i && (p4_idx_i == final_rd_idx_i));
+      if (p4_write_i && (p4_idx_i == final_rd_idx_i)) begin
+        final_rd_o.pred = p4_pred_i;
+      end else if (p3_write_i && (p3_idx_i == final_rd_idx_i)) begin
+        final_rd_o.pred = p3_pred_i;
+      end else begin
+        final_rd_o.pred = pred_q[final_rd_idx_i];
+      end
     end
   end
 
@@ -541,6 +587,21 @@ module dif_ftq
       .wr_en_i  (alloc_fire),
       .wr_addr_i(alloc_idx_o),
       .wr_data_i(alloc_ckpt_i),
+      .wr_mask_i('1)
+  );
+
+  // Tracker checkpoints, written in P3 and read with the other checkpoints
+  dif_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(loop_ckpt_t))
+  ) u_loop_ckpt (
+      .clk_i    (clk_i),
+      .rd_en_i  (in_ring(ckpt_rd_idx_i)),
+      .rd_addr_i(ckpt_rd_idx_i),
+      .rd_data_o(loop_ckpt_rd_o),
+      .wr_en_i  (loop_write_i),
+      .wr_addr_i(loop_idx_i),
+      .wr_data_i(loop_ckpt_i),
       .wr_mask_i('1)
   );
 
@@ -565,6 +626,23 @@ module dif_ftq
       .wr_en_i  (p2_write_i),
       .wr_addr_i(p2_idx_i),
       .wr_data_i(p2_meta_i),
+      .wr_mask_i('1)
+  );
+
+  // L2 entry of a block made final from the L2, read in the commit cycle
+  btb_entry_t retire_l2_entry;
+
+  dif_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(btb_entry_t))
+  ) u_l2_entry (
+      .clk_i    (clk_i),
+      .rd_en_i  (commit_fire_o),
+      .rd_addr_i(commit_idx_i),
+      .rd_data_o(retire_l2_entry),
+      .wr_en_i  (p4_final_i && p4_final_meta_i.from_l2),
+      .wr_addr_i(p4_idx_i),
+      .wr_data_i(p4_final_meta_i.l2_entry),
       .wr_mask_i('1)
   );
 
@@ -602,7 +680,9 @@ module dif_ftq
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;
   assign retire_o.meta = retire_meta;
-  assign retire_o.final_meta = '0;
+  assign retire_o.final_meta.slots = in_ring(retire_idx_q) ? final_slots_q[retire_idx_q] : '0;
+  assign retire_o.final_meta.from_l2 = in_ring(retire_idx_q) && from_l2_q[retire_idx_q];
+  assign retire_o.final_meta.l2_entry = retire_o.final_meta.from_l2 ? retire_l2_entry : '0;
 
   // Occupancy
   assign head_o = head_q;
@@ -624,7 +704,10 @@ module dif_ftq
   `DIF_ASSERT(OverrideFreesOne_A,
               cut_override && (win_i.src == RSRC_P2) |-> count_q - keep <= CountW'(1), clk_i,
               rst_ni)
-  `DIF_ASSERT(OverrideFreesTwo_A, cut_override |-> count_q - keep <= CountW'(2), clk_i, rst_ni)
+  `DIF_ASSERT(OverrideFreesTwo_A,
+              cut_override && (win_i.src != RSRC_P4) |-> count_q - keep <= CountW'(2), clk_i,
+              rst_ni)
+  `DIF_ASSERT(OverrideFreesThree_A, cut_override |-> count_q - keep <= CountW'(3), clk_i, rst_ni)
 
   // Protocol errors at the ports, ignored by the logic
   `DIF_ASSERT(CommitOldest_A, commit_valid_i |-> commit_fire_o, clk_i, rst_ni)
@@ -638,12 +721,22 @@ module dif_ftq
               win_i.valid && (win_i.src == RSRC_P3) && (count_q != '0) |-> CountW'(ftq_age(
               youngest, win_i.ftq_idx)) < CountW'(3) && (CountW'(ftq_age(youngest, win_i.ftq_idx
               )) < count_q), clk_i, rst_ni)
+  `DIF_ASSERT(Override4Young_A,
+              win_i.valid && (win_i.src == RSRC_P4) && (count_q != '0) |-> CountW'(ftq_age(
+              youngest, win_i.ftq_idx)) < CountW'(4) && (CountW'(ftq_age(youngest, win_i.ftq_idx
+              )) < count_q), clk_i, rst_ni)
   `DIF_ASSERT(P2WriteHeld_A, p2_write_i |-> held_q[p2_idx_i], clk_i, rst_ni)
   `DIF_ASSERT(P3WriteHeld_A, p3_write_i |-> held_q[p3_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(P4WriteHeld_A, p4_write_i |-> held_q[p4_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(LoopWriteHeld_A, loop_write_i |-> held_q[loop_idx_i], clk_i, rst_ni)
+  `DIF_ASSERT(OneFinalPerEntry_A, final_set_i && p4_final_i |-> final_idx_i != p4_idx_i, clk_i,
+              rst_ni)
   `DIF_ASSERT(RasOpWriteHeld_A, ras_op_write_i |-> held_q[ras_op_idx_i], clk_i, rst_ni)
   `DIF_ASSERT(FinalNotFreedByOverride_A,
               final_set_i && cut_override && held_q[final_idx_i] |-> !flushed[final_idx_i], clk_i,
               rst_ni)
+  `DIF_ASSERT(P4FinalNotFreedByOverride_A,
+              p4_final_i && cut_override && held_q[p4_idx_i] |-> !flushed[p4_idx_i], clk_i, rst_ni)
 
   // Requests hold until taken or cut
   `DIF_ASSERT(FetchReqKnown_A, !$isunknown(fetch_req_valid_o), clk_i, rst_ni)

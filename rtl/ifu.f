@@ -13,6 +13,12 @@ rtl/dif_tage_train.sv
 rtl/dif_ittage.sv
 rtl/dif_ittage_train.sv
 rtl/dif_ftq.sv
+rtl/dif_sc.sv
+rtl/dif_sc_train.sv
+rtl/dif_loop_pred.sv
+rtl/dif_btb_l2.sv
+rtl/dif_bpu_late.sv
+rtl/dif_bpu_repair.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv
 rtl/dif_predict.sv

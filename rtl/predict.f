@@ -1,5 +1,6 @@
 rtl/dif_pkg.sv
 rtl/dif_ram_1r1w.sv
+rtl/dif_ram_1rw.sv
 rtl/dif_fag.sv
 rtl/dif_l0_btb.sv
 rtl/dif_btb_l1.sv
@@ -12,6 +13,11 @@ rtl/dif_ittage.sv
 rtl/dif_ittage_train.sv
 rtl/dif_loop_pred.sv
 rtl/dif_ftq.sv
+rtl/dif_sc.sv
+rtl/dif_sc_train.sv
+rtl/dif_btb_l2.sv
+rtl/dif_bpu_late.sv
+rtl/dif_bpu_repair.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv
 rtl/dif_predict.sv

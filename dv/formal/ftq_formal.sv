@@ -24,6 +24,17 @@ module ftq_formal
 
     input logic                 final_set_i,
     input logic [FTQ_IDX_W-1:0] final_idx_i,
+    input pred_final_t          final_meta_i,
+
+    input logic                        p4_write_i,
+    input logic        [FTQ_IDX_W-1:0] p4_idx_i,
+    input block_pred_t                 p4_pred_i,
+    input logic                        p4_final_i,
+    input pred_final_t                 p4_final_meta_i,
+
+    input logic                       loop_write_i,
+    input logic       [FTQ_IDX_W-1:0] loop_idx_i,
+    input loop_ckpt_t                 loop_ckpt_i,
     input logic [FTQ_IDX_W-1:0] final_rd_idx_i,
 
     input logic                     pd_info_valid_i,
@@ -52,6 +63,7 @@ module ftq_formal
   logic                          alloc_ready;
   logic        [  FTQ_IDX_W-1:0] alloc_idx;
   ckpt_t                         ckpt_rd;
+  loop_ckpt_t                    loop_ckpt_rd;
   ftq_final_t                    final_rd;  logic redirect_ready;
   ras_op_e redirect_ras_op;
   logic        [     CountW-1:0] keep;
@@ -88,6 +100,16 @@ module ftq_formal
       .p3_pred_i           (p3_pred_i),
       .final_set_i         (final_set_i),
       .final_idx_i         (final_idx_i),
+      .final_meta_i        (final_meta_i),
+      .p4_write_i          (p4_write_i),
+      .p4_idx_i            (p4_idx_i),
+      .p4_pred_i           (p4_pred_i),
+      .p4_final_i          (p4_final_i),
+      .p4_final_meta_i     (p4_final_meta_i),
+      .loop_write_i        (loop_write_i),
+      .loop_idx_i          (loop_idx_i),
+      .loop_ckpt_i         (loop_ckpt_i),
+      .loop_ckpt_rd_o      (loop_ckpt_rd),
       .final_rd_idx_i      (final_rd_idx_i),
       .final_rd_o          (final_rd),
       .pd_info_valid_i     (pd_info_valid_i),
@@ -184,8 +206,9 @@ module ftq_formal
   assign commit = commit_valid_i && (shadow_count != '0) && (commit_idx_i == shadow_head_q);
   assign cut = win_i.valid && (shadow_count != '0) &&
                ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-                (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
-  assign override_cut = cut && ((win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
+                (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_P4));
+  assign override_cut = cut && ((win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) ||
+                                (win_i.src == RSRC_P4));
   assign keeps_named = (redirect_i.cause == CAUSE_MISPREDICT) ||
                        (redirect_i.cause == CAUSE_FENCE_I) ||
                        (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -282,7 +305,8 @@ module ftq_formal
     if (win_i.valid) begin
       KnownSource_M :
       assume ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-              (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_RESET));
+              (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_P4) ||
+              (win_i.src == RSRC_RESET));
     end
     if (cut) begin
       WinnerHeld_M : assume (in_range(win_i.ftq_idx) && shadow_held_q[win_i.ftq_idx]);
@@ -302,6 +326,12 @@ module ftq_formal
       Override3Young_M :
       assume ((shadow_count != '0) &&
               (ring_distance(win_i.ftq_idx, shadow_youngest) < CountW'(3)) &&
+              (ring_distance(win_i.ftq_idx, shadow_youngest) < shadow_count));
+    end
+    if (win_i.valid && (win_i.src == RSRC_P4)) begin
+      Override4Young_M :
+      assume ((shadow_count != '0) &&
+              (ring_distance(win_i.ftq_idx, shadow_youngest) < CountW'(4)) &&
               (ring_distance(win_i.ftq_idx, shadow_youngest) < shadow_count));
     end
   end
@@ -371,6 +401,9 @@ module ftq_formal
       Override3FreesTwo_C :
       cover (allocate && override_cut && (win_i.src == RSRC_P3) &&
                         (ring_distance(win_i.ftq_idx, shadow_youngest) == CountW'(2)));
+      Override4FreesThree_C :
+      cover (allocate && override_cut && (win_i.src == RSRC_P4) &&
+                        (ring_distance(win_i.ftq_idx, shadow_youngest) == CountW'(3)));
     end
   end
 

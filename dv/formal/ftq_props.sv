@@ -94,8 +94,9 @@ module ftq_props
   assign commit = commit_valid_i && (shadow_count != '0) && (commit_idx_i == shadow_head_q);
   assign cut = win_i.valid && (shadow_count != '0) &&
                ((win_i.src == RSRC_BACKEND) || (win_i.src == RSRC_PREDECODE) ||
-                (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
-  assign override_cut = cut && ((win_i.src == RSRC_P2) || (win_i.src == RSRC_P3));
+                (win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) || (win_i.src == RSRC_P4));
+  assign override_cut = cut && ((win_i.src == RSRC_P2) || (win_i.src == RSRC_P3) ||
+                                (win_i.src == RSRC_P4));
   assign keeps_named = (redirect_i.cause == CAUSE_MISPREDICT) ||
                        (redirect_i.cause == CAUSE_FENCE_I) ||
                        (redirect_i.cause == CAUSE_SFENCE_VMA);
@@ -169,7 +170,8 @@ module ftq_props
   // Back-end and prediction-side obligations
   KnownSource_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    win_i.valid |-> (win_i.src inside {RSRC_BACKEND, RSRC_PREDECODE, RSRC_P2, RSRC_P3, RSRC_RESET}))
+    win_i.valid |-> (win_i.src inside {RSRC_BACKEND, RSRC_PREDECODE, RSRC_P2, RSRC_P3, RSRC_P4,
+                                       RSRC_RESET}))
   else $error("%m: KnownSource_M");
 
   WinnerHeld_M :
@@ -198,6 +200,13 @@ module ftq_props
       (ring_distance(win_i.ftq_idx, shadow_youngest) < CountW'(3)) &&
       (ring_distance(win_i.ftq_idx, shadow_youngest) < shadow_count))
   else $error("%m: Override3Young_M");
+
+  Override4Young_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    win_i.valid && (win_i.src == RSRC_P4) |-> (shadow_count != '0) &&
+      (ring_distance(win_i.ftq_idx, shadow_youngest) < CountW'(4)) &&
+      (ring_distance(win_i.ftq_idx, shadow_youngest) < shadow_count))
+  else $error("%m: Override4Young_M");
 
   // Ordering and ownership
   `DIF_ASSERT(HeadInRange_A, in_range(shadow_head_q), clk_i, rst_ni)
@@ -259,6 +268,9 @@ module ftq_props
   `DIF_COVER(Override3FreesTwo_C,
              allocate && override_cut && (win_i.src == RSRC_P3) &&
              (ring_distance(win_i.ftq_idx, shadow_youngest) == CountW'(2)), clk_i, rst_ni)
+  `DIF_COVER(Override4FreesThree_C,
+             allocate && override_cut && (win_i.src == RSRC_P4) &&
+             (ring_distance(win_i.ftq_idx, shadow_youngest) == CountW'(3)), clk_i, rst_ni)
 
   // Report what the checks saw
   longint allocations = 0;

@@ -30,6 +30,19 @@ interface ftq_if (
 
   logic                   final_set;
   logic [FTQ_IDX_W-1:0]   final_idx;
+  pred_final_t            final_meta;
+
+  logic                   p4_write;
+  logic [FTQ_IDX_W-1:0]   p4_idx;
+  block_pred_t            p4_pred;
+  logic                   p4_final;
+  pred_final_t            p4_final_meta;
+
+  logic                   loop_write;
+  logic [FTQ_IDX_W-1:0]   loop_idx;
+  loop_ckpt_t             loop_ckpt;
+  loop_ckpt_t             loop_ckpt_rd;
+
   logic [FTQ_IDX_W-1:0]   final_rd_idx;
   ftq_final_t             final_rd;
 

@@ -37,6 +37,18 @@ package ftq_tb_pkg;
     return value[$bits(redirect_t)-1:0];
   endfunction
 
+  function automatic pred_final_t random_final_meta();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(pred_final_t)-1:0];
+  endfunction
+
+  function automatic loop_ckpt_t random_loop_ckpt();
+    logic [1023:0] value;
+    value = random_bits();
+    return value[$bits(loop_ckpt_t)-1:0];
+  endfunction
+
   function automatic ckpt_t random_ckpt();
     logic [1023:0] value;
     value = random_bits();
@@ -52,6 +64,7 @@ package ftq_tb_pkg;
     rand int unsigned prefetch_ready_pct;
     rand int unsigned p2_pct;
     rand int unsigned p3_pct;
+    rand int unsigned p4_pct;
     rand int unsigned final_pct;
     rand int unsigned pd_pct;
     rand int unsigned youngest_pct;
@@ -61,6 +74,7 @@ package ftq_tb_pkg;
     rand int unsigned predecode_weight;
     rand int unsigned p2_weight;
     rand int unsigned p3_weight;
+    rand int unsigned p4_weight;
     rand int unsigned reset_permille;
 
     constraint ranges_c {
@@ -71,6 +85,7 @@ package ftq_tb_pkg;
       prefetch_ready_pct inside {[0:100]};
       p2_pct inside {[50:100]};
       p3_pct inside {[30:100]};
+      p4_pct inside {[20:90]};
       final_pct inside {[20:100]};
       pd_pct inside {[0:60]};
       youngest_pct inside {[0:90]};
@@ -80,6 +95,7 @@ package ftq_tb_pkg;
       predecode_weight inside {[0:5]};
       p2_weight inside {[0:8]};
       p3_weight inside {[0:6]};
+      p4_weight inside {[0:6]};
       reset_permille inside {[0:3]};
     }
 
@@ -90,9 +106,9 @@ package ftq_tb_pkg;
     }
 
     function string describe();
-      return $sformatf("alloc %0d%% commit %0d%% win %0d%% (back end %0d, predecode %0d, P2 %0d, P3 %0d) fetch %0d%% prefetch %0d%%",
+      return $sformatf("alloc %0d%% commit %0d%% win %0d%% (back end %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d) fetch %0d%% prefetch %0d%%",
                        alloc_pct, commit_pct, win_pct, backend_weight, predecode_weight,
-                       p2_weight, p3_weight, fetch_ready_pct, prefetch_ready_pct);
+                       p2_weight, p3_weight, p4_weight, fetch_ready_pct, prefetch_ready_pct);
     endfunction
   endclass
 
@@ -111,6 +127,10 @@ package ftq_tb_pkg;
     ras_op_e               ras_op;
     bit                    meta_valid;
     pred_meta_t            meta;
+    bit                    final_meta_valid;
+    pred_final_t           final_meta;
+    bit                    loop_valid;
+    loop_ckpt_t            loop_ckpt;
     bit                    cut_over_write;
   } entry_t;
 
@@ -133,6 +153,15 @@ package ftq_tb_pkg;
     block_pred_t           p3_pred;
     bit                    final_set;
     int                    final_idx;
+    pred_final_t           final_meta;
+    bit                    p4_write;
+    int                    p4_idx;
+    block_pred_t           p4_pred;
+    bit                    p4_final;
+    pred_final_t           p4_final_meta;
+    bit                    loop_write;
+    int                    loop_idx;
+    loop_ckpt_t            loop_ckpt;
     int                    final_rd_idx;
     bit                    pd_info_valid;
     int                    pd_info_idx;
@@ -184,6 +213,15 @@ package ftq_tb_pkg;
     v.p3_pred = '0;
     v.final_set = 0;
     v.final_idx = 0;
+    v.final_meta = '0;
+    v.p4_write = 0;
+    v.p4_idx = 0;
+    v.p4_pred = '0;
+    v.p4_final = 0;
+    v.p4_final_meta = '0;
+    v.loop_write = 0;
+    v.loop_idx = 0;
+    v.loop_ckpt = '0;
     v.final_rd_idx = 0;
     v.pd_info_valid = 0;
     v.pd_info_idx = 0;
@@ -217,6 +255,10 @@ package ftq_tb_pkg;
     v.ras_op = RAS_NONE;
     v.meta_valid = 0;
     v.meta = '0;
+    v.final_meta_valid = 0;
+    v.final_meta = '0;
+    v.loop_valid = 0;
+    v.loop_ckpt = '0;
     v.cut_over_write = 0;
     return v;
   endfunction
@@ -248,9 +290,12 @@ package ftq_tb_pkg;
     longint p2_last_uid;
     longint p3_last_seq;
     longint p3_last_uid;
+    longint p4_last_seq;
+    longint p4_last_uid;
     longint next_uid;
     bit     last_cycle_redirect;
     bit     last_cycle_override;
+    bit     last_cycle_p3;
 
     // Retire expected in the next cycle
     bit     retire_due;
@@ -261,6 +306,8 @@ package ftq_tb_pkg;
     int         ckpt_due_idx;
     longint     ckpt_due_uid;
     ckpt_t      ckpt_due_value;
+    bit         ckpt_due_loop_valid;
+    loop_ckpt_t ckpt_due_loop;
 
     // Scoreboard of every block
     longint allocated;
@@ -289,6 +336,15 @@ package ftq_tb_pkg;
     int cover_p3_alloc;
     int cover_p3_bypass;
     int cover_p3_final_read;
+    int cover_p4_win;
+    int cover_p4_frees_three;
+    int cover_p4_alloc;
+    int cover_p4_bypass;
+    int cover_p4_final_read;
+    int cover_p4_after_p3;
+    int cover_two_finals;
+    int cover_retire_from_l2;
+    int cover_loop_ckpt_reads;
     int cover_ras_op_slot;
     int cover_ras_op_pd;
     int cover_ras_op_replayed;
@@ -315,7 +371,7 @@ package ftq_tb_pkg;
       profile = new();
       seed = 1;
       name = "ftq_unit";
-      cycles = 40000;
+      cycles = 50000;
       errors = 0;
       max_messages = 30;
       void'($value$plusargs("SEED=%d", seed));
@@ -347,6 +403,15 @@ package ftq_tb_pkg;
       cover_p3_alloc = 0;
       cover_p3_bypass = 0;
       cover_p3_final_read = 0;
+      cover_p4_win = 0;
+      cover_p4_frees_three = 0;
+      cover_p4_alloc = 0;
+      cover_p4_bypass = 0;
+      cover_p4_final_read = 0;
+      cover_p4_after_p3 = 0;
+      cover_two_finals = 0;
+      cover_retire_from_l2 = 0;
+      cover_loop_ckpt_reads = 0;
       cover_ras_op_slot = 0;
       cover_ras_op_pd = 0;
       cover_ras_op_replayed = 0;
@@ -409,8 +474,11 @@ package ftq_tb_pkg;
       p2_last_uid = -1;
       p3_last_seq = -1;
       p3_last_uid = -1;
+      p4_last_seq = -1;
+      p4_last_uid = -1;
       last_cycle_redirect = 0;
       last_cycle_override = 0;
+      last_cycle_p3 = 0;
     endfunction
 
     // Move every pointer to the index the design shows for an empty queue
@@ -478,7 +546,8 @@ package ftq_tb_pkg;
       if (roll(profile.alloc_pct)) begin
         s.alloc_valid = 1;
         s.alloc_restart = need_restart;
-        if (s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && roll(90)) s.alloc_restart = 1;
+        if (s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3, RSRC_P4} && roll(90))
+          s.alloc_restart = 1;
         if (after_reset) cover_alloc_after_reset++;
       end
 
@@ -516,6 +585,36 @@ package ftq_tb_pkg;
         end
       end
 
+      // P4 rewrite, mostly of the block that P3 rewrote last cycle, and its final mark
+      if (n > 0 && roll(profile.p4_pct)) begin
+        int idx;
+        idx = (still_held(p3_last_seq, p3_last_uid) && roll(80)) ? idx_of(p3_last_seq) :
+            pick_held();
+        if (held(s.final_rd_idx) && roll(20)) idx = s.final_rd_idx;
+        if (p2_allowed(idx) && !(s.p2_write && s.p2_idx == idx) &&
+            !(s.p3_write && s.p3_idx == idx)) begin
+          s.p4_write = 1;
+          s.p4_idx = idx;
+          s.p4_pred = random_pred();
+          s.p4_pred.start = entries[idx].pred.start;
+          if (!freed_by_override(idx) && roll(80)) begin
+            s.p4_final = 1;
+            s.p4_final_meta = random_final_meta();
+          end
+        end
+      end
+
+      // Tracker checkpoint, mostly of the block in P3
+      if (n > 0 && roll(profile.p3_pct)) begin
+        int idx;
+        idx = s.p3_write ? s.p3_idx : pick_held();
+        if (p2_allowed(idx)) begin
+          s.loop_write = 1;
+          s.loop_idx = idx;
+          s.loop_ckpt = random_loop_ckpt();
+        end
+      end
+
       // Record a stack operation, mostly for the winner's block, sometimes the head as it commits
       if (n > 0 && roll(s.win.valid ? 80 : 10)) begin
         int idx;
@@ -534,9 +633,11 @@ package ftq_tb_pkg;
       if (n > 0 && roll(profile.final_pct)) begin
         int idx;
         idx = roll(30) ? s.final_rd_idx : pick_held();
-        if (!freed_by_override(idx)) begin
+        if (!freed_by_override(idx) && !(s.p4_final && s.p4_idx == idx)) begin
           s.final_set = 1;
           s.final_idx = idx;
+          s.final_meta = random_final_meta();
+          s.final_meta.from_l2 = 0;
         end
       end
       if (n > 0 && roll(profile.pd_pct)) begin
@@ -553,7 +654,8 @@ package ftq_tb_pkg;
     // of that write and the allocation into the same entry is not defined.
     function automatic bit reused_by_override(int idx);
       longint win_seq;
-      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && s.alloc_valid && count() > 0))
+      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3, RSRC_P4} && s.alloc_valid &&
+            count() > 0))
         return 0;
       win_seq = seq_of(int'(s.win.ftq_idx));
       return win_seq + 1 < tail_seq && idx == idx_of(win_seq + 1);
@@ -561,7 +663,7 @@ package ftq_tb_pkg;
 
     // The final mark never names a block that an override frees in the same cycle
     function automatic bit freed_by_override(int idx);
-      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3} && count() > 0)) return 0;
+      if (!(s.win.valid && s.win.src inside {RSRC_P2, RSRC_P3, RSRC_P4} && count() > 0)) return 0;
       return held(idx) && seq_of(idx) > seq_of(int'(s.win.ftq_idx));
     endfunction
 
@@ -587,7 +689,7 @@ package ftq_tb_pkg;
       end
       s.win.ftq_idx = FTQ_IDX_W'(roll(profile.youngest_pct) ? idx_of(tail_seq - 1) : pick_held());
       total = profile.backend_weight + profile.predecode_weight + profile.p2_weight +
-          profile.p3_weight;
+          profile.p3_weight + profile.p4_weight;
       pick = $urandom_range(total - 1);
       if (pick < profile.backend_weight) begin
         s.win.src = RSRC_BACKEND;
@@ -613,7 +715,7 @@ package ftq_tb_pkg;
         if (still_held(p2_last_seq, p2_last_uid) && p2_last_seq >= tail_seq - 2 && roll(50))
           named = p2_last_seq;
         s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
-      end else begin
+      end else if (pick < total - profile.p4_weight) begin
         longint named;
 
         // A P3 override names one of the three youngest blocks, often the one that
@@ -622,6 +724,16 @@ package ftq_tb_pkg;
         named = tail_seq - 1 - longint'($urandom_range(n >= 3 ? 2 : n - 1));
         if (still_held(p3_last_seq, p3_last_uid) && p3_last_seq >= tail_seq - 3 && roll(50))
           named = p3_last_seq;
+        s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
+      end else begin
+        longint named;
+
+        // A P4 override names one of the four youngest blocks, often the one that
+        // P4 rewrote in the cycle before
+        s.win.src = RSRC_P4;
+        named = tail_seq - 1 - longint'($urandom_range(n >= 4 ? 3 : n - 1));
+        if (still_held(p4_last_seq, p4_last_uid) && p4_last_seq >= tail_seq - 4 && roll(50))
+          named = p4_last_seq;
         s.win.ftq_idx = FTQ_IDX_W'(idx_of(named));
       end
     endfunction
@@ -648,6 +760,15 @@ package ftq_tb_pkg;
       vif.p3_pred <= s.p3_pred;
       vif.final_set <= s.final_set;
       vif.final_idx <= FTQ_IDX_W'(s.final_idx);
+      vif.final_meta <= s.final_meta;
+      vif.p4_write <= s.p4_write;
+      vif.p4_idx <= FTQ_IDX_W'(s.p4_idx);
+      vif.p4_pred <= s.p4_pred;
+      vif.p4_final <= s.p4_final;
+      vif.p4_final_meta <= s.p4_final_meta;
+      vif.loop_write <= s.loop_write;
+      vif.loop_idx <= FTQ_IDX_W'(s.loop_idx);
+      vif.loop_ckpt <= s.loop_ckpt;
       vif.final_rd_idx <= FTQ_IDX_W'(s.final_rd_idx);
       vif.pd_info_valid <= s.pd_info_valid;
       vif.pd_info_idx <= FTQ_IDX_W'(s.pd_info_idx);
@@ -680,7 +801,7 @@ package ftq_tb_pkg;
       if (s.win.valid && n > 0 && s.win.src != RSRC_RESET) begin
         p.win_seq = seq_of(int'(s.win.ftq_idx));
         p.frees = 1;
-        p.override_cut = s.win.src inside {RSRC_P2, RSRC_P3};
+        p.override_cut = s.win.src inside {RSRC_P2, RSRC_P3, RSRC_P4};
         p.keep = int'(p.win_seq - head_seq) + 1;
         if (s.win.src == RSRC_BACKEND && s.redirect.offset == 0 &&
             !(s.redirect.cause inside {CAUSE_MISPREDICT, CAUSE_FENCE_I, CAUSE_SFENCE_VMA}))
@@ -752,6 +873,7 @@ package ftq_tb_pkg;
         cover_bypass++;
         if (p.override_cut) cover_override_bypass++;
         if (p.override_cut && s.win.src == RSRC_P3) cover_p3_bypass++;
+        if (p.override_cut && s.win.src == RSRC_P4) cover_p4_bypass++;
       end
     endfunction
 
@@ -836,13 +958,18 @@ package ftq_tb_pkg;
         bit final_flag;
         e = entries[s.final_rd_idx];
 
-        // P3 reaches the read in its own cycle
-        if (s.p3_write && s.p3_idx == s.final_rd_idx) begin
+        // P3 and P4 reach the read in their own cycle
+        if (s.p4_write && s.p4_idx == s.final_rd_idx) begin
+          e.pred = s.p4_pred;
+          e.cut_over_write = 0;
+          cover_p4_final_read++;
+        end else if (s.p3_write && s.p3_idx == s.final_rd_idx) begin
           e.pred = s.p3_pred;
           e.cut_over_write = 0;
           cover_p3_final_read++;
         end
-        final_flag = e.final_flag || (s.final_set && s.final_idx == s.final_rd_idx);
+        final_flag = e.final_flag || (s.final_set && s.final_idx == s.final_rd_idx) ||
+                     (s.p4_final && s.p4_idx == s.final_rd_idx);
         if (e.cut_over_write ? (vif.final_rd.pred.end_offset != e.pred.end_offset ||
                              vif.final_rd.pred.taken != e.pred.taken ||
                              vif.final_rd.pred.target != e.pred.target) :
@@ -915,6 +1042,22 @@ package ftq_tb_pkg;
       if (retire_entry.pd_valid) cover_retire_pd++;
       if (retire_entry.meta_valid && vif.retire.meta !== retire_entry.meta)
         fail($sformatf("retire meta of block %0d differs", retire_entry.uid));
+
+      // Final slots and the L2 entry of a block made final from the L2
+      if (vif.retire.final_meta.from_l2 != retire_entry.final_meta.from_l2)
+        fail($sformatf("retire from_l2 %0d of block %0d, expected %0d",
+                       vif.retire.final_meta.from_l2, retire_entry.uid,
+                       retire_entry.final_meta.from_l2));
+      else if (retire_entry.final_meta_valid &&
+               vif.retire.final_meta.slots !== retire_entry.final_meta.slots)
+        fail($sformatf("retire final slots of block %0d differ", retire_entry.uid));
+      else if (retire_entry.final_meta.from_l2) begin
+        cover_retire_from_l2++;
+        if (vif.retire.final_meta.l2_entry !== retire_entry.final_meta.l2_entry)
+          fail($sformatf("retire L2 entry of block %0d differs", retire_entry.uid));
+      end else if (vif.retire.final_meta.l2_entry != '0)
+        fail($sformatf("retire L2 entry of block %0d is not zero without from_l2",
+                       retire_entry.uid));
       if (vif.retire.ras_op != retire_entry.ras_op)
         fail($sformatf("retire ras_op %s of block %0d, expected %s", vif.retire.ras_op.name(),
                        retire_entry.uid, retire_entry.ras_op.name()));
@@ -925,6 +1068,12 @@ package ftq_tb_pkg;
     function void check_ckpt();
       if (!ckpt_due) return;
       cover_ckpt_reads++;
+      if (ckpt_due_loop_valid) begin
+        cover_loop_ckpt_reads++;
+        if (vif.loop_ckpt_rd !== ckpt_due_loop)
+          fail($sformatf("loop_ckpt_rd for idx %0d (block %0d) ptr %0d, expected ptr %0d",
+                         ckpt_due_idx, ckpt_due_uid, vif.loop_ckpt_rd.ptr, ckpt_due_loop.ptr));
+      end
       if (vif.ckpt_rd !== ckpt_due_value)
         fail($sformatf("ckpt_rd for idx %0d (block %0d) head %h path %h nseq %0d, expected head %h path %h nseq %0d",
                        ckpt_due_idx, ckpt_due_uid, vif.ckpt_rd.hist.head, vif.ckpt_rd.hist.path,
@@ -948,6 +1097,8 @@ package ftq_tb_pkg;
         ckpt_due_idx = s.ckpt_rd_idx;
         ckpt_due_uid = entries[s.ckpt_rd_idx].uid;
         ckpt_due_value = entries[s.ckpt_rd_idx].ckpt;
+        ckpt_due_loop_valid = entries[s.ckpt_rd_idx].loop_valid;
+        ckpt_due_loop = entries[s.ckpt_rd_idx].loop_ckpt;
         if (entries[s.ckpt_rd_idx].alloc_cycle + 1 == cycle) cover_ckpt_fresh++;
       end
 
@@ -968,7 +1119,30 @@ package ftq_tb_pkg;
         p3_last_seq = seq_of(s.p3_idx);
         p3_last_uid = entries[s.p3_idx].uid;
       end
-      if (s.final_set && held(s.final_idx)) entries[s.final_idx].final_flag = 1;
+      p4_last_seq = -1;
+      if (s.p4_write && held(s.p4_idx)) begin
+        entries[s.p4_idx].pred = s.p4_pred;
+        entries[s.p4_idx].cut_over_write = 0;
+        p4_last_seq = seq_of(s.p4_idx);
+        p4_last_uid = entries[s.p4_idx].uid;
+      end
+      if (s.final_set && held(s.final_idx)) begin
+        entries[s.final_idx].final_flag = 1;
+        entries[s.final_idx].final_meta_valid = 1;
+        entries[s.final_idx].final_meta = s.final_meta;
+        entries[s.final_idx].final_meta.l2_entry = '0;
+      end
+      if (s.p4_final && held(s.p4_idx)) begin
+        entries[s.p4_idx].final_flag = 1;
+        entries[s.p4_idx].final_meta_valid = 1;
+        entries[s.p4_idx].final_meta = s.p4_final_meta;
+        if (!s.p4_final_meta.from_l2) entries[s.p4_idx].final_meta.l2_entry = '0;
+        if (s.final_set && held(s.final_idx)) cover_two_finals++;
+      end
+      if (s.loop_write && held(s.loop_idx)) begin
+        entries[s.loop_idx].loop_valid = 1;
+        entries[s.loop_idx].loop_ckpt = s.loop_ckpt;
+      end
       if (s.ras_op_write && held(s.ras_op_idx)) begin
         entries[s.ras_op_idx].ras_op = s.ras_op;
         if (p.commit_fire && s.ras_op_idx == idx_of(head_seq)) cover_ras_op_commit_write++;
@@ -998,7 +1172,8 @@ package ftq_tb_pkg;
             cover_cut[s.redirect.cause][s.redirect.offset]++;
 
             // Only the cut's fields are defined when P2 or P3 writes the same entry
-            if ((s.p2_write && s.p2_idx == w) || (s.p3_write && s.p3_idx == w)) begin
+            if ((s.p2_write && s.p2_idx == w) || (s.p3_write && s.p3_idx == w) ||
+                (s.p4_write && s.p4_idx == w)) begin
               entries[w].cut_over_write = 1;
               cover_cut_over_p2++;
             end
@@ -1031,6 +1206,14 @@ package ftq_tb_pkg;
             cover_p3_win++;
             if (p.win_seq == tail_seq - 3) cover_p3_frees_two++;
             if (alloc_fire) cover_p3_alloc++;
+            if (p.commit_fire) cover_override_commit++;
+            if (p.held_count == RING) cover_override_full++;
+          end
+          RSRC_P4: begin
+            cover_p4_win++;
+            if (p.win_seq == tail_seq - 4) cover_p4_frees_three++;
+            if (alloc_fire) cover_p4_alloc++;
+            if (last_cycle_p3) cover_p4_after_p3++;
             if (p.commit_fire) cover_override_commit++;
             if (p.held_count == RING) cover_override_full++;
           end
@@ -1083,6 +1266,7 @@ package ftq_tb_pkg;
       end
 
       last_cycle_override = p.override_cut;
+      last_cycle_p3 = p.override_cut && s.win.src == RSRC_P3;
       last_cycle_redirect = p.frees && !p.override_cut;
 
       // Pointers fall back after a winner
@@ -1219,6 +1403,11 @@ package ftq_tb_pkg;
       $display("ftq_tb: cover P3 winners %0d, freeing two %0d, with allocation %0d, bypassed %0d, P3 writes read in their cycle %0d",
                cover_p3_win, cover_p3_frees_two, cover_p3_alloc, cover_p3_bypass,
                cover_p3_final_read);
+      $display("ftq_tb: cover P4 winners %0d, freeing three %0d, with allocation %0d, bypassed %0d, right after a P3 winner %0d, P4 writes read in their cycle %0d, P3 and P4 finals in one cycle %0d",
+               cover_p4_win, cover_p4_frees_three, cover_p4_alloc, cover_p4_bypass,
+               cover_p4_after_p3, cover_p4_final_read, cover_two_finals);
+      $display("ftq_tb: cover retires made final from the L2 %0d, tracker checkpoint reads %0d",
+               cover_retire_from_l2, cover_loop_ckpt_reads);
       $display("ftq_tb: cover stack operations from slots %0d, from predecode %0d, replayed %0d, recorded at commit %0d",
                cover_ras_op_slot, cover_ras_op_pd, cover_ras_op_replayed,
                cover_ras_op_commit_write);
@@ -1245,6 +1434,15 @@ package ftq_tb_pkg;
       if (cover_p3_alloc == 0) fail("no block was allocated under a P3 override");
       if (cover_p3_bypass == 0) fail("no block was bypassed to fetch under a P3 override");
       if (cover_p3_final_read == 0) fail("no final read met the P3 write of its entry");
+      if (cover_p4_win == 0) fail("no P4 override won");
+      if (cover_p4_frees_three == 0) fail("no P4 override freed three blocks");
+      if (cover_p4_alloc == 0) fail("no block was allocated under a P4 override");
+      if (cover_p4_bypass == 0) fail("no block was bypassed to fetch under a P4 override");
+      if (cover_p4_after_p3 == 0) fail("no P4 override followed a P3 override");
+      if (cover_p4_final_read == 0) fail("no final read met the P4 write of its entry");
+      if (cover_two_finals == 0) fail("no cycle made blocks final from P3 and P4 at once");
+      if (cover_retire_from_l2 == 0) fail("no block made final from the L2 retired");
+      if (cover_loop_ckpt_reads == 0) fail("no tracker checkpoint was read back");
       if (cover_ras_op_slot == 0) fail("no redirect found its stack operation in a slot");
       if (cover_ras_op_pd == 0) fail("no redirect found its stack operation in predecode");
       if (cover_ras_op_replayed == 0) fail("no retire replayed a stack operation");
