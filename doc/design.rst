@@ -131,17 +131,21 @@ its target in P1 of the next cycle, with no bubble.
        and RAM addresses, FTQ entry and checkpoint written.
      -
    * - P2
-     - L1 BTB, T0 and TAGE results, ITTAGE target prepared. Override
-       registered, and taken in the next cycle at 1 bubble. FTQ entry
-       rewritten.
-     - Corrector sum and loop lookup.
+     - L1 BTB, T0 and TAGE results, ITTAGE target prepared, corrector
+       partial sums and loop lookup registered, L2 result registered.
+       Override registered, and taken in the next cycle at 1 bubble. FTQ
+       entry rewritten.
+     -
    * - P3
-     - ITTAGE target selected and the prediction final for all blocks.
-       Override registered, and taken in the next cycle at 2 bubbles.
-     - Corrector and loop decisions.
+     - Corrector and loop decisions, ITTAGE target selected, trackers
+       updated and their checkpoint written. Final for every block that
+       does not use the L2. Override registered, and taken in the next
+       cycle at 2 bubbles.
+     -
    * - P4
-     - Nothing.
-     - L2 BTB for blocks that missed the L1 BTB, override at 3 bubbles.
+     - Prediction from the registered L2 entry for a block that missed the
+       L1 BTB and hit the L2, final. Override at 3 bubbles.
+     -
 
 An override squashes the younger blocks, rewrites the block's FTQ entry
 and runs P1 for the corrected successor. It first restores the history

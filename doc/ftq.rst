@@ -11,9 +11,13 @@ redirect or override wins.
 
 Every entry holds the block's prediction, its final flag, its predecode
 information, the upper address bits and restart flag of its fetch request,
-its checkpoint (``ckpt_t``, history and return stack), its recorded stack
-operation and a metadata record for training. The checkpoint, the metadata
-and the predecode information are arrays in ``dif_ram_1r1w``. The
+its checkpoint (``ckpt_t``, history and return stack), its tracker
+checkpoint (``loop_ckpt_t``), its recorded stack operation, a metadata
+record for training and the record of its final prediction
+(``pred_final_t``). The checkpoints, the metadata, the predecode
+information and the L2 entry of the final record are arrays in
+``dif_ram_1r1w``. The slots and the ``from_l2`` flag of the final record
+are flops, because P3 and P4 can both write one in the same cycle. The
 prediction stays in flops, because fetch requests, prefetch requests,
 cuts and the final read index it in the same cycle. The stack operation
 and the call and return masks of the predecode information are also kept
@@ -42,7 +46,7 @@ Ports
      - in
      - logic
      - P1 offers a block. A winner in the same cycle (``win_i.valid``)
-       other than an override (``RSRC_P2`` or ``RSRC_P3``) cancels the
+       other than an override (``RSRC_P2``, ``RSRC_P3`` or ``RSRC_P4``) cancels the
        allocation, but a bypassed fetch request for the block is still
        offered, and the fetch side drops it under the flush of that cycle.
        With an override the block is allocated after the cut, see Winners
@@ -108,10 +112,33 @@ Ports
      - logic, index, ``block_pred_t``
      - Replaces the prediction of a held entry at the end of the cycle, and
        is bypassed to ``final_rd_o`` in the same cycle.
-   * - ``final_set_i``, ``final_idx_i``
+   * - ``final_set_i``, ``final_idx_i``, ``final_meta_i``
      - in
-     - logic, index
-     - Marks a held entry final.
+     - logic, index, ``pred_final_t``
+     - P3 marks a held entry final and stores the slots of its final
+       prediction. P3 never makes a block final from the L2, so the other
+       fields are not used.
+   * - ``p4_write_i``, ``p4_idx_i``, ``p4_pred_i``
+     - in
+     - logic, index, ``block_pred_t``
+     - Replaces the prediction of a held entry at the end of the cycle, and
+       is bypassed to ``final_rd_o`` in the same cycle.
+   * - ``p4_final_i``, ``p4_final_meta_i``
+     - in
+     - logic, ``pred_final_t``
+     - P4 marks the held entry ``p4_idx_i`` final and stores its final
+       record. It never names the entry of ``final_set_i`` in the same
+       cycle.
+   * - ``loop_write_i``, ``loop_idx_i``, ``loop_ckpt_i``
+     - in
+     - logic, index, ``loop_ckpt_t``
+     - Writes the tracker checkpoint of a held entry in its P3 cycle.
+   * - ``loop_ckpt_rd_o``
+     - out
+     - ``loop_ckpt_t``
+     - Registered. The tracker checkpoint of the entry that
+       ``ckpt_rd_idx_i`` named in the previous cycle, with the timing of
+       ``ckpt_rd_o``.
    * - ``final_rd_idx_i``
      - in
      - ``[FTQ_IDX_W-1:0]``
@@ -120,9 +147,10 @@ Ports
      - out
      - ``ftq_final_t``
      - Combinational. ``valid`` is high when the entry is held, ``pred``
-       is its current prediction, or ``p3_pred_i`` when ``p3_write_i``
-       names the entry in this cycle, and ``final_pred`` is high when the
-       entry is marked final or ``final_set_i`` names it in this cycle.
+       is its current prediction, or ``p4_pred_i`` or ``p3_pred_i`` when
+       ``p4_write_i`` or ``p3_write_i`` names the entry in this cycle, and
+       ``final_pred`` is high when the entry is marked final or
+       ``final_set_i`` or ``p4_final_i`` names it in this cycle.
    * - ``pd_info_valid_i``, ``pd_info_idx_i``, ``pd_info_i``
      - in
      - logic, index, ``pd_info_t``
@@ -199,8 +227,10 @@ Ports
      - logic, ``ftq_retire_t``
      - Registered. In the cycle after a taken commit, the block start,
        recorded stack operation (``ras_op``), predecode information (with
-       ``pd_valid``) and metadata of the committed entry. A
-       ``ras_op_write_i`` for the entry in its commit cycle is included.
+       ``pd_valid``), metadata and final record (``final_meta``) of the
+       committed entry. A ``ras_op_write_i`` for the entry in its commit
+       cycle is included. ``final_meta.l2_entry`` is zero unless
+       ``from_l2`` is set.
    * - ``fetch_req_valid_o``, ``fetch_req_ready_i``, ``fetch_req_o``
      - out, in, out
      - ``fetch_req_t``
@@ -251,20 +281,22 @@ Winners and cuts
 
 ``win_i`` carries the redirect or override that won arbitration in the
 cycle. With a non-empty queue and source ``RSRC_BACKEND``,
-``RSRC_PREDECODE``, ``RSRC_P2`` or ``RSRC_P3``, the named entry ``W`` is
+``RSRC_PREDECODE``, ``RSRC_P2``, ``RSRC_P3`` or ``RSRC_P4``, the named entry ``W`` is
 kept, every younger entry is freed, and the tail becomes ``ftq_next(W)``.
 The source decides what happens to ``W`` itself. A P2 override names the
 youngest entry or the one before it, because it wins in the cycle after
 the block's P2 cycle, in which P1 may have allocated one more block. A P3
 override wins one cycle later and names one of the three youngest
-entries, so it frees up to two. In the cycle of either override, the
+entries, so it frees up to two, and a P4 override names one of the four
+youngest and frees up to three. In the cycle of any override, the
 block offered on ``alloc_valid_i`` may take the entry ``ftq_next(W)``,
 and the tail then becomes the entry after that. The freed entry and the
 new block can be the same entry, which is then freed and allocated again
 in one cycle. ``RSRC_RESET`` changes nothing. An override always names a
 held entry, so it never meets an empty queue. In its cycle,
-``p2_write_i``, ``p3_write_i``, ``final_set_i`` and ``pd_info_valid_i``
-never name an entry that it frees, because the prediction side drops the
+``p2_write_i``, ``p3_write_i``, ``p4_write_i``, ``loop_write_i``, the
+final marks and ``pd_info_valid_i`` never name an entry that it frees,
+because the prediction side drops the
 writes and the final mark of a block that an override frees, and the
 freed blocks have not reached predecode.
 
@@ -285,13 +317,13 @@ freed blocks have not reached predecode.
      - The entry is freed as well, and the tail becomes ``W``.
    * - ``RSRC_PREDECODE``
      - The prediction is replaced by ``pd_pred_i``.
-   * - ``RSRC_P2``, ``RSRC_P3``
+   * - ``RSRC_P2``, ``RSRC_P3``, ``RSRC_P4``
      - Nothing here. The stage has already rewritten the entry on
-       ``p2_write_i`` or ``p3_write_i``.
+       ``p2_write_i``, ``p3_write_i`` or ``p4_write_i``.
 
 Only ``end_offset``, ``taken`` and ``target`` change on a back-end cut.
-The slots, sources and final flag stay. When a back-end cut and
-``p2_write_i`` or ``p3_write_i`` name the same entry, the cut is kept.
+The slots, sources, final flag and final record stay. When a back-end cut
+and a stage write name the same entry, the cut is kept.
 The stack operation changes only through ``ras_op_write_i``.
 
 A winner with an empty queue changes nothing here. A commit and a winner
@@ -335,6 +367,7 @@ is held, that the count equals the number of held entries, that the head
 is held and the tail free whenever that applies, that an offered fetch
 request stays valid until taken, that the fetch and prefetch pointers
 agree with their counts, that a P2 override names one of the two youngest
-entries and a P3 override one of the three youngest, that the prediction
-side writes, marks and records only held entries, and the protocol errors
-above.
+entries, a P3 override one of the three youngest and a P4 override one of
+the four youngest, that P3 and P4 never mark the same entry in one cycle,
+that the prediction side writes, marks and records only held entries, and
+the protocol errors above.

@@ -12,7 +12,9 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
      - Units
      - Job
    * - ``dif_predict``
-     - ``dif_bpu``, ``dif_fag``, ``dif_l0_btb``, ``dif_btb_l1``,
+     - ``dif_bpu``, ``dif_bpu_late``, ``dif_bpu_repair``, ``dif_fag``,
+       ``dif_l0_btb``, ``dif_btb_l1``, ``dif_btb_l2``, ``dif_sc``,
+       ``dif_sc_train``, ``dif_loop_pred``,
        ``dif_bimodal``, ``dif_hist``, ``dif_tage``, ``dif_tage_train``,
        ``dif_ras``, ``dif_ittage``, ``dif_ittage_train``, ``dif_ftq``,
        ``dif_bpu_train``
@@ -43,11 +45,12 @@ Timing of one block
      - P2: L1 BTB and bimodal, override at 1 bubble
      - F2: tag compare, way select, 32 bytes from the block start
    * - t+2
-     - P3: ITTAGE target selected, final for a block that hit in the L1
-       BTB, override at 2 bubbles
+     - P3: corrector, loop predictor and ITTAGE target, final for every
+       block that does not go on to P4, override at 2 bubbles
      - F3: predecode, once the prediction is final
    * - t+3
-     - P4: final for a block that missed in the L1 BTB
+     - P4: prediction from the L2 BTB, final for a block that missed the
+       L1 and hit the L2, override at 3 bubbles
      - F4: aligner and instruction buffer
    * - t+4
      -
@@ -679,3 +682,85 @@ allocating after the named block). The P4 override is registered at the end
 of the P4 cycle like the P3 override, and the checkpoint is kept two
 cycles for its repair. The pipeline's P4 stage and arbitration may sit in
 a module of their own.
+
+``dif_bpu`` keeps P1, P2 and the arbiter. P3 and P4 sit in
+``dif_bpu_late``, and the repair that follows a winner in
+``dif_bpu_repair``, both instantiated inside ``dif_bpu``. The corrector,
+the L2 BTB and ITTAGE take their P1 lookup from ``tage_rd_en_o`` and
+``tage_rd_start_o``. The ports that ``dif_bpu`` adds for the later
+predictors are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``sc_part_i``, ``sc_meta_i``
+     - in
+     - ``sc_part_t``, ``sc_meta_t``
+     - Corrector result of the block in P2. The sums are registered for
+       P3 and the metadata goes into the P2 metadata.
+   * - ``sc_theta_i``
+     - in
+     - ``[SC_THETA_W-1:0]``
+     - ``theta_o`` of ``dif_sc_train``, compared in P3.
+   * - ``loop_p2_cond_o``, ``loop_p2_key_o``, ``loop_p2_hit_i``
+     - out, out, in
+     - see ``dif_loop_pred``
+     - P2 lookup of the conditional slots of the P2 prediction.
+   * - ``loop_p3_key_o``, ``loop_p3_hit_o``, ``loop_p3_valid_i``,
+       ``loop_p3_dir_i``
+     - out, out, in, in
+     - see ``dif_loop_pred``
+     - P3 decision from the registered lookup.
+   * - ``loop_p3_fire_o``, ``loop_p3_outcome_o``, ``loop_ckpt_i``
+     - out, out, in
+     - see ``dif_loop_pred``
+     - Tracker update of the P3 block and its checkpoint.
+   * - ``loop_repair_o``, ``loop_repair_ckpt_o``,
+       ``loop_repair_outcome_o``
+     - out
+     - see ``dif_loop_pred``
+     - Tracker repair, in the cycle of the history repair.
+   * - ``l2_rd_lost_i``
+     - in
+     - logic
+     - ``rd_lost_o`` of ``dif_btb_l2`` in P1, kept with an allocated block.
+   * - ``l2_hit_i``, ``l2_way_i``, ``l2_entry_i``
+     - in
+     - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
+     - L2 lookup of the block in P2, registered for P3 and P4.
+   * - ``repair_kept2_o``
+     - out
+     - logic
+     - With ``repair_o``, the repair is a P4 override's and uses the
+       checkpoint that ``dif_predict`` kept two cycles from the P2 read.
+   * - ``final_meta_o``
+     - out
+     - ``pred_final_t``
+     - Final record of the block marked on ``final_set_o``.
+   * - ``p4_write_o``, ``p4_idx_o``, ``p4_pred_o``
+     - out
+     - logic, index, ``block_pred_t``
+     - P4 prediction of a block that no winner frees in its P4 cycle.
+   * - ``p4_final_o``, ``p4_final_meta_o``
+     - out
+     - logic, ``pred_final_t``
+     - Final mark and record of the P4 block, dropped in a cycle with a
+       registered P4 override, which always frees that block.
+   * - ``loop_write_o``, ``loop_idx_o``, ``loop_ckpt_o``, ``loop_ckpt_rd_i``
+     - out, out, out, in
+     - logic, index, ``loop_ckpt_t``, ``loop_ckpt_t``
+     - Tracker checkpoint of the P3 block into the FTQ, and the FTQ's
+       read for the repair of a redirect.
+
+P3 forms the corrector sum of each bank from the registered partial sum
+and the TAGE term that P2 worked out from TAGE's metadata and the T0
+counter. It builds the P3 and L2 predictions for all four pairs of
+directions and compares each P3 candidate with the P2 prediction before
+the directions are known, so that only selects follow the sum compare.
+The L2 prediction is registered into P4, where a compare of registered
+values decides the P4 override.
