@@ -127,50 +127,76 @@ module dif_sc_train
   // Judge each slot's sum
   logic [SLOTS-1:0][SC_SUM_W-1:0] sums;
   logic [SLOTS-1:0] wrong;
-  logic [SLOTS-1:0][SC_SUM_W-1:0] magnitude;
 
   assign sums = train_i.sum;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_judge
-    logic sum_negative;
+    assign wrong[slot] = sums[slot][SC_SUM_W-1] == train_i.outcome[slot];
+  end
 
-    assign sum_negative = sums[slot][SC_SUM_W-1];
-    assign wrong[slot] = (!sum_negative) != train_i.outcome[slot];
-    assign magnitude[slot] = sum_negative ? -sums[slot] : sums[slot];
+  // Compare the sums with theta and its neighbours
+  // Slot 1 compares with the theta that slot 0 leaves. The three values that
+  // slot 0 can leave come straight from the register, so all compares run in
+  // parallel with slot 0's update and slot 1 only selects one.
+  localparam int unsigned Choices = 3;
+  localparam int unsigned WideW = SC_SUM_W + 1;
+
+  logic [Choices-1:0][SC_THETA_W:0] theta_choice;
+  logic [  SLOTS-1:0][ Choices-1:0] below_choice;
+
+  assign theta_choice[0] = {1'b0, adapt_q.theta} - 1'b1;
+  assign theta_choice[1] = {1'b0, adapt_q.theta};
+  assign theta_choice[2] = {1'b0, adapt_q.theta} + 1'b1;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_compare
+    logic signed [WideW-1:0] sum_wide;
+
+    assign sum_wide = WideW'($signed(sums[slot]));
+
+    for (genvar choice = 0; choice < Choices; choice++) begin : gen_choice
+      logic signed [WideW-1:0] bound;
+
+      assign bound = WideW'(theta_choice[choice]);
+      assign below_choice[slot][choice] = (sum_wide < bound) && (sum_wide > -bound);
+    end
   end
 
   // Adapt theta for slot 0, then for slot 1 with what slot 0 left
   sc_adapt_t [SLOTS:0] adapt;
+  logic [SLOTS-1:0] trained;
   logic [SLOTS-1:0] below_theta;
   logic [SLOTS-1:0] update;
+  logic first_raises;
+  logic first_lowers;
 
   assign adapt[0] = adapt_q;
+  assign trained = {SLOTS{train_i.valid}} & train_i.train;
+
+  assign below_theta[0] = below_choice[0][1];
+  assign first_raises = adapt[1].theta != adapt_q.theta && wrong[0];
+  assign first_lowers = adapt[1].theta != adapt_q.theta && !wrong[0];
+  assign below_theta[1] = first_raises ? below_choice[1][2] :
+      first_lowers ? below_choice[1][0] : below_choice[1][1];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_adapt
-    logic trained;
-
-    assign trained = train_i.valid && train_i.train[slot];
-    assign below_theta[slot] = magnitude[slot] < SC_SUM_W'(adapt[slot].theta);
-    assign update[slot] = trained && (wrong[slot] || below_theta[slot]);
-    assign adapt[slot+1] = trained ? adapt_step(
+    assign update[slot] = trained[slot] && (wrong[slot] || below_theta[slot]);
+    assign adapt[slot+1] = trained[slot] ? adapt_step(
         adapt[slot], wrong[slot], below_theta[slot]
     ) : adapt[slot];
   end
 
   // Build one write per table
+  // Data is formed for both banks whatever the enables, which keeps the sums
+  // off the data path.
   sc_write_t [SC_TABLES-1:0] wr_d;
 
   always_comb begin
     for (int unsigned table_index = 0; table_index < SC_TABLES; table_index++) begin
-      wr_d[table_index]       = '0;
       wr_d[table_index].valid = update != '0;
-      wr_d[table_index].row   = (update != '0) ? train_i.meta.row[table_index] : '0;
+      wr_d[table_index].row   = train_i.meta.row[table_index];
       wr_d[table_index].we    = update;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (update[slot]) begin
-          wr_d[table_index].data[slot] =
-              ctr_step(ctr_read[table_index][slot], train_i.outcome[slot]);
-        end
+        wr_d[table_index].data[slot] = ctr_step(ctr_read[table_index][slot], train_i.outcome[slot]);
       end
     end
   end

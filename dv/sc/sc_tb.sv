@@ -216,7 +216,7 @@ module sc_tb;
       for (int t = 0; t < Tables; t++) begin
         part += 2 * sc_ref::signed_value(train.meta.ctr[t][b]) + 1;
       end
-      train_slot[b] = (mode != MODE_RANDOM) || ($urandom_range(4) != 0);
+      train_slot[b] = (mode == MODE_WRONG) || ($urandom_range(4) != 0);
       outcome[b] = 1'($urandom_range(1));
       case (mode)
         MODE_WRONG: begin
@@ -225,10 +225,18 @@ module sc_tb;
         MODE_RIGHT_LOW: begin
           int limit = model.theta - 2;
           sum[b] = outcome[b] ? random_int(0, limit) : -random_int(1, limit);
+          if (b == 1 && $urandom_range(3) == 0) begin
+            sum[b] = outcome[b] ? model.theta - 1 : -(model.theta - 1);
+          end
         end
         default: begin
           if ($urandom_range(3) == 0) sum[b] = random_int(-308, 308);
           else sum[b] = part + random_tage_term();
+          // Put the sum next to theta now and then
+          if ($urandom_range(7) == 0) begin
+            sum[b] = model.theta + random_int(-1, 1);
+            if ($urandom_range(1) == 0) sum[b] = -sum[b];
+          end
         end
       endcase
       train.train[b] = train_slot[b];
@@ -429,11 +437,11 @@ module sc_tb;
     run_sweep();
 
     // Random traffic, theta to its top and bottom, then a reset and more traffic
-    random_cycles = (cycles > 18000) ? (cycles - 18000) / 2 : 1000;
+    random_cycles = (cycles > 19400) ? (cycles - 19400) / 2 : 1000;
     run_phase(MODE_RANDOM, random_cycles);
     run_phase(MODE_WRONG, 4200);
     run_phase(MODE_RANDOM, 500);
-    run_phase(MODE_RIGHT_LOW, 4600);
+    run_phase(MODE_RIGHT_LOW, 6000);
     run_phase(MODE_RANDOM, 500);
     reset_in_traffic();
     run_sweep();
@@ -454,6 +462,8 @@ module sc_tb;
     $display("sc_tb: theta up %0d, down %0d, held at 255 %0d, held at 8 %0d, range %0d to %0d",
              events.theta_up, events.theta_down, events.theta_held_high, events.theta_held_low,
              theta_min_seen, theta_max_seen);
+    $display("sc_tb: slot 1 sums decided by the theta that slot 0 left %0d",
+             events.second_at_moved_theta);
     $display("sc_tb: reads of a row written in the same cycle %0d, checks after reset %0d",
              read_meets_write, first_cycle_checks);
 
@@ -465,6 +475,7 @@ module sc_tb;
     if (events.theta_held_high == 0) fail("theta never held at 255");
     if (events.theta_held_low == 0) fail("theta never held at 8");
     if (real_meta_trains == 0) fail("no update used a real lookup");
+    if (events.second_at_moved_theta == 0) fail("no slot 1 sum met the theta that slot 0 left");
     if (read_meets_write == 0) fail("no read met a write of its row");
     if (resets_checked == 0 || first_cycle_checks == 0) fail("no reset in traffic");
 

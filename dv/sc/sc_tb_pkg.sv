@@ -41,6 +41,7 @@ package sc_tb_pkg;
     int theta_down;
     int theta_held_high;
     int theta_held_low;
+    int second_at_moved_theta;
   } ref_events_t;
 
   class sc_ref;
@@ -138,6 +139,7 @@ package sc_tb_pkg;
                         ref ref_events_t events);
       bit update[Banks];
       bit any_update = 0;
+      int theta_before = theta;
 
       for (int b = 0; b < Banks; b++) begin
         bit predicted_taken;
@@ -150,6 +152,10 @@ package sc_tb_pkg;
         wrong = predicted_taken != outcome[b];
         magnitude = (sum[b] < 0) ? -sum[b] : sum[b];
         low = magnitude < theta;
+        // Slot 1 sits where the theta that slot 0 left decides
+        if (b == 1 && theta != theta_before && magnitude == ((theta < theta_before) ? theta : theta_before)) begin
+          events.second_at_moved_theta++;
+        end
         update[b] = wrong || low;
         if (update[b]) events.updated++;
         else events.skipped++;
