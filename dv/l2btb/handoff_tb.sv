@@ -1,0 +1,521 @@
+// Training hand-off testbench
+
+module handoff_tb;
+  import dif_pkg::*;
+
+  localparam int unsigned Starts = 6;
+  localparam int unsigned Recent = 8;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                       commit_fire;
+  commit_t                    commit;
+  logic                       retire_valid;
+  ftq_retire_t                retire;
+  logic                       l0_wr_valid;
+  l0_entry_t                  l0_wr_entry;
+  logic                       l1_wr_valid;
+  logic        [L1_SET_W-1:0] l1_wr_set;
+  l1_line_t                   l1_wr_line;
+  logic                       l1_wr_way_known;
+  logic        [L1_WAY_W-1:0] l1_wr_way;
+  logic        [L1_WAY_W-1:0] l1_wr_way_in;
+  logic                       t0_wr_valid;
+  logic        [T0_ROW_W-1:0] t0_wr_row;
+  logic        [   SLOTS-1:0] t0_wr_mask;
+  t0_row_t                    t0_wr_ctr;
+  tage_train_t                tage_train;
+  itt_train_t                 itt_train;
+  sc_train_t                  sc_train;
+  l2_train_t                  l2_train;
+  loop_train_t                loop_train;
+  logic                       ras_commit;
+  ras_op_e                    ras_commit_op;
+  logic                       sweep_busy;
+  logic                       sweep_last;
+  logic                       l1_sweep;
+  logic        [T0_ROW_W-1:0] sweep_row;
+
+  dif_bpu_train dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .commit_fire_i    (commit_fire),
+      .commit_i         (commit),
+      .retire_valid_i   (retire_valid),
+      .retire_i         (retire),
+      .l0_wr_valid_o    (l0_wr_valid),
+      .l0_wr_entry_o    (l0_wr_entry),
+      .l1_wr_valid_o    (l1_wr_valid),
+      .l1_wr_set_o      (l1_wr_set),
+      .l1_wr_line_o     (l1_wr_line),
+      .l1_wr_way_known_o(l1_wr_way_known),
+      .l1_wr_way_o      (l1_wr_way),
+      .l1_wr_way_i      (l1_wr_way_in),
+      .t0_wr_valid_o    (t0_wr_valid),
+      .t0_wr_row_o      (t0_wr_row),
+      .t0_wr_mask_o     (t0_wr_mask),
+      .t0_wr_ctr_o      (t0_wr_ctr),
+      .tage_train_o     (tage_train),
+      .itt_train_o      (itt_train),
+      .sc_train_o       (sc_train),
+      .l2_train_o       (l2_train),
+      .loop_train_o     (loop_train),
+      .ras_commit_o     (ras_commit),
+      .ras_commit_op_o  (ras_commit_op),
+      .sweep_busy_o     (sweep_busy),
+      .sweep_last_o     (sweep_last),
+      .l1_sweep_o       (l1_sweep),
+      .sweep_row_o      (sweep_row)
+  );
+
+  // Recent L1 writes of the training rules, newest first
+  typedef struct {
+    logic [7:0]  set;
+    logic [15:0] tag;
+    btb_entry_t  entry;
+  } l1_write_t;
+
+  // What the bench expects of a retired block
+  typedef struct {
+    bit                               writes;
+    btb_entry_t                       entry;
+    btb_entry_t                       used;
+    logic [SLOTS-1:0]                 train;
+    logic [SLOTS-1:0]                 outcome;
+    logic [SLOTS-1:0]                 wrong;
+    int                               sums[SLOTS];
+    logic [SLOTS-1:0][LOOP_KEY_W-1:0] key;
+  } expect_t;
+
+  l1_write_t recent[$];
+  logic [VADDR_W-1:0] start_pool[Starts];
+  pd_info_t pool_info[Starts];
+
+  // Commit of the previous cycle, retired in this one
+  bit pending;
+  commit_t pending_commit;
+  ftq_retire_t pending_record;
+
+  // Expectations of the L1 write (one cycle on) and of loop training (two on)
+  bit l1_expected[2];
+  expect_t l1_expect[2];
+  bit loop_expected[3];
+  expect_t loop_expect[3];
+
+  string test_name;
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned max_messages = 20;
+
+  // Cover counts
+  int unsigned retired;
+  int unsigned writes;
+  int unsigned trained_slots;
+  int unsigned wrong_slots;
+  int unsigned from_l2_indirect;
+  int unsigned forwarded_indirect;
+  int unsigned tagged_terms;
+  int unsigned base_terms;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= max_messages) $display("ERROR: handoff_tb cycle %0d: %s", cycle, text);
+    if (errors == max_messages + 1) $display("ERROR: handoff_tb: further failures counted only");
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) fail(text);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic br_kind_e random_kind();
+    case ($urandom_range(
+        7
+    ))
+      0, 1, 2: return BR_COND;
+      3: return BR_JUMP;
+      4: return BR_CALL;
+      5: return BR_IJUMP;
+      6: return BR_ICALL;
+      default: return BR_RET;
+    endcase
+  endfunction
+
+  function automatic logic [VADDR_W-1:0] random_address();
+    return {$urandom(), $urandom()} & {{(VADDR_W - 1) {1'b1}}, 1'b0};
+  endfunction
+
+  // Build an entry whose slots sit where predecode found the branches, with other targets
+  function automatic btb_entry_t entry_like(pd_info_t info);
+    btb_entry_t entry;
+    entry = {$urandom(), $urandom(), $urandom(), $urandom()};
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (chance(80)) begin
+        entry.slots[slot].valid  = info.first[slot].valid;
+        entry.slots[slot].offset = info.first[slot].offset;
+        entry.slots[slot].kind   = info.first[slot].kind;
+      end
+    end
+    return entry;
+  endfunction
+
+  // Draw a committed block and its FTQ record
+  function automatic void random_block(output commit_t block_commit, output ftq_retire_t record);
+    int unsigned offset;
+    int unsigned last;
+    int unsigned pool;
+    bit          ends;
+
+    block_commit = '0;
+    record = '0;
+    for (int unsigned word = 0; word < $bits(ftq_retire_t) / 32 + 1; word++) begin
+      record = (record << 32) | ftq_retire_t'($urandom());
+    end
+    pool = $urandom_range(Starts - 1);
+    record.start = chance(70) ? start_pool[pool] : random_address();
+    record.pd_valid = chance(95);
+    record.pd_info.first = '0;
+
+    // Place up to two branches in parcel order
+    offset = $urandom_range(5);
+    ends = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (!ends && offset < PARCELS && chance(85)) begin
+        record.pd_info.first[slot].valid  = 1'b1;
+        record.pd_info.first[slot].kind   = random_kind();
+        record.pd_info.first[slot].offset = OFFSET_W'(offset);
+        record.pd_info.first[slot].rvc    = 1'($urandom());
+        record.pd_info.first[slot].target = random_address();
+        ends = record.pd_info.first[slot].kind != BR_COND;
+        offset += 1 + $urandom_range(4);
+      end else begin
+        ends = 1'b1;
+      end
+    end
+    record.pd_info.more = chance(50);
+
+    // Keep most blocks of a pooled start alike, so that forwarded entries match
+    if (record.start == start_pool[pool] && chance(80)) record.pd_info = pool_info[pool];
+
+    // Prediction-time entries and the final slots, often matching predecode
+    if (chance(60)) record.meta.entry = entry_like(record.pd_info);
+    record.final_meta.from_l2  = chance(30);
+    record.final_meta.l2_entry = entry_like(record.pd_info);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (chance(75)) begin
+        record.final_meta.slots[slot].valid  = record.pd_info.first[slot].valid;
+        record.final_meta.slots[slot].kind   = record.pd_info.first[slot].kind;
+        record.final_meta.slots[slot].offset = record.pd_info.first[slot].offset;
+      end
+      if (chance(50)) begin
+        record.meta.tage.slots[slot].provider = dir_src_e'($urandom_range(9));
+        record.meta.tage.slots[slot].alt = dir_src_e'($urandom_range(9));
+      end
+    end
+
+    // End the commit at a random parcel, and take the branch that ends it
+    last = $urandom_range(PARCELS - 1);
+    for (int unsigned parcel = 0; parcel <= last; parcel++) block_commit.committed[parcel] = 1'b1;
+    if (chance(3)) block_commit.committed = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      pd_branch_t branch;
+      branch = record.pd_info.first[slot];
+      if (branch.valid && branch.offset <= OFFSET_W'(last)) begin
+        if (branch.kind != BR_COND || chance(50)) begin
+          block_commit.taken[branch.offset] = 1'b1;
+          break;
+        end
+      end
+    end
+    block_commit.target  = random_address();
+    block_commit.ftq_idx = FTQ_IDX_W'($urandom());
+  endfunction
+
+  // Sum of one slot as the corrector rules define it
+  function automatic int corrector_sum(ftq_retire_t record, int unsigned slot);
+    tage_slot_meta_t slot_meta;
+    dir_src_e        source;
+    int              total;
+    int              term;
+    slot_meta = record.meta.tage.slots[slot];
+    total = 0;
+    for (int unsigned table_index = 0; table_index < SC_TABLES; table_index++) begin
+      total += 2 * int'($signed(record.meta.sc.ctr[table_index][slot])) + 1;
+    end
+    source = slot_meta.alt_used ? slot_meta.alt : slot_meta.provider;
+    if (source >= DIR_T1 && source <= DIR_T8) begin
+      term = 2 * int'($signed(slot_meta.ctr[int'(source)-int'(DIR_T1)])) + 1;
+      tagged_terms++;
+    end else begin
+      term = 2 * int'(record.meta.t0_ctr[slot]) - 3;
+      base_terms++;
+    end
+    return total + 8 * term;
+  endfunction
+
+  // Work out what the training rules give for a retired block
+  function automatic expect_t expected_of(commit_t block_commit, ftq_retire_t record);
+    expect_t    result;
+    int         last;
+    bit         branch  [SLOTS];
+    pd_branch_t found   [SLOTS];
+    btb_entry_t old;
+    int         forward;
+
+    result.writes = 1'b0;
+    result.entry = '0;
+    result.train = '0;
+    result.outcome = '0;
+    result.wrong = '0;
+    result.key = '0;
+    last = -1;
+    for (int parcel = 0; parcel < PARCELS; parcel++) begin
+      if (block_commit.committed[parcel]) last = parcel;
+    end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) found[slot] = record.pd_info.first[slot];
+    branch[0] = last >= 0 && record.pd_valid && found[0].valid && int'(found[0].offset) <= last;
+    branch[1] = branch[0] && found[0].kind == BR_COND && found[1].valid &&
+        int'(found[1].offset) <= last;
+
+    // Entry used at prediction, replaced by the newest L1 write of the same set and tag
+    result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
+    old = result.used;
+    forward = -1;
+    foreach (recent[index]) begin
+      if (recent[index].set == record.start[8:1] &&
+          recent[index].tag == (record.start[24:9] ^ record.start[40:25])) begin
+        forward = index;
+        old = recent[index].entry;
+        break;
+      end
+    end
+
+    // New entry
+    result.writes = branch[0];
+    result.entry.end_offset = OFFSET_W'(PARCELS - 1);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      bit taken;
+      if (!branch[slot]) continue;
+      taken = block_commit.taken[found[slot].offset];
+      result.entry.slots[slot].valid  = 1'b1;
+      result.entry.slots[slot].kind   = found[slot].kind;
+      result.entry.slots[slot].offset = found[slot].offset;
+      result.entry.slots[slot].rvc    = found[slot].rvc;
+      if (taken) begin
+        result.entry.slots[slot].target = block_commit.target;
+      end else if (found[slot].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
+        result.entry.slots[slot].target = found[slot].target;
+      end else if (old.slots[slot].valid && old.slots[slot].offset == found[slot].offset) begin
+        result.entry.slots[slot].target = old.slots[slot].target;
+        if (forward >= 0) forwarded_indirect++;
+        else if (record.final_meta.from_l2) from_l2_indirect++;
+      end
+    end
+    if (branch[1] && record.pd_info.more) result.entry.end_offset = found[1].offset;
+
+    // Slots that TAGE, the corrector and the loop predictor train
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_pred_t final_slot;
+      final_slot = record.final_meta.slots[slot];
+      result.outcome[slot] = block_commit.taken[found[slot].offset];
+      result.train[slot] = branch[slot] && found[slot].kind == BR_COND && final_slot.valid &&
+          final_slot.kind == BR_COND && final_slot.offset == found[slot].offset;
+      result.wrong[slot] = final_slot.taken != result.outcome[slot];
+      result.sums[slot] = corrector_sum(record, slot);
+      result.key[slot] = 18'((record.start + 2 * found[slot].offset) >> 1);
+    end
+
+    // Record this block's L1 write for later blocks
+    if (branch[0]) begin
+      recent.push_front('{set: record.start[8:1], tag: record.start[24:9] ^ record.start[40:25],
+                        entry: result.entry});
+      if (recent.size() > Recent) void'(recent.pop_back());
+    end
+    return result;
+  endfunction
+
+  // Check the T2 hand-off of the block retired in this cycle
+  function automatic void check_t2(expect_t want);
+    logic [SLOTS-1:0][SC_SUM_W-1:0] seen_sums;
+    check(l2_train.valid === want.writes, $sformatf(
+          "l2_train.valid %b, expected %b", l2_train.valid, want.writes));
+    if (want.writes) begin
+      writes++;
+      check(l2_train.start === pending_record.start, "l2_train.start");
+      check(l2_train.meta === pending_record.meta.l2, "l2_train.meta");
+      check(l2_train.used === want.used, $sformatf(
+            "l2_train.used %h, expected %h", l2_train.used, want.used));
+      check(l2_train.entry === want.entry, $sformatf(
+            "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
+    end
+    check(sc_train.valid === 1'b1, "sc_train.valid clear for a retired block");
+    check(sc_train.train === want.train, $sformatf(
+          "sc_train.train %b, expected %b", sc_train.train, want.train));
+    check(tage_train.train === want.train, $sformatf(
+          "tage_train.train %b, expected %b", tage_train.train, want.train));
+    check(sc_train.meta === pending_record.meta.sc, "sc_train.meta");
+    seen_sums = sc_train.sum;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      check(int'($signed(seen_sums[slot])) == want.sums[slot], $sformatf(
+            "corrector sum of slot %0d is %0d, expected %0d",
+            slot,
+            $signed(
+                seen_sums[slot]
+            ),
+            want.sums[slot]
+            ));
+      if (want.train[slot]) begin
+        trained_slots++;
+        check(sc_train.outcome[slot] === want.outcome[slot], $sformatf(
+              "sc_train.outcome[%0d] %b", slot, sc_train.outcome[slot]));
+      end
+    end
+  endfunction
+
+  // Check loop training two cycles after T2
+  function automatic void check_loop(bit valid, expect_t want);
+    check(loop_train.valid === valid, $sformatf(
+          "loop_train.valid %b, expected %b", loop_train.valid, valid));
+    if (!valid) return;
+    check(loop_train.train === want.train, $sformatf(
+          "loop_train.train %b, expected %b", loop_train.train, want.train));
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (!want.train[slot]) continue;
+      if (want.wrong[slot]) wrong_slots++;
+      check(
+          loop_train.outcome[slot] === want.outcome[slot] &&
+            loop_train.wrong[slot] === want.wrong[slot] && loop_train.key[slot] === want.key[slot],
+          $sformatf(
+          "loop_train slot %0d outcome %b wrong %b key %h, expected %b %b %h",
+          slot,
+          loop_train.outcome[slot],
+          loop_train.wrong[slot],
+          loop_train.key[slot],
+          want.outcome[slot],
+          want.wrong[slot],
+          want.key[slot]
+          ));
+    end
+  endfunction
+
+  // Run one cycle: retire the last commit and commit a new one
+  task automatic step(bit allow_commit);
+    commit_t     block_commit;
+    ftq_retire_t record;
+    expect_t     want;
+
+    @(negedge clk);
+    cycle++;
+    random_block(block_commit, record);
+    retire_valid = pending;
+    retire = pending_record;
+    commit_fire = allow_commit && chance(80);
+    commit = block_commit;
+    l1_wr_way_in = L1_WAY_W'($urandom());
+    #1;
+
+    // Shift the delayed expectations
+    loop_expected[2] = loop_expected[1];
+    loop_expect[2]   = loop_expect[1];
+    loop_expected[1] = loop_expected[0];
+    loop_expect[1]   = loop_expect[0];
+    l1_expected[1]   = l1_expected[0];
+    l1_expect[1]     = l1_expect[0];
+
+    check_loop(loop_expected[2], loop_expect[2]);
+    check(l1_wr_valid === l1_expected[1], $sformatf(
+          "l1_wr_valid %b, expected %b", l1_wr_valid, l1_expected[1]));
+    if (l1_expected[1]) begin
+      check(l1_wr_line.entry === l1_expect[1].entry, $sformatf(
+            "L1 write entry %h, expected %h", l1_wr_line.entry, l1_expect[1].entry));
+    end
+
+    loop_expected[0] = pending;
+    l1_expected[0]   = 1'b0;
+    if (pending) begin
+      retired++;
+      want = expected_of(pending_commit, pending_record);
+      check_t2(want);
+      loop_expect[0] = want;
+      l1_expected[0] = want.writes;
+      l1_expect[0]   = want;
+    end else begin
+      check(l2_train.valid === 1'b0 && sc_train.valid === 1'b0, $sformatf(
+            "T2 hand-off valid without a block, L2 %b corrector %b", l2_train.valid, sc_train.valid
+            ));
+    end
+    pending = commit_fire;
+    pending_commit = block_commit;
+    pending_record = record;
+  endtask
+
+  initial begin
+    seed = 1;
+    test_name = "handoff_unit";
+    cycles = 20000;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("CYCLES=%d", cycles));
+    process::self().srandom(seed);
+    $display("handoff_tb: test %s seed %0d, %0d cycles", test_name, seed, cycles);
+
+    for (int unsigned index = 0; index < Starts; index++) begin
+      commit_t     unused_commit;
+      ftq_retire_t record;
+      start_pool[index] = random_address();
+      random_block(unused_commit, record);
+      pool_info[index] = record.pd_info;
+    end
+    pending = 1'b0;
+    loop_expected = '{default: 1'b0};
+    l1_expected = '{default: 1'b0};
+    rst_n = 1'b0;
+    commit_fire = 1'b0;
+    commit = '0;
+    retire_valid = 1'b0;
+    retire = '0;
+    l1_wr_way_in = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("handoff_tb: waiting for the sweep");
+    do step(1'b0); while (sweep_busy);
+    $display("handoff_tb: cycle %0d, commits start", cycle);
+    for (int unsigned count = 0; count < cycles; count++) begin
+      step(1'b1);
+      if ((count + 1) % 5000 == 0) begin
+        $display("handoff_tb: cycle %0d, %0d blocks, %0d checks, %0d errors", cycle, retired,
+                 checks, errors);
+      end
+    end
+    repeat (4) step(1'b0);
+
+    $display("handoff_tb: %0d checks, %0d blocks retired, %0d wrote an entry, %0d trained slots",
+             checks, retired, writes, trained_slots);
+    $display(
+        "handoff_tb: wrong final directions %0d, indirect targets from the L2 entry %0d, from a forwarded L1 write %0d, tagged terms %0d, base terms %0d",
+        wrong_slots, from_l2_indirect, forwarded_indirect, tagged_terms, base_terms);
+
+    // Fail a run that missed a case it is meant to reach
+    if (writes == 0 || trained_slots == 0 || wrong_slots == 0) fail("no write or no trained slot");
+    if (from_l2_indirect == 0 || forwarded_indirect == 0) fail("indirect target rule not reached");
+    if (tagged_terms == 0 || base_terms == 0) fail("corrector sum of one kind not reached");
+
+    if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
+    else $display("TEST FAILED %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+endmodule
