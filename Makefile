@@ -25,6 +25,7 @@ ITTTRAIN_LISTS := -f dv/itttrain/itttrain_tb.f
 ITTAGE_LISTS := -f rtl/ittage_unit.f -f $(MACRO_LIST) -f dv/ittage/ittage_tb.f
 COMMIT_LISTS   := -f dv/itttrain/commit_tb.f
 L2BTB_LISTS    := -f rtl/l2_unit.f -f $(MACRO_LIST) -f dv/l2btb/l2btb_tb.f
+HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -125,6 +126,7 @@ VERILATOR_ITTTRAIN := $(BUILD)/verilator/itttrain/Vitttrain_tb
 VERILATOR_ITTAGE := $(BUILD)/verilator/ittage/Vittage_tb
 VERILATOR_COMMIT := $(BUILD)/verilator/commit/Vitttrain_commit_tb
 VERILATOR_L2BTB := $(BUILD)/verilator/l2btb/Vl2btb_tb
+VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -181,10 +183,16 @@ $(VERILATOR_L2BTB): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(L2BTB_LISTS) --top-module l2btb_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_HANDOFF): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: training hand-off bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(HANDOFF_LISTS) --top-module handoff_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
-             l2btb_unit.%
+             l2btb_unit.% handoff_unit.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -192,14 +200,16 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter itttrain_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTTRAIN)) \
   $(if $(filter ittage_unit.%,$(TEST_RUNS)),$(VERILATOR_ITTAGE)) \
   $(if $(filter itttrain_commit.%,$(TEST_RUNS)),$(VERILATOR_COMMIT)) \
-  $(if $(filter l2btb_unit.%,$(TEST_RUNS)),$(VERILATOR_L2BTB))
+  $(if $(filter l2btb_unit.%,$(TEST_RUNS)),$(VERILATOR_L2BTB)) \
+  $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF))
 test_command = $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
   $(if $(filter ras_unit,$(1)),$(VERILATOR_RAS), \
   $(if $(filter itttrain_unit,$(1)),$(VERILATOR_ITTTRAIN), \
   $(if $(filter ittage_unit,$(1)),$(VERILATOR_ITTAGE), \
   $(if $(filter itttrain_commit,$(1)),$(VERILATOR_COMMIT), \
-  $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB),$(VERILATOR_TB)))))))) \
+  $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
+  $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF),$(VERILATOR_TB))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -218,7 +228,9 @@ test_command = $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(COMMIT_LISTS),itttrain_commit_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter l2btb_unit,$(1)), \
   $(call sim_run,$(L2BTB_LISTS),l2btb_tb,$(2),dif_btb_l2,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))
+  $(if $(filter handoff_unit,$(1)), \
+  $(call sim_run,$(HANDOFF_LISTS),handoff_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly and the bench reports a pass
