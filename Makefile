@@ -77,7 +77,7 @@ check-tools:
 # Lint
 
 LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver \
-                  ras_unit:dif_ras
+                  ras_unit:dif_ras l2_unit:dif_btb_l2
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
 
