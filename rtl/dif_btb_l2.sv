@@ -39,23 +39,22 @@ module dif_btb_l2
   logic        [L2_FWD_DEPTH-1:0]               forward_valid_q;
   logic                                         t3_valid_q;
   logic                                         t3_way_known_q;
+  logic        [     L2_WAYS-1:0]               t3_set_valid_q;
+  logic        [    L2_WAY_W-1:0]               t3_pointer_q;
 
   // Choose the way of the write in T3
-  logic        [     L2_WAYS-1:0]               write_set_valid;
   logic        [    L2_WAY_W-1:0]               write_way;
   logic                                         use_pointer;
 
-  assign write_set_valid = valid_q[forward_q[0].set];
-
   always_comb begin
-    write_way   = pointer_q[forward_q[0].set];
+    write_way   = t3_pointer_q;
     use_pointer = 1'b1;
     if (t3_way_known_q) begin
       write_way   = forward_q[0].way;
       use_pointer = 1'b0;
     end else begin
       for (int way = L2_WAYS - 1; way >= 0; way--) begin
-        if (!write_set_valid[way]) begin
+        if (!t3_set_valid_q[way]) begin
           write_way   = L2_WAY_W'(way);
           use_pointer = 1'b0;
         end
@@ -122,6 +121,22 @@ module dif_btb_l2
   assign train_way_known = forward_hit || train_i.meta.hit;
   assign train_way       = forward_hit ? forward_way : train_i.meta.way;
 
+  // Read the set's valid bits and pointer in T2, bypassing the write in T3
+  // This keeps the 1,024-set select off the path to the RAM enables in T3.
+  logic [ L2_WAYS-1:0] train_set_valid;
+  logic [L2_WAY_W-1:0] train_pointer;
+
+  always_comb begin
+    train_set_valid = valid_q[train_set];
+    train_pointer   = pointer_q[train_set];
+    if (t3_valid_q && (forward_q[0].set == train_set)) begin
+      train_set_valid[write_way] = 1'b1;
+      if (use_pointer) begin
+        train_pointer = t3_pointer_q + 1'b1;
+      end
+    end
+  end
+
   // Update the write buffer, valid bits and pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,9 +152,17 @@ module dif_btb_l2
       if (t3_valid_q) begin
         valid_q[forward_q[0].set][write_way] <= 1'b1;
         if (use_pointer) begin
-          pointer_q[forward_q[0].set] <= pointer_q[forward_q[0].set] + 1'b1;
+          pointer_q[forward_q[0].set] <= t3_pointer_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Load the set state on every block, because the write decision is late
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) begin
+      t3_set_valid_q <= train_set_valid;
+      t3_pointer_q   <= train_pointer;
     end
   end
 
@@ -171,10 +194,8 @@ module dif_btb_l2
       p2_read_q  <= 1'b0;
       p2_valid_q <= '0;
     end else begin
-      p2_read_q <= read;
-      if (read) begin
-        p2_valid_q <= valid_q[read_set];
-      end
+      p2_read_q  <= read;
+      p2_valid_q <= valid_q[read_set];
     end
   end
 
