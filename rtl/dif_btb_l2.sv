@@ -166,6 +166,7 @@ module dif_btb_l2
     end
   end
 
+  // Shift the write buffer, filling in the way chosen in T3
   always_ff @(posedge clk_i) begin
     if (train_write) begin
       t3_way_known_q <= train_way_known;
@@ -205,7 +206,7 @@ module dif_btb_l2
     end
   end
 
-  // One RAM per way, because the macros have no write mask
+  // Keep one RAM per way, because the macros have no write mask
   l2_line_t [L2_WAYS-1:0] p2_lines;
 
   for (genvar way = 0; way < L2_WAYS; way++) begin : gen_way
@@ -255,7 +256,9 @@ module dif_btb_l2
   `DIF_ASSERT_KNOWN(WriteKnown_A, t3_valid_q, clk_i, rst_ni)
   `DIF_ASSERT(WriteWayKnown_A, t3_valid_q |-> !$isunknown(write_way), clk_i, rst_ni)
   `DIF_ASSERT(ReadStartKnown_A, rd_en_i |-> !$isunknown(rd_start_i), clk_i, rst_ni)
-  `DIF_ASSERT(LostReadIsDropped_A, rd_lost_o |-> !read, clk_i, rst_ni)
+  `DIF_ASSERT(LostHasNoHit_A, train_i.valid && train_i.meta.lost |-> !train_i.meta.hit, clk_i,
+              rst_ni)
+  `DIF_ASSERT(P2Known_A, p2_read_q |-> !$isunknown({p2_hit_o, p2_way_o}), clk_i, rst_ni)
   `DIF_COVER(ForwardedWrite_C, train_write && forward_hit, clk_i, rst_ni)
   `DIF_COVER(ForwardedSkip_C, train_i.valid && !train_i.meta.lost && forward_hit && !train_write,
              clk_i, rst_ni)

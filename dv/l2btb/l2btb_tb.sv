@@ -178,7 +178,7 @@ module l2btb_tb;
     end else begin
       pick_start(block.start, hot, tag_index);
       block.meta.lost = $urandom_range(9) == 0;
-      block.meta.hit = $urandom_range(2) == 0;
+      block.meta.hit = !block.meta.lost && $urandom_range(2) == 0;
       block.meta.way = L2_WAY_W'($urandom_range(Ways - 1));
       block.used = pick_entry(hot, tag_index);
     end
