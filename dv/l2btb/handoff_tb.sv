@@ -477,6 +477,16 @@ module handoff_tb;
       start_pool[index] = random_address();
       random_block(unused_commit, record);
       pool_info[index] = record.pd_info;
+
+      // Give two starts a branch followed by an indirect slot, which keeps an old target
+      if (index < 2) begin
+        pool_info[index].first[0].valid  = 1'b1;
+        pool_info[index].first[0].kind   = BR_COND;
+        pool_info[index].first[0].offset = OFFSET_W'(1);
+        pool_info[index].first[1].valid  = 1'b1;
+        pool_info[index].first[1].kind   = (index == 0) ? BR_IJUMP : BR_RET;
+        pool_info[index].first[1].offset = OFFSET_W'(4);
+      end
     end
     pending = 1'b0;
     loop_expected = '{default: 1'b0};
