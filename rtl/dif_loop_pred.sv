@@ -106,6 +106,12 @@ module dif_loop_pred
         if ((entry.trip != '0) && (entry.count > entry.trip)) begin
           entry.conf = '0;
         end
+
+        // Forget the trip of a loop that saturates the count, which could never be predicted
+        if (entry.count == CountMax) begin
+          entry.trip = '0;
+          entry.conf = '0;
+        end
       end else begin
         if ((entry.trip != '0) && (entry.count == entry.trip)) begin
           if (entry.conf != ConfMax) begin
@@ -151,26 +157,29 @@ module dif_loop_pred
     return match;
   endfunction
 
-  // Count one outcome in its tracker, allocating one when asked
+  // Count one outcome in its tracker, allocating one for a confident entry when asked
   function automatic loop_ckpt_t tracker_step(loop_ckpt_t trackers, loop_outcome_t outcome,
-                                              logic dir, logic allocate);
+                                              loop_hit_t hit, logic allocate);
     trackers_t match;
     logic      found;
+    logic      claim;
     logic      selected;
 
     match = tracker_match(trackers, outcome.key);
     found = |match;
+    claim = allocate && !found && hit.hit && hit.confident;
 
     for (int index = 0; index < LOOP_TRACKERS; index++) begin
-      selected = found ? match[index] : allocate && (trackers.ptr == LOOP_TRK_W'(index));
+      selected = match[index] || (claim && (trackers.ptr == LOOP_TRK_W'(index)));
       if (selected && !found) begin
         trackers.trk[index].valid = 1'b1;
         trackers.trk[index].key   = outcome.key;
+        trackers.trk[index].dir   = hit.dir;
         trackers.trk[index].count = '0;
         trackers.trk[index].begun = 1'b0;
       end
       if (selected) begin
-        if (outcome.taken == dir) begin
+        if (outcome.taken == trackers.trk[index].dir) begin
           if (trackers.trk[index].count != CountMax) begin
             trackers.trk[index].count = trackers.trk[index].count + count_t'(1);
           end
@@ -181,7 +190,7 @@ module dif_loop_pred
       end
     end
 
-    if (allocate && !found) begin
+    if (claim) begin
       trackers.ptr = trackers.ptr + LOOP_TRK_W'(1);
     end
     return trackers;
@@ -237,29 +246,20 @@ module dif_loop_pred
         !p3_hit_i[slot].dir : p3_hit_i[slot].dir;
   end
 
-  // Repair lookups
-  loop_hit_t [SLOTS-1:0] repair_hit;
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_repair
-    assign repair_hit[slot] = lookup(
-        rows[loop_set(repair_outcome_i[slot].key)], repair_outcome_i[slot].key
-    );
-  end
-
   // Tracker update
   always_comb begin
     trackers_d = trackers_q;
     if (repair_i) begin
       trackers_d = repair_ckpt_i;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (repair_outcome_i[slot].valid && repair_hit[slot].hit) begin
-          trackers_d = tracker_step(trackers_d, repair_outcome_i[slot], repair_hit[slot].dir, 1'b0);
+        if (repair_outcome_i[slot].valid) begin
+          trackers_d = tracker_step(trackers_d, repair_outcome_i[slot], '0, 1'b0);
         end
       end
     end else if (p3_fire_i) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (p3_outcome_i[slot].valid) begin
-          trackers_d = tracker_step(trackers_d, p3_outcome_i[slot], p3_hit_i[slot].dir, 1'b1);
+          trackers_d = tracker_step(trackers_d, p3_outcome_i[slot], p3_hit_i[slot], 1'b1);
         end
       end
     end
@@ -360,8 +360,8 @@ module dif_loop_pred
                 rst_ni)
     `DIF_COVER(ExitPredicted_C, p3_valid_o[slot] && (p3_dir_o[slot] != p3_hit_i[slot].dir), clk_i,
                rst_ni)
-    `DIF_COVER(RepairApplied_C, repair_i && repair_outcome_i[slot].valid && repair_hit[slot].hit,
-               clk_i, rst_ni)
+    `DIF_COVER(RepairApplied_C, repair_i && repair_outcome_i[slot].valid && |tracker_match(
+               repair_ckpt_i, repair_outcome_i[slot].key), clk_i, rst_ni)
   end
 
   `DIF_COVER(TrainSameSet_C, &train_write && (train_set[0] == train_set[SLOTS-1]), clk_i, rst_ni)

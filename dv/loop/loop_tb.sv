@@ -13,6 +13,7 @@ module loop_tb;
   localparam int LOOPS = 1 + HOT_SETS * KEYS_PER_SET + SPREAD_LOOPS;
   localparam int LONG_LOOP = 0;
   localparam int LONG_TRIP = 1100;
+  localparam int LONG_FIRST_TRIP = 6;
 
   logic                                      clk;
   logic                                      rst_n;
@@ -176,11 +177,23 @@ module loop_tb;
     for (int index = 0; index < Trackers; index++) begin
       state.trk[index].valid = packed_ckpt.trk[index].valid;
       state.trk[index].key   = int'(packed_ckpt.trk[index].key);
+      state.trk[index].dir   = packed_ckpt.trk[index].dir;
       state.trk[index].count = int'(packed_ckpt.trk[index].count);
       state.trk[index].begun = packed_ckpt.trk[index].begun;
     end
     state.ptr = int'(packed_ckpt.ptr);
     return state;
+  endfunction
+
+  function automatic string tracker_text(ref_tracker_t tracker);
+    return $sformatf(
+        "valid %0b key %h dir %0b count %0d begun %0b",
+        tracker.valid,
+        tracker.key,
+        tracker.dir,
+        tracker.count,
+        tracker.begun
+    );
   endfunction
 
   // Compare every tracker field by field
@@ -189,21 +202,11 @@ module loop_tb;
     for (int index = 0; index < Trackers; index++) begin
       if (seen.trk[index].valid !== expected.trk[index].valid ||
           seen.trk[index].key != expected.trk[index].key ||
+          seen.trk[index].dir !== expected.trk[index].dir ||
           seen.trk[index].count != expected.trk[index].count ||
           seen.trk[index].begun !== expected.trk[index].begun) begin
-        mismatch($sformatf("%s tracker %0d", what, index), $sformatf(
-                 "valid %0b key %h count %0d begun %0b",
-                 expected.trk[index].valid,
-                 expected.trk[index].key,
-                 expected.trk[index].count,
-                 expected.trk[index].begun
-                 ), $sformatf(
-                 "valid %0b key %h count %0d begun %0b",
-                 seen.trk[index].valid,
-                 seen.trk[index].key,
-                 seen.trk[index].count,
-                 seen.trk[index].begun
-                 ));
+        mismatch($sformatf("%s tracker %0d", what, index), tracker_text(expected.trk[index]),
+                 tracker_text(seen.trk[index]));
       end
     end
     if (seen.ptr != expected.ptr) begin
@@ -262,7 +265,7 @@ module loop_tb;
     end
   endtask
 
-  // Build the loops: one long loop, crowded sets and loops spread over the rest
+  // Build the loops: one that turns long, crowded sets and loops spread over the rest
   task automatic build_loops();
     int index;
     int hot_set[HOT_SETS];
@@ -303,6 +306,7 @@ module loop_tb;
     active.delete();
     if (profile.name == "long") begin
       active.push_back(LONG_LOOP);
+      loop_trip[LONG_LOOP] = LONG_FIRST_TRIP;
     end else if (profile.name == "one_set") begin
       int first = 1 + int'(below(HOT_SETS)) * KEYS_PER_SET;
       for (int key = 0; key < KEYS_PER_SET; key++) active.push_back(first + key);
@@ -381,6 +385,13 @@ module loop_tb;
     ref_hit_t p2_expected [SLOTS];
 
     idle_inputs();
+
+    // Lengthen the long loop once its short runs have made the entry confident
+    if (profile.name == "long" && loop_trip[LONG_LOOP] != LONG_TRIP && model.lookup(
+            loop_key[LONG_LOOP]
+        ).confident) begin
+      loop_trip[LONG_LOOP] = LONG_TRIP;
+    end
 
     // Choose the P2 lookups
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -514,7 +525,8 @@ module loop_tb;
     end else if (do_fire) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (p3_outcome[slot].valid) begin
-          model.p3_update(int'(p3_outcome[slot].key), p3_outcome[slot].taken, p3_hit[slot].dir);
+          model.p3_update(int'(p3_outcome[slot].key), p3_outcome[slot].taken, unpack_hit(
+                          p3_hit[slot]));
         end
       end
     end
@@ -626,9 +638,9 @@ module loop_tb;
     require("repairs", repairs);
     require("repairs without an applied outcome", plain_restores);
     require("repair outcomes applied", model.events.repair_applied);
-    require("repair outcomes without an entry", model.events.repair_no_entry);
     require("repair outcomes without a tracker", model.events.repair_no_tracker);
     require("tracker allocations", model.events.tracker_allocs);
+    require("allocations refused for entries not confident", model.events.tracker_refused);
     require("trackers begun", model.events.tracker_begun);
     require("tracker counts saturated", model.events.tracker_saturated);
     require("trainings", trains);
@@ -639,6 +651,7 @@ module loop_tb;
     require("entries made confident", model.events.conf_full);
     require("confidence dropped", model.events.conf_dropped);
     require("entry counts saturated", model.events.entry_saturated);
+    require("trips forgotten at a saturated count", model.events.trip_forgotten);
     require("two slots trained in one set", model.events.same_set_trains);
     require("resets in traffic", resets);
     require("accesses in the first cycle after reset", first_cycle_accesses);

@@ -23,6 +23,7 @@ package loop_tb_pkg;
   typedef struct {
     bit valid;
     int key;
+    bit dir;
     int count;
     bit begun;
   } ref_tracker_t;
@@ -69,11 +70,12 @@ package loop_tb_pkg;
     int unsigned conf_full;
     int unsigned conf_dropped;
     int unsigned entry_saturated;
+    int unsigned trip_forgotten;
     int unsigned tracker_allocs;
+    int unsigned tracker_refused;
     int unsigned tracker_saturated;
     int unsigned tracker_begun;
     int unsigned repair_applied;
-    int unsigned repair_no_entry;
     int unsigned repair_no_tracker;
     int unsigned same_set_trains;
   endclass
@@ -92,7 +94,7 @@ package loop_tb_pkg;
       ref_entry_t   empty_entry;
       ref_tracker_t empty_tracker;
       empty_entry   = '{valid: 0, tag: 0, dir: 0, trip: 0, count: 0, conf: 0, age: 0};
-      empty_tracker = '{valid: 0, key: 0, count: 0, begun: 0};
+      empty_tracker = '{valid: 0, key: 0, dir: 0, count: 0, begun: 0};
       foreach (entries[set, way]) entries[set][way] = empty_entry;
       foreach (trackers.trk[index]) trackers.trk[index] = empty_tracker;
       trackers.ptr = 0;
@@ -138,8 +140,9 @@ package loop_tb_pkg;
       if (trackers.trk[index].count == hit.trip) dir = !hit.dir;
     endfunction
 
-    function void count_outcome(int index, bit taken, bit dir);
-      if (taken == dir) begin
+    // Count an outcome against the tracker's own direction
+    function void count_outcome(int index, bit taken);
+      if (taken == trackers.trk[index].dir) begin
         if (trackers.trk[index].count < CountLimit) trackers.trk[index].count++;
         else events.tracker_saturated++;
       end else begin
@@ -149,35 +152,34 @@ package loop_tb_pkg;
       end
     endfunction
 
-    function void p3_update(int key, bit taken, bit dir);
+    // A slot without a tracker takes one only for a confident entry
+    function void p3_update(int key, bit taken, ref_hit_t hit);
       int index = tracker_of(trackers, key);
       if (index < 0) begin
+        if (!(hit.hit && hit.confident)) begin
+          events.tracker_refused++;
+          return;
+        end
         index = trackers.ptr;
-        trackers.trk[index] = '{valid: 1, key: key, count: 0, begun: 0};
+        trackers.trk[index] = '{valid: 1, key: key, dir: hit.dir, count: 0, begun: 0};
         trackers.ptr = (trackers.ptr + 1) % Trackers;
         events.tracker_allocs++;
       end
-      count_outcome(index, taken, dir);
+      count_outcome(index, taken);
     endfunction
 
-    // Restore, then count each outcome whose key has an entry and a tracker
+    // Restore, then count each outcome that has a tracker
     function void repair(ref_trackers_t saved, bit valid[2], int key[2], bit taken[2]);
       trackers = saved;
       for (int slot = 0; slot < 2; slot++) begin
-        int way;
         int index;
         if (!valid[slot]) continue;
-        way = find(key[slot]);
-        if (way < 0) begin
-          events.repair_no_entry++;
-          continue;
-        end
         index = tracker_of(trackers, key[slot]);
         if (index < 0) begin
           events.repair_no_tracker++;
           continue;
         end
-        count_outcome(index, taken[slot], entries[set_of(key[slot])][way].dir);
+        count_outcome(index, taken[slot]);
         events.repair_applied++;
       end
     endfunction
@@ -193,6 +195,11 @@ package loop_tb_pkg;
           else events.entry_saturated++;
           if (entry.trip != 0 && entry.count > entry.trip) begin
             if (entry.conf != 0) events.conf_dropped++;
+            entry.conf = 0;
+          end
+          if (entry.count == CountLimit) begin
+            if (entry.trip != 0 || entry.conf != 0) events.trip_forgotten++;
+            entry.trip = 0;
             entry.conf = 0;
           end
         end else if (entry.trip != 0 && entry.count == entry.trip) begin
