@@ -163,7 +163,6 @@ class dif_pred_model;
   longint unsigned overrides_p4;
   longint unsigned overrides_p4_dropped;
   longint unsigned overrides_p3_by_cause[COST_CLASSES];
-  longint unsigned finals_unreported;
   longint unsigned sc_updates;
   longint unsigned sc_theta_changes;
   longint unsigned loop_decisions;
@@ -226,7 +225,6 @@ class dif_pred_model;
     foreach (overrides_p3_by_cause[i]) overrides_p3_by_cause[i] = 0;
     overrides_p4 = 0;
     overrides_p4_dropped = 0;
-    finals_unreported = 0;
     sc_updates = 0;
     sc_theta_changes = 0;
     loop_decisions = 0;
@@ -992,9 +990,9 @@ class dif_pred_model;
     return -1;
   endfunction
 
-  // Count one outcome of a tracked branch
-  function void tracker_step(int i, bit taken, bit dir);
-    if (taken == dir) begin
+  // Count one outcome of a tracked branch against the tracker's own direction
+  function void tracker_step(int i, bit taken);
+    if (taken == trackers.trk[i].dir) begin
       if (trackers.trk[i].count != '1) trackers.trk[i].count++;
     end else begin
       trackers.trk[i].count = '0;
@@ -1048,7 +1046,7 @@ class dif_pred_model;
     else if (b.p3.dir_src[0] == DIR_SC || b.p3.dir_src[1] == DIR_SC) b.p3_cause = COST_P3_SC;
     else b.p3_cause = COST_P3_ITTAGE;
 
-    // Trackers before and after the block's own update
+    // Trackers before and after the block's own update. Only a confident entry takes a tracker.
     b.loop_ckpt = trackers;
     b.loop_ckpt_valid = 1;
     for (int s = 0; s < SLOTS; s++) begin
@@ -1056,32 +1054,37 @@ class dif_pred_model;
       if (!listed_cond(b.p3, s) || !b.loop[s].hit) continue;
       i = tracker_of(b.loop[s].key);
       if (i < 0) begin
+        if (!b.loop[s].confident) continue;
         i = int'(trackers.ptr);
         trackers.trk[i].valid = 1;
         trackers.trk[i].key = b.loop[s].key;
+        trackers.trk[i].dir = b.loop[s].dir;
         trackers.trk[i].count = '0;
         trackers.trk[i].begun = 0;
         trackers.ptr++;
         tracker_allocs++;
       end
-      tracker_step(i, b.p3.slots[s].taken, b.loop[s].dir);
+      tracker_step(i, b.p3.slots[s].taken);
     end
   endfunction
 
-  // P4 prediction: the L2 entry with the directions of P3 without the loop predictor
+  // P4 prediction from the L2 entry. A slot that P3 lists at the same offset keeps its P3
+  // direction, and any other takes its slot index's direction without the loop predictor.
   function void p4_stage(ref block_record_t b);
     bit [SLOTS-1:0] dirs;
     dir_src_e [SLOTS-1:0] srcs;
-    b.from_l2 = !b.l2_lost && b.l2_hit;
-    if (!b.from_l2) begin
-      b.p4 = b.p3;
-      b.p4_it_provider = b.it_provider;
-      return;
-    end
+    b.from_l2 = 1;
     for (int s = 0; s < SLOTS; s++) begin
       bit taken;
       dir_src_e source;
       plain_direction(b, s, taken, source);
+      for (int k = 0; k < SLOTS; k++) begin
+        if (listed_cond(b.p3, k) && b.l2_entry.slots[s].valid &&
+            b.p3.slots[k].offset == b.l2_entry.slots[s].offset) begin
+          taken = b.p3.slots[k].taken;
+          source = b.p3.dir_src[k];
+        end
+      end
       dirs[s] = taken;
       srcs[s] = source;
     end
@@ -1096,15 +1099,10 @@ class dif_pred_model;
     b = blocks[idx];
     if (!b.loop_ckpt_valid) return;
     trackers = b.loop_ckpt;
-    if (b.from_l2) return;
     for (int m = 0; m < count; m++) begin
-      bit [LOOP_KEY_W-1:0] key;
-      int i, way;
-      key = loop_key(b.start, OFFSET_W'(offsets[m]));
-      i = tracker_of(key);
-      way = loop_way_of(key, 0);
-      if (i < 0 || way < 0) continue;
-      tracker_step(i, taken[m], loop_pred[loop_set(key)][way].dir);
+      int i;
+      i = tracker_of(loop_key(b.start, OFFSET_W'(offsets[m])));
+      if (i >= 0) tracker_step(i, taken[m]);
     end
   endfunction
 
@@ -1163,9 +1161,9 @@ class dif_pred_model;
       v = seen.trk[i];
       if (e.valid != v.valid)
         text = {text, $sformatf(" trk%0d.valid %0d/%0d", i, e.valid, v.valid)};
-      else if (e.valid && (e.key != v.key || e.count != v.count || e.begun != v.begun))
-        text = {text, $sformatf(" trk%0d key %h count %0d begun %0d/key %h count %0d begun %0d",
-                                i, e.key, e.count, e.begun, v.key, v.count, v.begun)};
+      else if (e.valid && e != v)
+        text = {text, $sformatf(" trk%0d key %h dir %0d count %0d begun %0d/key %h dir %0d count %0d begun %0d",
+                                i, e.key, e.dir, e.count, e.begun, v.key, v.dir, v.count, v.begun)};
     end
     return text;
   endfunction
@@ -1706,7 +1704,7 @@ class dif_pred_model;
     l2_lookup(b, cycle);
     b.first_after_backend = backend_first;
     backend_first = 0;
-    b.to_p4 = !b.l1_hit && !b.first_after_backend;
+    b.to_p4 = !b.l1_hit && b.l2_hit && !b.l2_lost && !b.first_after_backend;
     if (tr.alloc_l2_lost != b.l2_lost)
       fail(cycle, $sformatf("alloc idx %0d start %h alloc_l2_lost %0d, expected %0d", b.idx,
                             b.start, tr.alloc_l2_lost, b.l2_lost));
@@ -1861,13 +1859,15 @@ class dif_pred_model;
     end
   endfunction
 
-  // Final prediction of one block against the trace
-  function void compare_final(longint unsigned cycle, trace_t tr, int idx, block_pred_t expected,
-                              int it_provider);
+  // Final prediction of one block against one final group of the trace
+  function void compare_final(longint unsigned cycle, string group, int idx, block_pred_t expected,
+                              int it_provider, block_pred_t seen, dir_src_e [SLOTS-1:0] seen_alt,
+                              bit [SLOTS-1:0] seen_alt_used, int seen_provider,
+                              loop_ckpt_t seen_loop);
     string text;
-    text = diff_pred(expected, tr.final_pred);
-    if (int'(tr.final_it_provider) != it_provider)
-      text = {text, $sformatf(" it_provider %0d/%0d", it_provider, tr.final_it_provider)};
+    text = diff_pred(expected, seen);
+    if (seen_provider != it_provider)
+      text = {text, $sformatf(" it_provider %0d/%0d", it_provider, seen_provider)};
 
     // Altpred of each listed conditional slot
     for (int s = 0; s < SLOTS; s++) begin
@@ -1879,26 +1879,25 @@ class dif_pred_model;
         alt = table_src(blocks[idx].tage[s].alt);
         alt_used = blocks[idx].tage[s].alt_used;
       end
-      if (tr.final_alt[s] != alt)
-        text = {text, $sformatf(" slot%0d.alt %s/%s", s, alt.name(), tr.final_alt[s].name())};
-      if (tr.final_alt_used[s] != alt_used)
-        text = {text, $sformatf(" slot%0d.alt_used %0d/%0d", s, alt_used,
-                                tr.final_alt_used[s])};
+      if (seen_alt[s] != alt)
+        text = {text, $sformatf(" slot%0d.alt %s/%s", s, alt.name(), seen_alt[s].name())};
+      if (seen_alt_used[s] != alt_used)
+        text = {text, $sformatf(" slot%0d.alt_used %0d/%0d", s, alt_used, seen_alt_used[s])};
     end
     if (text != "")
-      fail(cycle, $sformatf("final idx %0d start %h (expected/seen):%s%s%s%s", idx,
+      fail(cycle, $sformatf("%s idx %0d start %h (expected/seen):%s%s%s%s", group, idx,
                             blocks[idx].start, text, describe_tage(blocks[idx]),
                             describe_later(blocks[idx]), describe_itt(blocks[idx])));
-    text = diff_loop(blocks[idx].loop_ckpt, tr.final_loop);
+    text = diff_loop(blocks[idx].loop_ckpt, seen_loop);
     if (text != "")
-      fail(cycle, $sformatf("final_loop of idx %0d start %h (expected/seen):%s", idx,
-                            blocks[idx].start, text));
+      fail(cycle, $sformatf("%s loop checkpoint of idx %0d start %h (expected/seen):%s", group,
+                            idx, blocks[idx].start, text));
   endfunction
 
-  // Mark a block final with the model's prediction
-  function void make_final(int idx, block_pred_t p, block_pred_t seen, bit use_seen);
+  // Mark a block final with the prediction that the trace reported
+  function void make_final(int idx, block_pred_t p, block_pred_t seen);
     blocks_final++;
-    blocks[idx].final_seen = use_seen ? seen : p;
+    blocks[idx].final_seen = seen;
     blocks[idx].final_got = 1;
     blocks[idx].ftq_pred = p;
     if (blocks[idx].from_l2) begin
@@ -1908,33 +1907,30 @@ class dif_pred_model;
   endfunction
 
   // P4 of the block that left P3 last cycle, then P3 of the block that left P2 last cycle.
-  // Either one or both can become final in this cycle.
+  // Each group of the trace reports its own stage's final block.
   function void later_stages(longint unsigned cycle, trace_t tr);
-    int finals[$];
+    int final3, final4;
     int p4_next;
     bit p4_due;
 
-    // P4
+    // P4, whose override only a back-end or predecode redirect can stop by freeing the block
+    final4 = -1;
     if (in_p4) begin
       int idx;
       in_p4 = 0;
       idx = p4_idx;
       if (blocks[idx].valid && !freed_now(tr, idx)) begin
         p4_stage(blocks[idx]);
-        finals.push_back(idx);
+        final4 = idx;
         if (pred_differs(blocks[idx].p3, blocks[idx].p4)) begin
-          if (tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3} &&
-                                     int'(tr.redirect_idx) == idx)) begin
-            overrides_p4_dropped++;
-          end else begin
-            p4_override_pending = 1;
-            p4_override_idx = idx;
-          end
+          p4_override_pending = 1;
+          p4_override_idx = idx;
         end
       end
     end
 
     // P3
+    final3 = -1;
     p4_due = 0;
     p4_next = 0;
     if (in_p3) begin
@@ -1948,7 +1944,7 @@ class dif_pred_model;
           p4_due = 1;
           p4_next = idx;
         end else begin
-          finals.push_back(idx);
+          final3 = idx;
         end
         if (pred_differs(blocks[idx].p2, blocks[idx].p3)) begin
           if (tr.redirect_valid && !(tr.redirect_src == RSRC_P2 && int'(tr.redirect_idx) == idx))
@@ -1964,48 +1960,39 @@ class dif_pred_model;
     in_p4 = p4_due;
     p4_idx = p4_next;
 
-    // Finals on the trace
-    if (finals.size() == 0) begin
-      if (tr.final_valid)
-        fail(cycle, $sformatf("final idx %0d start %h without a block in P3 or P4", tr.final_idx,
-                              tr.final_pred.start));
-      return;
-    end
-    if (!tr.final_valid) begin
-      foreach (finals[n])
-        fail(cycle, $sformatf("no final prediction for idx %0d start %h", finals[n],
-                              blocks[finals[n]].start));
-      foreach (finals[n]) make_final(finals[n], final_of(finals[n]), '0, 0);
-      return;
-    end
-    begin
-      bit matched;
-      matched = 0;
-      foreach (finals[n]) begin
-        int idx;
-        idx = finals[n];
-        if (int'(tr.final_idx) == idx) begin
-          matched = 1;
-          compare_final(cycle, tr, idx, final_of(idx), final_provider_of(idx));
-          make_final(idx, final_of(idx), tr.final_pred, 1);
-        end else begin
-          // Two blocks become final in this cycle and the trace reports the other one
-          finals_unreported++;
-          make_final(idx, final_of(idx), '0, 0);
-        end
+    // Final groups of the trace
+    if (final3 < 0 && tr.final_valid)
+      fail(cycle, $sformatf("final idx %0d start %h without a block final in P3", tr.final_idx,
+                            tr.final_pred.start));
+    if (final4 < 0 && tr.final4_valid)
+      fail(cycle, $sformatf("final4 idx %0d start %h without a block in P4", tr.final4_idx,
+                            tr.final4_pred.start));
+    if (final3 >= 0) begin
+      if (!tr.final_valid || int'(tr.final_idx) != final3) begin
+        fail(cycle, $sformatf("final %s, expected idx %0d start %h%s",
+                              tr.final_valid ? $sformatf("idx %0d", tr.final_idx) : "missing",
+                              final3, blocks[final3].start, describe_later(blocks[final3])));
+        make_final(final3, blocks[final3].p3, blocks[final3].p3);
+      end else begin
+        compare_final(cycle, "final", final3, blocks[final3].p3, blocks[final3].it_provider,
+                      tr.final_pred, tr.final_alt, tr.final_alt_used, int'(tr.final_it_provider),
+                      tr.final_loop);
+        make_final(final3, blocks[final3].p3, tr.final_pred);
       end
-      if (!matched)
-        fail(cycle, $sformatf("final idx %0d, expected idx %0d start %h", tr.final_idx, finals[0],
-                              blocks[finals[0]].start));
     end
-  endfunction
-
-  function automatic block_pred_t final_of(int idx);
-    return blocks[idx].to_p4 ? blocks[idx].p4 : blocks[idx].p3;
-  endfunction
-
-  function automatic int final_provider_of(int idx);
-    return blocks[idx].to_p4 ? blocks[idx].p4_it_provider : blocks[idx].it_provider;
+    if (final4 >= 0) begin
+      if (!tr.final4_valid || int'(tr.final4_idx) != final4) begin
+        fail(cycle, $sformatf("final4 %s, expected idx %0d start %h%s",
+                              tr.final4_valid ? $sformatf("idx %0d", tr.final4_idx) : "missing",
+                              final4, blocks[final4].start, describe_later(blocks[final4])));
+        make_final(final4, blocks[final4].p4, blocks[final4].p4);
+      end else begin
+        compare_final(cycle, "final4", final4, blocks[final4].p4, blocks[final4].p4_it_provider,
+                      tr.final4_pred, tr.final4_alt, tr.final4_alt_used,
+                      int'(tr.final4_it_provider), tr.final4_loop);
+        make_final(final4, blocks[final4].p4, tr.final4_pred);
+      end
+    end
   endfunction
 
   // Corrector, loop and L2 state behind a block's later stages, for messages
@@ -2137,7 +2124,13 @@ class dif_pred_model;
         repair(idx, history_of(blocks[idx].p4), RSRC_P4);
         ras_repair(idx, ras_op_of(blocks[idx].p4),
                    after_offset(blocks[idx].start, blocks[idx].p4.end_offset));
-        if (blocks[idx].loop_ckpt_valid) trackers = blocks[idx].loop_ckpt;
+        begin
+          int offsets[SLOTS];
+          bit taken[SLOTS];
+          int count;
+          count = history_slots(blocks[idx].p4, offsets, taken);
+          loop_repair(idx, count, offsets, taken);
+        end
       end
       default: fail(cycle, $sformatf("redirect from %s, which no built stage raises",
                                      tr.redirect_src.name()));
@@ -2597,6 +2590,10 @@ class dif_pred_model;
         if (t == e.dir) begin
           if (e.count != '1) e.count++;
           if (e.trip != '0 && e.count > e.trip) e.conf = '0;
+          if (e.count == '1) begin
+            e.trip = '0;
+            e.conf = '0;
+          end
         end else begin
           if (e.trip != '0 && e.count == e.trip) begin
             if (e.conf != '1) e.conf++;
@@ -3323,8 +3320,8 @@ class dif_pred_model;
     $display("pred_model: P3 overrides by cause: %0d ITTAGE, %0d corrector, %0d loop predictor",
              overrides_p3_by_cause[COST_P3_ITTAGE], overrides_p3_by_cause[COST_P3_SC],
              overrides_p3_by_cause[COST_P3_LOOP]);
-    $display("pred_model: %0d P4 overrides (%0d dropped), %0d blocks final from the L2 BTB, %0d final pairs reported by one block",
-             overrides_p4, overrides_p4_dropped, l2_finals, finals_unreported);
+    $display("pred_model: %0d P4 overrides (%0d dropped), %0d blocks final from the L2 BTB",
+             overrides_p4, overrides_p4_dropped, l2_finals);
     $display("pred_model: %0d corrector updates, %0d theta changes, theta %0d, TC %0d",
              sc_updates, sc_theta_changes, theta_train, tc_train);
     $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d tracker allocations",
