@@ -349,6 +349,33 @@ Tests
        none for a block whose P1 is earlier. The accuracy of the jumps is
        not bounded, because the replaced regions make them mispredict by
        design.
+   * - ``loop_repair``
+     - Loops nested two or three deep with fixed trip counts, 3 to 40 in
+       the innermost loop, in M mode. FENCE.I and SFENCE.VMA sit in 15% of
+       the outer bodies, some of them patching a jump. Chains of jumps
+       larger than the L1 BTB run between the nests. 2% injected
+       exceptions, trap returns and replays, 2% forced mispredicts, 20% of
+       the redirects sent twice.
+     - The loop check below, ``DIR_LOOP`` on ``final_*``, the final-cycle
+       and L2 checks below.
+   * - ``late_predictors``
+     - Chains of jumps larger than the L1 BTB, 12% of the hops with a
+       branch of random outcome in front of the jump, nested loops, biased
+       branches and FENCE.I, with 1% injected redirects and 2% forced
+       mispredicts.
+     - Final-cycle and L2 checks below, 500 P4 overrides at least. No P2 or
+       P3 override wins over a due P4 override, and an accepted back-end
+       redirect always wins.
+   * - ``l2_btb``
+     - Three chains of 700 to 800 jumps, 10% of the hops with a conditional
+       branch of a random rule in front of the jump, run about seven times.
+     - At least 2,000 P4 overrides and 2,000 final predictions from the L2
+       BTB, and a lost L2 read. The final-cycle and L2 checks below.
+   * - ``corrector``
+     - Loops of 24 passes around 6 to 12 forward branches. Three in four
+       lean 80% to 92% one way by address, with outcomes that follow no
+       history, and every fourth is even.
+     - The corrector check below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -547,14 +574,6 @@ These tests are planned for units that are not built yet.
 
    * - Test
      - Stimulus and check
-   * - ``late_predictors``
-     - Corrector, loop and ITTAGE overrides, including on the first block
-       after a back-end redirect.
-   * - ``loop_repair``
-     - Mispredicts whose wrong path passes an inner loop branch.
-   * - ``l2_btb``
-     - Working sets larger than the L1 BTB, training writes that take the
-       L2 port.
    * - ``uop_cache_loop``
      - Loop kernels that fit. Eight micro-ops per cycle and branch
        information written to the FTQ on each hit.
@@ -565,6 +584,43 @@ These tests are planned for units that are not built yet.
        must not be cached.
    * - ``uop_cache_fence_i``
      - FENCE.I and SFENCE.VMA while the micro-op cache supplies the line.
+
+Later predictor checks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The four tests of the corrector, the loop predictor and the L2 BTB check
+the cycle of every final prediction. A block must be on ``final_*`` two
+cycles after its ``alloc_*`` when its source is ``SRC_L1`` or when it is
+the first block after a back-end win (the next block on ``alloc_*``, at
+the redirect's target, with no other winner in between), and three cycles
+after it otherwise. The first block after a back-end win must never be
+final from the L2 BTB. In every cycle that reports a block on
+``alloc_*``, ``alloc_l2_lost`` must equal ``l2_write``, and over the run
+the ``l2_read_lost`` events must equal the blocks reported with a lost
+read. The timing of that event is not given, so only the totals are
+compared.
+
+The loop check follows each back edge of the nested loops on the correct
+path. The trackers count a run exactly when every instance of the branch
+in it, and the exit before it, was a conditional slot of a final
+prediction that did not come from the L2 BTB. An instance without a slot
+adds no history bit, so no tracker sees it, and a block from the L2 BTB
+neither uses nor updates the trackers. In such a run, a slot with
+``DIR_LOOP`` has a confident entry whose trip count the fixed loop has
+set, and a tracker that the repairs kept equal to the correct path. The
+bound after warm-up (the first 30% of the run) is therefore 0
+mispredicts. The test also needs 100 loop exits decided that way. All
+other exits are counted and printed but not bounded, because a cold entry,
+a replaced tracker or an L2 block leaves them to TAGE.
+
+The corrector check counts the conditional slots on ``final_*`` with
+``DIR_SC`` and needs 200 of them. After warm-up, at most 35% of the biased
+branches that the corrector decided may mispredict, and at least 100 must
+be decided. C0 sees the address alone, and C1 to C3 see histories that
+rarely repeat, so all four tables lean the way of the branch's bias, 80%
+to 92%. The corrector overrides TAGE when a tagged entry, or a T0 counter
+after two minority outcomes, points the other way, so its overrides
+should be right about as often as the bias.
 
 Corner cases
 ------------
@@ -774,6 +830,45 @@ coverage``.
        successor's checkpoint differs from that of the block that followed
        the named one before the winner.
      - ``ras_repair``
+
+   * - ``p4_override``
+     - A P4 override wins
+     - ``l2_btb``, ``late_predictors``
+   * - ``p4_after_override``
+     - A P4 override of a block whose P2 or P3 override also won
+     - ``late_predictors``
+   * - ``p4_lost``
+     - A back-end or predecode redirect wins in the cycle of a due P4
+       override
+     - ``late_predictors``
+   * - ``p4_meets``
+     - A due P4 override meets an accepted back-end redirect, a predecode
+       redirect or another winner in its cycle
+     - ``late_predictors``
+   * - ``sc_override``, ``loop_override``
+     - A conditional slot on ``final_*`` with ``DIR_SC``, and one with
+       ``DIR_LOOP``
+     - ``corrector``, ``loop_repair``
+   * - ``sc_theta_up``, ``sc_theta_down``
+     - ``sc_theta`` rises, and falls, from one cycle to the next
+     - ``corrector``
+   * - ``l2_final``
+     - A block on ``final_*`` with ``SRC_L2``
+     - ``l2_btb``
+   * - ``l2_read_lost``
+     - A block on ``alloc_*`` with ``alloc_l2_lost``
+     - ``l2_btb``
+   * - ``first_after_backend_l2``
+     - The first block after a back-end win, final two cycles after its P1
+       with a source other than the L1 or L2 BTB, at a start that an
+       earlier block took from the L2 BTB
+     - ``late_predictors``
+   * - ``loop_repair_sources``
+     - Winners of all six back-end causes, predecode, P2, P3 and P4 while
+       the tracker checkpoint of the newest final block holds a tracker
+       inside a run (``begun`` set, count above 0), reported only when all
+       ten occur
+     - ``loop_repair``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the

@@ -128,6 +128,41 @@ class dif_backend;
   longint unsigned it_allocations[8];
   longint unsigned ras_full_cycles;
 
+  // Loop branches: whether the current run of each one has been seen whole by the trackers
+  bit loop_run_dirty[bit [63:0]];
+  longint unsigned loop_exits;
+  longint unsigned loop_exits_missed;
+  longint unsigned loop_decided;
+  longint unsigned loop_decided_missed;
+  longint unsigned loop_clean;
+  longint unsigned loop_clean_missed;
+  longint unsigned loop_clean_exits;
+  longint unsigned loop_finals;
+
+  // Biased branches after warm-up, and those the corrector decided
+  longint unsigned biased_late;
+  longint unsigned biased_late_missed;
+  longint unsigned sc_biased;
+  longint unsigned sc_biased_missed;
+  longint unsigned sc_finals;
+
+  // L2 BTB and P4 as the trace and the events show them
+  longint unsigned p4_winners;
+  longint unsigned l2_finals;
+  longint unsigned l2_writes;
+  longint unsigned l2_lost;
+  longint unsigned l2_lost_events;
+
+  // P1 cycle of each block, and whether it is the first block after a back-end win
+  longint unsigned alloc_cycle_of[1 << FTQ_IDX_W];
+  bit timing_known[1 << FTQ_IDX_W];
+  bit first_after_backend[1 << FTQ_IDX_W];
+  bit backend_first_due;
+  bit [VADDR_W-1:0] backend_first_target;
+  longint unsigned finals_in_p3;
+  longint unsigned finals_in_p4;
+  longint unsigned first_blocks_timed;
+
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
                dif_axi_model axi, dif_tlb_model tlb);
     this.vif = vif;
@@ -193,6 +228,9 @@ class dif_backend;
     foreach (start_known[i]) start_known[i] = 1'b0;
     foreach (final_known[i]) final_known[i] = 1'b0;
     foreach (kept_final_known[i]) kept_final_known[i] = 1'b0;
+    foreach (timing_known[i]) timing_known[i] = 1'b0;
+    backend_first_due = 1'b0;
+    loop_run_dirty.delete();
     oracle.reset();
     vif.redirect_valid <= 1'b0;
     vif.commit_valid <= 1'b0;
@@ -617,6 +655,10 @@ class dif_backend;
 
     check_block_end(uop);
     if (expected.kind == K_RET) check_return(uop, expected);
+    if (expected.kind == K_COND) begin
+      watch_loop_branch(uop, expected);
+      watch_biased_branch(uop, expected);
+    end
     if (expected.kind inside {K_IJUMP, K_ICALL} && oracle.correlated_sites.exists(expected.pc))
       indirect_missed[expected.pc].push_back(sign_extend(uop.pred_target) != expected.next_pc);
 
@@ -682,6 +724,140 @@ class dif_backend;
       full_phase = 4;
     end
   endtask
+
+  // Slot of a prediction that ends at an offset, or -1
+  static function int slot_at(block_pred_t prediction, bit [OFFSET_W-1:0] offset);
+    for (int i = 0; i < SLOTS; i++)
+      if (prediction.slots[i].valid && prediction.slots[i].offset == offset) return i;
+    return -1;
+  endfunction
+
+  // A back edge of the nested loops. The trackers count a run exactly when every instance of
+  // the branch in it, and the exit before it, was a conditional slot of a final prediction that
+  // did not come from the L2 BTB, because an instance without a slot adds no history bit and an
+  // L2 block neither uses nor updates the trackers. In such a clean run a slot that the loop
+  // predictor decides is always right.
+  function void watch_loop_branch(uop_t uop, path_entry_t expected);
+    block_pred_t prediction;
+    int slot;
+    bit missed;
+    bit late;
+    bit dirty;
+    bit decided;
+    bit run_dirty;
+    if (!oracle.loop_sites.exists(expected.pc)) return;
+    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    late = checked > longint'(cfg.instructions) * cfg.loop_warmup_percent / 100;
+    slot = -1;
+    prediction = '0;
+    if (kept_final_known[uop.ftq_idx]) begin
+      prediction = kept_final[uop.ftq_idx];
+      slot = slot_at(prediction, uop.offset);
+    end
+    dirty = slot < 0 || prediction.btb_src == SRC_L2;
+    if (slot >= 0) dirty |= prediction.slots[slot].kind != BR_COND;
+    decided = !dirty && prediction.dir_src[slot] == DIR_LOOP;
+    run_dirty = loop_run_dirty.exists(expected.pc) ? loop_run_dirty[expected.pc] : 1'b1;
+    run_dirty |= dirty;
+    loop_run_dirty[expected.pc] = run_dirty;
+
+    // Count exits and the slots that the loop predictor decided
+    if (late && !expected.taken) begin
+      loop_exits++;
+      loop_exits_missed += missed;
+    end
+    if (late && decided) begin
+      loop_decided++;
+      loop_decided_missed += missed;
+      if (!run_dirty) begin
+        loop_clean++;
+        loop_clean_missed += missed;
+        if (!expected.taken) loop_clean_exits++;
+        if (missed)
+          fail($sformatf("loop branch at %h %s by the loop predictor in a run the trackers saw whole (block %0d)",
+                         expected.pc, expected.taken ? "predicted to exit" : "predicted to stay",
+                         uop.ftq_idx));
+      end
+    end
+
+    // Start the next run from this exit
+    if (!expected.taken) loop_run_dirty[expected.pc] = dirty;
+  endfunction
+
+  // A biased branch after warm-up, and whether the corrector decided it
+  function void watch_biased_branch(uop_t uop, path_entry_t expected);
+    block_pred_t prediction;
+    int slot;
+    bit missed;
+    if (!oracle.biased_sites.exists(expected.pc)) return;
+    if (checked <= longint'(cfg.instructions) * cfg.sc_warmup_percent / 100) return;
+    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    biased_late++;
+    biased_late_missed += missed;
+    if (!kept_final_known[uop.ftq_idx]) return;
+    prediction = kept_final[uop.ftq_idx];
+    slot = slot_at(prediction, uop.offset);
+    if (slot >= 0 && prediction.dir_src[slot] == DIR_SC) begin
+      sc_biased++;
+      sc_biased_missed += missed;
+    end
+  endfunction
+
+  // Later predictors on the trace. A block is final in its P3 cycle, two cycles after its P1,
+  // when it hit the L1 BTB or is the first block after a back-end win, and in its P4 cycle
+  // otherwise. A lost L2 read is one whose P1 meets an L2 training write.
+  function void watch_later(trace_t trace);
+    if (trace.alloc_valid) begin
+      alloc_cycle_of[trace.alloc_idx] = vif.cycle;
+      timing_known[trace.alloc_idx] = !trace.sweep_busy;
+      first_after_backend[trace.alloc_idx] = backend_first_due &&
+                                             trace.alloc_pred.start == backend_first_target;
+      backend_first_due = 1'b0;
+      if (trace.alloc_l2_lost) l2_lost++;
+      if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_write)
+        fail($sformatf("block %0d at %h has alloc_l2_lost %0d in a cycle with l2_write %0d",
+                       trace.alloc_idx, trace.alloc_pred.start, trace.alloc_l2_lost,
+                       trace.l2_write));
+    end
+    if (trace.redirect_valid) begin
+      backend_first_due = trace.redirect_src == RSRC_BACKEND && !trace.sweep_busy;
+      backend_first_target = trace.redirect_target;
+      if (trace.redirect_src == RSRC_P4) p4_winners++;
+    end
+    if (trace.l2_write) l2_writes++;
+    if (vif.events.l2_read_lost) l2_lost_events++;
+
+    // Check the cycle of each final prediction
+    if (trace.final_valid) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND) begin
+          if (trace.final_pred.dir_src[s] == DIR_SC) sc_finals++;
+          if (trace.final_pred.dir_src[s] == DIR_LOOP) loop_finals++;
+        end
+      end
+      if (trace.final_pred.btb_src == SRC_L2) l2_finals++;
+      if (timing_known[trace.final_idx]) begin
+        longint unsigned delay;
+        longint unsigned expected_delay;
+        bit first;
+        first = first_after_backend[trace.final_idx];
+        delay = vif.cycle - alloc_cycle_of[trace.final_idx];
+        expected_delay = (first || trace.final_pred.btb_src == SRC_L1) ? 2 : 3;
+        if (delay == 2) finals_in_p3++;
+        if (delay == 3) finals_in_p4++;
+        if (first) first_blocks_timed++;
+        if (cfg.check_final_timing && first && trace.final_pred.btb_src == SRC_L2)
+          fail($sformatf("block %0d at %h, the first after a back-end redirect, is final from the L2 BTB",
+                         trace.final_idx, trace.final_pred.start));
+        else if (cfg.check_final_timing && delay != expected_delay)
+          fail($sformatf("block %0d at %h with source %s%s final %0d cycles after its P1, expected %0d",
+                         trace.final_idx, trace.final_pred.start,
+                         trace.final_pred.btb_src.name(),
+                         first ? ", first after a back-end redirect," : "", delay, expected_delay));
+        timing_known[trace.final_idx] = 1'b0;
+      end
+    end
+  endfunction
 
   // ITTAGE provider of a final prediction, which names no table unless the block ends taken at an
   // indirect jump or call
@@ -750,6 +926,7 @@ class dif_backend;
     if (cfg.dump_ftq && trace.train_valid)
       $display("[%0d] ftq train %0d", vif.cycle, trace.train_idx);
     watch_tage(trace);
+    watch_later(trace);
   endfunction
 
   // Providers, allocations and the useful-counter reset, which must fall on every N-th update
@@ -1115,11 +1292,66 @@ class dif_backend;
                      itt_early_regions));
   endfunction
 
+  // Loop exits after warm-up. No bound is put on all exits, because a run after an L2 block,
+  // a replaced tracker or a cold entry is left to TAGE.
+  function void check_loops();
+    $display("loop: after warm-up (%0d%% of the run) %0d of %0d loop exits mispredicted",
+             cfg.loop_warmup_percent, loop_exits_missed, loop_exits);
+    $display("loop: %0d of %0d instances decided by the loop predictor mispredicted, %0d of %0d in runs the trackers saw whole (bound 0), %0d exits among them",
+             loop_decided_missed, loop_decided, loop_clean_missed, loop_clean, loop_clean_exits);
+    $display("loop: %0d final slots from the loop predictor", loop_finals);
+    if (!cfg.check_loops) return;
+    if (loop_finals == 0) fail("no final prediction has a slot from the loop predictor (DIR_LOOP)");
+    if (loop_clean_exits < cfg.min_loop_exits)
+      fail($sformatf("%0d loop exits decided by the loop predictor in whole runs after warm-up, %0d needed",
+                     loop_clean_exits, cfg.min_loop_exits));
+  endfunction
+
+  // Corrector overrides, and the biased branches that it decided after warm-up
+  function void check_corrector();
+    $display("sc: %0d final slots from the corrector", sc_finals);
+    $display("sc: after warm-up (%0d%% of the run) %0d of %0d biased branches mispredicted, %0d of %0d decided by the corrector (bound %0d%%)",
+             cfg.sc_warmup_percent, biased_late_missed, biased_late, sc_biased_missed, sc_biased,
+             cfg.sc_bound_percent);
+    if (!cfg.check_corrector) return;
+    if (sc_finals < longint'(cfg.min_sc_overrides))
+      fail($sformatf("%0d final slots from the corrector, at least %0d expected", sc_finals,
+                     cfg.min_sc_overrides));
+    if (sc_biased < 100)
+      fail($sformatf("%0d biased branches decided by the corrector after warm-up, 100 needed",
+                     sc_biased));
+    else if (sc_biased_missed * 100 > cfg.sc_bound_percent * sc_biased)
+      fail($sformatf("%0d of %0d biased branches decided by the corrector mispredicted, bound %0d%%",
+                     sc_biased_missed, sc_biased, cfg.sc_bound_percent));
+  endfunction
+
+  // P4 overrides, L2 finals and lost reads against their minimums
+  function void check_l2();
+    $display("l2: %0d P4 overrides, %0d final predictions from the L2 BTB, %0d L2 writes, %0d lost reads, %0d l2_read_lost events, %0d blocks in wide chains",
+             p4_winners, l2_finals, l2_writes, l2_lost, l2_lost_events, oracle.wide_blocks);
+    $display("l2: %0d blocks final in P3 and %0d in P4, %0d first blocks after a back-end redirect timed",
+             finals_in_p3, finals_in_p4, first_blocks_timed);
+    if (!cfg.check_l2) return;
+    if (l2_lost_events != l2_lost)
+      fail($sformatf("%0d l2_read_lost events for %0d blocks reported with a lost L2 read",
+                     l2_lost_events, l2_lost));
+    if (p4_winners < longint'(cfg.min_p4_overrides))
+      fail($sformatf("%0d P4 overrides, at least %0d expected", p4_winners, cfg.min_p4_overrides));
+    if (l2_finals < longint'(cfg.min_l2_finals))
+      fail($sformatf("%0d final predictions from the L2 BTB, at least %0d expected", l2_finals,
+                     cfg.min_l2_finals));
+    if (l2_lost < longint'(cfg.min_l2_lost))
+      fail($sformatf("%0d lost L2 reads, at least %0d expected", l2_lost, cfg.min_l2_lost));
+  endfunction
+
   function void report();
     check_tage();
     check_returns();
     check_ittage();
     check_regions();
+    check_loops();
+    check_corrector();
+    check_l2();
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);

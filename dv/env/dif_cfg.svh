@@ -57,6 +57,9 @@ class dif_cfg;
   int w_region_switch = 0;
   int w_region_virtual = 0;
   int w_region_spin = 0;
+  int w_nested_loop = 0;
+  int w_biased = 0;
+  int w_wide = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -66,6 +69,27 @@ class dif_cfg;
   bit recursion_branches = 1'b0;
   int switch_trips = 12;
   bit fence_call = 1'b0;
+
+  // Nested loops with fixed trip counts, and fences placed in their outer bodies
+  int inner_trip_min = 3;
+  int inner_trip_max = 40;
+  int outer_trip_min = 2;
+  int outer_trip_max = 5;
+  int loop_depth_max = 3;
+  int loop_fence_percent = 0;
+
+  // Clusters of biased branches that TAGE keeps getting wrong
+  int biased_branches_min = 6;
+  int biased_branches_max = 12;
+  int biased_passes = 24;
+  int bias_margin_min = 8;
+  int bias_margin_max = 20;
+
+  // Chains of short blocks that end in a jump, more than the L1 BTB holds
+  int wide_hops_min = 600;
+  int wide_hops_max = 900;
+  int wide_cond_percent = 5;
+  bit wide_mixed_rules = 1'b0;
 
   // Back end
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -113,6 +137,21 @@ class dif_cfg;
   int indirect_bound_percent = 10;
   int indirect_min_runs = 32;
   bit check_ittage_regions = 1'b0;
+
+  // Later predictors: each block final in its P3 or P4 cycle by its source, loop exits decided
+  // by the loop predictor, corrector overrides on biased branches, and L2 BTB volume
+  bit check_final_timing = 1'b0;
+  bit check_loops = 1'b0;
+  int loop_warmup_percent = 30;
+  int min_loop_exits = 100;
+  bit check_corrector = 1'b0;
+  int sc_warmup_percent = 30;
+  int min_sc_overrides = 200;
+  int sc_bound_percent = 35;
+  bit check_l2 = 1'b0;
+  int min_p4_overrides = 0;
+  int min_l2_finals = 0;
+  int min_l2_lost = 0;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -419,6 +458,76 @@ class dif_cfg;
         w_straight = 0;
         w_decay = 1;
         chain_iterations = 300;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "loop_repair": begin
+        instructions = 60000;
+        max_cycles = 600000;
+        segments = 24;
+        w_straight = 1;
+        w_nested_loop = 8;
+        w_call = 1;
+        w_wide = 1;
+        wide_hops_min = 500;
+        wide_hops_max = 700;
+        wide_cond_percent = 0;
+        loop_fence_percent = 15;
+        inject_percent = 2;
+        inject_mispredict_percent = 2;
+        repeat_redirect_percent = 20;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        check_final_timing = 1'b1;
+        check_loops = 1'b1;
+        check_l2 = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "late_predictors": begin
+        instructions = 60000;
+        max_cycles = 600000;
+        segments = 12;
+        w_straight = 1;
+        w_wide = 3;
+        w_nested_loop = 2;
+        w_biased = 1;
+        w_fence_i = 1;
+        wide_hops_min = 500;
+        wide_hops_max = 700;
+        wide_cond_percent = 12;
+        inject_percent = 1;
+        inject_mispredict_percent = 2;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        min_p4_overrides = 500;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_btb": begin
+        instructions = 50000;
+        max_cycles = 600000;
+        segments = 3;
+        w_straight = 0;
+        w_wide = 1;
+        wide_hops_min = 700;
+        wide_hops_max = 800;
+        wide_cond_percent = 10;
+        wide_mixed_rules = 1'b1;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        min_p4_overrides = 2000;
+        min_l2_finals = 2000;
+        min_l2_lost = 1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "corrector": begin
+        instructions = 60000;
+        max_cycles = 600000;
+        segments = 10;
+        w_straight = 0;
+        w_biased = 1;
+        check_final_timing = 1'b1;
+        check_corrector = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "replay": begin

@@ -185,6 +185,33 @@ class dif_cover;
   bit [VADDR_W-1:0]   first_uop_target;
   longint unsigned    first_uop_accept_cycle;
 
+  // P4 overrides, the corrector, the loop predictor and the L2 BTB
+  int                 errors;
+  bit                 p3_won[FTQ_ENTRIES];
+  bit                 p4_due;
+  bit [FTQ_IDX_W-1:0] p4_due_idx;
+  longint unsigned    p4_override;
+  longint unsigned    p4_after_override;
+  longint unsigned    p4_lost;
+  longint unsigned    p4_meets;
+  longint unsigned    p4_due_count;
+  longint unsigned    sc_override;
+  longint unsigned    loop_override;
+  longint unsigned    l2_final;
+  longint unsigned    l2_read_lost;
+  longint unsigned    sc_theta_up;
+  longint unsigned    sc_theta_down;
+  bit                 theta_known;
+  bit [SC_THETA_W-1:0] last_theta;
+  bit                 l2_starts[bit [VADDR_W-1:0]];
+  bit                 first_due;
+  bit [VADDR_W-1:0]   first_target;
+  bit                 first_block[FTQ_ENTRIES];
+  longint unsigned    first_after_backend_l2;
+  loop_ckpt_t         last_final_loop;
+  bit                 loop_known;
+  longint unsigned    loop_repairs[10];
+
   function new(virtual dif_ifu_if vif);
     this.vif = vif;
     verbose = $test$plusargs("COVER_TRACE");
@@ -218,6 +245,12 @@ class dif_cover;
     stack_repair_pending = 1'b0;
     foreach (alloc_serial[i]) alloc_serial[i] = 0;
     foreach (p2_won[i]) p2_won[i] = 1'b0;
+    foreach (p3_won[i]) p3_won[i] = 1'b0;
+    foreach (first_block[i]) first_block[i] = 1'b0;
+    p4_due = 1'b0;
+    theta_known = 1'b0;
+    first_due = 1'b0;
+    loop_known = 1'b0;
     train_due.delete();
     train_alloc_cycle.delete();
     region_trains.delete();
@@ -260,6 +293,7 @@ class dif_cover;
     watch_repairs(tr);
     watch_useful_reset(tr);
     watch_later_predictors(tr);
+    watch_p4(tr);
     watch_regions(tr);
     watch_trace(tr);
   endfunction
@@ -502,6 +536,137 @@ class dif_cover;
         taken_kind(tr.final_pred) inside {BR_IJUMP, BR_ICALL})
       it_provider[tr.final_it_provider]++;
     if (tr.train_it_valid && tr.train_it_alloc != 0) it_allocations++;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $display("ERROR [%0d] cover: %s", vif.cycle, message);
+  endfunction
+
+  // Stack operation of a prediction: 1 push, 2 pop, 0 none
+  static function int stack_op(block_pred_t prediction);
+    if (!prediction.taken) return 0;
+    case (taken_kind(prediction))
+      BR_CALL, BR_ICALL: return 1;
+      BR_RET: return 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function bit predictions_differ(block_pred_t first, block_pred_t second);
+    return first.end_offset != second.end_offset || first.taken != second.taken ||
+           first.target != second.target || adds_other_history(first, second) ||
+           stack_op(first) != stack_op(second);
+  endfunction
+
+  // Some tracker is inside a run of its loop
+  static function bit loop_mid_run(loop_ckpt_t trackers);
+    for (int i = 0; i < LOOP_TRACKERS; i++)
+      if (trackers.trk[i].valid && trackers.trk[i].begun && trackers.trk[i].count != '0)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // P4 overrides and what they meet, corrector and loop slots, L2 finals and lost reads, and
+  // winners of every source while a loop runs. A P4 override is due in the cycle after a block
+  // became final in its P4 cycle with a prediction other than its P3 one, unless a winner other
+  // than a P2 or P3 override of that block took the P4 cycle. An accepted back-end redirect
+  // always wins, and a due P4 override never loses to a P2 or P3 override.
+  function void watch_p4(trace_t tr);
+    bit was_due;
+    bit [FTQ_IDX_W-1:0] due_idx;
+    bit backend_taken;
+
+    // Settle the P4 override due in this cycle
+    was_due = p4_due;
+    due_idx = p4_due_idx;
+    p4_due = 1'b0;
+    backend_taken = vif.redirect_valid && vif.redirect_ready && !tr.sweep_busy;
+    if (backend_taken && !(tr.redirect_valid && tr.redirect_src == RSRC_BACKEND))
+      fail($sformatf("back-end redirect at block %0d accepted, but the winner is %s",
+                     vif.redirect.ftq_idx,
+                     tr.redirect_valid ? tr.redirect_src.name() : "missing"));
+    if (was_due) begin
+      p4_due_count++;
+      if (backend_taken || vif.events.redirect_predecode ||
+          tr.redirect_valid && tr.redirect_src != RSRC_P4)
+        p4_meets++;
+      if (tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) p4_lost++;
+      if (tr.redirect_valid && tr.redirect_src inside {RSRC_P2, RSRC_P3})
+        fail($sformatf("%s override of block %0d won over the P4 override of block %0d",
+                       tr.redirect_src.name(), tr.redirect_idx, due_idx));
+    end
+
+    // Count winners of each source while a tracker is inside a run
+    if (tr.redirect_valid && !tr.sweep_busy && tr.redirect_src != RSRC_RESET && loop_known &&
+        loop_mid_run(last_final_loop)) begin
+      case (tr.redirect_src)
+        RSRC_BACKEND: loop_repairs[vif.redirect.cause]++;
+        RSRC_PREDECODE: loop_repairs[6]++;
+        RSRC_P2: loop_repairs[7]++;
+        RSRC_P3: loop_repairs[8]++;
+        default: loop_repairs[9]++;
+      endcase
+    end
+
+    // Record the winners of each block
+    if (tr.alloc_valid) begin
+      p3_won[tr.alloc_idx] = 1'b0;
+      first_block[tr.alloc_idx] = first_due && tr.alloc_pred.start == first_target;
+      first_due = 1'b0;
+      if (tr.alloc_l2_lost) l2_read_lost++;
+    end
+    if (tr.redirect_valid) begin
+      if (tr.redirect_src == RSRC_P3) p3_won[tr.redirect_idx] = 1'b1;
+      if (tr.redirect_src == RSRC_P4) begin
+        p4_override++;
+        if (p2_won[tr.redirect_idx] || p3_won[tr.redirect_idx]) p4_after_override++;
+      end
+      first_due = tr.redirect_src == RSRC_BACKEND && !tr.sweep_busy;
+      first_target = tr.redirect_target;
+    end
+
+    // Look at each final prediction
+    if (tr.final_valid) begin
+      longint unsigned delay;
+      delay = vif.cycle - alloc_cycle[tr.final_idx];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (tr.final_pred.slots[s].valid && tr.final_pred.slots[s].kind == BR_COND) begin
+          if (tr.final_pred.dir_src[s] == DIR_SC) sc_override++;
+          if (tr.final_pred.dir_src[s] == DIR_LOOP) loop_override++;
+        end
+      end
+      if (tr.final_pred.btb_src == SRC_L2) begin
+        l2_final++;
+        l2_starts[tr.final_pred.start] = 1'b1;
+      end
+
+      // A first block after a back-end redirect whose start the L2 BTB held, final in P3
+      // without the L2 entry
+      if (first_block[tr.final_idx] && delay == 2 &&
+          !(tr.final_pred.btb_src inside {SRC_L1, SRC_L2}) &&
+          l2_starts.exists(tr.final_pred.start))
+        first_after_backend_l2++;
+      first_block[tr.final_idx] = 1'b0;
+      last_final_loop = tr.final_loop;
+      loop_known = 1'b1;
+
+      // Find a P4 override due in the next cycle
+      if (delay == 3 && pred != null && pred.blocks[tr.final_idx].valid &&
+          pred.blocks[tr.final_idx].start == tr.final_pred.start &&
+          predictions_differ(tr.final_pred, pred.blocks[tr.final_idx].p3) &&
+          !(tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3} &&
+                                   tr.redirect_idx == tr.final_idx))) begin
+        p4_due = 1'b1;
+        p4_due_idx = tr.final_idx;
+      end
+    end
+
+    // Follow the corrector threshold
+    if (theta_known && tr.sc_theta > last_theta) sc_theta_up++;
+    if (theta_known && tr.sc_theta < last_theta) sc_theta_down++;
+    last_theta = tr.sc_theta;
+    theta_known = 1'b1;
   endfunction
 
   // One line per cycle of fetch-side activity, for debugging a point
@@ -980,6 +1145,29 @@ class dif_cover;
                stack_repairs[8]);
     end
 
+    $display("cover: p4_override %0d", p4_override);
+    $display("cover: p4_after_override %0d", p4_after_override);
+    $display("cover: p4_lost %0d", p4_lost);
+    $display("cover: p4_meets %0d", p4_meets);
+    $display("cover: sc_override %0d", sc_override);
+    $display("cover: loop_override %0d", loop_override);
+    $display("cover: l2_final %0d", l2_final);
+    $display("cover: l2_read_lost %0d", l2_read_lost);
+    $display("cover: first_after_backend_l2 %0d", first_after_backend_l2);
+    $display("cover: sc_theta_up %0d", sc_theta_up);
+    $display("cover: sc_theta_down %0d", sc_theta_down);
+    begin
+      int kinds;
+      kinds = 0;
+      foreach (loop_repairs[i]) if (loop_repairs[i] > 0) kinds++;
+      $display("cover: loop_repair_sources %0d", kinds == 10 ? kinds : 0);
+      $display("stats: winners while a loop runs: mispredict %0d, exception %0d, trap return %0d, replay %0d, FENCE.I %0d, SFENCE.VMA %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d",
+               loop_repairs[0], loop_repairs[1], loop_repairs[2], loop_repairs[3],
+               loop_repairs[4], loop_repairs[5], loop_repairs[6], loop_repairs[7],
+               loop_repairs[8], loop_repairs[9]);
+    end
+    $display("stats: %0d P4 overrides due, %0d of them met another source", p4_due_count,
+             p4_meets);
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
              winner_count[RSRC_BACKEND], winner_count[RSRC_PREDECODE], winner_count[RSRC_P2],

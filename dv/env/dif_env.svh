@@ -294,6 +294,7 @@ class dif_env;
     if (backend != null) total += backend.errors;
     if (pred != null) total += pred.errors;
     if (cost != null) total += cost.errors;
+    if (cover_monitor != null) total += cover_monitor.errors;
     return total;
   endfunction
 

@@ -65,6 +65,12 @@ class dif_program;
   bit [63:0] itt_copy_pcs[$];
   int itt_copy_tables[$];
 
+  // Back edges of the nested loops, biased branches with their bias, and the blocks of the
+  // wide chains
+  bit loop_sites[bit [63:0]];
+  int biased_sites[bit [63:0]];
+  int wide_blocks;
+
   // Code placed in the 1 MiB regions of the region-table test
   bit [63:0] region_cursor[TARGET_REGIONS];
   int next_region;
@@ -727,6 +733,108 @@ class dif_program;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
+  // Loops nested two or three deep, each with a fixed trip count. Each back edge is at least
+  // 32 bytes past the one inside it, so that no block holds two of them with a third branch.
+  function void seg_nested_loops();
+    void'(emit_loop_level($urandom_range(2, cfg.loop_depth_max)));
+  endfunction
+
+  // Emit one level and return the address of its back edge
+  function bit [63:0] emit_loop_level(int depth);
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] inner_edge;
+    bit [63:0] edge_pc;
+    int trip;
+    top = cursor;
+    emit_plains($urandom_range(1, depth > 1 ? 4 : 2));
+    if (depth > 1) begin
+      if ($urandom_range(0, 99) < cfg.loop_fence_percent) begin
+        if ($urandom_range(0, 1)) seg_fence_i();
+        else seg_sfence();
+      end
+      inner_edge = emit_loop_level(depth - 1);
+      fill_to(inner_edge + 32);
+      emit_plains($urandom_range(0, 2));
+      trip = $urandom_range(cfg.outer_trip_min, cfg.outer_trip_max);
+      if (depth > 2) trip = $urandom_range(cfg.outer_trip_min, cfg.outer_trip_min + 1);
+    end else begin
+      emit_plains($urandom_range(0, 2));
+      trip = $urandom_range(cfg.inner_trip_min, cfg.inner_trip_max);
+    end
+
+    // Close the loop
+    edge_pc = cursor;
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, trip);
+    offset = top - cursor;
+    if (offset >= 64'hffff_ffff_ffff_ff00 && $urandom_range(0, 1))
+      emit16(dif_isa::enc_cb(1'b1, 3'd1, offset[8:0]));
+    else emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    return edge_pc;
+  endfunction
+
+  // Loop around forward branches whose outcomes follow no history but lean one way per
+  // address, with every fourth branch even, so that the tagged tables keep allocating in
+  // contexts that never repeat
+  function void seg_biased();
+    bit [63:0] top;
+    bit [63:0] offset;
+    int count;
+    top = cursor;
+    count = $urandom_range(cfg.biased_branches_min, cfg.biased_branches_max);
+    for (int i = 0; i < count; i++) begin
+      cond_rule_t rule;
+      int skip;
+      int margin;
+      skip = new_label();
+      rule = fixed_rule(DIR_BIAS, 1);
+      margin = $urandom_range(cfg.bias_margin_min, cfg.bias_margin_max);
+      if (i % 4 == 3) begin
+        rule.bias = 50;
+      end else begin
+        rule.bias = $urandom_range(0, 1) ? 100 - margin : margin;
+        biased_sites[cursor] = rule.bias;
+      end
+      emit_cond_forward(skip, rule, 1'b1);
+      emit_plains($urandom_range(1, 3));
+      place(skip);
+      emit_plains($urandom_range(0, 2));
+    end
+
+    // Close the loop
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.biased_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Chain of short blocks, each ending in a jump to the next. The hops are spaced by a random
+  // number of parcels, so that their starts fall in every L1 and L2 BTB set. Some hops put a
+  // conditional branch to the next hop in front of the jump.
+  function void seg_wide();
+    int hops;
+    hops = $urandom_range(cfg.wide_hops_min, cfg.wide_hops_max);
+    for (int i = 0; i < hops; i++) begin
+      int next;
+      next = new_label();
+      emit_plains($urandom_range(0, 3));
+      if ($urandom_range(0, 99) < cfg.wide_cond_percent) begin
+        cond_rule_t rule;
+        if (cfg.wide_mixed_rules) begin
+          rule = random_cond_rule();
+        end else begin
+          rule = fixed_rule(DIR_BIAS, 1);
+          rule.bias = 50;
+        end
+        emit_cond_forward(next, rule, 1'b1);
+      end
+      emit_jump(next, $urandom_range(0, 1));
+      emit_plains($urandom_range(0, 3));
+      place(next);
+      wide_blocks++;
+    end
+  endfunction
+
   function void seg_indirect();
     int merge;
     int cases[$];
@@ -1063,7 +1171,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[24];
+    int weights[27];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1071,7 +1179,7 @@ class dif_program;
                 cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
-                cfg.w_region_spin};
+                cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1134,7 +1242,10 @@ class dif_program;
         20: seg_itt_chain();
         21: seg_itt_regions(1'b0);
         22: seg_itt_regions(1'b1);
-        default: seg_region_spin();
+        23: seg_region_spin();
+        24: seg_nested_loops();
+        25: seg_biased();
+        default: seg_wide();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
