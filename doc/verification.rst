@@ -589,29 +589,29 @@ Later predictor checks
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The four tests of the corrector, the loop predictor and the L2 BTB check
-the cycle of every final prediction. A block must be on ``final_*`` two
-cycles after its ``alloc_*`` when its source is ``SRC_L1`` or when it is
-the first block after a back-end win (the next block on ``alloc_*``, at
-the redirect's target, with no other winner in between), and three cycles
-after it otherwise. The first block after a back-end win must never be
-final from the L2 BTB. In every cycle that reports a block on
-``alloc_*``, ``alloc_l2_lost`` must equal ``l2_write``, and over the run
-the ``l2_read_lost`` events must equal the blocks reported with a lost
-read. The timing of that event is not given, so only the totals are
-compared.
+the stage and cycle of every final prediction. A block on ``final_*``
+must be there two cycles after its ``alloc_*`` and must not have source
+``SRC_L2``. A block on ``final4_*`` must be there three cycles after its
+``alloc_*`` with source ``SRC_L2``, must have kept its L2 read, and must
+not be the first block after a back-end win (the next block on
+``alloc_*``, at the redirect's target, with no other winner in between).
+When both groups report, the ``final4_*`` block must be the older. In
+every cycle that reports a block on ``alloc_*``, ``alloc_l2_lost`` must
+equal ``l2_write``, and over the run the ``l2_read_lost`` events must
+equal the blocks reported with a lost read. The timing of that event is
+not given, so only the totals are compared.
 
 The loop check follows each back edge of the nested loops on the correct
 path. The trackers count a run exactly when every instance of the branch
-in it, and the exit before it, was a conditional slot of a final
-prediction that did not come from the L2 BTB. An instance without a slot
-adds no history bit, so no tracker sees it, and a block from the L2 BTB
-neither uses nor updates the trackers. In such a run, a slot with
-``DIR_LOOP`` has a confident entry whose trip count the fixed loop has
-set, and a tracker that the repairs kept equal to the correct path. The
-bound after warm-up (the first 30% of the run) is therefore 0
-mispredicts. The test also needs 100 loop exits decided that way. All
-other exits are counted and printed but not bounded, because a cold entry,
-a replaced tracker or an L2 block leaves them to TAGE.
+in it, and the exit before it, was a conditional slot of its block's final
+prediction, because an instance without a slot adds no history bit and no
+tracker sees it. In such a run, a slot with ``DIR_LOOP`` has a confident
+entry whose trip count the fixed loop has set, and a tracker that the
+repairs kept equal to the correct path. The bound after warm-up (the first
+30% of the run) is therefore 0 mispredicts, and each one fails the test.
+The test also needs 100 loop exits decided that way. All other exits are
+counted and printed but not bounded, because a cold entry or a replaced
+tracker leaves them to TAGE.
 
 The corrector check counts the conditional slots on ``final_*`` with
 ``DIR_SC`` and needs 200 of them. After warm-up, at most 35% of the biased

@@ -157,6 +157,7 @@ class dif_backend;
   longint unsigned alloc_cycle_of[1 << FTQ_IDX_W];
   bit timing_known[1 << FTQ_IDX_W];
   bit first_after_backend[1 << FTQ_IDX_W];
+  bit lost_read[1 << FTQ_IDX_W];
   bit backend_first_due;
   bit [VADDR_W-1:0] backend_first_target;
   longint unsigned finals_in_p3;
@@ -733,10 +734,9 @@ class dif_backend;
   endfunction
 
   // A back edge of the nested loops. The trackers count a run exactly when every instance of
-  // the branch in it, and the exit before it, was a conditional slot of a final prediction that
-  // did not come from the L2 BTB, because an instance without a slot adds no history bit and an
-  // L2 block neither uses nor updates the trackers. In such a clean run a slot that the loop
-  // predictor decides is always right.
+  // the branch in it, and the exit before it, was a conditional slot of its block's final
+  // prediction, because an instance without a slot adds no history bit. In such a clean run a
+  // slot that the loop predictor decides is always right.
   function void watch_loop_branch(uop_t uop, path_entry_t expected);
     block_pred_t prediction;
     int slot;
@@ -754,7 +754,7 @@ class dif_backend;
       prediction = kept_final[uop.ftq_idx];
       slot = slot_at(prediction, uop.offset);
     end
-    dirty = slot < 0 || prediction.btb_src == SRC_L2;
+    dirty = slot < 0;
     if (slot >= 0) dirty |= prediction.slots[slot].kind != BR_COND;
     decided = !dirty && prediction.dir_src[slot] == DIR_LOOP;
     run_dirty = loop_run_dirty.exists(expected.pc) ? loop_run_dirty[expected.pc] : 1'b1;
@@ -803,15 +803,17 @@ class dif_backend;
     end
   endfunction
 
-  // Later predictors on the trace. A block is final in its P3 cycle, two cycles after its P1,
-  // when it hit the L1 BTB or is the first block after a back-end win, and in its P4 cycle
-  // otherwise. A lost L2 read is one whose P1 meets an L2 training write.
+  // Later predictors on the trace. A block goes on to P4 only when it missed the L1 BTB, hit the
+  // L2 BTB, kept its L2 read and is not the first block after a back-end win. It is then
+  // reported on final4 three cycles after its P1 with source SRC_L2, and every other block on
+  // final two cycles after its P1. A lost L2 read is one whose P1 meets an L2 training write.
   function void watch_later(trace_t trace);
     if (trace.alloc_valid) begin
       alloc_cycle_of[trace.alloc_idx] = vif.cycle;
       timing_known[trace.alloc_idx] = !trace.sweep_busy;
       first_after_backend[trace.alloc_idx] = backend_first_due &&
                                              trace.alloc_pred.start == backend_first_target;
+      lost_read[trace.alloc_idx] = trace.alloc_l2_lost;
       backend_first_due = 1'b0;
       if (trace.alloc_l2_lost) l2_lost++;
       if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_write)
@@ -826,37 +828,40 @@ class dif_backend;
     end
     if (trace.l2_write) l2_writes++;
     if (vif.events.l2_read_lost) l2_lost_events++;
+  endfunction
 
-    // Check the cycle of each final prediction
-    if (trace.final_valid) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND) begin
-          if (trace.final_pred.dir_src[s] == DIR_SC) sc_finals++;
-          if (trace.final_pred.dir_src[s] == DIR_LOOP) loop_finals++;
-        end
-      end
-      if (trace.final_pred.btb_src == SRC_L2) l2_finals++;
-      if (timing_known[trace.final_idx]) begin
-        longint unsigned delay;
-        longint unsigned expected_delay;
-        bit first;
-        first = first_after_backend[trace.final_idx];
-        delay = vif.cycle - alloc_cycle_of[trace.final_idx];
-        expected_delay = (first || trace.final_pred.btb_src == SRC_L1) ? 2 : 3;
-        if (delay == 2) finals_in_p3++;
-        if (delay == 3) finals_in_p4++;
-        if (first) first_blocks_timed++;
-        if (cfg.check_final_timing && first && trace.final_pred.btb_src == SRC_L2)
-          fail($sformatf("block %0d at %h, the first after a back-end redirect, is final from the L2 BTB",
-                         trace.final_idx, trace.final_pred.start));
-        else if (cfg.check_final_timing && delay != expected_delay)
-          fail($sformatf("block %0d at %h with source %s%s final %0d cycles after its P1, expected %0d",
-                         trace.final_idx, trace.final_pred.start,
-                         trace.final_pred.btb_src.name(),
-                         first ? ", first after a back-end redirect," : "", delay, expected_delay));
-        timing_known[trace.final_idx] = 1'b0;
+  // Stage and cycle of one final prediction
+  function void time_final(trace_t trace, bit p4);
+    longint unsigned delay;
+    bit first;
+    bit lost;
+    string problem;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND) begin
+        if (trace.final_pred.dir_src[s] == DIR_SC) sc_finals++;
+        if (trace.final_pred.dir_src[s] == DIR_LOOP) loop_finals++;
       end
     end
+    if (trace.final_pred.btb_src == SRC_L2) l2_finals++;
+    if (!timing_known[trace.final_idx]) return;
+    timing_known[trace.final_idx] = 1'b0;
+    first = first_after_backend[trace.final_idx];
+    lost = lost_read[trace.final_idx];
+    delay = vif.cycle - alloc_cycle_of[trace.final_idx];
+    if (p4) finals_in_p4++;
+    else finals_in_p3++;
+    if (first) first_blocks_timed++;
+    if (!cfg.check_final_timing) return;
+    problem = "";
+    if (delay != (p4 ? 3 : 2)) problem = $sformatf("%0d cycles after its P1", delay);
+    else if (p4 && trace.final_pred.btb_src != SRC_L2) problem = "without SRC_L2";
+    else if (!p4 && trace.final_pred.btb_src == SRC_L2) problem = "with SRC_L2";
+    else if (p4 && first) problem = "as the first block after a back-end redirect";
+    else if (p4 && lost) problem = "after losing its L2 read";
+    if (problem != "")
+      fail($sformatf("block %0d at %h (source %0s) on final%0s %0s", trace.final_idx,
+                     trace.final_pred.start, trace.final_pred.btb_src.name(), p4 ? "4" : "",
+                     problem));
   endfunction
 
   // ITTAGE provider of a final prediction, which names no table unless the block ends taken at an
@@ -895,25 +900,20 @@ class dif_backend;
                  trace.alloc_idx, trace.alloc_pred.start, trace.alloc_pred.end_offset,
                  trace.alloc_pred.taken, trace.alloc_pred.target, trace.alloc_pred.btb_src.name());
     end
-    if (trace.final_valid) begin
-      final_pred[trace.final_idx] = trace.final_pred;
-      final_known[trace.final_idx] = 1'b1;
-      if (cfg.dump_ftq)
-        $display("[%0d] ftq final %0d start %h end %0d taken %0d target %h src %s dir %s/%s tgt %s",
-                 vif.cycle, trace.final_idx, trace.final_pred.start, trace.final_pred.end_offset,
-                 trace.final_pred.taken, trace.final_pred.target, trace.final_pred.btb_src.name(),
-                 trace.final_pred.dir_src[0].name(), trace.final_pred.dir_src[1].name(),
-                 trace.final_pred.tgt_src.name());
-    end
     if (trace.redirect_valid && trace.redirect_src != RSRC_RESET) returns_since_repair = 0;
     if (trace.alloc_valid) kept_final_known[trace.alloc_idx] = 1'b0;
     if (trace.redirect_valid && trace.redirect_src == RSRC_PREDECODE)
       kept_final_known[trace.redirect_idx] = 1'b0;
-    if (trace.final_valid) begin
-      kept_final[trace.final_idx] = trace.final_pred;
-      kept_final_known[trace.final_idx] = 1'b1;
-    end
-    if (trace.final_valid) watch_it_provider(trace);
+
+    // Take the P4 block first, because it is the older when both report
+    watch_later(trace);
+    if (trace.final4_valid) watch_final(p4_view(trace), 1'b1);
+    if (trace.final_valid) watch_final(trace, 1'b0);
+    if (trace.final4_valid && trace.final_valid &&
+        ftq_age(trace.final4_idx, trace.head) >= ftq_age(trace.final_idx, trace.head))
+      fail($sformatf("final4 block %0d is not older than final block %0d (head %0d)",
+                     trace.final4_idx, trace.final_idx, trace.head));
+
     if (trace.train_it_valid) it_allocations[trace.train_it_alloc]++;
     if (vif.events.ras_full) ras_full_cycles++;
     if (trace.redirect_valid) begin
@@ -926,16 +926,44 @@ class dif_backend;
     if (cfg.dump_ftq && trace.train_valid)
       $display("[%0d] ftq train %0d", vif.cycle, trace.train_idx);
     watch_tage(trace);
-    watch_later(trace);
+  endfunction
+
+  // The final4 group in the places of the final group
+  static function trace_t p4_view(trace_t trace);
+    trace_t view;
+    view = trace;
+    view.final_valid = trace.final4_valid;
+    view.final_idx = trace.final4_idx;
+    view.final_pred = trace.final4_pred;
+    view.final_alt = trace.final4_alt;
+    view.final_alt_used = trace.final4_alt_used;
+    view.final_it_provider = trace.final4_it_provider;
+    view.final_loop = trace.final4_loop;
+    return view;
+  endfunction
+
+  // One block made final in its P3 cycle (final) or its P4 cycle (final4)
+  function void watch_final(trace_t trace, bit p4);
+    final_pred[trace.final_idx] = trace.final_pred;
+    final_known[trace.final_idx] = 1'b1;
+    kept_final[trace.final_idx] = trace.final_pred;
+    kept_final_known[trace.final_idx] = 1'b1;
+    if (cfg.dump_ftq)
+      $display("[%0d] ftq final%s %0d start %h end %0d taken %0d target %h src %s dir %s/%s tgt %s",
+               vif.cycle, p4 ? "4" : "", trace.final_idx, trace.final_pred.start,
+               trace.final_pred.end_offset, trace.final_pred.taken, trace.final_pred.target,
+               trace.final_pred.btb_src.name(), trace.final_pred.dir_src[0].name(),
+               trace.final_pred.dir_src[1].name(), trace.final_pred.tgt_src.name());
+    watch_it_provider(trace);
+    for (int s = 0; s < SLOTS; s++)
+      if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND &&
+          !trace.final_alt_used[s])
+        providers[trace.final_pred.dir_src[s]]++;
+    time_final(trace, p4);
   endfunction
 
   // Providers, allocations and the useful-counter reset, which must fall on every N-th update
   function void watch_tage(trace_t trace);
-    if (trace.final_valid)
-      for (int s = 0; s < SLOTS; s++)
-        if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND &&
-            !trace.final_alt_used[s])
-          providers[trace.final_pred.dir_src[s]]++;
     if (trace.train_tage_valid) begin
       tage_updates++;
       for (int s = 0; s < SLOTS; s++) allocations[trace.train_alloc[s]]++;
@@ -1292,8 +1320,8 @@ class dif_backend;
                      itt_early_regions));
   endfunction
 
-  // Loop exits after warm-up. No bound is put on all exits, because a run after an L2 block,
-  // a replaced tracker or a cold entry is left to TAGE.
+  // Loop exits after warm-up. No bound is put on all exits, because a run after a replaced
+  // tracker or with a cold entry is left to TAGE.
   function void check_loops();
     $display("loop: after warm-up (%0d%% of the run) %0d of %0d loop exits mispredicted",
              cfg.loop_warmup_percent, loop_exits_missed, loop_exits);

@@ -535,6 +535,9 @@ class dif_cover;
     if (tr.final_valid && tr.final_pred.taken &&
         taken_kind(tr.final_pred) inside {BR_IJUMP, BR_ICALL})
       it_provider[tr.final_it_provider]++;
+    if (tr.final4_valid && tr.final4_pred.taken &&
+        taken_kind(tr.final4_pred) inside {BR_IJUMP, BR_ICALL})
+      it_provider[tr.final4_it_provider]++;
     if (tr.train_it_valid && tr.train_it_alloc != 0) it_allocations++;
   endfunction
 
@@ -568,10 +571,8 @@ class dif_cover;
   endfunction
 
   // P4 overrides and what they meet, corrector and loop slots, L2 finals and lost reads, and
-  // winners of every source while a loop runs. A P4 override is due in the cycle after a block
-  // became final in its P4 cycle with a prediction other than its P3 one, unless a winner other
-  // than a P2 or P3 override of that block took the P4 cycle. An accepted back-end redirect
-  // always wins, and a due P4 override never loses to a P2 or P3 override.
+  // winners of every source while a loop runs. An accepted back-end redirect always wins, and
+  // a due P4 override never loses to a P2 or P3 override.
   function void watch_p4(trace_t tr);
     bit was_due;
     bit [FTQ_IDX_W-1:0] due_idx;
@@ -626,47 +627,49 @@ class dif_cover;
       first_target = tr.redirect_target;
     end
 
-    // Look at each final prediction
-    if (tr.final_valid) begin
-      longint unsigned delay;
-      delay = vif.cycle - alloc_cycle[tr.final_idx];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (tr.final_pred.slots[s].valid && tr.final_pred.slots[s].kind == BR_COND) begin
-          if (tr.final_pred.dir_src[s] == DIR_SC) sc_override++;
-          if (tr.final_pred.dir_src[s] == DIR_LOOP) loop_override++;
-        end
-      end
-      if (tr.final_pred.btb_src == SRC_L2) begin
-        l2_final++;
-        l2_starts[tr.final_pred.start] = 1'b1;
-      end
-
-      // A first block after a back-end redirect whose start the L2 BTB held, final in P3
-      // without the L2 entry
-      if (first_block[tr.final_idx] && delay == 2 &&
-          !(tr.final_pred.btb_src inside {SRC_L1, SRC_L2}) &&
-          l2_starts.exists(tr.final_pred.start))
-        first_after_backend_l2++;
-      first_block[tr.final_idx] = 1'b0;
-      last_final_loop = tr.final_loop;
-      loop_known = 1'b1;
-
-      // Find a P4 override due in the next cycle
-      if (delay == 3 && pred != null && pred.blocks[tr.final_idx].valid &&
-          pred.blocks[tr.final_idx].start == tr.final_pred.start &&
-          predictions_differ(tr.final_pred, pred.blocks[tr.final_idx].p3) &&
-          !(tr.redirect_valid && !(tr.redirect_src inside {RSRC_P2, RSRC_P3} &&
-                                   tr.redirect_idx == tr.final_idx))) begin
-        p4_due = 1'b1;
-        p4_due_idx = tr.final_idx;
-      end
-    end
+    // Look at each final prediction, the older P4 one first
+    if (tr.final4_valid) watch_final(tr.final4_idx, tr.final4_pred, tr.final4_loop, 1'b1);
+    if (tr.final_valid) watch_final(tr.final_idx, tr.final_pred, tr.final_loop, 1'b0);
 
     // Follow the corrector threshold
     if (theta_known && tr.sc_theta > last_theta) sc_theta_up++;
     if (theta_known && tr.sc_theta < last_theta) sc_theta_down++;
     last_theta = tr.sc_theta;
     theta_known = 1'b1;
+  endfunction
+
+  // Slots, sources and tracker state of one final prediction. A P4 override is due in the
+  // cycle after a block reported on final4 whose prediction differs from its P3 one, because
+  // only a back-end or predecode winner frees a block in its P4 cycle, and that block is not
+  // reported.
+  function void watch_final(bit [FTQ_IDX_W-1:0] idx, block_pred_t prediction,
+                            loop_ckpt_t trackers, bit p4);
+    longint unsigned delay;
+    delay = vif.cycle - alloc_cycle[idx];
+    for (int s = 0; s < SLOTS; s++) begin
+      if (prediction.slots[s].valid && prediction.slots[s].kind == BR_COND) begin
+        if (prediction.dir_src[s] == DIR_SC) sc_override++;
+        if (prediction.dir_src[s] == DIR_LOOP) loop_override++;
+      end
+    end
+    if (prediction.btb_src == SRC_L2) begin
+      l2_final++;
+      l2_starts[prediction.start] = 1'b1;
+    end
+
+    // Count a first block after a back-end redirect at a start that the L2 BTB held
+    if (first_block[idx] && !p4 && delay == 2 && !(prediction.btb_src inside {SRC_L1, SRC_L2}) &&
+        l2_starts.exists(prediction.start))
+      first_after_backend_l2++;
+    first_block[idx] = 1'b0;
+    last_final_loop = trackers;
+    loop_known = 1'b1;
+
+    if (p4 && pred != null && pred.blocks[idx].valid && pred.blocks[idx].start == prediction.start &&
+        predictions_differ(prediction, pred.blocks[idx].p3)) begin
+      p4_due = 1'b1;
+      p4_due_idx = idx;
+    end
   endfunction
 
   // One line per cycle of fetch-side activity, for debugging a point
@@ -975,6 +978,10 @@ class dif_cover;
     if (vif.events.override_p4) sources++;
     if (sources >= 2) competing_cycles++;
 
+    if (tr.final4_valid) begin
+      final_pred[tr.final4_idx] = tr.final4_pred;
+      final_known[tr.final4_idx] = 1'b1;
+    end
     if (tr.final_valid) begin
       final_pred[tr.final_idx] = tr.final_pred;
       final_known[tr.final_idx] = 1'b1;
