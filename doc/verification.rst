@@ -374,7 +374,10 @@ Tests
    * - ``corrector``
      - Loops of 24 passes around 6 to 12 forward branches. Three in four
        lean 80% to 92% one way by address, with outcomes that follow no
-       history, and every fourth is even.
+       history, and every fourth is even. Other loops run through pairs of
+       branches with opposite biases, each opening a block reached by a
+       jump, whose starts differ in bits 1 and 13. The pair then shares one
+       T0 counter but not a C0 row.
      - The corrector check below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and

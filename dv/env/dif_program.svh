@@ -16,6 +16,9 @@ class dif_program;
   localparam bit [63:0] REGION_BASE = 64'h0000_0001_0000_0000;
   localparam bit [63:0] REGION_BYTES = 64'h0000_0000_0010_0000;
   localparam int TARGET_REGIONS = 24;
+  localparam bit [63:0] PAIR_BASE = 64'h0000_0000_0064_0000;
+  localparam bit [63:0] PAIR_PARTNER = 64'h0000_0000_0000_2002;
+  localparam int PAIR_STATIONS = 120;
 
   typedef enum int {
     FIX_B,
@@ -70,6 +73,7 @@ class dif_program;
   bit loop_sites[bit [63:0]];
   int biased_sites[bit [63:0]];
   int wide_blocks;
+  int next_pair;
 
   // Code placed in the 1 MiB regions of the region-table test
   bit [63:0] region_cursor[TARGET_REGIONS];
@@ -808,6 +812,56 @@ class dif_program;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
+  // Pairs of branches with opposite biases, each opening a block that a jump reaches, so that
+  // it is slot 0 of its block. The partner lies 0x2002 bytes on, which flips bit 1 and bit 13 of
+  // the block start. Both flips land on bit 0 of the T0 row and cancel, so the pair shares one
+  // T0 counter, while the C0 row sees them on bits 0 and 3 and keeps them apart.
+  function void seg_biased_pairs();
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    int count;
+    int next;
+    top = cursor;
+    count = $urandom_range(cfg.biased_branches_min / 2, cfg.biased_branches_max / 2);
+    if (next_pair + count > PAIR_STATIONS) next_pair = 0;
+    next = new_label();
+    emit_jump(next, 1'b0);
+    main_cursor = cursor;
+
+    // Emit each station and its partner
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] station;
+      int margin;
+      station = PAIR_BASE + 64'd64 * next_pair;
+      next_pair++;
+      margin = $urandom_range(cfg.bias_margin_min, cfg.bias_margin_max);
+      for (int side = 0; side < 2; side++) begin
+        cond_rule_t rule;
+        int skip;
+        cursor = side == 0 ? station : station + PAIR_PARTNER;
+        place(next);
+        next = new_label();
+        skip = new_label();
+        rule = fixed_rule(DIR_BIAS, 1);
+        rule.bias = side == 0 ? 100 - margin : margin;
+        biased_sites[cursor] = rule.bias;
+        emit_cond_forward(skip, rule, 1'b1);
+        emit_plain();
+        place(skip);
+        emit_jump(next, 1'b0);
+      end
+    end
+
+    // Return to the main loop and close it
+    cursor = main_cursor;
+    place(next);
+    emit_plains($urandom_range(1, 3));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.biased_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
   // Chain of short blocks, each ending in a jump to the next. The hops are spaced by a random
   // number of parcels, so that their starts fall in every L1 and L2 BTB set. Some hops put a
   // conditional branch to the next hop in front of the jump.
@@ -1171,7 +1225,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[27];
+    int weights[28];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1179,7 +1233,8 @@ class dif_program;
                 cfg.w_satp, cfg.w_system, cfg.w_illegal, cfg.w_fault, cfg.w_cond_pair,
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
-                cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide};
+                cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
+                cfg.w_biased_pairs};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1245,7 +1300,8 @@ class dif_program;
         23: seg_region_spin();
         24: seg_nested_loops();
         25: seg_biased();
-        default: seg_wide();
+        26: seg_wide();
+        default: seg_biased_pairs();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
