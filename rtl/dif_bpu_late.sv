@@ -127,16 +127,18 @@ module dif_bpu_late
 
   // A later prediction differs from an earlier one in what fetch or history sees
   function automatic logic differs(block_pred_t later, block_pred_t earlier);
-    ras_update_t later_stack;
-    ras_update_t earlier_stack;
-    later_stack   = ras_update_of(later);
+    hist_update_t later_history;
+    hist_update_t earlier_history;
+    ras_update_t  later_stack;
+    ras_update_t  earlier_stack;
+    logic         result;
+    later_history = hist_update_of(later);
+    earlier_history = hist_update_of(earlier);
+    later_stack = ras_update_of(later);
     earlier_stack = ras_update_of(earlier);
-    return (later.end_offset != earlier.end_offset) || (later.taken != earlier.taken) ||
-        (later.target != earlier.target) || (hist_update_of(
-        later
-    ) != hist_update_of(
-        earlier
-    )) || (later_stack.op != earlier_stack.op);
+    result = (later.end_offset != earlier.end_offset) || (later.taken != earlier.taken);
+    result = result || (later.target != earlier.target) || (later_history != earlier_history);
+    return result || (later_stack.op != earlier_stack.op);
   endfunction
 
   // Altpred of the conditional slots that a prediction lists
