@@ -1160,7 +1160,9 @@ class dif_pred_model;
       e = expected.trk[i];
       v = seen.trk[i];
       if (e.valid != v.valid)
-        text = {text, $sformatf(" trk%0d.valid %0d/%0d", i, e.valid, v.valid)};
+        text = {text, $sformatf(" trk%0d.valid %0d/%0d (key %h dir %0d count %0d begun %0d/key %h dir %0d count %0d begun %0d)",
+                                i, e.valid, v.valid, e.key, e.dir, e.count, e.begun, v.key, v.dir,
+                                v.count, v.begun)};
       else if (e.valid && e != v)
         text = {text, $sformatf(" trk%0d key %h dir %0d count %0d begun %0d/key %h dir %0d count %0d begun %0d",
                                 i, e.key, e.dir, e.count, e.begun, v.key, v.dir, v.count, v.begun)};
