@@ -1042,6 +1042,8 @@ class dif_pred_model;
 
     // Name the cause of a P3 override after the first source that changes the prediction
     without_loop = make_pred(b.start, b.p2_has_entry, b.used_entry, plain, b.p2_src, srcs);
+    take_return(b, without_loop);
+    void'(take_ittage(without_loop, b));
     if (pred_differs(without_loop, b.p3)) b.p3_cause = COST_P3_LOOP;
     else if (b.p3.dir_src[0] == DIR_SC || b.p3.dir_src[1] == DIR_SC) b.p3_cause = COST_P3_SC;
     else b.p3_cause = COST_P3_ITTAGE;
