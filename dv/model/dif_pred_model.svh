@@ -173,6 +173,9 @@ class dif_pred_model;
   longint unsigned l2_lost;
   longint unsigned l2_finals;
   longint unsigned l2_targets_wrong;
+  longint unsigned l2_forwarded;
+  longint unsigned p4_loop_slots;
+  longint unsigned l2_forward_decided;
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
 
@@ -235,6 +238,9 @@ class dif_pred_model;
     l2_lost = 0;
     l2_finals = 0;
     l2_targets_wrong = 0;
+    l2_forwarded = 0;
+    p4_loop_slots = 0;
+    l2_forward_decided = 0;
     foreach (mispredicts_by_dir[i]) mispredicts_by_dir[i] = 0;
     foreach (branches_by_dir[i]) branches_by_dir[i] = 0;
   endfunction
@@ -1083,6 +1089,7 @@ class dif_pred_model;
       for (int k = 0; k < SLOTS; k++) begin
         if (listed_cond(b.p3, k) && b.l2_entry.slots[s].valid &&
             b.p3.slots[k].offset == b.l2_entry.slots[s].offset) begin
+          if (b.p3.dir_src[k] == DIR_LOOP) p4_loop_slots++;
           taken = b.p3.slots[k].taken;
           source = b.p3.dir_src[k];
         end
@@ -2664,6 +2671,10 @@ class dif_pred_model;
     if (forward >= 0) write = l2_forward[forward].entry != entry;
     else if (!b.l2_hit) write = 1;
     else write = entry != b.used_entry;
+    if (forward >= 0) begin
+      l2_forwarded++;
+      if (write != (!b.l2_hit || entry != b.used_entry)) l2_forward_decided++;
+    end
     if (!write) return;
 
     // Way: the forwarded one, the hit, the lowest invalid, else the pointer
@@ -3324,13 +3335,14 @@ class dif_pred_model;
     $display("pred_model: P3 overrides by cause: %0d ITTAGE, %0d corrector, %0d loop predictor",
              overrides_p3_by_cause[COST_P3_ITTAGE], overrides_p3_by_cause[COST_P3_SC],
              overrides_p3_by_cause[COST_P3_LOOP]);
-    $display("pred_model: %0d P4 overrides (%0d dropped), %0d blocks final from the L2 BTB",
-             overrides_p4, overrides_p4_dropped, l2_finals);
+    $display("pred_model: %0d P4 overrides (%0d dropped), %0d blocks final from the L2 BTB, %0d P4 slots with the loop predictor's P3 direction",
+             overrides_p4, overrides_p4_dropped, l2_finals, p4_loop_slots);
     $display("pred_model: %0d corrector updates, %0d theta changes, theta %0d, TC %0d",
              sc_updates, sc_theta_changes, theta_train, tc_train);
     $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d tracker allocations",
              loop_decisions, loop_allocs, loop_ages, tracker_allocs);
-    $display("pred_model: %0d L2 writes, %0d lost L2 reads", l2_writes, l2_lost);
+    $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d updates found a forwarded write, %0d of them decided by it",
+             l2_writes, l2_lost, l2_forwarded, l2_forward_decided);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
