@@ -19,6 +19,9 @@ class dif_program;
   localparam bit [63:0] PAIR_BASE = 64'h0000_0000_0064_0000;
   localparam bit [63:0] PAIR_PARTNER = 64'h0000_0000_0000_2002;
   localparam int PAIR_STATIONS = 120;
+  localparam bit [63:0] FLOOD_BASE = 64'h0000_0000_0066_0000;
+  localparam int FLOOD_AREAS = 32;
+  localparam int FLOOD_BLOCKS = 6;
 
   typedef enum int {
     FIX_B,
@@ -74,6 +77,7 @@ class dif_program;
   int biased_sites[bit [63:0]];
   int wide_blocks;
   int next_pair;
+  int next_flood;
 
   // Code placed in the 1 MiB regions of the region-table test
   bit [63:0] region_cursor[TARGET_REGIONS];
@@ -824,7 +828,10 @@ class dif_program;
     int next;
     top = cursor;
     count = $urandom_range(cfg.biased_branches_min / 2, cfg.biased_branches_max / 2);
-    if (next_pair + count > PAIR_STATIONS) next_pair = 0;
+    if (next_pair + count > PAIR_STATIONS) begin
+      seg_biased();
+      return;
+    end
     next = new_label();
     emit_jump(next, 1'b0);
     main_cursor = cursor;
@@ -858,6 +865,55 @@ class dif_program;
     place(next);
     emit_plains($urandom_range(1, 3));
     cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.biased_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Loop through blocks 512 bytes apart, which share one L1 BTB set but not an L2 set, each
+  // with a branch over one instruction before its jump. Six blocks miss the four ways on every
+  // pass while the L0 BTB keeps them all. The branches alternate, which TAGE learns but the L0
+  // hint never does, so every visit brings a P2 override. The entries change with the
+  // outcomes, so L2 writes are frequent, and a block that loses its read leaves the L2 a step
+  // behind the L0 for its next visit.
+  function void seg_set_flood();
+    bit [63:0] top;
+    bit [63:0] base;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    int next;
+    if (next_flood >= FLOOD_AREAS) begin
+      seg_wide();
+      return;
+    end
+    top = cursor;
+    base = FLOOD_BASE + 64'h1000 * next_flood + 64'd2 * $urandom_range(0, 31);
+    next_flood++;
+    next = new_label();
+    emit_jump(next, 1'b0);
+    main_cursor = cursor;
+
+    // Emit the blocks of one set
+    for (int k = 0; k < FLOOD_BLOCKS; k++) begin
+      cond_rule_t rule;
+      int skip;
+      cursor = base + 64'd512 * k;
+      place(next);
+      next = new_label();
+      skip = new_label();
+      rule = fixed_rule(DIR_PATTERN, 1);
+      rule.pattern = 32'h5555_5555;
+      rule.period = 2;
+      emit_cond_forward(skip, rule, 1'b1);
+      emit_plain();
+      place(skip);
+      emit_jump(next, 1'b0);
+    end
+
+    // Return to the main loop and close it
+    cursor = main_cursor;
+    place(next);
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.flood_passes);
     offset = top - cursor;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
@@ -1225,7 +1281,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[28];
+    int weights[29];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1234,7 +1290,7 @@ class dif_program;
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
                 cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
-                cfg.w_biased_pairs};
+                cfg.w_biased_pairs, cfg.w_set_flood};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1301,7 +1357,8 @@ class dif_program;
         24: seg_nested_loops();
         25: seg_biased();
         26: seg_wide();
-        default: seg_biased_pairs();
+        27: seg_biased_pairs();
+        default: seg_set_flood();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
