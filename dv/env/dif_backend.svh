@@ -954,6 +954,13 @@ class dif_backend;
                trace.final_pred.end_offset, trace.final_pred.taken, trace.final_pred.target,
                trace.final_pred.btb_src.name(), trace.final_pred.dir_src[0].name(),
                trace.final_pred.dir_src[1].name(), trace.final_pred.tgt_src.name());
+    if (cfg.dump_ftq)
+      for (int i = 0; i < LOOP_TRACKERS; i++)
+        if (trace.final_loop.trk[i].valid)
+          $display("[%0d] ftq final%s %0d tracker %0d key %h dir %0d count %0d begun %0d (pointer %0d)",
+                   vif.cycle, p4 ? "4" : "", trace.final_idx, i, trace.final_loop.trk[i].key,
+                   trace.final_loop.trk[i].dir, trace.final_loop.trk[i].count,
+                   trace.final_loop.trk[i].begun, trace.final_loop.ptr);
     watch_it_provider(trace);
     for (int s = 0; s < SLOTS; s++)
       if (trace.final_pred.slots[s].valid && trace.final_pred.slots[s].kind == BR_COND &&
