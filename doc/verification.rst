@@ -351,8 +351,8 @@ Tests
        design.
    * - ``loop_repair``
      - Loops nested two or three deep with fixed trip counts, 3 to 40 in
-       the innermost loop, in M mode. FENCE.I and SFENCE.VMA sit in 15% of
-       the outer bodies, some of them patching a jump. Chains of jumps
+       the innermost loop, in M mode. FENCE.I and SFENCE.VMA take turns in
+       30% of the outer bodies, some of them patching a jump. Chains of jumps
        larger than the L1 BTB run between the nests. 2% injected
        exceptions, trap returns and replays, 2% forced mispredicts, 20% of
        the redirects sent twice.
@@ -846,7 +846,14 @@ coverage``.
      - ``late_predictors``
    * - ``p4_meets``
      - A due P4 override meets an accepted back-end redirect, a predecode
-       redirect or another winner in its cycle
+       redirect, a due P3 or P2 override or another winner in its cycle.
+       A P4 override is due in the cycle after a block on ``final4_*``
+       whose prediction differs from the predictor model's P3 prediction,
+       and a P3 override in the cycle after the block's P3 cycle when the
+       model's P3 and P2 predictions differ and no other winner took that
+       cycle. The monitor fails the run when a P2 or P3 override wins over
+       a due P4 override, when a P2 override wins over a due P3 override,
+       or when an accepted back-end redirect does not win.
      - ``late_predictors``
    * - ``sc_override``, ``loop_override``
      - A conditional slot on ``final_*`` with ``DIR_SC``, and one with

@@ -476,7 +476,7 @@ class dif_cfg;
         wide_cond_percent = 0;
         outer_trip_min = 3;
         outer_trip_max = 6;
-        loop_fence_percent = 15;
+        loop_fence_percent = 30;
         inject_percent = 2;
         inject_mispredict_percent = 2;
         repeat_redirect_percent = 20;

@@ -195,6 +195,14 @@ class dif_cover;
   longint unsigned    p4_lost;
   longint unsigned    p4_meets;
   longint unsigned    p4_due_count;
+  longint unsigned    p4_meets_kind[4];
+  bit                 p2_due_now;
+  bit                 p3_due_next;
+  bit                 p3_due_now;
+  longint unsigned    p3_due_count;
+  bit                 last_winner;
+  redirect_src_e      last_winner_src;
+  bit [FTQ_IDX_W-1:0] last_winner_idx;
   longint unsigned    sc_override;
   longint unsigned    loop_override;
   longint unsigned    l2_final;
@@ -248,6 +256,9 @@ class dif_cover;
     foreach (p3_won[i]) p3_won[i] = 1'b0;
     foreach (first_block[i]) first_block[i] = 1'b0;
     p4_due = 1'b0;
+    p2_due_now = 1'b0;
+    p3_due_next = 1'b0;
+    last_winner = 1'b0;
     theta_known = 1'b0;
     first_due = 1'b0;
     loop_known = 1'b0;
@@ -362,6 +373,7 @@ class dif_cover;
     bit was_held;
 
     p2_due = p2_due_next;
+    p2_due_now = p2_due;
     p2_due_next = 1'b0;
     if (last_alloc_valid && !tr.redirect_valid && pred != null &&
         pred.blocks[last_alloc_idx].valid &&
@@ -562,6 +574,12 @@ class dif_cover;
            stack_op(first) != stack_op(second);
   endfunction
 
+  // The model's P3 prediction of a block differs from its P2 prediction
+  function bit p3_differs(bit [FTQ_IDX_W-1:0] idx, bit [VADDR_W-1:0] start);
+    if (pred == null || !pred.blocks[idx].valid || pred.blocks[idx].start != start) return 1'b0;
+    return predictions_differ(pred.blocks[idx].p3, pred.blocks[idx].p2);
+  endfunction
+
   // Some tracker is inside a run of its loop
   static function bit loop_mid_run(loop_ckpt_t trackers);
     for (int i = 0; i < LOOP_TRACKERS; i++)
@@ -587,15 +605,29 @@ class dif_cover;
       fail($sformatf("back-end redirect at block %0d accepted, but the winner is %s",
                      vif.redirect.ftq_idx,
                      tr.redirect_valid ? tr.redirect_src.name() : "missing"));
+    // Find a P3 override due now. A block on final4 had its P3 cycle in the cycle before.
+    p3_due_now = p3_due_next;
+    p3_due_next = 1'b0;
+    if (tr.final4_valid && p3_differs(tr.final4_idx, tr.final4_pred.start) &&
+        !(last_winner && !(last_winner_src == RSRC_P2 && last_winner_idx == tr.final4_idx)))
+      p3_due_now = 1'b1;
+    if (p3_due_now) p3_due_count++;
+
     if (was_due) begin
       p4_due_count++;
-      if (backend_taken || vif.events.redirect_predecode ||
+      if (backend_taken) p4_meets_kind[0]++;
+      if (vif.events.redirect_predecode) p4_meets_kind[1]++;
+      if (p3_due_now) p4_meets_kind[2]++;
+      if (p2_due_now) p4_meets_kind[3]++;
+      if (backend_taken || vif.events.redirect_predecode || p3_due_now || p2_due_now ||
           tr.redirect_valid && tr.redirect_src != RSRC_P4)
         p4_meets++;
       if (tr.redirect_valid && tr.redirect_src inside {RSRC_BACKEND, RSRC_PREDECODE}) p4_lost++;
       if (tr.redirect_valid && tr.redirect_src inside {RSRC_P2, RSRC_P3})
         fail($sformatf("%s override of block %0d won over the P4 override of block %0d",
                        tr.redirect_src.name(), tr.redirect_idx, due_idx));
+    end else if (p3_due_now && tr.redirect_valid && tr.redirect_src == RSRC_P2) begin
+      fail($sformatf("P2 override of block %0d won over a due P3 override", tr.redirect_idx));
     end
 
     // Count winners of each source while a tracker is inside a run
@@ -627,9 +659,18 @@ class dif_cover;
       first_target = tr.redirect_target;
     end
 
-    // Look at each final prediction, the older P4 one first
+    // Look at each final prediction, the older P4 one first. A block final in its P3 cycle
+    // requests a P3 override in the next cycle unless another winner took its P3 cycle.
     if (tr.final4_valid) watch_final(tr.final4_idx, tr.final4_pred, tr.final4_loop, 1'b1);
-    if (tr.final_valid) watch_final(tr.final_idx, tr.final_pred, tr.final_loop, 1'b0);
+    if (tr.final_valid) begin
+      watch_final(tr.final_idx, tr.final_pred, tr.final_loop, 1'b0);
+      if (p3_differs(tr.final_idx, tr.final_pred.start) &&
+          !(tr.redirect_valid && !(tr.redirect_src == RSRC_P2 && tr.redirect_idx == tr.final_idx)))
+        p3_due_next = 1'b1;
+    end
+    last_winner = tr.redirect_valid;
+    last_winner_src = tr.redirect_src;
+    last_winner_idx = tr.redirect_idx;
 
     // Follow the corrector threshold
     if (theta_known && tr.sc_theta > last_theta) sc_theta_up++;
@@ -1173,8 +1214,9 @@ class dif_cover;
                loop_repairs[4], loop_repairs[5], loop_repairs[6], loop_repairs[7],
                loop_repairs[8], loop_repairs[9]);
     end
-    $display("stats: %0d P4 overrides due, %0d of them met another source", p4_due_count,
-             p4_meets);
+    $display("stats: %0d P4 overrides due, %0d of them met another source: back end %0d, predecode %0d, P3 %0d, P2 %0d; %0d P3 overrides due",
+             p4_due_count, p4_meets, p4_meets_kind[0], p4_meets_kind[1], p4_meets_kind[2],
+             p4_meets_kind[3], p3_due_count);
     $display("stats: redirect offsets 0, middle and 15 by cause:%s", offsets);
     $display("stats: winners backend %0d, predecode %0d, P2 %0d, P3 %0d, P4 %0d, %0d cycles with two sources",
              winner_count[RSRC_BACKEND], winner_count[RSRC_PREDECODE], winner_count[RSRC_P2],

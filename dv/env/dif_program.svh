@@ -78,6 +78,7 @@ class dif_program;
   int wide_blocks;
   int next_pair;
   int next_flood;
+  int loop_fences;
 
   // Code placed in the 1 MiB regions of the region-table test
   bit [63:0] region_cursor[TARGET_REGIONS];
@@ -758,8 +759,9 @@ class dif_program;
     emit_plains($urandom_range(1, depth > 1 ? 4 : 2));
     if (depth > 1) begin
       if ($urandom_range(0, 99) < cfg.loop_fence_percent) begin
-        if ($urandom_range(0, 1)) seg_fence_i();
+        if (loop_fences % 2 == 0) seg_fence_i();
         else seg_sfence();
+        loop_fences++;
       end
       inner_edge = emit_loop_level(depth - 1);
       fill_to(inner_edge + 32);
