@@ -1037,6 +1037,10 @@ class dif_pred_model;
         if (i >= 0 && trackers.trk[i].begun) begin
           dirs[s] = int'(trackers.trk[i].count) == b.loop[s].trip ? !b.loop[s].dir : b.loop[s].dir;
           srcs[s] = DIR_LOOP;
+          if (verbose)
+            $display("pred_loop idx %0d start %h slot %0d key %h count %0d trip %0d dir %0d: %0d",
+                     b.idx, b.start, s, b.loop[s].key, trackers.trk[i].count, b.loop[s].trip,
+                     b.loop[s].dir, dirs[s]);
         end
       end
     end
@@ -1073,6 +1077,10 @@ class dif_pred_model;
         tracker_allocs++;
       end
       tracker_step(i, b.p3.slots[s].taken);
+      if (verbose)
+        $display("pred_loop idx %0d start %h slot %0d key %h update %0d: count %0d begun %0d", b.idx,
+                 b.start, s, b.loop[s].key, b.p3.slots[s].taken, trackers.trk[i].count,
+                 trackers.trk[i].begun);
     end
   endfunction
 
@@ -1112,6 +1120,10 @@ class dif_pred_model;
       int i;
       i = tracker_of(loop_key(b.start, OFFSET_W'(offsets[m])));
       if (i >= 0) tracker_step(i, taken[m]);
+      if (verbose && i >= 0)
+        $display("pred_loop repair idx %0d start %h offset %0d key %h outcome %0d: count %0d begun %0d",
+                 idx, b.start, offsets[m], trackers.trk[i].key, taken[m], trackers.trk[i].count,
+                 trackers.trk[i].begun);
     end
   endfunction
 
@@ -2616,6 +2628,9 @@ class dif_pred_model;
           e.count = '0;
         end
         loop_table[set][way] = e;
+        if (verbose)
+          $display("pred_loop_train %0d idx %0d start %h slot %0d key %h outcome %0d: count %0d trip %0d conf %0d",
+                   cycle, b.idx, b.start, s, key, t, e.count, e.trip, e.conf);
       end else if (wrong[s]) begin
         int victim;
         victim = -1;
