@@ -625,6 +625,68 @@ to 92%. The corrector overrides TAGE when a tagged entry, or a T0 counter
 after two minority outcomes, points the other way, so its overrides
 should be right about as often as the bias.
 
+In a run of ``make test`` in the simulator with the corrector, the loop
+predictor and the L2 BTB in place, all 82 runs passed, and the four tests
+measured the following. No check of the final cycle, of lost L2 reads or
+of the winner rules failed, and the ``l2_read_lost`` events equalled the
+lost reads in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 7 25 25 25
+
+   * - Test
+     - Seed
+     - Loop predictor after warm-up
+     - Corrector after warm-up
+     - L2 BTB and P4
+   * - ``loop_repair``
+     - 1
+     - 0 of 2,931 decided slots in whole runs wrong, 156 exits among
+       them. 242 of 583 exits wrong in all.
+     -
+     - 1,348 P4 overrides
+   * - ``loop_repair``
+     - 17
+     - 0 of 5,108 wrong, 181 exits. 154 of 397 exits wrong in all.
+     -
+     - 30 P4 overrides
+   * - ``late_predictors``
+     - 1
+     -
+     -
+     - 5,690 P4 overrides, 11 after a P2 or P3 override, 420 lost to
+       the back end or predecode, 418 first blocks at an L2 start
+   * - ``late_predictors``
+     - 17
+     -
+     -
+     - 12,017 P4 overrides, 6 after a P2 or P3 override, 749 lost, 656
+       first blocks at an L2 start
+   * - ``l2_btb``
+     - 1, 17
+     -
+     -
+     - 16,039 and 16,279 P4 overrides, 16,361 and 16,563 final from the
+       L2 BTB, 2,676 and 2,599 lost reads
+   * - ``corrector``
+     - 1
+     -
+     - 373 slots from the corrector, 20 of 163 biased branches that it
+       decided wrong (12%)
+     -
+   * - ``corrector``
+     - 17
+     -
+     - 769 slots, 48 of 378 wrong (13%)
+     -
+
+A due P4 override met a due P3 override in none of these runs, so the rule
+that a P4 override wins over a P3 override was checked only against P2
+requests, the back end and predecode. Run alone, ``late_predictors`` seed
+17, the longest of the eight, took 19 s in the simulator and ``l2_btb``
+seed 17 took 16 s.
+
 Corner cases
 ------------
 
