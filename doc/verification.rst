@@ -351,21 +351,26 @@ Tests
        design.
    * - ``loop_repair``
      - Loops nested two or three deep with fixed trip counts, 3 to 40 in
-       the innermost loop, in M mode. FENCE.I and SFENCE.VMA take turns in
-       30% of the outer bodies, some of them patching a jump. Chains of jumps
-       larger than the L1 BTB run between the nests. 2% injected
-       exceptions, trap returns and replays, 2% forced mispredicts, 20% of
-       the redirects sent twice.
+       the innermost loop, in M mode, for 80,000 instructions. FENCE.I and
+       SFENCE.VMA take turns in half of the outer bodies, and each FENCE.I
+       patches a jump. Other nests walk 40 blocks in their inner body,
+       five in each of eight L1 BTB sets, so that every block overflows the
+       L1 set and the L0 BTB and comes from the L2 BTB in P4 while the
+       inner loop's tracker counts. Chains of jumps run between the nests.
+       2% injected exceptions, trap returns and replays, 2% forced
+       mispredicts, 20% of the redirects sent twice.
      - The loop check below, ``DIR_LOOP`` on ``final_*``, the final-cycle
        and L2 checks below.
    * - ``late_predictors``
      - Chains of jumps larger than the L1 BTB, 12% of the hops with a
-       branch of random outcome in front of the jump, nested loops, biased
-       branches and FENCE.I, with 1% injected redirects and 2% forced
-       mispredicts.
+       branch of random outcome in front of the jump, and 4% followed 32
+       bytes on by a switch whose target follows a random branch, so that
+       the hop's fall-through in P3 runs into the switch. Six blocks in one
+       L1 set with alternating branches, nested loops, biased branches and
+       FENCE.I, with 1% injected redirects and 2% forced mispredicts.
      - Final-cycle and L2 checks below, 500 P4 overrides at least. No P2 or
-       P3 override wins over a due P4 override, and an accepted back-end
-       redirect always wins.
+       P3 override wins over a due P4 override, no P2 override over a due
+       P3 override, and an accepted back-end redirect always wins.
    * - ``l2_btb``
      - Three chains of 700 to 800 jumps, 10% of the hops with a conditional
        branch of a random rule in front of the jump, run about seven times.
@@ -642,33 +647,33 @@ lost reads in every run.
      - L2 BTB and P4
    * - ``loop_repair``
      - 1
-     - 0 of 2,931 decided slots in whole runs wrong, 156 exits among
-       them. 242 of 583 exits wrong in all.
+     - 0 of 4,565 decided slots in whole runs wrong, 207 exits among
+       them. 295 of 675 exits wrong in all.
      -
-     - 1,348 P4 overrides
+     - 2,075 P4 overrides, 97 of them while a tracker counted
    * - ``loop_repair``
      - 17
-     - 0 of 5,108 wrong, 181 exits. 154 of 397 exits wrong in all.
+     - 0 of 3,418 wrong, 136 exits. 182 of 436 exits wrong in all.
      -
-     - 30 P4 overrides
+     - 2,774 P4 overrides, 487 while a tracker counted
    * - ``late_predictors``
      - 1
      -
      -
-     - 5,690 P4 overrides, 11 after a P2 or P3 override, 420 lost to
-       the back end or predecode, 418 first blocks at an L2 start
+     - 1,492 P4 overrides. A due P4 override met the back end 169 times,
+       predecode 40, a due P3 override 12 and a due P2 override 175.
    * - ``late_predictors``
      - 17
      -
      -
-     - 12,017 P4 overrides, 6 after a P2 or P3 override, 749 lost, 656
-       first blocks at an L2 start
+     - 13,113 P4 overrides, 20 after a P2 or P3 override of the same
+       block. Met the back end 553 times, predecode 257, P3 once, P2 84.
    * - ``l2_btb``
      - 1, 17
      -
      -
-     - 16,039 and 16,279 P4 overrides, 16,361 and 16,563 final from the
-       L2 BTB, 2,676 and 2,599 lost reads
+     - 16,142 and 16,206 P4 overrides, 16,454 and 16,491 final from the
+       L2 BTB, 2,614 and 2,625 lost reads
    * - ``corrector``
      - 1
      -
@@ -681,11 +686,10 @@ lost reads in every run.
      - 769 slots, 48 of 378 wrong (13%)
      -
 
-A due P4 override met a due P3 override in none of these runs, so the rule
-that a P4 override wins over a P3 override was checked only against P2
-requests, the back end and predecode. Run alone, ``late_predictors`` seed
-17, the longest of the eight, took 19 s in the simulator and ``l2_btb``
-seed 17 took 16 s.
+Every winner source, all six back-end causes included, won at least once
+while a tracker counted in both seeds of ``loop_repair``. The runs are
+short enough to fit the test list. Four at a time on a shared machine,
+each took 12 to 29 s in the simulator.
 
 Corner cases
 ------------

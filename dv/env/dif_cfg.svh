@@ -62,6 +62,8 @@ class dif_cfg;
   int w_wide = 0;
   int w_biased_pairs = 0;
   int w_set_flood = 0;
+  int w_wide_loop = 0;
+  int w_flood_loop = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -93,6 +95,7 @@ class dif_cfg;
   int wide_cond_percent = 5;
   bit wide_mixed_rules = 1'b0;
   int flood_passes = 16;
+  int wide_switch_percent = 0;
 
   // Back end
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -464,19 +467,20 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loop_repair": begin
-        instructions = 60000;
+        instructions = 80000;
         max_cycles = 600000;
         segments = 24;
         w_straight = 1;
         w_nested_loop = 8;
         w_call = 1;
         w_wide = 1;
+        w_flood_loop = 2;
         wide_hops_min = 300;
         wide_hops_max = 400;
         wide_cond_percent = 0;
         outer_trip_min = 3;
         outer_trip_max = 6;
-        loop_fence_percent = 30;
+        loop_fence_percent = 50;
         inject_percent = 2;
         inject_mispredict_percent = 2;
         repeat_redirect_percent = 20;
@@ -500,6 +504,7 @@ class dif_cfg;
         wide_hops_min = 500;
         wide_hops_max = 700;
         wide_cond_percent = 12;
+        wide_switch_percent = 4;
         inject_percent = 1;
         inject_mispredict_percent = 2;
         redirect_delay_max = 1;

@@ -758,11 +758,7 @@ class dif_program;
     top = cursor;
     emit_plains($urandom_range(1, depth > 1 ? 4 : 2));
     if (depth > 1) begin
-      if ($urandom_range(0, 99) < cfg.loop_fence_percent) begin
-        if (loop_fences % 2 == 0) seg_fence_i();
-        else seg_sfence();
-        loop_fences++;
-      end
+      if ($urandom_range(0, 99) < cfg.loop_fence_percent) emit_loop_fence();
       inner_edge = emit_loop_level(depth - 1);
       fill_to(inner_edge + 32);
       emit_plains($urandom_range(0, 2));
@@ -782,6 +778,110 @@ class dif_program;
       emit16(dif_isa::enc_cb(1'b1, 3'd1, offset[8:0]));
     else emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
     return edge_pc;
+  endfunction
+
+  // FENCE.I and SFENCE.VMA take turns. Each FENCE.I patches a jump, so that the next pass finds
+  // a BTB entry whose code has changed and predecode corrects it inside the loop.
+  function void emit_loop_fence();
+    bit [63:0] fence_pc;
+    if (loop_fences % 2 == 1) begin
+      seg_sfence();
+    end else begin
+      place_fence();
+      fence_pc = cursor;
+      emit32(32'h0000_100f);
+      add_jump_patch(fence_pc, $urandom_range(0, 1));
+      emit_plains($urandom_range(0, 2));
+    end
+    loop_fences++;
+  endfunction
+
+  // A jump chain inside a loop, so that its P4 overrides come while the loop's tracker counts.
+  // The back edge sits near the top and the chain's end jumps to it, because the chain is
+  // longer than a conditional branch reaches.
+  function void seg_wide_loop();
+    bit [63:0] top;
+    bit [63:0] offset;
+    int chain;
+    int latch;
+    int done;
+    chain = new_label();
+    latch = new_label();
+    done = new_label();
+    top = cursor;
+    emit_plains($urandom_range(1, 3));
+    emit_jump(chain, 1'b0);
+
+    // Close the loop and leave it
+    place(latch);
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(2, 3));
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    emit_jump(done, 1'b0);
+
+    // Emit the chain, which returns to the back edge
+    place(chain);
+    seg_wide();
+    emit_jump(latch, 1'b0);
+    place(done);
+  endfunction
+
+  // Two nested loops whose inner body walks 40 blocks, five in each of eight L1 BTB sets, so
+  // that every block misses the four L1 ways and the 32 L0 entries on every pass and takes its
+  // prediction from the L2 BTB in P4 while the inner loop's tracker counts. The blocks sit in a
+  // flood area, and the last one jumps back to the inner back edge.
+  function void seg_flood_loop();
+    bit [63:0] outer_top;
+    bit [63:0] inner_top;
+    bit [63:0] base;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] latch_pc;
+    int latch;
+    int next;
+    if (next_flood >= FLOOD_AREAS) begin
+      seg_nested_loops();
+      return;
+    end
+    base = FLOOD_BASE + 64'h1000 * next_flood + 64'd2 * $urandom_range(0, 15);
+    next_flood++;
+    latch = new_label();
+    next = new_label();
+
+    // Open both loops and enter the blocks
+    outer_top = cursor;
+    emit_plains($urandom_range(1, 2));
+    inner_top = cursor;
+    emit_plains($urandom_range(1, 2));
+    emit_jump(next, 1'b0);
+
+    // Close the inner loop, then the outer one in a window of its own
+    place(latch);
+    latch_pc = cursor;
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(4, 8));
+    offset = inner_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    fill_to(latch_pc + 32);
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(3, 5));
+    offset = outer_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    main_cursor = cursor;
+
+    // Emit the blocks, set by set
+    for (int set = 0; set < 8; set++) begin
+      for (int way = 0; way < 5; way++) begin
+        cursor = base + 64'd32 * set + 64'd512 * way;
+        place(next);
+        next = new_label();
+        emit_plain();
+        if (set == 7 && way == 4) emit_jump(latch, 1'b0);
+        else emit_jump(next, 1'b0);
+      end
+    end
+    cursor = main_cursor;
   endfunction
 
   // Loop around forward branches whose outcomes follow no history but lean one way per
@@ -920,6 +1020,46 @@ class dif_program;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
+  // A hop whose next 32 bytes hold a switch. When the hop misses the L1 and L0 BTBs, its P3
+  // prediction falls through into the switch, whose ITTAGE target can differ from its BTB
+  // target, so the switch's P3 override falls due in the cycle of the hop's P4 override. On
+  // the correct path the hop jumps to a branch of random outcome, which then jumps to the
+  // switch, and both cases go on to the next hop.
+  function void emit_hop_before_switch(int next);
+    bit [63:0] hop_start;
+    bit [63:0] selectors[$];
+    int cases[$];
+    int selector;
+    int site;
+    cond_rule_t rule;
+    hop_start = cursor;
+    selector = new_label();
+    site = new_label();
+    emit_plains($urandom_range(0, 2));
+    emit_jump(selector, 1'b0);
+    fill_to(hop_start + 32);
+
+    // Emit the switch and its cases
+    place(site);
+    cases.push_back(new_label());
+    cases.push_back(new_label());
+    selectors.push_back(cursor + 64'd64);
+    emit_correlated(selectors, cases, 1'b0);
+    foreach (cases[c]) begin
+      place(cases[c]);
+      emit_plains($urandom_range(1, 2));
+      emit_jump(next, 1'b0);
+    end
+
+    // Emit the selector in a window of its own, then the jump to the switch
+    fill_to(hop_start + 32 + 64);
+    place(selector);
+    rule = fixed_rule(DIR_BIAS, 1);
+    rule.bias = 50;
+    emit_window_branch(rule);
+    emit_jump(site, 1'b0);
+  endfunction
+
   // Chain of short blocks, each ending in a jump to the next. The hops are spaced by a random
   // number of parcels, so that their starts fall in every L1 and L2 BTB set. Some hops put a
   // conditional branch to the next hop in front of the jump.
@@ -929,6 +1069,12 @@ class dif_program;
     for (int i = 0; i < hops; i++) begin
       int next;
       next = new_label();
+      if ($urandom_range(0, 99) < cfg.wide_switch_percent) begin
+        emit_hop_before_switch(next);
+        place(next);
+        wide_blocks++;
+        continue;
+      end
       emit_plains($urandom_range(0, 3));
       if ($urandom_range(0, 99) < cfg.wide_cond_percent) begin
         cond_rule_t rule;
@@ -1283,7 +1429,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[29];
+    int weights[31];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1292,7 +1438,7 @@ class dif_program;
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
                 cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
-                cfg.w_biased_pairs, cfg.w_set_flood};
+                cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_wide_loop, cfg.w_flood_loop};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1360,7 +1506,9 @@ class dif_program;
         25: seg_biased();
         26: seg_wide();
         27: seg_biased_pairs();
-        default: seg_set_flood();
+        28: seg_set_flood();
+        29: seg_wide_loop();
+        default: seg_flood_loop();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
