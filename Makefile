@@ -55,7 +55,7 @@ help:
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
 	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
-	@echo "make formal                    FTQ, history and return stack proofs at reduced sizes"
+	@echo "make formal                    FTQ, history, return stack and loop tracker proofs"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
 	@echo "make mutants                   mutation table against its tests"
@@ -383,8 +383,9 @@ FORMAL_DIR         := $(BUILD)/formal
 FORMAL_TASKS       ?= prove induct cover prove4
 HIST_FORMAL_TASKS  ?= induct cover
 RAS_FORMAL_TASKS   ?= induct cover
+LOOP_FORMAL_TASKS  ?= induct cover
 FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS)) \
-                      $(addprefix ras:,$(RAS_FORMAL_TASKS))
+                      $(addprefix ras:,$(RAS_FORMAL_TASKS)) $(addprefix loop:,$(LOOP_FORMAL_TASKS))
 HIST_FORMAL_BITS   := $(shell sed -n '/ifdef DIF_HIST_FORMAL/,/else/ s/.*GHIST_BITS = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 RAS_FORMAL_SIZES   := $(shell sed -n '/ifdef DIF_RAS_FORMAL/,/else/ s/.*RAS_[A-Z_]* = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 RAS_FORMAL_SIZE    := stack of $(word 1,$(RAS_FORMAL_SIZES)), $(word 2,$(RAS_FORMAL_SIZES)) in flight, \
@@ -410,6 +411,8 @@ formal:
 	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
 	  elif [ $$proof = ras ]; then \
 	    size="$(RAS_FORMAL_SIZE)"; \
+	  elif [ $$proof = loop ]; then \
+	    size="shipped size, 64 entries and 4 trackers"; \
 	  else \
 	    size="$(HIST_FORMAL_BITS)-bit history buffer"; \
 	  fi; \
