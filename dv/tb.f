@@ -8,3 +8,7 @@ dv/tb/tb.sv
 dv/formal/ftq_props.sv
 dv/formal/hist_props.sv
 dv/formal/ras_props.sv
+dv/formal/loop_props.sv
+dv/formal/sc_props.sv
+dv/formal/l2_props.sv
+dv/formal/arb_cover.sv
