@@ -401,13 +401,13 @@ formal:
 	  work=$(FORMAL_DIR)/$${proof}_$$task; start=$$(date +%s); \
 	  echo "formal: $$proof $$task started"; \
 	  sby -f --prefix $(FORMAL_DIR)/$$proof dv/formal/$$proof.sby $$task > $$work.log 2>&1 || true; \
-	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null); status=$${status:-ERROR}; \
-	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null); \
-	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null); \
-	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null); \
+	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null || true); status=$${status:-ERROR}; \
+	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null || true); \
+	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null || true); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null || true); \
 	  case "$$engine" in "abc pdr") depth=unbounded ;; *) depth=$${depth:-20} ;; esac; \
 	  if [ $$proof = ftq ]; then \
-	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
+	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null || true); \
 	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
 	  elif [ $$proof = ras ]; then \
 	    size="$(RAS_FORMAL_SIZE)"; \
@@ -418,7 +418,7 @@ formal:
 	  fi; \
 	  echo "formal: $$proof $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size)"; \
 	  if [ "$$status" != PASS ]; then \
-	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample' $$work/logfile.txt 2>/dev/null | head -8 | sed 's/^/  /'; \
+	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample|Error' $$work/logfile.txt $$work.log 2>/dev/null | head -8 | sed 's/^/  /' || true; \
 	  fi; \
 	done; \
 	exit $$failed
