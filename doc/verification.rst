@@ -803,8 +803,8 @@ resets anyway after a quarter of the step between resets.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the FTQ, the history manager and the
-return stack in ``build/formal``. The harness
+``make formal`` runs SymbiYosys on the FTQ, the history manager, the
+return stack and the loop trackers in ``build/formal``. The harness
 ``dv/formal/ftq_formal.sv`` drives every input of ``dif_ftq`` freely and
 keeps a shadow of the queue written from the Fetch target queue chapter:
 one held bit per entry and the oldest entry, moved by allocations, commits
@@ -1136,6 +1136,181 @@ that were checked. The same faulty copy fails ``RepairedStack_A`` in
      - simulator and Verilator
      - pass
      - 19,565 (4,893 none, 7,759 push, 6,913 pop)
+
+The loop trackers are proved on ``dif_loop_pred`` at the shipped size, 64
+entries and four trackers, so the proof needs no define. The harness
+``dv/formal/loop_formal.sv`` drives P2 lookups, P3 decisions and updates,
+repairs and training freely. It keeps two recorded checkpoints. A free
+input picks the P3 fires whose ``ckpt_o`` is recorded into them, and a
+repair always restores one of them, as the FTQ does. A shadow of the trackers is moved
+by the rules of the Trackers section alone. Those rules are written once,
+in ``dv/formal/loop_trackers.svh``, which the simulation check includes
+too. The harness reads the unit's ``trackers_q``, and the fields of an
+invalid tracker are never compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``TrackersMatch_A``, ``CkptMatches_A``
+     - ``trackers_q`` equals the shadow after every P3 update and repair,
+       and ``ckpt_o`` equals ``trackers_q``.
+   * - ``RepairedTrackers_A``
+     - In the cycle after a repair, the trackers are the recorded
+       checkpoint with each valid corrected outcome applied, slot 0 first,
+       to the valid tracker with the same key, by that tracker's own
+       ``dir``. No tracker is allocated, and the pointer is the
+       checkpoint's.
+   * - ``P3Valid_A``, ``P3Dir_A``
+     - ``p3_valid_o``, and ``p3_dir_o`` where it is valid, are the
+       function of ``trackers_q``, ``p3_key_i`` and ``p3_hit_i`` that the
+       Trackers section gives, so no other input or state reaches them.
+       The direction at the end of a run is the opposite of the entry's
+       ``dir`` from ``p3_hit_i``.
+   * - ``KeysDistinct_A``, ``RecordDistinct_A``
+     - No key is held by two valid trackers, in the unit or in a recorded
+       checkpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Rule
+   * - ``ResetFirst_M``
+     - Reset is asserted in the first cycle. It may also come at any time
+       later.
+   * - ``RepairNotP3_M``
+     - A repair and a P3 update never fall in one cycle.
+   * - ``RepairRecorded_M``
+     - A repair restores a recorded checkpoint.
+   * - ``OutcomeHit_M``
+     - A P3 outcome is given only for a slot whose entry hit, with that
+       slot's key.
+   * - ``OutcomeKeys_M``, ``RepairKeys_M``
+     - The two outcomes of one block have different keys, because their
+       last parcels lie less than 32 bytes apart.
+
+Training and the P2 lookups are left free. No tracker rule reads the
+entries, so they are not constrained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 12 16 28
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``induct``
+     - smtbmc with Bitwuzla, k-induction
+     - 1
+     - pass
+     - about 10 s
+   * - ``cover``
+     - smtbmc with Bitwuzla
+     - 12
+     - all 8 reached by step 5
+     - about 10 s
+   * - ``bmc``
+     - smtbmc with Bitwuzla
+     - 12
+     - pass
+     - 132 s alone, 411 s beside a test list
+
+The induction is unbounded. ``make formal`` runs ``induct`` and
+``cover``. On a machine shared with a test list, the default ``make
+formal`` took 512 s in all, 20 s of them for the loop tasks. You can run
+the bounded task, which gives a trace from reset when the induction
+fails, with ``make formal LOOP_FORMAL_TASKS=bmc``.
+The proof was also run on three faulty copies of the unit, each changed in
+one line. A repair that allocates and a repair that keeps the trackers
+fail ``RepairedTrackers_A``, and a run end whose direction is not flipped
+fails ``P3Dir_A``, each within 6 steps of a bounded run. An earlier
+version of the unit, which allocated a tracker for an entry that was not
+confident and never wrote the tracker's ``dir``, failed
+``TrackersMatch_A`` at step 2.
+
+``dv/formal/loop_props.sv`` holds the same rules as concurrent SVA at full
+size and is bound into ``dif_loop_pred`` in the top-level testbench. It
+records the checkpoint of every P3 fire by its value, with the fields of
+invalid trackers cleared, and asserts that every repair restores a
+recorded checkpoint (``RepairCkptRecorded_A``) and gives it with the
+corrected outcomes applied (``RepairedTrackers_A``). It also checks every
+cycle's update against the rules, starting from the unit's own trackers
+(``TrackersFollow_A``), so that one fault is reported once and not in
+every later cycle, and it checks ``CkptMatches_A``, ``KeysDistinct_A``,
+``P3Valid_A``, ``P3Dir_A`` and that no repair meets a P3 update. Each run
+prints the cycles, checkpoints, loop decisions and repairs that it
+checked. Records older than 65,536 P3 fires are dropped. Commits are in
+order, so a block that old would have held up commits for far longer than
+the watchdog's 8,000 cycles without progress.
+
+Three more modules are bound in every top-level run. The first two hold
+invariants that no proof covers, and the third counts a cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - File
+     - Bound into
+     - Properties
+   * - ``dv/formal/sc_props.sv``
+     - ``dif_sc_train``
+     - ``theta`` (``adapt_q.theta``), ``theta_now_o`` and ``theta_o`` stay
+       at 8 or above, and 255 is the top of their width. ``TC``
+       (``adapt_q.tc``) stays between -31 and 30, because it is cleared
+       when it reaches 31 or -32. ``theta`` moves by one at most per
+       cycle, and only with ``TC`` left between -1 and 1. Each run prints
+       how often ``theta`` rose and fell and its range.
+   * - ``dv/formal/l2_props.sv``
+     - ``dif_btb_l2``
+     - The single port never takes a P1 read together with a training or
+       sweep write, ``rd_lost_o`` is set exactly in the cycles of a
+       training write, an enabled lookup outside those cycles and the
+       sweep is read, and a lost or swept read gives no P2 hit. Each run
+       prints the lookups and how many were lost.
+   * - ``dv/formal/arb_cover.sv``
+     - ``dif_bpu``
+     - Counts the cycles in which three or more sources request at once:
+       an accepted back-end redirect, a predecode redirect of a held block
+       and the registered P2, P3 and P4 overrides. Each run prints the
+       cycles by number of requesting sources and the cover point
+       ``cover: arb_three_sources <count>``.
+
+The checks were run as follows. The top-level runs used the pipeline with
+the corrector, the loop predictor and the L2 BTB wired in, and none of the
+four bound modules raised an assertion in any of them. The two runs of the
+list that failed there, ``loop_repair`` seed 17 and ``corrector`` seed 1,
+failed on their own count of loop exits and corrector decisions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Runs
+     - Simulator
+     - Checked
+   * - 66 top-level runs of the test list
+     - simulator
+     - 230,509 tracker repairs (7,131 with an outcome applied), 189,647
+       loop decisions, 2,191,237 L2 lookups (71,858 lost to a training
+       write), ``theta`` between 15 and 41. ``arb_three_sources`` was
+       reached in 22 runs, 469 cycles in all, among them every seed of
+       ``ftq_flush_storm`` (4 to 15 cycles).
+   * - ``loop_unit`` seeds 1 and 17, with ``loop_props`` added
+     - simulator and Verilator
+     - 4,675 and 6,364 tracker repairs
+   * - ``sc_unit`` seed 1, with ``sc_props`` added
+     - simulator
+     - ``theta`` between 8 and 255, raised 293 and lowered 266 times
+   * - ``l2btb_unit`` seed 1, with ``l2_props`` added
+     - simulator
+     - 53,419 lookups, 19,590 of them lost
 
 Coverage
 --------
