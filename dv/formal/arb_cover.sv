@@ -37,6 +37,8 @@ module arb_cover (
 
 endmodule
 
+// Fail the build on a renamed signal, which would otherwise bind to an implicit net
+`default_nettype none
 bind dif_bpu arb_cover u_arb_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -46,3 +48,4 @@ bind dif_bpu arb_cover u_arb_cover (
     .p3_i       (override3_q),
     .p4_i       (override4_q)
 );
+`default_nettype wire

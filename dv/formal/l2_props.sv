@@ -42,6 +42,7 @@ module l2_props (
 
 endmodule
 
+`default_nettype none
 bind dif_btb_l2 l2_props u_l2_props (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
@@ -52,3 +53,4 @@ bind dif_btb_l2 l2_props u_l2_props (
     .sweep_i  (sweep_i),
     .p2_hit_o (p2_hit_o)
 );
+`default_nettype wire

@@ -131,6 +131,7 @@ module loop_props
 
 endmodule
 
+`default_nettype none
 bind dif_loop_pred loop_props u_loop_props (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -146,3 +147,4 @@ bind dif_loop_pred loop_props u_loop_props (
     .repair_outcome_i(repair_outcome_i),
     .trackers_q      (trackers_q)
 );
+`default_nettype wire

@@ -60,6 +60,7 @@ module sc_props
 
 endmodule
 
+`default_nettype none
 bind dif_sc_train sc_props u_sc_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -68,3 +69,4 @@ bind dif_sc_train sc_props u_sc_props (
     .theta_o    (theta_o),
     .theta_now_o(theta_now_o)
 );
+`default_nettype wire
