@@ -1302,6 +1302,9 @@ failed on their own count of loop exits and corrector decisions.
        write), ``theta`` between 15 and 41. ``arb_three_sources`` was
        reached in 22 runs, 469 cycles in all, among them every seed of
        ``ftq_flush_storm`` (4 to 15 cycles).
+   * - ``ftq_flush_storm`` seed 1
+     - Verilator
+     - 2,415 tracker repairs, 20,277 L2 lookups, ``arb_three_sources`` 6
    * - ``loop_unit`` seeds 1 and 17, with ``loop_props`` added
      - simulator and Verilator
      - 4,675 and 6,364 tracker repairs
