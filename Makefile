@@ -59,7 +59,7 @@ help:
 	@echo "make test [TEST=name SEED=n]   CI test list, or one test [SIM=verilator]"
 	@echo "make coverage                  line, branch and cover-point coverage of the tests"
 	@echo "make elab                      design rule check of the whole design"
-	@echo "make formal                    FTQ, history and return stack proofs at reduced sizes"
+	@echo "make formal                    FTQ, history, return stack and loop tracker proofs"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
 	@echo "make mutants                   mutation table against its tests"
@@ -436,8 +436,9 @@ FORMAL_DIR         := $(BUILD)/formal
 FORMAL_TASKS       ?= prove induct cover prove4
 HIST_FORMAL_TASKS  ?= induct cover
 RAS_FORMAL_TASKS   ?= induct cover
+LOOP_FORMAL_TASKS  ?= induct cover
 FORMAL_RUNS        := $(addprefix ftq:,$(FORMAL_TASKS)) $(addprefix hist:,$(HIST_FORMAL_TASKS)) \
-                      $(addprefix ras:,$(RAS_FORMAL_TASKS))
+                      $(addprefix ras:,$(RAS_FORMAL_TASKS)) $(addprefix loop:,$(LOOP_FORMAL_TASKS))
 HIST_FORMAL_BITS   := $(shell sed -n '/ifdef DIF_HIST_FORMAL/,/else/ s/.*GHIST_BITS = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 RAS_FORMAL_SIZES   := $(shell sed -n '/ifdef DIF_RAS_FORMAL/,/else/ s/.*RAS_[A-Z_]* = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)
 RAS_FORMAL_SIZE    := stack of $(word 1,$(RAS_FORMAL_SIZES)), $(word 2,$(RAS_FORMAL_SIZES)) in flight, \
@@ -453,22 +454,24 @@ formal:
 	  work=$(FORMAL_DIR)/$${proof}_$$task; start=$$(date +%s); \
 	  echo "formal: $$proof $$task started"; \
 	  sby -f --prefix $(FORMAL_DIR)/$$proof dv/formal/$$proof.sby $$task > $$work.log 2>&1 || true; \
-	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null); status=$${status:-ERROR}; \
-	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null); \
-	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null); \
-	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null); \
+	  status=$$(awk '{ print $$1 }' $$work/status 2>/dev/null || true); status=$${status:-ERROR}; \
+	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$work/config.sby 2>/dev/null || true); \
+	  engine=$$(awk '/^\[engines\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print; exit }' $$work/config.sby 2>/dev/null || true); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$work/config.sby 2>/dev/null || true); \
 	  case "$$engine" in "abc pdr") depth=unbounded ;; *) depth=$${depth:-20} ;; esac; \
 	  if [ $$proof = ftq ]; then \
-	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null); \
+	    size=$$(sed -n 's/.*DIF_FTQ_ENTRIES=\([0-9]*\).*/\1/p' $$work/config.sby 2>/dev/null || true); \
 	    size="$${size:-$$(sed -n 's/.*FTQ_ENTRIES = \([0-9]*\);/\1/p' rtl/dif_pkg.sv)} entries"; \
 	  elif [ $$proof = ras ]; then \
 	    size="$(RAS_FORMAL_SIZE)"; \
+	  elif [ $$proof = loop ]; then \
+	    size="shipped size, 64 entries and 4 trackers"; \
 	  else \
 	    size="$(HIST_FORMAL_BITS)-bit history buffer"; \
 	  fi; \
 	  echo "formal: $$proof $$task $$status in $$(( $$(date +%s) - start )) s (mode $$mode, $$engine, depth $$depth, $$size)"; \
 	  if [ "$$status" != PASS ]; then \
-	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample' $$work/logfile.txt 2>/dev/null | head -8 | sed 's/^/  /'; \
+	    failed=1; grep -h -E 'failed assertion|ERROR|counterexample|Error' $$work/logfile.txt $$work.log 2>/dev/null | head -8 | sed 's/^/  /' || true; \
 	  fi; \
 	done; \
 	exit $$failed
