@@ -92,9 +92,10 @@ First review
        selection, and other blocks take their end and branch fields from
        the FTQ once final. Predecode checks a block only once it is final.
        Redirects are ordered by FTQ age and offset.
-     - ``loops`` (cover point ``p2_override``), ``ftq_flush_storm`` and
-       the predictor model. The P3 and P4 predictors are not built yet.
-       Planned test ``late_predictors``.
+     - ``late_predictors`` (due P4 overrides meeting predecode, back-end,
+       P3 and P2 requests), ``loops`` (cover point ``p2_override``),
+       ``ftq_flush_storm``, the cover point ``arb_three_sources`` and the
+       predictor model. The micro-op cache's issue in P3 is not built yet.
    * - 7
      - Block A hits in the micro-op cache and ends with the first half of a
        32-bit load. Block B misses and goes to predecode without the
@@ -131,7 +132,9 @@ First review
      - medium
      - Speculative counts live in four trackers that each checkpoint
        holds. A tracker predicts only after it has seen its loop begin.
-     - Not built yet (loop predictor). Planned test ``loop_repair``.
+     - ``loop_repair`` (every redirect source while a tracker counts), the
+       tracker proof of ``make formal`` and its bound check in every test,
+       and the model's check of ``final_loop`` for every block.
    * - 11
      - The first block after a back-end redirect was final at P2, so its
        indirect jump used the BTB's last target, and the next block left
@@ -140,8 +143,9 @@ First review
      - The corrector and ITTAGE prepare their results in P2 and select in
        P3, so each block is issued in its P3 cycle. Only the L2 BTB is
        skipped for the first block after a back-end redirect.
-     - Not built yet (corrector, ITTAGE, L2 BTB). Planned test
-       ``late_predictors``.
+     - ``late_predictors`` (the first block after a back-end redirect is
+       final in P3 even when it hit the L2), the cost checker's t+6 on
+       every back-end redirect, and the predictor model.
    * - 12
      - The repair cycle adds a checkpoint read, a head-minus-length
        subtract, a read of the history buffer, the fold, the hash and the
@@ -455,3 +459,126 @@ of a P3 override with a P2 override of the next block and a predecode
 redirect of the same block, the checkpoint kept one cycle for the P3
 repair, ITTAGE's folds shared with TAGE, the region table's visibility and
 the LFSR shared with TAGE.
+
+Review of the corrector, loop predictor, L2 BTB and P4
+------------------------------------------------------
+
+The rules for the corrector, the loop predictor, the L2 BTB and the P4
+stage went to a reviewer with the requirements and the project's
+documents alone, before any of their RTL was written. The rules were
+changed for rows 37 to 41, 43, 48 and 49 before the RTL was finished.
+Rows 44 to 47 were not changed and are listed as known issues in the
+README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - A P4 override of block A was dropped when the P2 override of A+1
+       won in A's P4 cycle, and A's entry then named the L2 target while
+       the stream ran on from the P3 target.
+     - high
+     - A P4 override is decided unless the winner of its cycle frees the
+       block.
+     - ``late_predictors`` and the model's check of every winner
+   * - 38
+     - A P3-final block and an older P4-final block fall in the same
+       cycle, with one final mark, one final record and one trace group. A
+       P4 block whose own P3 override was registered was never marked
+       final, and predecode waited on it.
+     - high
+     - The FTQ has a final mark and record for each stage, the trace has
+       ``final4_*``, and a final mark is dropped only for a block that the
+       cycle's winner frees.
+     - ``late_predictors``, ``l2_btb`` and the model's check of both groups
+   * - 39
+     - The FTQ had no P4 write and no bypass of it to the final read, so
+       predecode delivered a block to its P3 end while P4 changed it.
+     - high
+     - A P4 write port bypassed to the final read like the P3 write, and
+       ``RSRC_P4`` treated as an override by the FTQ.
+     - ``ftq_unit``, the FTQ proof and ``late_predictors``
+   * - 40
+     - A loop of 1,024 or more iterations saturates its count at the trip
+       count, becomes confident and predicts an exit on every late
+       iteration.
+     - high
+     - A count that reaches 1,023 clears ``trip`` and ``conf``.
+     - ``loop_unit``
+   * - 41
+     - A tracker repair applies outcomes by ``dir``, which no tracker or
+       outcome held.
+     - medium
+     - Each tracker keeps its entry's ``dir`` from allocation, and repairs
+       use it.
+     - ``loop_unit``, the tracker proof and ``loop_repair``
+   * - 42
+     - A block made final from the L2 dropped the loop decision of a slot
+       that P3 had decided, so a loop exit cost a P3 override, a P4
+       override back and a mispredict.
+     - medium
+     - An L2 slot takes the P3 direction of a P3 slot at the same offset.
+       The trackers are repaired whatever the entry's source.
+     - ``loop_repair`` (nests whose blocks come from the L2 while a tracker
+       counts) and the model
+   * - 43
+     - Every hitting entry allocated a tracker, so five loop-like
+       branches cycled through four trackers and none predicted.
+     - medium
+     - Only a confident entry allocates a tracker, and the pointer
+       advances on each allocation.
+     - ``loop_unit``, the tracker proof and ``loop_repair``
+   * - 44
+     - Past the 8-write forwarding window, a cold loop of many blocks
+       writes a second L2 way for the same tag, and a stale hit way can
+       evict a newer line.
+     - medium
+     - Not changed. Listed in the README.
+     - Not applicable.
+   * - 45
+     - A block that hits the L1 and a stale L2 entry compares its new
+       entry with the L1 entry and never rewrites the L2.
+     - medium
+     - Not changed. The stale entry is replaced after the block next
+       predicts from it and mispredicts. Listed in the README.
+     - Not applicable.
+   * - 46
+     - In a steady loop a block can lose its L2 read on every pass, and a
+       block that lost its read never trains the L2.
+     - medium
+     - Not changed. Listed in the README.
+     - Not applicable.
+   * - 47
+     - Training keeps no slot past the committed end, so a block whose
+       early branch alternates rewrites its BTB entries on every commit.
+     - medium
+     - Not changed. Listed in the README with the older end-offset issue.
+     - Not applicable.
+   * - 48
+     - A second block after a back-end redirect with no BTB entry waited
+       for P4 and could leave an empty bus cycle.
+     - low
+     - Only a block that missed the L1, hit the L2 and is neither the
+       first after a back-end redirect nor lost its read goes on to P4.
+     - ``late_predictors`` and the model's finality check
+   * - 49
+     - The first block after a redirect was not defined when it waited in
+       P1, the loop entries were said to change with the table writes
+       although they are written a cycle later, and the L2's one-way write
+       into a RAM without a write mask was not given.
+     - low
+     - Wording. The L2 uses one RAM per way.
+     - ``late_predictors``, ``l2btb_unit``
+
+The reviewer also worked through, and found sound, the P3 and P4 costs,
+the back-end redirect at t+6 with the first block final in P3, the
+history and return stack repair after a P4 override, the visibility of the
+corrector's writes, ``theta`` and the loop entries, and the widths of the
+corrector's sums. The reviewer's estimate for P3 was about 2.2 ns, with the
+path through the final-read bypass into predecode not budgeted.

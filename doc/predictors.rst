@@ -133,8 +133,9 @@ A P4 override follows the same rules one stage later. It is registered at
 the end of the P4 cycle ``t`` and requests in cycle ``t+1``, the P4
 override cycle, in which P1 runs at the corrected successor. The
 successor's P1 is four cycles after the block's own, which is 3 bubbles.
-It is decided unless the winner of the P4 cycle frees the block, which
-only a back-end or predecode redirect can do.
+It is decided unless the winner of the P4 cycle frees the block, which a
+back-end or predecode redirect can do, and so can the P4 override of the
+block before it when both went on to P4.
 
 Redirects and overrides
 -----------------------
@@ -284,7 +285,9 @@ final prediction and ``final_loop`` its tracker checkpoint, and
 ``final_alt`` and ``final_alt_used`` give each conditional slot's altpred
 and whether TAGE's direction came from it (``DIR_NONE`` and 0 for other
 slots). ``final4_*`` reports a block that becomes final in its P4 cycle
-with the same fields. When both report in one cycle, the ``final4_*``
+with the same fields, where ``final4_alt`` and ``final4_alt_used`` are
+TAGE's for each slot index of the L2 entry, also when the slot took its
+direction from a P3 slot at another index. When both report in one cycle, the ``final4_*``
 block is the older. ``redirect_*`` reports the winner of arbitration in the cycle it
 wins, which for a P2 override is the override cycle. ``alloc_*`` can then
 report the corrected successor in the same cycle. ``train_valid`` and
@@ -680,7 +683,8 @@ round-robin pointer chooses the tracker to replace.
 Entries are looked up in P2 for every conditional slot of the P2
 prediction, and the lowest hitting way wins. In P3, a slot whose entry hits and whose key matches a tracker
 with ``begun`` set and a confident entry gets the direction ``not dir``
-when the tracker's count equals ``trip``, and ``dir`` otherwise. The slot
+when the tracker's count equals ``trip``, and ``dir`` otherwise, with the
+entry's ``dir`` and ``trip``. The slot
 reports ``DIR_LOOP``. This decision overrides the corrector and TAGE.
 
 In the same P3 cycle, each conditional slot of the P3 prediction that
