@@ -716,7 +716,7 @@ Corner cases
    * - Redirect and commit of the same entry in one cycle
      - ``ftq_flush_storm``, ``ftq_unit``
    * - Back-end redirect, predecode redirect and override in one cycle
-     - ``ftq_flush_storm``, not observed (see ``arbitration_sources``)
+     - ``ftq_flush_storm`` (cover point ``arb_three_sources``)
    * - Back-end redirect to a 32-bit instruction in parcel 15
      - ``rvc_split``, ``ftq_flush_storm``
    * - Fill write, prefetch probe and demand fetch on one array
@@ -758,6 +758,12 @@ coverage``.
      - ``ftq_flush_storm``
    * - ``arbitration_sources``
      - Number of redirect sources that won at least once
+     - ``ftq_flush_storm``
+   * - ``arb_three_sources``
+     - Cycles in which three or more of the accepted back-end redirect, a
+       predecode redirect and the registered P2, P3 and P4 overrides
+       request at once, whether or not they win. Counted by a module bound
+       into ``dif_bpu``, because the trace shows only the winner
      - ``ftq_flush_storm``
    * - ``ftq_65_held``
      - All 65 entries held
@@ -948,7 +954,8 @@ coverage``.
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the
-sources that won at least once. ``repair_sources_meet`` counts two sources
+sources that won at least once, and ``arb_three_sources`` counts the
+requests inside the pipeline. ``repair_sources_meet`` counts two sources
 in one cycle where they can be told. A dropped P2 request never shows on
 the trace, so the monitor takes it from the predictor model, which
 predicts the P2 result of each block from its P1 cycle. A P2 request is due
