@@ -1000,7 +1000,7 @@ package dif_pkg;
     logic signed [TAGE_CTR_W-1:0] ctr;
     source = slot_meta.alt_used ? slot_meta.alt : slot_meta.provider;
     if (source >= DIR_T1 && source <= DIR_T8) begin
-      ctr  = slot_meta.ctr[source-DIR_T1];
+      ctr  = slot_meta.ctr[$clog2(TAGE_TABLES)'(source - DIR_T1)];
       term = 8 * (2 * SC_SUM_W'(ctr) + 1);
     end else begin
       term = 8 * (2 * $signed({1'b0, t0_ctr}) - 3);

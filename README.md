@@ -12,7 +12,8 @@ vector differ between instances.
               |          |
   +-----------v----------v------------------------------------+
   | Prediction                                                 |
-  |  P1 L0 BTB, RAS, history -> P2 L1 BTB, TAGE -> P3 ITTAGE  |
+  |  P1 L0 BTB, RAS, history -> P2 L1 BTB, TAGE               |
+  |  -> P3 corrector, loop, ITTAGE -> P4 L2 BTB                |
   |  FTQ (64 + 1 entries, checkpoints) -> training, 1 a cycle  |
   +------+----------------------------^--------------^--------+
          | blocks in order             | final pred,  | predecode
@@ -54,6 +55,13 @@ vector differ between instances.
 - ITTAGE with a base table and six tagged tables of 512 entries, targets
   stored through a 16-entry region table, overriding the indirect target
   in P3 at two bubbles.
+- A statistical corrector of four 512-row tables of 6-bit counters with an
+  adaptive threshold, and a 64-entry loop predictor whose four speculative
+  trackers are part of every checkpoint, both overriding TAGE in P3 at two
+  bubbles.
+- An 8,192-entry 8-way L2 BTB in single-port RAMs, read for every block
+  and used in P4 for blocks that missed the L1 BTB, overriding at three
+  bubbles. The first block after a back-end redirect does not wait for it.
 - Training of one committed block per cycle that never stalls prediction,
   with forwarding of its own recent writes, and a post-reset sweep of the
   predictor tables.
@@ -66,19 +74,17 @@ vector differ between instances.
   compressed expansion.
 - Fixed redirect costs, measured by the testbench on every event: 0
   bubbles for an L0 hit and for a return from the stack, 1 for a P2
-  override, 2 for a P3 override, and 6 cycles from a back-end redirect to
-  the first micro-op from the instruction cache.
+  override, 2 for a P3 override, 3 for a P4 override, and 6 cycles from a
+  back-end redirect to the first micro-op from the instruction cache.
 
-The statistical corrector, the loop predictor, the L2 BTB and the
-micro-op cache are specified in `doc/predictors.rst` and `doc/design.rst`
-but not built yet.
+The micro-op cache is specified in `doc/design.rst` but not built yet.
 
 ## Using it
 
 | Command | Does |
 |---|---|
 | `make lint elab test mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, and the mutant table |
-| `make coverage formal` | Coverage with the cover points, and the FTQ, folded-history and return-stack proofs. They run before a change lands, and join CI once every unit is built |
+| `make coverage formal` | Coverage with the cover points, and the FTQ, folded-history, return-stack and loop-tracker proofs. They run before a change lands, and join CI once every unit is built |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make coverage` | Line and branch coverage of the RTL over the test list, and the test plan's cover points |
