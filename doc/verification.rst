@@ -1614,9 +1614,9 @@ faulty line.
 Results
 ~~~~~~~
 
-The table must reach 30 rows. The 28 rows drawn so far cover 28 units,
-16 in control logic and 12 in data paths, and the other 2 rows will be
-drawn with the units that are not built yet.
+The table has its 30 rows, 17 in control logic and 13 in data paths. The
+micro-op cache, which is not built yet, gets no row, because the table
+does not grow past 30.
 
 .. list-table::
    :header-rows: 1
@@ -1640,7 +1640,7 @@ drawn with the units that are not built yet.
    * - m003
      - ``dif_btb_l1``
      - off by one
-     - ``rvc_split`` 1
+     - ``late_predictors`` 1
      - Killed by the predictor model
    * - m004
      - ``dif_bimodal``
@@ -1770,8 +1770,18 @@ drawn with the units that are not built yet.
      - ``ittage_alloc`` 1
      - Killed by ``RegionsFollowTraining_A`` in the unit, and by the
        predictor model's check of ITTAGE allocation
+   * - m029
+     - ``dif_sc_train``
+     - swapped equality
+     - ``sc_unit`` 1
+     - Killed by the bench's reference of ``theta``
+   * - m030
+     - ``dif_sc``
+     - stuck at zero
+     - ``sc_unit`` 1
+     - Killed by the bench's reference of the counters
 
-In all, 26 rows are killed and 2 are waived. No row timed out or failed to
+In all, 28 rows are killed and 2 are waived. No row timed out or failed to
 build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -1842,8 +1852,28 @@ The same landing rewrote parts of ``dif_bpu``, ``dif_bpu_train``,
 ``dif_tage_train``, and rows m005, m014, m017, m018 and m023 to m025
 follow their unchanged statements to the new line numbers.
 
-With three jobs on 8 cores, ``make mutants`` runs the 28 rows and their
-baselines in about two minutes.
+The last 2 rows (m029 and m030) were drawn once across the four new units
+of the corrector, loop predictor and L2 BTB, one control and one data
+line, in the landing where their tests first passed. Both fell on the
+corrector, and their test was set to ``sc_unit`` before the table was
+committed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --count 2 \
+     --draw-seed 30 --test smoke --seed 1 rtl/dif_sc.sv rtl/dif_sc_train.sv \
+     rtl/dif_loop_pred.sv rtl/dif_btb_l2.sv
+
+The same landing split ``dif_bpu`` and rewrote parts of ``dif_fag``,
+``dif_bpu_train``, ``dif_ftq`` and ``dif_predict``, and rows m001, m005,
+m014, m017 and m018 follow their unchanged statements to the new line
+numbers. With the L2 BTB in place, seed 1 of ``rvc_split`` no longer
+reaches m003's fault (the first run of the table showed it surviving),
+and neither do ``l2_btb`` and ``loops`` seed 1. The new ``late_predictors``
+seed 1 kills it, and m003 now names that test.
+
+With four jobs on 8 cores, ``make mutants`` runs the 30 rows and their
+baselines in about five minutes.
 
 Targets
 -------
