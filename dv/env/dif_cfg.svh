@@ -62,7 +62,6 @@ class dif_cfg;
   int w_wide = 0;
   int w_biased_pairs = 0;
   int w_set_flood = 0;
-  int w_wide_loop = 0;
   int w_flood_loop = 0;
   int straight_min = 4;
   int straight_max = 24;

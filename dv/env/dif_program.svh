@@ -796,37 +796,6 @@ class dif_program;
     loop_fences++;
   endfunction
 
-  // A jump chain inside a loop, so that its P4 overrides come while the loop's tracker counts.
-  // The back edge sits near the top and the chain's end jumps to it, because the chain is
-  // longer than a conditional branch reaches.
-  function void seg_wide_loop();
-    bit [63:0] top;
-    bit [63:0] offset;
-    int chain;
-    int latch;
-    int done;
-    chain = new_label();
-    latch = new_label();
-    done = new_label();
-    top = cursor;
-    emit_plains($urandom_range(1, 3));
-    emit_jump(chain, 1'b0);
-
-    // Close the loop and leave it
-    place(latch);
-    loop_sites[cursor] = 1'b1;
-    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(2, 3));
-    offset = top - cursor;
-    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
-    emit_jump(done, 1'b0);
-
-    // Emit the chain, which returns to the back edge
-    place(chain);
-    seg_wide();
-    emit_jump(latch, 1'b0);
-    place(done);
-  endfunction
-
   // Two nested loops whose inner body walks 40 blocks, five in each of eight L1 BTB sets, so
   // that every block misses the four L1 ways and the 32 L0 entries on every pass and takes its
   // prediction from the L2 BTB in P4 while the inner loop's tracker counts. The blocks sit in a
@@ -1429,7 +1398,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[31];
+    int weights[30];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1438,7 +1407,7 @@ class dif_program;
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
                 cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
-                cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_wide_loop, cfg.w_flood_loop};
+                cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1507,7 +1476,6 @@ class dif_program;
         26: seg_wide();
         27: seg_biased_pairs();
         28: seg_set_flood();
-        29: seg_wide_loop();
         default: seg_flood_loop();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
