@@ -94,7 +94,7 @@ Running tests
      - Reads the whole design into synthesis and checks it for unintended
        latches, combinational loops and undriven or multiply driven nets.
    * - ``make formal``
-     - The FTQ, history and return stack proofs described below.
+     - The FTQ, history, return stack and loop tracker proofs described below.
    * - ``make mutants``
      - The mutant table against its tests.
    * - ``make coverage``

@@ -152,27 +152,15 @@ module dif_bpu
     return (idx < FTQ_IDX_W'(FTQ_ENTRIES)) && held_vector[idx];
   endfunction
 
-  // Kind of the slot that a prediction ends taken at. Helpers take whole
-  // structs and read only some fields.
+  // Helpers take whole structs and read only some fields
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic br_kind_e taken_kind(block_pred_t pred);
-    br_kind_e kind;
-    kind = BR_NONE;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (pred.taken && pred.slots[slot].valid && pred.slots[slot].taken &&
-          (pred.slots[slot].offset == pred.end_offset)) begin
-        kind = pred.slots[slot].kind;
-      end
-    end
-    return kind;
-  endfunction
 
   // Take a return's target from the stack top read in the block's P1 cycle
   function automatic block_pred_t return_from_stack(block_pred_t pred, logic top_valid,
                                                     logic [RAS_ADDR_W-1:0] top_addr);
     block_pred_t result;
     result = pred;
-    if (top_valid && (taken_kind(pred) == BR_RET)) begin
+    if (top_valid && (ending_kind(pred) == BR_RET)) begin
       result.target  = {top_addr, 1'b0};
       result.tgt_src = TGT_RAS;
     end

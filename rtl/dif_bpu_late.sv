@@ -77,23 +77,11 @@ module dif_bpu_late
 
   localparam int unsigned Combos = 1 << SLOTS;
 
-  // Kind of the slot that a prediction ends taken at. Helpers take whole
-  // structs and read only some fields.
+  // Helpers take whole structs and read only some fields
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic br_kind_e taken_kind(block_pred_t pred);
-    br_kind_e kind;
-    kind = BR_NONE;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (pred.taken && pred.slots[slot].valid && pred.slots[slot].taken &&
-          (pred.slots[slot].offset == pred.end_offset)) begin
-        kind = pred.slots[slot].kind;
-      end
-    end
-    return kind;
-  endfunction
 
   function automatic logic ends_indirect(block_pred_t pred);
-    return (taken_kind(pred) == BR_IJUMP) || (taken_kind(pred) == BR_ICALL);
+    return (ending_kind(pred) == BR_IJUMP) || (ending_kind(pred) == BR_ICALL);
   endfunction
 
   // Take a return's target from the stack top of the P1 cycle, and an
@@ -103,7 +91,7 @@ module dif_bpu_late
                                                logic [VADDR_W-1:0] itt_target);
     block_pred_t result;
     result = pred;
-    if (top_valid && (taken_kind(pred) == BR_RET)) begin
+    if (top_valid && (ending_kind(pred) == BR_RET)) begin
       result.target  = {top_addr, 1'b0};
       result.tgt_src = TGT_RAS;
     end

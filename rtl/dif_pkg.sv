@@ -1398,6 +1398,21 @@ package dif_pkg;
     return pred;
   endfunction
 
+  // Kind of the slot that a prediction ends taken at
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic br_kind_e ending_kind(block_pred_t pred);
+    br_kind_e kind;
+    kind = BR_NONE;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (pred.taken && pred.slots[slot].valid && pred.slots[slot].taken &&
+          (pred.slots[slot].offset == pred.end_offset)) begin
+        kind = pred.slots[slot].kind;
+      end
+    end
+    return kind;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Stack operation of a block's prediction: that of its taken slot
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ras_update_t ras_update_of(block_pred_t pred);
