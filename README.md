@@ -130,19 +130,23 @@ the constraints in `syn/`.
 | Micro-op cache hit rate, loop kernels | at least 85% | not built | |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
 | First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (246 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
-| P3 override | 2 bubbles | 2 on every event (1,860 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c`, `make test` |
+| P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,458, 2,181 and 7,863 over the test list) | `make test` |
+| P4 override by the L2 BTB | 3 bubbles | 3 on every event (53,869 over the test list) | `make test` |
 | MPKI, `interp_dispatch.c` | none | 5.2 (4.6 from indirect targets, of which 4.5 from ITTAGE's; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
-| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 774 to 2,960 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
-| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 9.1, 28.4 | `make run PROG=sw/loop_*.c` |
-| Predictor reference model disagreements, return stack, ITTAGE and P3 included | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 70 of 70 in the simulator and in Verilator, the program run included | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.5% of lines, 98.8% of branches, 58 of 58 cover points | `make coverage` |
+| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 8.4, 28.4 (loop predictor 0, 0.04, 0; corrector 0 in each; L2 BTB 0 in each) | `make run PROG=sw/loop_*.c` |
+| Loop-predictor decisions wrong in loop runs that the trackers saw whole, after warm-up | none | 0 of 4,565 and 0 of 3,418 | `make test TEST=loop_repair` (seeds 1 and 17) |
+| Corrector decisions wrong on biased branches, after warm-up | none | 20 of 163 and 48 of 378 | `make test TEST=corrector` (seeds 1 and 17) |
+| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 777 to 2,968 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
+| Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
+| Tests passing | all | 86 of 86 in the simulator, the program run included; 85 of 86 in Verilator (see Known issues) | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines, 99.0% of branches, 71 of 71 cover points | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight and up to 6 blocks in flight | `make formal` |
-| Mutants killed | 30, at most 2 waived | 26 of 28 drawn rows killed, 2 waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,494 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 53 ps | `make synth` |
-| Cells and area | none | 540,910 cells, 145,059 um2 | `make synth` |
+| Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
+| Mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,714 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 8 ps | `make synth` |
+| Cells and area | none | 643,646 cells, 214,530 um2 | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -150,22 +154,21 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- The statistical corrector, loop predictor and L2 BTB are not built yet.
-  P3 applies ITTAGE alone, and no P4 override occurs.
 - The micro-op cache is not built yet. The targets of eight micro-ops per
   cycle, the 85% hit rate and the three-cycle redirect from the micro-op
   cache cannot be measured until it is.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -1,494 ps against the 2.60 ns clock. The worst paths run from the
-  back-end redirect port through the redirect arbitration into the fetch
-  side's prefetch counters, and from the commit port's FTQ index, which
-  drives 55 loads unbuffered, through the FTQ's free count into P1's next
-  address (-304 ps). The synthesis estimate of the layout, with buffers,
-  meets the clock with 53 ps. The new paths meet by ideal clocks: the
-  return stack into P1's next address with 1,087 ps, the checkpoint read
-  into the next address with 585 ps, and the P3 compare into the
-  registered override with 699 ps. Layout, equivalence of the layout and
-  the gate-level test are not run.
+  of -1,714 ps against the 2.60 ns clock, on the path from the P2 block's
+  FTQ index through the checkpoint read address into the read enables of
+  the checkpoint and tracker-checkpoint macros, which it drives
+  unbuffered. The back-end redirect port into the fetch side's prefetch
+  counters follows at -1,415 ps, and the P2 override into P1's next
+  address misses by 80 ps. The synthesis estimate of the layout, with
+  buffers, meets the clock with 8 ps. The paths of the later predictors
+  meet by ideal clocks: the corrector's adder tree into the P3 register
+  with 906 ps, the P3 compare into the registered override with 804 ps,
+  the P4 override with 901 ps and the P4 prediction register with 527 ps.
+  Layout, equivalence of the layout and the gate-level test are not run.
 - Training sets a BTB entry's end offset after its second slot only when
   predecode saw a further branch, and predecode sees only up to the
   block's predicted end. A block with three branches therefore alternates
@@ -186,10 +189,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - A JALR whose destination and source are both link registers is taken
   as a call only, so coroutine switches leave the return stack one entry
   deeper.
-- The mutant table holds 28 of its 30 rows. The other 2 are drawn with the
-  units that are not built yet. Both waivers are used, by m001 and m010,
-  whose mutants change a reset value that no test can observe and which no
-  equivalence run could decide.
+- The mutant table is full at 30 rows, so the micro-op cache, when it is
+  built, gets none. Both waivers are used, by m001 and m010, whose mutants
+  change a reset value that no test can observe and which no equivalence
+  run could decide. Row m003 survived its first test once the L2 BTB was in
+  place and now names `late_predictors`, which kills it.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
@@ -202,8 +206,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - Coverage counts only procedural code and conditional operators, so plain
   continuous assignments are not measured.
 - Three redirect sources meeting in one cycle are not seen on the trace,
-  which shows only the winner. The cover point of sources meeting takes
-  the P2 request from the predictor model.
+  which shows only the winner. They are counted by a module bound into the
+  pipeline (cover point `arb_three_sources`), and the test-level checks of
+  who wins take the due P2, P3 and P4 requests from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
   not by a check at the ports.
 - The predictor model ignores the fetch-fault limit of the predecode
@@ -216,5 +221,31 @@ come from it. The test build lowers the useful-reset period of TAGE to
   is unknown until its first read. Synthesis merges the wrappers' read
   valid registers, and the merged register drives the hold multiplexer of
   every table.
+- The L2 BTB keeps its last 8 writes for forwarding only. A cold loop of
+  more than 8 blocks that write the L2 can give one tag a second way, and
+  a block whose hit way was replaced since its lookup overwrites the newer
+  line.
+- A block that hit the L1 BTB and a stale L2 entry compares its new entry
+  with the L1 entry, so the stale L2 entry stays until the block predicts
+  from it and mispredicts.
+- A block that loses its L2 read never trains the L2, and in a steady loop
+  the same block can lose its read on every pass.
+- A block that ends at an indirect jump rewrites its BTB entries whenever
+  its target changes, so `interp_dispatch.c` makes 1,471 L2 writes in
+  4,704 commits, and 1,465 blocks lose their L2 read.
+- Training keeps no slot past the committed end, so a block whose early
+  branch alternates rewrites its L0, L1 and L2 entries on every commit.
+- The L1 and L2 BTB sets take bits 4 to 1 of the block start, which a run
+  of fall-through blocks never changes, so straight code entered at one
+  alignment uses one in 16 sets.
+- The loop predictor looks up only the slots that the P2 prediction lists.
+  When P3 turns the first slot to not taken, the second slot gets no loop
+  decision and updates no tracker.
+- Loops of 1,023 or more iterations are never predicted by the loop
+  predictor.
+- In Verilator, seed 17 of `loop_repair` draws a different program from
+  the simulator's (their random generators differ) and sees 43 loop exits
+  in whole runs after warm-up, below the test's floor of 100, so it fails
+  there with no design error. `make coverage` merges the other 85 runs.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
