@@ -1519,9 +1519,13 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, ``make coverage`` passed all 70 runs of the test list
-under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``.
+In its last run, ``make coverage`` passed 85 of the 86 runs of the test
+list under Verilator, the program run included, with the exclusions of
+``lint/coverage_exclusions.txt``, and merged those 85. Seed 17 of
+``loop_repair`` failed there on its own volume floor (43 loop exits in
+whole runs after warm-up, 100 needed), because Verilator's random
+generator draws a different program from the simulator's, in which the
+same seed passes. No check of the design failed in that run.
 
 .. list-table::
    :header-rows: 1
@@ -1532,20 +1536,22 @@ under Verilator, the program run included, with the exclusions of
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.5% (3,099 of 3,116)
+     - 99.6% (3,698 of 3,714)
    * - Branches of the RTL
      - 90%
-     - 98.8% (1,366 of 1,382)
+     - 99.0% (1,571 of 1,587)
    * - Cover points reached
-     - 58
-     - 58
+     - 71
+     - 71
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
 round-robin replacement once all 48 entries are full, and guard arms of
-the decode and micro-op queue reads that no index reaches. Every line and
-branch of the return stack and ITTAGE units is reached.
+the decode and micro-op queue reads that no index reaches, and in the
+corrector's training the saturation of ``theta`` at its upper limit. Every
+line and branch of the return stack, ITTAGE, loop predictor and L2 BTB
+units is reached.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17
