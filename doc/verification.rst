@@ -1548,8 +1548,8 @@ The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
 round-robin replacement once all 48 entries are full, and guard arms of
-the decode and micro-op queue reads that no index reaches, and in the
-corrector's training the saturation of ``theta`` at its upper limit. Every
+the decode and micro-op queue reads that no index reaches, and one arm of the counter step in the
+corrector's training (``dif_sc_train``, line 44), which is not yet traced. Every
 line and branch of the return stack, ITTAGE, loop predictor and L2 BTB
 units is reached.
 
