@@ -419,7 +419,27 @@ Tests
        stack step of BTB training.
      - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``.
-       These references were written by the units' designers.
+       These references are written with their units, so they are not
+       independent of them. The top-level predictor model is.
+   * - ``sc_unit``
+     - Corrector testbench (``dv/sc``): P1 lookups and training streams
+       with forwarding collisions, and ``theta`` driven up and down to its
+       limits.
+     - Partial sums, metadata, writes, ``theta_o`` and ``theta_now_o``
+       against a reference of the specification.
+   * - ``loop_unit``
+     - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
+       updates, repairs from recorded checkpoints, and training.
+     - Every output and the trackers after each repair, entry for entry.
+   * - ``l2btb_unit``, ``handoff_unit``
+     - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
+       collisions, lost reads, pointer replacement and the sweep. A second
+       testbench drives ``dif_bpu_train`` with retired blocks and checks
+       its corrector, L2 and loop hand-off.
+     - Every lookup, write and hand-off field against a reference of the
+       specification, and a set of corner cases that each run must reach.
+       The references of these three benches are written with their units,
+       as above.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
