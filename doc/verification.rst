@@ -45,11 +45,16 @@ Testbench
    * - Predictor model
      - Sees the trace port and the commits and predicts each block from
        the rules of :doc:`predictors`. It checks the P1 prediction, the
-       final prediction (direction per slot, end offset, target, provider)
-       and that an override happens exactly when a later stage differs.
+       final prediction on ``final_*`` and ``final4_*`` (direction per
+       slot, end offset, target, provider, altpred), the tracker
+       checkpoint of every block, ``theta`` in every cycle, every L2 write
+       and lost read, and that an override happens exactly when a later
+       stage differs. It holds every table of the corrector, loop
+       predictor and L2 BTB with their training and forwarding.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
-       difference. An event that it cannot classify is an error. It also
+       difference. P3 overrides are classed by cause (ITTAGE, corrector,
+       loop predictor) from the predictor model, and P4 overrides apart. An event that it cannot classify is an error. It also
        checks five bits of ``events_o`` against the trace in every cycle,
        as described below.
    * - Cover monitor
@@ -60,8 +65,9 @@ Testbench
        default of the test configuration).
 
 The event check runs in every cycle out of reset. ``redirect_backend``,
-``redirect_predecode`` and ``override_p2`` must be set exactly when
-``trace_o`` reports a winner from that source, ``bus_stall`` when a
+``redirect_predecode``, ``override_p2`` and ``override_p4`` must be set
+exactly when ``trace_o`` reports a winner from that source,
+``l2_read_lost`` exactly when the block on ``alloc_*`` lost its L2 read, ``bus_stall`` when a
 micro-op is valid and ``uop_ready_i`` is low, and ``bus_empty`` when slot 0
 is not valid. The other bits of ``events_o`` are only counted.
 

@@ -243,6 +243,15 @@ come from it. The test build lowers the useful-reset period of TAGE to
   decision and updates no tracker.
 - Loops of 1,023 or more iterations are never predicted by the loop
   predictor.
+- Loop training counts only the instances of a branch that TAGE trains,
+  which leaves out an instance committed from a block whose final
+  prediction had no slot for it, while the trackers count every instance
+  in P3. A trip can then be learned one short and the exit predicted one
+  iteration early. Seed 8 of `late_predictors` shows it and is listed in
+  `dv/tests/known_failures.txt`.
+- A loop entry allocated on a mispredicted iteration rather than on the
+  exit takes the wrong `dir`, keeps hitting with trip 0 and is never
+  replaced.
 - In Verilator, seed 17 of `loop_repair` draws a different program from
   the simulator's (their random generators differ) and sees 43 loop exits
   in whole runs after warm-up, below the test's floor of 100, so it fails
