@@ -16,8 +16,8 @@ checkpoint (``loop_ckpt_t``), its recorded stack operation, a metadata
 record for training and the record of its final prediction
 (``pred_final_t``). The checkpoints, the metadata, the predecode
 information and the L2 entry of the final record are arrays in
-``dif_ram_1r1w``. The slots and the ``from_l2`` flag of the final record
-are flops, because P3 and P4 can both write one in the same cycle. The
+``dif_ram_1r1w``. The slots and the ``from_l2`` and ``l2_same`` flags of
+the final record are flops, because P3 and P4 can both write one in the same cycle. The
 prediction stays in flops, because fetch requests, prefetch requests,
 cuts and the final read index it in the same cycle. The stack operation
 and the call and return masks of the predecode information are also kept
@@ -116,8 +116,8 @@ Ports
      - in
      - logic, index, ``pred_final_t``
      - P3 marks a held entry final and stores the slots of its final
-       prediction. P3 never makes a block final from the L2, so the other
-       fields are not used.
+       prediction and ``l2_same``. P3 never makes a block final from the
+       L2, so ``from_l2`` and ``l2_entry`` are not used.
    * - ``p4_write_i``, ``p4_idx_i``, ``p4_pred_i``
      - in
      - logic, index, ``block_pred_t``

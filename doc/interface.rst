@@ -496,8 +496,8 @@ Each bit of ``events_o`` pulses for one cycle per event.
      - P1 waited because every entry of the return stack's in-flight
        buffer was in flight.
    * - ``l2_read_lost``
-     - A block took its FTQ entry in a cycle in which training wrote the
-       L2 BTB, so it got no L2 lookup.
+     - A block took its FTQ entry in a cycle in which an L2 BTB update
+       held the port for its read or write, so it got no L2 lookup.
    * - ``icache_access``, ``icache_miss``
      - A demand lookup, and one that missed.
    * - ``itlb_access``, ``itlb_miss``

@@ -56,9 +56,18 @@ cost in :doc:`costs`.
 P2, the L1 BTB and the bimodal table
 ------------------------------------
 
-The L1 BTB has 256 sets of 4 ways. The set is ``S[8:1]`` and the tag is
-``S[24:9] ^ S[40:25]`` (16 bits). Valid bits are in flops. A way hits when
-it is valid and its tag matches, and the lowest hitting way wins.
+The L1 BTB has 256 sets of 4 ways. The set and the 16-bit tag of a block
+start are::
+
+   set = S[12:5] ^ {4'b0000, S[4:1]}
+   tag = S[28:13] ^ S[44:29] ^ {12'h000, S[4:1]}
+
+Consecutive 32-byte blocks of straight code differ in ``S[12:5]``, so they
+fall in different sets at every alignment, and a run of 256 of them uses
+every set once. Because the tag repeats ``S[4:1]``, two starts that differ
+only in ``S[12:1]`` never share both set and tag. Valid bits are in flops.
+A way hits when it is valid and its tag matches, and the lowest hitting way
+wins.
 
 The bimodal table T0 has 4,096 rows of two 2-bit counters, one per slot.
 The row is ``S[12:1] ^ S[24:13]``. Slot ``i`` of the block uses counter
@@ -206,25 +215,72 @@ Training
 
 Training takes the committed block in the cycle of its commit, ``c``, and
 its writes become visible to every prediction whose P1 is in cycle
-``c + 3`` or later, and to no earlier one. Here a prediction's P1 cycle is
-the cycle in which it takes its FTQ entry. A block with an empty committed
+``c + 3`` or later, and to no earlier one. The L2 BTB is the exception,
+with ``c + 4`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
+which it takes its FTQ entry. A block with an empty committed
 mask, or whose predecode information never arrived, trains nothing.
 Otherwise let ``L`` be the highest set bit of the committed mask.
 
-The branches of the block are the ones that predecode recorded
-(``pd_info``), in parcel order, that end at or before ``L``. A block with
-none writes no BTB entry and no counter. Otherwise the new entry holds the
-first two as slots, the second only when the first is conditional. Direct
-slots take their decoded target. The taken slot takes the commit's
-target. Other indirect slots keep the target of the same slot in the entry
-that the block used at prediction when its offset matches, and zero
-otherwise. The entry's end offset is the offset of slot 1
-when predecode recorded a further branch after it, and 15 otherwise. That
-further branch may lie past ``L``: it is any branch of the block's
-predecode information, which runs to the block's corrected end.
+The committed branches of the block are the ones that predecode recorded
+(``pd_info.first``) that end at or before ``L``. A block with none writes
+no BTB entry and no counter. Otherwise training builds a new entry ``N``
+from the predecode information and the old entry ``O``. ``O`` is the newest
+forwarded L1 write of the block's set and tag (see Forwarding), else the
+entry that the block used at prediction ``U``. ``U`` is the L2 entry for a
+block made final from the L2, else the L1 entry on an L1 hit, else the L0
+entry on an L0 hit, and all zeros for a block predicted without an entry.
 
-Each conditional slot of the new entry updates its T0 counter with its
-outcome, taken when the commit's taken mask has its offset. When the
+Slot 0 of ``N`` is ``pd_info.first[0]``. When slot 0 is conditional, slot 1
+is ``pd_info.first[1]`` when that is valid, whether or not it ends past
+``L``. When slot 0 is conditional and ``pd_info.first[1]`` is not valid,
+slot 1 is merged from ``O``: it is ``O``'s slot 1, with all its fields,
+when ``O``'s slot 0 has the offset and kind of ``N``'s slot 0, ``O``'s slot
+1 is valid, and no bit of ``pd_info.inst_end`` is set at or above its
+offset, so that predecode did not see that far. Otherwise slot 1 is empty.
+Slots that end at or before ``L`` are the committed slots. A slot past
+``L`` is kept in the entry only, and trains no counter and no other
+predictor. Every rule below and in the predictor sections that speaks of a
+conditional slot of the new entry means a committed one. In this way a
+block whose first branch alternates keeps its second slot when the first
+is taken, and its entry stops changing from one pass to the next.
+
+The targets of ``N``'s slots are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Slot
+     - Target
+   * - Merged from ``O``
+     - ``O``'s target.
+   * - Taken ``BR_IJUMP`` or ``BR_ICALL``, when ITTAGE had a target for
+       the block at prediction and ``O``'s slot of the same index has the
+       same offset
+     - ``O``'s target. Indirect targets belong to ITTAGE, so the BTB does
+       not follow them while ITTAGE predicts the block.
+   * - Other taken slot (the commit's taken mask has its offset)
+     - The commit's target.
+   * - ``BR_COND``, ``BR_JUMP``, ``BR_CALL``, not taken
+     - The decoded target.
+   * - ``BR_IJUMP``, ``BR_ICALL``, ``BR_RET``, not taken
+     - ``O``'s target when ``O``'s slot of the same index has the same
+       offset, else zero.
+
+ITTAGE had a target for the block when its lookup at prediction found a
+provider or a base entry that gives one (see ITTAGE), whatever the block's
+final prediction ended at.
+
+The end offset of ``N`` is the offset of slot 1 when slot 1 is valid and
+either predecode recorded a third branch (``pd_info.more``) or ``O``'s slot
+1 has the same offset and ``O``'s end offset equals it. Otherwise it is 15.
+Predecode sees only up to the block's corrected end, so a pass that ends
+the block after slot 1 cannot see the third branch. ``O`` then carries the
+end forward, and the block ends after its second slot on every pass once
+a third branch has been seen.
+
+Each committed conditional slot of the new entry updates its T0 counter
+with its outcome, taken when the commit's taken mask has its offset. When the
 block's final prediction had a conditional slot at the same index and
 offset, the counter moves by one towards the outcome and saturates.
 Otherwise it is written as 2 for taken and 1 for not taken. The final
@@ -238,7 +294,7 @@ that the set's 2-bit round-robin pointer names, which then advances by one.
 The L0 write goes to the entry with the same tag if there is one, else to
 the lowest invalid entry, else the entry that a 5-bit round-robin pointer
 names, which then advances by one. L0 hints are the slot's outcome in this
-commit, and 1 for unconditional slots. Both choices use the valid bits,
+commit (0 for a slot past ``L``), and 1 for unconditional slots. Both choices use the valid bits,
 tags and pointers as they are in cycle ``c + 2``, when the write is made,
 so they include every earlier commit's write.
 
@@ -254,9 +310,9 @@ in place of what was read at prediction.
 The eight are counted separately for the L1 BTB and for T0, over the
 commits taken before the one being trained. Every commit that writes a BTB
 entry adds one L1 write, and every commit with a conditional slot adds one
-T0 write. A forwarded L1 write replaces the entry that the block used at
-prediction (L1 or L0) for the indirect-target rule, and its way is used
-for the write even when the block missed in the L1. T0 forwarding is per
+T0 write. A forwarded L1 write is ``O`` for the rules of the new
+entry, and its way is used for the write even when the block missed in
+the L1. T0 forwarding is per
 counter: counter ``i`` comes from the newest write of the row that wrote
 counter ``i``.
 
@@ -265,7 +321,9 @@ Reset sweep
 
 After reset, every predictor RAM is written with its reset value, one row
 per cycle, for 4,096 cycles. The trace's ``sweep_busy`` is high meanwhile.
-The L0 BTB and every valid bit are cleared by the reset itself.
+The L0 BTB and every valid bit held in flops are cleared by the reset
+itself. The L2 BTB keeps its valid bits in its RAM, and the sweep clears
+them.
 
 The sweep runs in the 4,096 cycles that follow the release of ``rst_ni``,
 and P1 runs from the next cycle on. In the last sweep cycle the trace
@@ -948,42 +1006,131 @@ live checkpoint can reach from being overwritten.
 L2 BTB
 ------
 
-The L2 BTB has 1,024 sets of 8 ways in a single-port RAM, with valid bits
-and a 3-bit round-robin pointer per set in flops. The
-set is ``S[10:1]`` and the tag ``S[26:11] ^ S[42:27]`` (16 bits). The
-lowest hitting way wins.
+The L2 BTB has 1,024 sets of 8 ways. Each way is a single-port RAM of
+1,024 words, one per set, and a word holds the way's valid bit, its round
+bit, its 16-bit tag and its entry. No L2 state is kept in flops. The set
+and tag of a block start are::
 
-It is read in the block's P1 cycle for every block and used in P4 when
-the block missed the L1 BTB (see P3 and P4). Two blocks get no L2 result
-for their prediction:
+   set = S[14:5] ^ {6'b000000, S[4:1]}
+   tag = S[30:15] ^ S[46:31] ^ {12'h000, S[4:1]}
 
-* the block that takes its FTQ entry in a cycle in which training writes
-  the L2, which loses its read and is counted (``l2_read_lost``),
+As in the L1 BTB, consecutive blocks of straight code fall in different
+sets at every alignment. A way hits when its valid bit is set and its tag
+matches. Training never writes a tag into a second way of a set, so at
+most one way hits.
+
+The round bits of a set hold its replacement pointer. The pointer is the
+lowest way ``w`` from 1 to 7 whose round bit differs from that of way 0,
+and 0 when all eight round bits are equal. A write to the way that the
+pointer names, made because the set has no invalid way, inverts that
+way's round bit, which advances the pointer by one. Every other write
+keeps the round bit that the way had. The sweep writes every word to zero
+in the first 1,024 sweep cycles, so every way is invalid and the pointer
+is 0 after reset.
+
+Lookup
+~~~~~~
+
+The L2 is read in the block's P1 cycle for every block and used in P4
+when the block missed the L1 BTB (see P3 and P4). Two blocks get no L2
+result for their prediction:
+
+* the block that takes its FTQ entry in a cycle in which an L2 update
+  holds the port (its read or its write cycle, below), which loses its
+  read and is counted (``l2_read_lost``),
 * the first block after a back-end redirect, whose lookup serves training
   only, so that the redirect keeps its stated cost.
 
-The lookup (hit and way, or lost) is kept with every block for training.
-For a block whose final prediction came from the L2, the entry that the
-block used at prediction is the L2 entry, for the indirect-target rule of
-Training and for the rule below.
+Every block keeps its lookup for training: lost, or hit and way. The FTQ
+also keeps ``l2_same``, set when the lookup hit and the entry that hit
+equals ``U``, the entry that the block used at prediction (see Training).
+A block made final from the L2 has ``l2_same`` set.
 
-Training keeps its last 8 L2 writes. A block that lost its read writes
-nothing. For any other block that writes a BTB entry, let ``F`` be the
-newest of those writes that named the block's set and tag. The L2 is
-written when
+Update requests
+~~~~~~~~~~~~~~~
 
-* there is an ``F`` and its entry differs from the new entry,
-* there is no ``F`` and the block missed in the L2,
-* there is no ``F``, the block hit, and the new entry differs from the
-  entry that the block used at prediction.
+Training asks for an L2 update only where the L2 could hold something
+other than the new entry ``N`` of the block. Every committed block that
+writes a BTB entry is checked, with ``F`` the newest of the last 8
+accepted updates (below) that named its set and tag:
 
-The write goes to ``F``'s way, else the way that hit, else the lowest
-invalid way, else the way that the set's pointer names, which then
-advances by one. The valid bits and pointers are those of cycle ``c + 2``,
-when the write is made, for a commit in cycle ``c``. A block that hit in
-the L2 and missed in the L1 fills the L1 through the ordinary L1 training
-write, and every entry that the L1 holds was written to the L2 when it
-was trained, so L1 victims stay in the L2 until the L2 replaces them.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case, in order
+     - The block requests an update when
+   * - ``F`` exists
+     - ``F``'s entry differs from ``N``.
+   * - The read was lost
+     - The L1 does not hold ``N``: the block neither hit the L1 at
+       prediction nor found a forwarded L1 write of its set and tag, or
+       ``O`` differs from ``N``.
+   * - The lookup missed
+     - Always.
+   * - The lookup hit
+     - ``l2_same`` is clear, or ``N`` differs from ``U``.
+
+Entries are compared field by field, and an empty slot of an entry that
+training built is all zeros. The common cases come out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Block
+     - L2
+   * - New block, or an L1 entry whose L2 copy was lost or replaced
+     - Requests, and the entry is written.
+   * - A slot, its target or the end offset corrected
+     - Requests, and the entry is written.
+   * - Block that hits the L1 while its L2 entry is stale
+     - Requests (``l2_same`` is clear), and the entry is written.
+   * - Block that lost its read while the L1 does not hold its entry
+     - Requests, and the update's own read decides.
+   * - Taken indirect jump or call whose target ITTAGE gave
+     - No request, because ``N`` keeps ``O``'s target.
+   * - First branch alternating, second slot past the committed end
+     - No request, because the slot is merged.
+   * - Block that hits the L2 and misses the L1 with an unchanged entry
+     - No request. The L1 is filled by the ordinary L1 write.
+
+Updates
+~~~~~~~
+
+The request of the commit of cycle ``c`` is accepted in cycle ``c + 1``
+unless a request was accepted in cycle ``c``. A request that is not
+accepted is dropped, and the block requests again on a later commit for
+as long as its L2 copy differs. An accepted update takes the port for two
+cycles:
+
+#. In cycle ``c + 2`` it reads all eight words of the set.
+#. In cycle ``c + 3`` it compares their tags with the block's tag. When a
+   way hits and already holds ``N``, nothing is written. Otherwise it
+   writes the way that hits, else the lowest invalid way, else the way
+   that the pointer names. The word written has its valid bit set, the
+   block's tag, ``N`` and the round bit given above. The trace's
+   ``l2_write`` is set in this cycle when the write is made.
+
+The port is held in both cycles whether or not the write is made, so the
+blocks whose P1 is in cycle ``c + 2`` or ``c + 3`` lose their reads. A
+prediction whose P1 is in cycle ``c + 4`` or later sees the update, one
+cycle later than the writes of the other tables. Updates never overlap,
+and each one reads its set after the write of the one before, so an
+update always sees the L2 as it is: a tag is never written into a second
+way, and a way that was replaced after the block's lookup is never
+overwritten with the block's entry.
+
+The last 8 accepted updates are kept for the ``F`` rule as set, tag and
+``N``, whether or not their write was made, because the L2 holds ``N``
+under that tag after either outcome. An entry that a later update of the
+same set replaced within those 8 is still taken as present, so such a
+block makes its request only once the update has left the 8.
+
+Every block that writes the L1 also writes the L2 unless the L2 is known
+to hold its entry, so an entry that the L1 replaces is normally still in
+the L2. A block that hit in the L2 and missed in the L1 fills the L1
+through the ordinary L1 training write.
 
 Overrides with the later predictors
 -----------------------------------
@@ -1105,9 +1252,14 @@ The fields of the later predictors in ``trace_t`` are:
        ``c`` is a push or a pop, with the operation, whether or not the pop
        finds the committed stack empty.
    * - ``l2_write``
-     - Set in the cycle that training writes the L2 BTB.
+     - Set in the cycle that an L2 update writes the RAM, cycle ``c + 3``
+       for the commit of cycle ``c``.
+   * - ``l2_busy``
+     - Set in the two cycles that an accepted L2 update holds the port,
+       ``c + 2`` and ``c + 3``.
    * - ``alloc_l2_lost``
-     - The block on ``alloc_*`` lost its L2 read.
+     - The block on ``alloc_*`` lost its L2 read. It equals ``l2_busy``
+       in every cycle that reports a block on ``alloc_*``.
    * - ``final_loop``
      - The tracker checkpoint of the block on ``final_*``.
    * - ``final4_*``

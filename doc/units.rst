@@ -618,8 +618,9 @@ flops.
      - Commit of cycle ``c``, valid in cycle ``c + 3``, when the entries
        are looked up and written.
 
-``dif_btb_l2`` holds the L2 RAM (``dif_ram_1rw``), its valid bits and
-pointers, and the training decision with its forwarding buffer.
+``dif_btb_l2`` holds the eight way RAMs of the L2 (``dif_ram_1rw``), whose
+words carry the valid and round bits, the update requests with their
+buffer of accepted updates, and the read and write of each update.
 
 .. list-table::
    :header-rows: 1
@@ -632,30 +633,34 @@ pointers, and the training decision with its forwarding buffer.
    * - ``rd_en_i``, ``rd_start_i``
      - in
      - logic, address
-     - P1 lookup. It is dropped in a cycle with a write.
+     - P1 lookup. It is dropped in a cycle in which an update holds the
+       port.
    * - ``rd_lost_o``
      - out
      - logic
-     - A training write takes the port in this cycle, so the P1 block
-       gets no lookup. It does not depend on ``rd_en_i``.
+     - An update holds the port in this cycle (its read or its write
+       cycle), so the P1 block gets no lookup. It is a register and does
+       not depend on ``rd_en_i``.
    * - ``p2_hit_o``, ``p2_way_o``, ``p2_entry_o``
      - out
      - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
-     - Lookup of the block in P2, with the valid bits as they were in its
-       P1 cycle. ``dif_bpu`` registers them for P3 and P4.
+     - Lookup of the block in P2, from the words read in its P1 cycle.
+       ``dif_bpu`` registers them for P3 and P4.
    * - ``train_i``
      - in
      - ``l2_train_t``
      - The block committed in the previous cycle, from ``dif_bpu_train``
-       in its T2 stage.
+       in its T2 stage. ``l1_holds`` is set when the L1 holds the new
+       entry (an L1 hit or forwarded L1 write, and ``O`` equal to the new
+       entry), and ``l2_same`` comes from the final record.
    * - ``write_o``
      - out
      - logic
-     - Training writes the RAM in this cycle, cycle ``c + 2``.
+     - An update writes the RAM in this cycle, cycle ``c + 3``.
    * - ``sweep_i``, ``sweep_set_i``
      - in
      - logic, ``[L2_SET_W-1:0]``
-     - Post-reset sweep writing every set to zero. The read is dropped
+     - Post-reset sweep writing every word to zero. The read is dropped
        meanwhile.
 
 ``dif_bpu_train`` adds ``sc_train_o`` (``sc_train_t``) and ``l2_train_o``
@@ -665,8 +670,10 @@ cycle ``c + 3``. It forms the corrector's sums with ``sc_part`` and
 the T0, TAGE and loop rules compare with, come from the retire record's
 ``final_meta`` (``pred_final_t``), which the FTQ writes in the cycle the
 block becomes final, together with the L2 entry of a block made final from
-the L2. That entry is then the entry the block used at prediction, for
-``l2_train_o.used`` and for the L1 indirect-target rule.
+the L2 and the ``l2_same`` flag. That entry is then the entry the block
+used at prediction, for ``l2_train_o.used`` and for the old entry of the
+new BTB entry's rules. P3 forms ``l2_same`` by comparing the registered L2
+entry with the entry that P2 used.
 
 ``dif_bpu`` registers the corrector's partial sums, the loop lookups and
 the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms the P3 prediction and the per-bank directions

@@ -631,7 +631,7 @@ not be the first block after a back-end win (the next block on
 ``alloc_*``, at the redirect's target, with no other winner in between).
 When both groups report, the ``final4_*`` block must be the older. In
 every cycle that reports a block on ``alloc_*``, ``alloc_l2_lost`` must
-equal ``l2_write``, and over the run the ``l2_read_lost`` events must
+equal ``l2_busy``, and over the run the ``l2_read_lost`` events must
 equal the blocks reported with a lost read. The timing of that event is
 not given, so only the totals are compared.
 
