@@ -296,6 +296,7 @@ module dif_bpu_late
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
   assign final_meta_o.slots = p3_pred.slots;
   assign final_meta_o.from_l2 = 1'b0;
+  assign final_meta_o.l2_same = p3_l2_hit_q && (p3_l2_entry_q == p3_entry_q);
   assign final_meta_o.l2_entry = '0;
 
   assign loop_key_o = p3_loop_key_q;
@@ -330,6 +331,7 @@ module dif_bpu_late
   assign p4_final_o = p4_valid_q && !override4_i;
   assign p4_final_meta_o.slots = p4_pred_q.slots;
   assign p4_final_meta_o.from_l2 = 1'b1;
+  assign p4_final_meta_o.l2_same = 1'b1;
   assign p4_final_meta_o.l2_entry = p4_l2_entry_q;
 
   // Stage registers

@@ -189,39 +189,67 @@ module dif_bpu_train
                                                     retire_i.meta.entry;
 
   // Build the new entry
-  /* verilator lint_off UNUSEDSIGNAL */
   btb_entry_t             old_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   btb_entry_t             new_entry;
   logic       [SLOTS-1:0] outcome;
+  logic       [SLOTS-1:0] taken;
   logic       [SLOTS-1:0] hint;
+  logic       [SLOTS-1:0] same_offset;
+  logic                   itt_target;
+  logic                   second;
+  logic                   merge;
+  logic                   third;
 
-  assign old_entry = l1_forward_hit ? l1_forward_entry : used_entry;
+  assign old_entry  = l1_forward_hit ? l1_forward_entry : used_entry;
+  assign itt_target = retire_i.meta.ittage.used != ITTAGE_SRC_NONE;
+
+  // Take the second slot past the committed end from predecode, else from
+  // the old entry when predecode did not reach it
+  assign second = branch[0] && (found[0].kind == BR_COND) && found[1].valid;
+  assign merge = branch[0] && (found[0].kind == BR_COND) && !found[1].valid &&
+      old_entry.slots[0].valid && (old_entry.slots[0].offset == found[0].offset) &&
+      (old_entry.slots[0].kind == BR_COND) && old_entry.slots[1].valid &&
+      ((retire_i.pd_info.inst_end >> old_entry.slots[1].offset) == '0);
 
   always_comb begin
-    new_entry            = '0;
-    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    new_entry = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       outcome[slot] = t2_taken_q[found[slot].offset];
-      hint[slot]    = (found[slot].kind == BR_COND) ? outcome[slot] : 1'b1;
-      if (branch[slot]) begin
+      taken[slot] = branch[slot] && outcome[slot];
+      hint[slot] = (found[slot].kind == BR_COND) ? taken[slot] : 1'b1;
+      same_offset[slot] = old_entry.slots[slot].valid &&
+          (old_entry.slots[slot].offset == found[slot].offset);
+      if ((slot == 0) ? branch[0] : second) begin
         new_entry.slots[slot].valid  = 1'b1;
         new_entry.slots[slot].kind   = found[slot].kind;
         new_entry.slots[slot].offset = found[slot].offset;
         new_entry.slots[slot].rvc    = found[slot].rvc;
-        if (outcome[slot]) begin
+        if (taken[slot]) begin
           new_entry.slots[slot].target = t2_target_q;
+          if (((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL)) && itt_target &&
+              same_offset[slot]) begin
+            new_entry.slots[slot].target = old_entry.slots[slot].target;
+          end
         end else if ((found[slot].kind == BR_COND) || (found[slot].kind == BR_JUMP) ||
                      (found[slot].kind == BR_CALL)) begin
           new_entry.slots[slot].target = found[slot].target;
-        end else if (old_entry.slots[slot].valid &&
-                     (old_entry.slots[slot].offset == found[slot].offset)) begin
+        end else if (same_offset[slot]) begin
           new_entry.slots[slot].target = old_entry.slots[slot].target;
         end
       end
     end
-    if (branch[1] && more) begin
-      new_entry.end_offset = found[1].offset;
+    if (merge) begin
+      new_entry.slots[1] = old_entry.slots[1];
+      hint[1] = old_entry.slots[1].kind != BR_COND;
+    end
+
+    // End after the second slot once a third branch has been seen
+    third = more || (old_entry.slots[1].valid &&
+        (old_entry.slots[1].offset == new_entry.slots[1].offset) &&
+        (old_entry.end_offset == new_entry.slots[1].offset));
+    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    if (new_entry.slots[1].valid && third) begin
+      new_entry.end_offset = new_entry.slots[1].offset;
     end
   end
 
@@ -302,6 +330,8 @@ module dif_bpu_train
   assign l2_train_o.valid = branch[0];
   assign l2_train_o.start = retire_i.start;
   assign l2_train_o.meta = retire_i.meta.l2;
+  assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) && (old_entry == new_entry);
+  assign l2_train_o.l2_same = retire_i.final_meta.l2_same;
   assign l2_train_o.used = used_entry;
   assign l2_train_o.entry = new_entry;
 

@@ -1109,8 +1109,11 @@ package dif_pkg;
   localparam int unsigned L2_TAG_W = 16;
   localparam int unsigned L2_FWD_DEPTH = 8;
 
-  // One L2 way as stored in its RAM
+  // One L2 way as stored in its RAM. The round bits of a set encode its
+  // replacement pointer.
   typedef struct packed {
+    logic                valid;
+    logic                round;
     logic [L2_TAG_W-1:0] tag;
     btb_entry_t          entry;
   } l2_line_t;
@@ -1124,11 +1127,15 @@ package dif_pkg;
   } l2_meta_t;
 
   // Committed block handed to L2 training. used is the entry the block was
-  // predicted with (L1, L0 or L2), entry the new one.
+  // predicted with (L1, L0 or L2), entry the new one. l1_holds is set when
+  // the L1 holds the new entry, and l2_same when the L2 lookup hit an entry
+  // equal to used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
     l2_meta_t           meta;
+    logic               l1_holds;
+    logic               l2_same;
     btb_entry_t         used;
     btb_entry_t         entry;
   } l2_train_t;
@@ -1136,12 +1143,12 @@ package dif_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   // L2 set of a block start
   function automatic logic [L2_SET_W-1:0] l2_set(logic [VADDR_W-1:0] start);
-    return start[L2_SET_W:1];
+    return start[14:5] ^ {6'b000000, start[4:1]};
   endfunction
 
   // L2 tag of a block start
   function automatic logic [L2_TAG_W-1:0] l2_tag(logic [VADDR_W-1:0] start);
-    return start[26:11] ^ start[42:27];
+    return start[30:15] ^ start[46:31] ^ {12'h000, start[4:1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1183,6 +1190,7 @@ package dif_pkg;
     loop_ckpt_t              final4_loop;
     logic [SC_THETA_W-1:0]   sc_theta;
     logic                    l2_write;
+    logic                    l2_busy;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
   } trace_t;
@@ -1202,10 +1210,12 @@ package dif_pkg;
 
   // What training needs from a block's final prediction, written in the cycle
   // the block becomes final. l2_entry is the entry of a block made final from
-  // the L2 BTB.
+  // the L2 BTB, and l2_same is set when the L2 lookup hit the entry the block
+  // used.
   typedef struct packed {
     slot_pred_t [SLOTS-1:0] slots;
     logic                   from_l2;
+    logic                   l2_same;
     btb_entry_t             l2_entry;
   } pred_final_t;
 
@@ -1333,14 +1343,14 @@ package dif_pkg;
   // Index functions take the whole block start and use a field of it.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // L1 BTB set of a block start
+  // L1 BTB set of a block start. Consecutive blocks differ in start[12:5].
   function automatic logic [L1_SET_W-1:0] l1_set(logic [VADDR_W-1:0] start);
-    return start[L1_SET_W:1];
+    return start[12:5] ^ {4'b0000, start[4:1]};
   endfunction
 
   // L1 BTB tag of a block start
   function automatic logic [L1_TAG_W-1:0] l1_tag(logic [VADDR_W-1:0] start);
-    return start[24:9] ^ start[40:25];
+    return start[28:13] ^ start[44:29] ^ {12'h000, start[4:1]};
   endfunction
 
   // T0 row of a block start

@@ -647,6 +647,7 @@ module dif_predict
     trace_o.u_reset          = tage_u_reset;
     trace_o.sc_theta         = sc_theta_now;
     trace_o.l2_write         = l2_write;
+    trace_o.l2_busy          = l2_rd_lost;
     trace_o.train_valid      = commit_fire;
     trace_o.train_idx        = commit_i.ftq_idx;
     trace_o.head             = head;

@@ -17,19 +17,24 @@ module l2_props (
   longint unsigned lookups = 0;
   longint unsigned lost = 0;
   longint unsigned writes = 0;
+  longint unsigned held = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (rd_en_i) lookups <= lookups + 1;
       if (rd_en_i && rd_lost_o) lost <= lost + 1;
       if (write_o) writes <= writes + 1;
+      if (rd_lost_o) held <= held + 1;
     end
   end
 
   // The single port takes a read or a write in a cycle, never both
-  `DIF_ASSERT_NEVER(ReadWithWrite_A, read && (write_o || sweep_i), clk_i, rst_ni)
-  `DIF_ASSERT(LostOnWrite_A, rd_lost_o == write_o, clk_i, rst_ni)
-  `DIF_ASSERT(EnabledReadIssued_A, rd_en_i && !write_o && !sweep_i |-> read, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(ReadWithWrite_A, read && (write_o || sweep_i || rd_lost_o), clk_i, rst_ni)
+  `DIF_ASSERT(WriteHoldsPort_A, write_o |-> rd_lost_o && $past(rd_lost_o), clk_i, rst_ni)
+  `DIF_ASSERT(EnabledReadIssued_A, rd_en_i && !rd_lost_o && !sweep_i |-> read, clk_i, rst_ni)
+
+  // An update holds the port for its read and its write cycle
+  `DIF_ASSERT(HeldTwoCycles_A, rd_lost_o && !$past(rd_lost_o) |=> rd_lost_o, clk_i, rst_ni)
 
   // A block that lost its read gets no L2 result
   `DIF_ASSERT(LostReadNoHit_A, rd_lost_o || sweep_i |=> !p2_hit_o, clk_i, rst_ni)
@@ -37,7 +42,8 @@ module l2_props (
   `DIF_COVER(LostLookup_C, rd_en_i && rd_lost_o, clk_i, rst_ni)
 
   final begin
-    $display("l2_props: %0d lookups, %0d lost to %0d training writes in %m", lookups, lost, writes);
+    $display("l2_props: %0d lookups, %0d lost in %0d cycles of updates with %0d writes in %m",
+             lookups, lost, held, writes);
   end
 
 endmodule

@@ -83,6 +83,7 @@ module handoff_tb;
   // What the bench expects of a retired block
   typedef struct {
     bit                               writes;
+    bit                               l1_holds;
     btb_entry_t                       entry;
     btb_entry_t                       used;
     logic [SLOTS-1:0]                 train;
@@ -122,6 +123,10 @@ module handoff_tb;
   int unsigned wrong_slots;
   int unsigned from_l2_indirect;
   int unsigned forwarded_indirect;
+  int unsigned merged_slots;
+  int unsigned kept_ends;
+  int unsigned kept_indirect;
+  int unsigned held_by_l1;
   int unsigned tagged_terms;
   int unsigned base_terms;
 
@@ -168,6 +173,7 @@ module handoff_tb;
         entry.slots[slot].kind   = info.first[slot].kind;
       end
     end
+    if (chance(50)) entry.end_offset = entry.slots[1].offset;
     return entry;
   endfunction
 
@@ -213,6 +219,13 @@ module handoff_tb;
     if (chance(60)) record.meta.entry = entry_like(record.pd_info);
     record.final_meta.from_l2  = chance(30);
     record.final_meta.l2_entry = entry_like(record.pd_info);
+
+    // Stop predecode after the first branch now and then, as a block that ends there does
+    if (record.pd_info.first[0].kind == BR_COND && record.pd_info.first[1].valid && chance(30)) begin
+      record.pd_info.first[1] = '0;
+      record.pd_info.more = 1'b0;
+      record.pd_info.inst_end &= PARCELS'((2 << record.pd_info.first[0].offset) - 1);
+    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (chance(75)) begin
         record.final_meta.slots[slot].valid  = record.pd_info.first[slot].valid;
@@ -273,6 +286,10 @@ module handoff_tb;
     pd_branch_t found   [SLOTS];
     btb_entry_t old;
     int         forward;
+    logic [7:0] set;
+    logic [15:0] tag;
+    bit         in_entry[SLOTS];
+    bit         merge;
 
     result.writes = 1'b0;
     result.entry = '0;
@@ -290,40 +307,65 @@ module handoff_tb;
         int'(found[1].offset) <= last;
 
     // Entry used at prediction, replaced by the newest L1 write of the same set and tag
+    set = record.start[12:5] ^ {4'd0, record.start[4:1]};
+    tag = record.start[28:13] ^ record.start[44:29] ^ {12'd0, record.start[4:1]};
     result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
     old = result.used;
     forward = -1;
     foreach (recent[index]) begin
-      if (recent[index].set == record.start[8:1] &&
-          recent[index].tag == (record.start[24:9] ^ record.start[40:25])) begin
+      if (recent[index].set == set && recent[index].tag == tag) begin
         forward = index;
         old = recent[index].entry;
         break;
       end
     end
 
-    // New entry
+    // New entry: slot 1 may lie past the committed end, or come from the old entry
     result.writes = branch[0];
     result.entry.end_offset = OFFSET_W'(PARCELS - 1);
+    in_entry[0] = branch[0];
+    in_entry[1] = branch[0] && found[0].kind == BR_COND && found[1].valid;
+    merge = branch[0] && found[0].kind == BR_COND && !found[1].valid && old.slots[0].valid &&
+        old.slots[0].offset == found[0].offset && old.slots[0].kind == BR_COND &&
+        old.slots[1].valid && (record.pd_info.inst_end >> old.slots[1].offset) == '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       bit taken;
-      if (!branch[slot]) continue;
-      taken = block_commit.taken[found[slot].offset];
+      bit same;
+      if (!in_entry[slot]) continue;
+      taken = branch[slot] && block_commit.taken[found[slot].offset];
+      same = old.slots[slot].valid && old.slots[slot].offset == found[slot].offset;
       result.entry.slots[slot].valid  = 1'b1;
       result.entry.slots[slot].kind   = found[slot].kind;
       result.entry.slots[slot].offset = found[slot].offset;
       result.entry.slots[slot].rvc    = found[slot].rvc;
-      if (taken) begin
+      if (taken && found[slot].kind inside {BR_IJUMP, BR_ICALL} && same &&
+          record.meta.ittage.used != ITTAGE_SRC_NONE) begin
+        result.entry.slots[slot].target = old.slots[slot].target;
+        kept_indirect++;
+      end else if (taken) begin
         result.entry.slots[slot].target = block_commit.target;
       end else if (found[slot].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
         result.entry.slots[slot].target = found[slot].target;
-      end else if (old.slots[slot].valid && old.slots[slot].offset == found[slot].offset) begin
+      end else if (same) begin
         result.entry.slots[slot].target = old.slots[slot].target;
         if (forward >= 0) forwarded_indirect++;
         else if (record.final_meta.from_l2) from_l2_indirect++;
       end
     end
-    if (branch[1] && record.pd_info.more) result.entry.end_offset = found[1].offset;
+    if (merge) begin
+      result.entry.slots[1] = old.slots[1];
+      merged_slots++;
+    end
+    if (result.entry.slots[1].valid) begin
+      if (record.pd_info.more) begin
+        result.entry.end_offset = result.entry.slots[1].offset;
+      end else if (old.slots[1].valid && old.slots[1].offset == result.entry.slots[1].offset &&
+                   old.end_offset == result.entry.slots[1].offset) begin
+        result.entry.end_offset = result.entry.slots[1].offset;
+        kept_ends++;
+      end
+    end
+    result.l1_holds = (forward >= 0 || record.meta.l1_hit) && old == result.entry;
 
     // Slots that TAGE, the corrector and the loop predictor train
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -339,8 +381,7 @@ module handoff_tb;
 
     // Record this block's L1 write for later blocks
     if (branch[0]) begin
-      recent.push_front('{set: record.start[8:1], tag: record.start[24:9] ^ record.start[40:25],
-                        entry: result.entry});
+      recent.push_front('{set: set, tag: tag, entry: result.entry});
       if (recent.size() > Recent) void'(recent.pop_back());
     end
     return result;
@@ -359,6 +400,10 @@ module handoff_tb;
             "l2_train.used %h, expected %h", l2_train.used, want.used));
       check(l2_train.entry === want.entry, $sformatf(
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
+      check(l2_train.l1_holds === want.l1_holds, $sformatf(
+            "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
+      check(l2_train.l2_same === pending_record.final_meta.l2_same, "l2_train.l2_same");
+      if (want.l1_holds) held_by_l1++;
     end
     check(sc_train.valid === 1'b1, "sc_train.valid clear for a retired block");
     check(sc_train.train === want.train, $sformatf(
@@ -517,11 +562,17 @@ module handoff_tb;
     $display(
         "handoff_tb: wrong final directions %0d, indirect targets from the L2 entry %0d, from a forwarded L1 write %0d, tagged terms %0d, base terms %0d",
         wrong_slots, from_l2_indirect, forwarded_indirect, tagged_terms, base_terms);
+    $display(
+        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, taken indirect targets kept %0d, entries the L1 holds %0d",
+        merged_slots, kept_ends, kept_indirect, held_by_l1);
 
     // Fail a run that missed a case it is meant to reach
     if (writes == 0 || trained_slots == 0 || wrong_slots == 0) fail("no write or no trained slot");
     if (from_l2_indirect == 0 || forwarded_indirect == 0) fail("indirect target rule not reached");
     if (tagged_terms == 0 || base_terms == 0) fail("corrector sum of one kind not reached");
+    if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0) begin
+      fail("merge, kept end, kept indirect target or L1-held entry not reached");
+    end
 
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d (%0d errors)", test_name, seed, errors);

@@ -119,8 +119,8 @@ module l2btb_tb;
   function automatic logic [VADDR_W-1:0] start_of(int unsigned set, logic [15:0] tag);
     logic [VADDR_W-1:0] start;
     start = random_address();
-    start[10:1] = 10'(set);
-    start[26:11] = tag ^ start[42:27];
+    start[14:5] = 10'(set) ^ {6'd0, start[4:1]};
+    start[30:15] = tag ^ start[46:31] ^ {12'd0, start[4:1]};
     return start;
   endfunction
 
@@ -175,14 +175,17 @@ module l2btb_tb;
       place_of(seen.start, hot, tag_index);
       if (seen.result.hit && $urandom_range(4) != 0) block.used = seen.result.entry;
       else block.used = pick_entry(hot, tag_index);
+      block.l2_same = seen.result.hit && block.used == seen.result.entry;
     end else begin
       pick_start(block.start, hot, tag_index);
       block.meta.lost = $urandom_range(9) == 0;
       block.meta.hit = !block.meta.lost && $urandom_range(2) == 0;
       block.meta.way = L2_WAY_W'($urandom_range(Ways - 1));
       block.used = pick_entry(hot, tag_index);
+      block.l2_same = block.meta.hit && $urandom_range(1);
     end
     block.entry = pick_entry(hot, tag_index);
+    block.l1_holds = block.used == block.entry && $urandom_range(3) != 0;
     return block;
   endfunction
 
@@ -212,39 +215,53 @@ module l2btb_tb;
     end
   endfunction
 
-  // Compare the write of this cycle with the one the model made
-  function automatic void check_write(bit made, write_t made_write);
+  // Compare the port use of this cycle with the model's update
+  function automatic void check_update(bit reading, bit made, update_t update);
     check(write === made, $sformatf("write_o %b, expected %b", write, made));
-    check(rd_lost === made, $sformatf("rd_lost_o %b, expected %b", rd_lost, made));
+    check(rd_lost === model.busy(), $sformatf("rd_lost_o %b, expected %b", rd_lost, model.busy()));
     for (int unsigned way = 0; way < Ways; way++) begin
-      bit expect_write = made && made_write.way == way;
+      bit expect_write = made && update.way == way;
+      if (reading) begin
+        check(ram_enable[way] === 1'b1 && ram_write[way] === 1'b0 &&
+                ram_address[way] === L2_SET_W'(update.set),
+              $sformatf("way %0d update read en %b we %b set %0d, expected set %0d", way,
+                        ram_enable[way], ram_write[way], ram_address[way], update.set));
+        continue;
+      end
       check(ram_write[way] === expect_write && (!expect_write || ram_enable[way] === 1'b1),
             $sformatf("way %0d RAM write %b, expected %b", way, ram_write[way], expect_write));
       if (expect_write) begin
         check(
-            ram_address[way] === L2_SET_W'(made_write.set) &&
-              ram_data[way].tag === made_write.tag && ram_data[way].entry === made_write.entry,
+            ram_address[way] === L2_SET_W'(update.set) && ram_data[way].valid === 1'b1 &&
+              ram_data[way].round === update.round && ram_data[way].tag === update.tag &&
+              ram_data[way].entry === update.entry,
             $sformatf(
-            "way %0d RAM write of set %0d tag %h, expected set %0d tag %h",
+            "way %0d RAM write of set %0d tag %h round %b, expected set %0d tag %h round %b",
             way,
             ram_address[way],
             ram_data[way].tag,
-            made_write.set,
-            made_write.tag
+            ram_data[way].round,
+            update.set,
+            update.tag,
+            update.round
             ));
+        check(model.copies(update.set, update.tag) == 1,
+              $sformatf("tag %h in %0d ways of set %0d", update.tag,
+                        model.copies(update.set, update.tag), update.set));
       end
     end
   endfunction
 
   // Sweep after reset, reading now and then to see the read dropped
   task automatic run_sweep();
-    write_t unused_write;
+    update_t unused_update;
     bit made;
     $display("l2btb_tb: cycle %0d, sweep of %0d cycles", cycle, SweepCycles);
     for (int unsigned row = 0; row < SweepCycles; row++) begin
       @(negedge clk);
       cycle++;
-      made = model.make_write(unused_write);
+      made = model.write_cycle(unused_update);
+      model.step(1'b0);
       drive_idle();
       sweep = row < Sets;
       sweep_set = L2_SET_W'(row);
@@ -280,8 +297,11 @@ module l2btb_tb;
 
   // One cycle of random traffic
   task automatic traffic_cycle();
-    write_t      made_write;
+    update_t     update;
     bit          made;
+    bit          reading;
+    bit          busy;
+    bit          accepted;
     decide_e     decision;
     prediction_t seen;
     int          hot;
@@ -289,7 +309,10 @@ module l2btb_tb;
 
     @(negedge clk);
     cycle++;
-    made = model.make_write(made_write);
+    busy = model.busy();
+    reading = model.read_q;
+    made = model.write_cycle(update);
+    if (reading) update = model.update_q;
     drive_idle();
 
     rd_en = $urandom_range(19) != 0;
@@ -297,19 +320,21 @@ module l2btb_tb;
     if ($urandom_range(9) < 7) train = random_train();
     #1;
     check_p2();
-    check_write(made, made_write);
+    check_update(reading, made, update);
 
+    accepted = 1'b0;
     if (train.valid) begin
-      decision = model.decide(train, made);
+      decision = model.decide(train, accepted);
       decisions[decision]++;
     end
+    model.step(accepted);
 
-    pending_read = rd_en && !made;
+    pending_read = rd_en && !busy;
     if (rd_en) begin
       seen.start  = rd_start;
-      seen.lost   = made;
+      seen.lost   = busy;
       seen.result = model.lookup(rd_start);
-      if (made) begin
+      if (busy) begin
         lost_reads++;
         seen.result = '{hit: 1'b0, way: 0, entry: '0};
       end
@@ -391,20 +416,23 @@ module l2btb_tb;
     $display("l2btb_tb: %0d checks, %0d hits, %0d lost reads, %0d reads dropped in the sweep",
              checks, hits, lost_reads, dropped_sweep_reads);
     $display(
-        "l2btb_tb: trains lost %0d, forwarded and written %0d, forwarded and equal %0d, missed %0d, hit and written %0d, hit and equal %0d",
-        decisions[DecideLost], decisions[DecideForwardWrite], decisions[DecideForwardSame],
-        decisions[DecideMissWrite], decisions[DecideHitWrite], decisions[DecideHitSame]);
+        "l2btb_tb: requests after a recent update %0d (%0d equal), lost %0d (%0d held by the L1), missed %0d, hit %0d (%0d equal), dropped %0d",
+        decisions[DecideRecentRequest], decisions[DecideRecentSame], decisions[DecideLostRequest],
+        decisions[DecideLostHeld], decisions[DecideMissRequest], decisions[DecideHitRequest],
+        decisions[DecideHitSame], model.dropped);
     $display(
-        "l2btb_tb: writes to a known way %0d, to an invalid way %0d, to the pointer's way %0d, forwarded from the write in T3 %0d",
-        model.known_writes, model.invalid_writes, model.pointer_writes, model.newest_forwards);
+        "l2btb_tb: updates already holding the entry %0d, to the hit way %0d, to an invalid way %0d, to the pointer's way %0d",
+        model.outcomes[UpdateSame], model.outcomes[UpdateHitWay], model.outcomes[UpdateInvalidWay],
+        model.outcomes[UpdatePointerWay]);
 
     // Fail a run that missed a case it is meant to reach
     for (int unsigned kind = 0; kind < DecideCount; kind++) begin
-      if (decisions[kind] == 0) fail($sformatf("no training decision of kind %0d", kind));
+      if (decisions[kind] == 0) fail($sformatf("no request decision of kind %0d", kind));
     end
-    if (model.pointer_writes == 0) fail("no write went to the pointer's way");
-    if (model.invalid_writes == 0) fail("no write went to an invalid way");
-    if (model.newest_forwards == 0) fail("no block forwarded from the write in T3");
+    for (int unsigned kind = 0; kind < UpdateCount; kind++) begin
+      if (model.outcomes[kind] == 0) fail($sformatf("no update outcome of kind %0d", kind));
+    end
+    if (model.dropped == 0) fail("no request dropped");
     if (hits == 0 || lost_reads == 0) fail("no hit or no lost read");
     if (dropped_sweep_reads == 0 || sweeps_checked < 2) fail("sweep not checked twice");
     if (resets_checked == 0) fail("no reset in traffic");

@@ -7,69 +7,82 @@ package l2btb_tb_pkg;
   localparam int unsigned Ways = 8;
   localparam int unsigned Recent = 8;
 
-  // One write of the training, with the way it went to
+  // One accepted update, and the write it made
   typedef struct {
     int unsigned set;
     logic [15:0] tag;
-    int unsigned way;
-    bit          way_known;
     btb_entry_t  entry;
-  } write_t;
+    bit          made;
+    int unsigned way;
+    bit          round;
+  } update_t;
 
-  // Result of one lookup as the tables stood in its P1 cycle
+  // Result of one lookup as the RAM stood in its P1 cycle
   typedef struct {
     bit          hit;
     int unsigned way;
     btb_entry_t  entry;
   } lookup_t;
 
-  // How a training decision came out, for the cover counts
+  // How a request came out, for the cover counts
   typedef enum int unsigned {
-    DecideLost,
-    DecideForwardWrite,
-    DecideForwardSame,
-    DecideMissWrite,
-    DecideHitWrite,
+    DecideRecentRequest,
+    DecideRecentSame,
+    DecideLostRequest,
+    DecideLostHeld,
+    DecideMissRequest,
+    DecideHitRequest,
     DecideHitSame,
     DecideCount
   } decide_e;
 
-  class l2btb_ref;
-    btb_entry_t         entry_q         [Sets] [Ways];
-    logic        [15:0] tag_q           [Sets] [Ways];
-    bit                 valid_q         [Sets] [Ways];
-    int unsigned        pointer_q       [Sets];
-    write_t             recent_q        [   $];
-    bit                 pending;
-    write_t             pending_write;
+  // How an update came out
+  typedef enum int unsigned {
+    UpdateSame,
+    UpdateHitWay,
+    UpdateInvalidWay,
+    UpdatePointerWay,
+    UpdateCount
+  } update_e;
 
-    // Counts of how writes chose their way
-    int unsigned        pointer_writes;
-    int unsigned        invalid_writes;
-    int unsigned        known_writes;
-    int unsigned        newest_forwards;
+  class l2btb_ref;
+    bit                 valid_q  [Sets] [Ways];
+    bit                 round_q  [Sets] [Ways];
+    logic        [15:0] tag_q    [Sets] [Ways];
+    btb_entry_t         entry_q  [Sets] [Ways];
+    update_t            recent_q [   $];
+    bit                 read_q;
+    bit                 write_q;
+    update_t            update_q;
+    int unsigned        outcomes [UpdateCount];
+    int unsigned        dropped;
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
-      return int'(start[10:1]);
+      return int'(start[14:5] ^ {6'd0, start[4:1]});
     endfunction
 
     function logic [15:0] tag_of(logic [VADDR_W-1:0] start);
-      return start[26:11] ^ start[42:27];
+      return start[30:15] ^ start[46:31] ^ {12'd0, start[4:1]};
     endfunction
 
-    // Reset clears the valid bits, pointers and recent writes but not the RAM
+    // Reset drops the updates in flight and the recent list, not the RAM
     function void reset();
-      foreach (valid_q[set, way]) valid_q[set][way] = 1'b0;
-      foreach (pointer_q[set]) pointer_q[set] = 0;
       recent_q.delete();
-      pending = 1'b0;
+      read_q  = 1'b0;
+      write_q = 1'b0;
     endfunction
 
     function void sweep_set(int unsigned set);
       for (int unsigned way = 0; way < Ways; way++) begin
-        entry_q[set][way] = '0;
+        valid_q[set][way] = 1'b0;
+        round_q[set][way] = 1'b0;
         tag_q[set][way]   = '0;
+        entry_q[set][way] = '0;
       end
+    endfunction
+
+    function bit busy();
+      return read_q || write_q;
     endfunction
 
     function lookup_t lookup(logic [VADDR_W-1:0] start);
@@ -85,50 +98,72 @@ package l2btb_tb_pkg;
       return result;
     endfunction
 
-    // Make the write decided in the cycle before, choosing its way now
-    function bit make_write(output write_t made);
-      write_t write;
-      bit     chosen;
-      if (!pending) return 1'b0;
-      pending = 1'b0;
-      write   = pending_write;
-      if (write.way_known) begin
-        known_writes++;
+    // Ways of one set that hold a tag, which must never exceed one
+    function int unsigned copies(int unsigned set, logic [15:0] tag);
+      int unsigned count = 0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (valid_q[set][way] && tag_q[set][way] == tag) count++;
+      end
+      return count;
+    endfunction
+
+    // Replacement pointer held in the round bits
+    function int unsigned pointer_of(int unsigned set);
+      for (int unsigned way = 1; way < Ways; way++) begin
+        if (round_q[set][way] != round_q[set][0]) return way;
+      end
+      return 0;
+    endfunction
+
+    // Write cycle of the update accepted two cycles back
+    function bit write_cycle(output update_t made);
+      int unsigned set;
+      int          way;
+      update_e     outcome;
+      if (!write_q) return 1'b0;
+      set = update_q.set;
+      way = -1;
+      for (int unsigned index = 0; index < Ways; index++) begin
+        if (valid_q[set][index] && tag_q[set][index] == update_q.tag) begin
+          way = index;
+          break;
+        end
+      end
+      if (way >= 0) begin
+        outcome = (entry_q[set][way] == update_q.entry) ? UpdateSame : UpdateHitWay;
       end else begin
-        chosen = 1'b0;
-        for (int unsigned way = 0; way < Ways; way++) begin
-          if (!valid_q[write.set][way]) begin
-            write.way = way;
-            chosen = 1'b1;
+        for (int unsigned index = 0; index < Ways; index++) begin
+          if (!valid_q[set][index]) begin
+            way = index;
             break;
           end
         end
-        if (chosen) begin
-          invalid_writes++;
-        end else begin
-          write.way = pointer_q[write.set];
-          pointer_q[write.set] = (pointer_q[write.set] + 1) % Ways;
-          pointer_writes++;
-        end
+        outcome = (way >= 0) ? UpdateInvalidWay : UpdatePointerWay;
       end
-      entry_q[write.set][write.way] = write.entry;
-      tag_q[write.set][write.way]   = write.tag;
-      valid_q[write.set][write.way] = 1'b1;
-      recent_q.push_front(write);
-      if (recent_q.size() > Recent) recent_q.pop_back();
-      made = write;
-      return 1'b1;
+      outcomes[outcome]++;
+      update_q.made = outcome != UpdateSame;
+      if (outcome == UpdatePointerWay) begin
+        way = pointer_of(set);
+        round_q[set][way] = !round_q[set][way];
+      end
+      update_q.way = way;
+      update_q.round = round_q[set][way];
+      if (update_q.made) begin
+        valid_q[set][way] = 1'b1;
+        tag_q[set][way]   = update_q.tag;
+        entry_q[set][way] = update_q.entry;
+      end
+      made = update_q;
+      return update_q.made;
     endfunction
 
-    // Decide the write of a committed block, to be made in the next cycle
-    function decide_e decide(l2_train_t train, bit newest_made);
+    // Request of a committed block, accepted unless an update reads now
+    function decide_e decide(l2_train_t train, output bit accepted);
       int unsigned        set = set_of(train.start);
       logic        [15:0] tag = tag_of(train.start);
       int                 found = -1;
-      bit                 write;
+      bit                 request;
       decide_e            result;
-
-      if (train.meta.lost) return DecideLost;
 
       foreach (recent_q[index]) begin
         if (recent_q[index].set == set && recent_q[index].tag == tag) begin
@@ -137,24 +172,34 @@ package l2btb_tb_pkg;
         end
       end
 
-      pending_write = '{set: set, tag: tag, way: 0, way_known: 1'b0, entry: train.entry};
       if (found >= 0) begin
-        write = recent_q[found].entry != train.entry;
-        result = write ? DecideForwardWrite : DecideForwardSame;
-        pending_write.way = recent_q[found].way;
-        pending_write.way_known = 1'b1;
-        if (found == 0 && newest_made) newest_forwards++;
+        request = recent_q[found].entry != train.entry;
+        result  = request ? DecideRecentRequest : DecideRecentSame;
+      end else if (train.meta.lost) begin
+        request = !train.l1_holds;
+        result  = request ? DecideLostRequest : DecideLostHeld;
       end else if (!train.meta.hit) begin
-        write  = 1'b1;
-        result = DecideMissWrite;
+        request = 1'b1;
+        result  = DecideMissRequest;
       end else begin
-        write = train.used != train.entry;
-        result = write ? DecideHitWrite : DecideHitSame;
-        pending_write.way = int'(train.meta.way);
-        pending_write.way_known = 1'b1;
+        request = !train.l2_same || train.used != train.entry;
+        result  = request ? DecideHitRequest : DecideHitSame;
       end
-      pending = write;
+
+      accepted = request && !read_q;
+      if (request && !accepted) dropped++;
+      if (accepted) begin
+        update_q = '{set: set, tag: tag, entry: train.entry, made: 1'b0, way: 0, round: 1'b0};
+        recent_q.push_front(update_q);
+        if (recent_q.size() > Recent) void'(recent_q.pop_back());
+      end
       return result;
+    endfunction
+
+    // Move the updates on by one cycle
+    function void step(bit accepted);
+      write_q = read_q;
+      read_q  = accepted;
     endfunction
   endclass
 
