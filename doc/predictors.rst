@@ -255,8 +255,8 @@ The targets of ``N``'s slots are:
    * - Merged from ``O``
      - ``O``'s target.
    * - Taken ``BR_IJUMP`` or ``BR_ICALL``, when ITTAGE had a target for
-       the block at prediction and ``O``'s slot of the same index has the
-       same offset
+       the block at prediction and ``O``'s slot of the same index is
+       valid with the same offset
      - ``O``'s target. Indirect targets belong to ITTAGE, so the BTB does
        not follow them while ITTAGE predicts the block.
    * - Other taken slot (the commit's taken mask has its offset)
@@ -264,8 +264,8 @@ The targets of ``N``'s slots are:
    * - ``BR_COND``, ``BR_JUMP``, ``BR_CALL``, not taken
      - The decoded target.
    * - ``BR_IJUMP``, ``BR_ICALL``, ``BR_RET``, not taken
-     - ``O``'s target when ``O``'s slot of the same index has the same
-       offset, else zero.
+     - ``O``'s target when ``O``'s slot of the same index is valid with
+       the same offset, else zero.
 
 ITTAGE had a target for the block when its lookup at prediction found a
 provider or a base entry that gives one (see ITTAGE), whatever the block's
@@ -273,7 +273,7 @@ final prediction ended at.
 
 The end offset of ``N`` is the offset of slot 1 when slot 1 is valid and
 either predecode recorded a third branch (``pd_info.more``) or ``O``'s slot
-1 has the same offset and ``O``'s end offset equals it. Otherwise it is 15.
+1 is valid with the same offset and ``O``'s end offset equals it. Otherwise it is 15.
 Predecode sees only up to the block's corrected end, so a pass that ends
 the block after slot 1 cannot see the third branch. ``O`` then carries the
 end forward, and the block ends after its second slot on every pass once
