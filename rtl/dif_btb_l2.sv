@@ -194,8 +194,10 @@ module dif_btb_l2
     logic     [L2_SET_W-1:0] address;
     l2_line_t                write_data;
 
+    // Enable every way in the write cycle, so that only the write enables
+    // wait for the tag compare.
     assign write_here = sweep_i || (write && (write_way == L2_WAY_W'(way)));
-    assign enable = write_here || read || read_q;
+    assign enable = sweep_i || read || rd_lost_o;
     assign address = sweep_i ? sweep_set_i : (rd_lost_o ? update_set_q : read_set);
     assign write_data = sweep_i ? '0 : l2_line_t'{
             valid: 1'b1,
