@@ -254,22 +254,13 @@ The targets of ``N``'s slots are:
      - Target
    * - Merged from ``O``
      - ``O``'s target.
-   * - Taken ``BR_IJUMP`` or ``BR_ICALL``, when ITTAGE had a target for
-       the block at prediction and ``O``'s slot of the same index is
-       valid with the same offset
-     - ``O``'s target. Indirect targets belong to ITTAGE, so the BTB does
-       not follow them while ITTAGE predicts the block.
-   * - Other taken slot (the commit's taken mask has its offset)
+   * - Taken (the commit's taken mask has its offset)
      - The commit's target.
    * - ``BR_COND``, ``BR_JUMP``, ``BR_CALL``, not taken
      - The decoded target.
    * - ``BR_IJUMP``, ``BR_ICALL``, ``BR_RET``, not taken
      - ``O``'s target when ``O``'s slot of the same index is valid with
        the same offset, else zero.
-
-ITTAGE had a target for the block when its lookup at prediction found a
-provider or a base entry that gives one (see ITTAGE), whatever the block's
-final prediction ended at.
 
 The end offset of ``N`` is the offset of slot 1 when slot 1 is valid and
 either predecode recorded a third branch (``pd_info.more``) or ``O``'s slot
@@ -1050,9 +1041,17 @@ Update requests
 ~~~~~~~~~~~~~~~
 
 Training asks for an L2 update only where the L2 could hold something
-other than the new entry ``N`` of the block. Every committed block that
-writes a BTB entry is checked, with ``F`` the newest of the last 8
-accepted updates (below) that named its set and tag:
+that predicts differently from the new entry ``N`` of the block. Indirect
+targets belong to ITTAGE, so the L2 does not follow them while ITTAGE
+predicts the block. When ``N``'s taken slot is a ``BR_IJUMP`` or
+``BR_ICALL`` and ITTAGE had a target for the block at prediction (its
+lookup found a provider or a base entry that gives one, see ITTAGE), that
+slot's target is masked. Two entries match when they are equal in every
+field outside the mask. The L0 and L1 entries still take the commit's
+target, as every P1 and P2 prediction follows them.
+
+Every committed block that writes a BTB entry is checked, with ``F`` the
+newest of the last 8 accepted updates (below) that named its set and tag:
 
 .. list-table::
    :header-rows: 1
@@ -1061,18 +1060,18 @@ accepted updates (below) that named its set and tag:
    * - Case, in order
      - The block requests an update when
    * - ``F`` exists
-     - ``F``'s entry differs from ``N``.
+     - ``F``'s entry does not match ``N``.
    * - The read was lost
      - The L1 does not hold ``N``: the block neither hit the L1 at
        prediction nor found a forwarded L1 write of its set and tag, or
-       ``O`` differs from ``N``.
+       ``O`` does not match ``N``.
    * - The lookup missed
      - Always.
    * - The lookup hit
-     - ``l2_same`` is clear, or ``N`` differs from ``U``.
+     - ``l2_same`` is clear, or ``N`` does not match ``U``.
 
-Entries are compared field by field, and an empty slot of an entry that
-training built is all zeros. The common cases come out as follows.
+The mask is that of the block being checked. An empty slot of an entry
+that training built is all zeros. The common cases come out as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1088,8 +1087,9 @@ training built is all zeros. The common cases come out as follows.
      - Requests (``l2_same`` is clear), and the entry is written.
    * - Block that lost its read while the L1 does not hold its entry
      - Requests, and the update's own read decides.
-   * - Taken indirect jump or call whose target ITTAGE gave
-     - No request, because ``N`` keeps ``O``'s target.
+   * - Taken indirect jump or call whose target changed while ITTAGE had
+       one
+     - No request, because the target is masked.
    * - First branch alternating, second slot past the committed end
      - No request, because the slot is merged.
    * - Block that hits the L2 and misses the L1 with an unchanged entry
@@ -1106,7 +1106,8 @@ cycles:
 
 #. In cycle ``c + 2`` it reads all eight words of the set.
 #. In cycle ``c + 3`` it compares their tags with the block's tag. When a
-   way hits and already holds ``N``, nothing is written. Otherwise it
+   way hits and its entry matches ``N`` under the block's mask, nothing is
+   written. Otherwise it
    writes the way that hits, else the lowest invalid way, else the way
    that the pointer names. The word written has its valid bit set, the
    block's tag, ``N`` and the round bit given above. The trace's
@@ -1122,8 +1123,8 @@ way, and a way that was replaced after the block's lookup is never
 overwritten with the block's entry.
 
 The last 8 accepted updates are kept for the ``F`` rule as set, tag and
-``N``, whether or not their write was made, because the L2 holds ``N``
-under that tag after either outcome. An entry that a later update of the
+``N``, whether or not their write was made, because the L2 holds an entry
+that matches ``N`` under that tag after either outcome. An entry that a later update of the
 same set replaced within those 8 is still taken as present, so such a
 block makes its request only once the update has left the 8.
 
