@@ -195,6 +195,7 @@ module dif_bpu_train
   logic       [SLOTS-1:0] taken;
   logic       [SLOTS-1:0] hint;
   logic       [SLOTS-1:0] same_offset;
+  logic       [SLOTS-1:0] itt_owned;
   logic                   itt_target;
   logic                   second;
   logic                   merge;
@@ -219,6 +220,8 @@ module dif_bpu_train
       hint[slot] = (found[slot].kind == BR_COND) ? taken[slot] : 1'b1;
       same_offset[slot] = old_entry.slots[slot].valid &&
           (old_entry.slots[slot].offset == found[slot].offset);
+      itt_owned[slot] = taken[slot] && itt_target &&
+          ((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL));
       if ((slot == 0) ? branch[0] : second) begin
         new_entry.slots[slot].valid  = 1'b1;
         new_entry.slots[slot].kind   = found[slot].kind;
@@ -226,10 +229,6 @@ module dif_bpu_train
         new_entry.slots[slot].rvc    = found[slot].rvc;
         if (taken[slot]) begin
           new_entry.slots[slot].target = t2_target_q;
-          if (((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL)) && itt_target &&
-              same_offset[slot]) begin
-            new_entry.slots[slot].target = old_entry.slots[slot].target;
-          end
         end else if ((found[slot].kind == BR_COND) || (found[slot].kind == BR_JUMP) ||
                      (found[slot].kind == BR_CALL)) begin
           new_entry.slots[slot].target = found[slot].target;
@@ -330,7 +329,9 @@ module dif_bpu_train
   assign l2_train_o.valid = branch[0];
   assign l2_train_o.start = retire_i.start;
   assign l2_train_o.meta = retire_i.meta.l2;
-  assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) && (old_entry == new_entry);
+  assign l2_train_o.mask = itt_owned;
+  assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) &&
+      btb_match(old_entry, new_entry, itt_owned);
   assign l2_train_o.l2_same = retire_i.final_meta.l2_same;
   assign l2_train_o.used = used_entry;
   assign l2_train_o.entry = new_entry;

@@ -39,6 +39,7 @@ module dif_btb_l2
   logic       [    L2_SET_W-1:0] update_set_q;
   logic       [    L2_TAG_W-1:0] update_tag_q;
   btb_entry_t                    update_entry_q;
+  logic       [       SLOTS-1:0] update_mask_q;
   l2_line_t   [     L2_WAYS-1:0] lines;
 
   // Find the newest accepted update of the block's set and tag
@@ -70,13 +71,13 @@ module dif_btb_l2
     request = 1'b0;
     if (train_i.valid) begin
       if (recent_hit) begin
-        request = recent_entry != train_i.entry;
+        request = !btb_match(recent_entry, train_i.entry, train_i.mask);
       end else if (train_i.meta.lost) begin
         request = !train_i.l1_holds;
       end else if (!train_i.meta.hit) begin
         request = 1'b1;
       end else begin
-        request = !train_i.l2_same || (train_i.used != train_i.entry);
+        request = !train_i.l2_same || !btb_match(train_i.used, train_i.entry, train_i.mask);
       end
     end
   end
@@ -103,6 +104,7 @@ module dif_btb_l2
       update_set_q   <= train_set;
       update_tag_q   <= train_tag;
       update_entry_q <= train_i.entry;
+      update_mask_q  <= train_i.mask;
       recent_q <= {
         recent_q[L2_FWD_DEPTH-2:0],
         l2_recent_t'{set: train_set, tag: train_tag, entry: train_i.entry}
@@ -117,7 +119,7 @@ module dif_btb_l2
 
   for (genvar way = 0; way < L2_WAYS; way++) begin : gen_check
     assign update_hit[way] = lines[way].valid && (lines[way].tag == update_tag_q);
-    assign update_same[way] = lines[way].entry == update_entry_q;
+    assign update_same[way] = btb_match(lines[way].entry, update_entry_q, update_mask_q);
     assign update_invalid[way] = !lines[way].valid;
   end
 

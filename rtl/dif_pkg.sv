@@ -1127,18 +1127,31 @@ package dif_pkg;
   } l2_meta_t;
 
   // Committed block handed to L2 training. used is the entry the block was
-  // predicted with (L1, L0 or L2), entry the new one. l1_holds is set when
-  // the L1 holds the new entry, and l2_same when the L2 lookup hit an entry
-  // equal to used.
+  // predicted with (L1, L0 or L2), entry the new one. mask names the slot
+  // whose target ITTAGE owns, l1_holds is set when the L1 holds the new
+  // entry, and l2_same when the L2 lookup hit an entry equal to used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
     l2_meta_t           meta;
+    logic [SLOTS-1:0]   mask;
     logic               l1_holds;
     logic               l2_same;
     btb_entry_t         used;
     btb_entry_t         entry;
   } l2_train_t;
+
+  // Entries match when they are equal outside the targets of masked slots
+  function automatic logic btb_match(btb_entry_t first, btb_entry_t second,
+                                     logic [SLOTS-1:0] mask);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (mask[slot]) begin
+        first.slots[slot].target  = '0;
+        second.slots[slot].target = '0;
+      end
+    end
+    return first == second;
+  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // L2 set of a block start

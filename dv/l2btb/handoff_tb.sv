@@ -84,6 +84,7 @@ module handoff_tb;
   typedef struct {
     bit                               writes;
     bit                               l1_holds;
+    logic [SLOTS-1:0]                 mask;
     btb_entry_t                       entry;
     btb_entry_t                       used;
     logic [SLOTS-1:0]                 train;
@@ -292,6 +293,7 @@ module handoff_tb;
     bit         merge;
 
     result.writes = 1'b0;
+    result.mask = '0;
     result.entry = '0;
     result.train = '0;
     result.outcome = '0;
@@ -338,11 +340,12 @@ module handoff_tb;
       result.entry.slots[slot].kind   = found[slot].kind;
       result.entry.slots[slot].offset = found[slot].offset;
       result.entry.slots[slot].rvc    = found[slot].rvc;
-      if (taken && found[slot].kind inside {BR_IJUMP, BR_ICALL} && same &&
+      if (taken && found[slot].kind inside {BR_IJUMP, BR_ICALL} &&
           record.meta.ittage.used != ITTAGE_SRC_NONE) begin
-        result.entry.slots[slot].target = old.slots[slot].target;
+        result.mask[slot] = 1'b1;
         kept_indirect++;
-      end else if (taken) begin
+      end
+      if (taken) begin
         result.entry.slots[slot].target = block_commit.target;
       end else if (found[slot].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
         result.entry.slots[slot].target = found[slot].target;
@@ -365,7 +368,19 @@ module handoff_tb;
         kept_ends++;
       end
     end
-    result.l1_holds = (forward >= 0 || record.meta.l1_hit) && old == result.entry;
+    begin
+      btb_entry_t masked_old;
+      btb_entry_t masked_new;
+      masked_old = old;
+      masked_new = result.entry;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (result.mask[slot]) begin
+          masked_old.slots[slot].target = '0;
+          masked_new.slots[slot].target = '0;
+        end
+      end
+      result.l1_holds = (forward >= 0 || record.meta.l1_hit) && masked_old == masked_new;
+    end
 
     // Slots that TAGE, the corrector and the loop predictor train
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -403,6 +418,8 @@ module handoff_tb;
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
       check(l2_train.l2_same === pending_record.final_meta.l2_same, "l2_train.l2_same");
+      check(l2_train.mask === want.mask, $sformatf(
+            "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;
     end
     check(sc_train.valid === 1'b1, "sc_train.valid clear for a retired block");
@@ -563,7 +580,7 @@ module handoff_tb;
         "handoff_tb: wrong final directions %0d, indirect targets from the L2 entry %0d, from a forwarded L1 write %0d, tagged terms %0d, base terms %0d",
         wrong_slots, from_l2_indirect, forwarded_indirect, tagged_terms, base_terms);
     $display(
-        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, taken indirect targets kept %0d, entries the L1 holds %0d",
+        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d",
         merged_slots, kept_ends, kept_indirect, held_by_l1);
 
     // Fail a run that missed a case it is meant to reach

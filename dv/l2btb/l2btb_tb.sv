@@ -185,6 +185,13 @@ module l2btb_tb;
       block.l2_same = block.meta.hit && $urandom_range(1);
     end
     block.entry = pick_entry(hot, tag_index);
+
+    // Let ITTAGE own a target now and then, changed from the stored one
+    if ($urandom_range(3) == 0) begin
+      int unsigned slot = $urandom_range(1);
+      block.mask[slot] = 1'b1;
+      if ($urandom_range(1)) block.entry.slots[slot].target = random_entry().slots[slot].target;
+    end
     block.l1_holds = block.used == block.entry && $urandom_range(3) != 0;
     return block;
   endfunction

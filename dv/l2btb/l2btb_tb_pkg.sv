@@ -12,6 +12,7 @@ package l2btb_tb_pkg;
     int unsigned set;
     logic [15:0] tag;
     btb_entry_t  entry;
+    logic [1:0]  mask;
     bit          made;
     int unsigned way;
     bit          round;
@@ -81,6 +82,17 @@ package l2btb_tb_pkg;
       end
     endfunction
 
+    // Entries match outside the targets that ITTAGE owns
+    static function bit same(btb_entry_t first, btb_entry_t second, logic [1:0] mask);
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (mask[slot]) begin
+          first.slots[slot].target  = '0;
+          second.slots[slot].target = '0;
+        end
+      end
+      return first == second;
+    endfunction
+
     function bit busy();
       return read_q || write_q;
     endfunction
@@ -130,7 +142,7 @@ package l2btb_tb_pkg;
         end
       end
       if (way >= 0) begin
-        outcome = (entry_q[set][way] == update_q.entry) ? UpdateSame : UpdateHitWay;
+        outcome = same(entry_q[set][way], update_q.entry, update_q.mask) ? UpdateSame : UpdateHitWay;
       end else begin
         for (int unsigned index = 0; index < Ways; index++) begin
           if (!valid_q[set][index]) begin
@@ -173,7 +185,7 @@ package l2btb_tb_pkg;
       end
 
       if (found >= 0) begin
-        request = recent_q[found].entry != train.entry;
+        request = !same(recent_q[found].entry, train.entry, train.mask);
         result  = request ? DecideRecentRequest : DecideRecentSame;
       end else if (train.meta.lost) begin
         request = !train.l1_holds;
@@ -182,14 +194,22 @@ package l2btb_tb_pkg;
         request = 1'b1;
         result  = DecideMissRequest;
       end else begin
-        request = !train.l2_same || train.used != train.entry;
+        request = !train.l2_same || !same(train.used, train.entry, train.mask);
         result  = request ? DecideHitRequest : DecideHitSame;
       end
 
       accepted = request && !read_q;
       if (request && !accepted) dropped++;
       if (accepted) begin
-        update_q = '{set: set, tag: tag, entry: train.entry, made: 1'b0, way: 0, round: 1'b0};
+        update_q = '{
+            set: set,
+            tag: tag,
+            entry: train.entry,
+            mask: train.mask,
+            made: 1'b0,
+            way: 0,
+            round: 1'b0
+        };
         recent_q.push_front(update_q);
         if (recent_q.size() > Recent) void'(recent_q.pop_back());
       end
