@@ -1161,7 +1161,7 @@ package dif_pkg;
 
   // L2 tag of a block start
   function automatic logic [L2_TAG_W-1:0] l2_tag(logic [VADDR_W-1:0] start);
-    return start[30:15] ^ start[46:31] ^ {12'h000, start[4:1]};
+    return start[30:15] ^ start[46:31] ^ {start[4:1], 12'h000};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1363,7 +1363,7 @@ package dif_pkg;
 
   // L1 BTB tag of a block start
   function automatic logic [L1_TAG_W-1:0] l1_tag(logic [VADDR_W-1:0] start);
-    return start[28:13] ^ start[44:29] ^ {12'h000, start[4:1]};
+    return start[28:13] ^ start[44:29] ^ {start[4:1], 12'h000};
   endfunction
 
   // T0 row of a block start

@@ -310,7 +310,7 @@ module handoff_tb;
 
     // Entry used at prediction, replaced by the newest L1 write of the same set and tag
     set = record.start[12:5] ^ {4'd0, record.start[4:1]};
-    tag = record.start[28:13] ^ record.start[44:29] ^ {12'd0, record.start[4:1]};
+    tag = record.start[28:13] ^ record.start[44:29] ^ {record.start[4:1], 12'd0};
     result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
     old = result.used;
     forward = -1;

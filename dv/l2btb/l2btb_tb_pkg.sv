@@ -63,7 +63,7 @@ package l2btb_tb_pkg;
     endfunction
 
     function logic [15:0] tag_of(logic [VADDR_W-1:0] start);
-      return start[30:15] ^ start[46:31] ^ {12'd0, start[4:1]};
+      return start[30:15] ^ start[46:31] ^ {start[4:1], 12'd0};
     endfunction
 
     // Reset drops the updates in flight and the recent list, not the RAM
