@@ -698,7 +698,10 @@ class dif_backend;
     predicted = sign_extend(uop.pred_target);
     foreach (oracle.copy_pcs[i])
       if (expected.pc == oracle.copy_pcs[i]) copy_missed[i].push_back(predicted != expected.next_pc);
-    if (predicted != expected.next_pc) begin
+
+    // A taken transfer must be the last committed instruction of its block, so a wrong direction
+    // is a mispredict even where the target is the fall-through address
+    if (predicted != expected.next_pc || uop.pred_taken != expected.taken) begin
       if (expected.kind == K_COND && !expected.rvc && expected.pc[11:0] == 12'hffe &&
           tlb.last_request.exists(expected.pc[VADDR_W-1:12] + 1) &&
           tlb.last_request[expected.pc[VADDR_W-1:12] + 1] + 200 > vif.cycle)

@@ -2306,6 +2306,11 @@ class dif_pred_model;
     last_parcel = 0;
     for (int n = 0; n < PARCELS; n++) if (c.committed[n]) last_parcel = n;
 
+    // Check the commit port rule for a taken transfer
+    if (c.taken != '0 && (!$onehot(c.taken) || !c.taken[last_parcel]))
+      fail(cycle, $sformatf("commit of idx %0d start %h with taken %b after committed %b, which must end at its taken transfer",
+                            c.ftq_idx, b.start, c.taken, c.committed));
+
     count_mispredicts(b, c, last_parcel);
 
     // Branches that predecode finds up to the last committed parcel
