@@ -147,13 +147,46 @@ directly because it may already have been committed.
 Branch kinds
 ~~~~~~~~~~~~
 
-Predecode decodes the control transfers itself and gives the kinds of
-:doc:`interface`: JAL, JALR and the conditional branches, and the
-compressed C.J, C.BEQZ, C.BNEZ, C.JR and C.JALR. C.JAL does not exist in
-RV64, where its encoding is C.ADDIW. Reserved encodings (C.JR with rs1 x0,
-JALR with a nonzero ``funct3``, branches with ``funct3`` 2 or 3) are not
-branches. The direct target of JAL, a conditional branch, C.J, C.BEQZ and
-C.BNEZ is the instruction's ``pc`` plus its immediate.
+Predecode decodes the control transfers itself: JAL, JALR and the
+conditional branches, and the compressed C.J, C.BEQZ, C.BNEZ, C.JR and
+C.JALR. C.JAL does not exist in RV64, where its encoding is C.ADDIW.
+Reserved encodings (C.JR with rs1 x0, JALR with a nonzero ``funct3``,
+branches with ``funct3`` 2 or 3) are not branches. The direct target of
+JAL, a conditional branch, C.J, C.BEQZ and C.BNEZ is the instruction's
+``pc`` plus its immediate.
+
+Conditional branches are ``BR_COND``, and JAL (C.J) is ``BR_CALL`` when rd
+is a link register (x1 or x5) and ``BR_JUMP`` otherwise. JALR takes its
+kind from the return-address stack hints of *The RISC-V Instruction Set
+Manual, Volume I: Unprivileged Architecture*, section 2.5.1 (Unconditional
+Jumps). C.JR counts as JALR with rd x0, and C.JALR as JALR with rd x1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - rd
+     - rs1
+     - Kind and stack operation
+   * - Not a link
+     - Not a link
+     - ``BR_IJUMP``, none
+   * - Not a link
+     - Link
+     - ``BR_RET``, pop
+   * - Link
+     - Not a link
+     - ``BR_ICALL``, push
+   * - Link
+     - The same link
+     - ``BR_ICALL``, push
+   * - Link
+     - The other link
+     - ``BR_SWAP``, pop then push (a coroutine swap)
+
+These kinds go into the BTB slots and ``pd_info``. The micro-op's
+``br_kind`` follows :doc:`interface`, which reports a swap as
+``BR_ICALL``.
 
 Corrections
 -----------
@@ -199,6 +232,8 @@ Training summary
 ``pd_info`` describes the block up to its corrected end. ``inst_end`` and
 ``br_end`` have a bit at the last parcel of every instruction and every
 control transfer, including a carried-in instruction at offset 0.
+``call_end`` marks the last parcel of every call and swap, and ``ret_end``
+that of every return and swap.
 ``first`` lists the first two transfers with their kind, offset, size and
 direct target (zero for JALR and its compressed forms), and ``more`` is
 set when a third one exists. ``pd_info_valid_o`` is held low in a cycle

@@ -174,10 +174,11 @@ Ports
      - Combinational. The stack operation of the branch that ends at
        ``redirect_i.offset`` in the entry that ``redirect_idx_i`` names:
        that of the first slot of ``redirect_pred_o`` ending there, else,
-       with predecode information present, a call when ``call_end`` has
-       the offset and a return when ``ret_end`` has it. A call
-       (``BR_CALL``, ``BR_ICALL``) gives ``RAS_PUSH``, a return
-       ``RAS_POP`` and every other case ``RAS_NONE``. The cause and ``taken`` bit are applied by the
+       with predecode information present, a swap when both ``call_end``
+       and ``ret_end`` have the offset, else a call when ``call_end`` has
+       it and a return when ``ret_end`` has it. A call (``BR_CALL``,
+       ``BR_ICALL``) gives ``RAS_PUSH``, a return ``RAS_POP``, a swap
+       (``BR_SWAP``) ``RAS_SWAP`` and every other case ``RAS_NONE``. The cause and ``taken`` bit are applied by the
        prediction side.
    * - ``redirect_ready_o``
      - out
@@ -226,7 +227,8 @@ Ports
      - out
      - logic, ``ftq_retire_t``
      - Registered. In the cycle after a taken commit, the block start,
-       recorded stack operation (``ras_op``), predecode information (with
+       recorded stack operation (``ras_op``), the slots of the prediction
+       that the entry holds (``slots``), predecode information (with
        ``pd_valid``), metadata and final record (``final_meta``) of the
        committed entry. A ``ras_op_write_i`` for the entry in its commit
        cycle is included. ``final_meta.l2_entry`` is zero unless

@@ -24,6 +24,9 @@ are zero (``DIR_NONE``). Unconditional slots report ``DIR_NONE``.
 ``TGT_RAS`` for a return whose target came from the return stack,
 ``TGT_ITTAGE`` for an indirect jump or call whose target came from ITTAGE,
 and ``TGT_BTB`` otherwise, including blocks that do not end taken.
+A coroutine swap (``BR_SWAP``) takes its target from the return stack as
+a return does, so every rule on this page that gives a return the stack's
+top address applies to a swap too.
 
 BTB entries
 ~~~~~~~~~~~
@@ -208,7 +211,8 @@ Training takes the committed block in the cycle of its commit, ``c``, and
 its writes become visible to every prediction whose P1 is in cycle
 ``c + 3`` or later, and to no earlier one. Here a prediction's P1 cycle is
 the cycle in which it takes its FTQ entry. A block with an empty committed
-mask, or whose predecode information never arrived, trains nothing.
+mask, or whose predecode information never arrived, trains nothing,
+except for the loop predictor (see Loop training).
 Otherwise let ``L`` be the highest set bit of the committed mask.
 
 The branches of the block are the ones that predecode recorded
@@ -419,10 +423,11 @@ history lengths form a geometric series from 6 to 1,000:
      - 10
 
 Each table has 1,024 rows of two slot banks, 2,048 entries in all. Slot
-``s`` of a block uses bank ``s`` of the row. An entry holds a 3-bit signed
-counter ``ctr`` (-4 to 3, taken when ``ctr >= 0``), a ``W_i``-bit partial
-tag and a 2-bit useful counter ``u``. The sweep writes every entry to
-zero.
+``s`` of a block uses bank ``s`` of the row. An entry holds a valid bit, a
+3-bit signed counter ``ctr`` (-4 to 3, taken when ``ctr >= 0``), a
+``W_i``-bit partial tag and a 2-bit useful counter ``u``. The sweep writes
+every entry to zero, which leaves it invalid. Allocation sets the valid
+bit, and no other write changes it.
 
 Each table keeps three folds: ``FI_i = fold_10(L_i)``, ``FT_i =
 fold_W(L_i)`` and ``FU_i = fold_(W-1)(L_i)`` with ``W = W_i``. Row and tag
@@ -432,8 +437,9 @@ its low ``m_i`` bits cleared::
    row_i = S[10:1] ^ S[20:11] ^ FI_i ^ Pm_i[9:0]
    tag_i = (S[W+10:11] ^ FT_i ^ (FU_i << 1))[W-1:0]
 
-A bank hits when its tag equals ``tag_i``. Every table is read in P1 and
-the result is used in P2.
+A bank hits when it is valid and its tag equals ``tag_i``, so a swept
+entry never hits, whatever the tag hash. Every table is read in P1 and the
+result is used in P2.
 
 TAGE prediction
 ~~~~~~~~~~~~~~~
@@ -487,8 +493,8 @@ With ``t`` the outcome:
    provider is decremented, saturating at 0.
 
 Every write goes to the row that the block read at prediction. The
-allocated entry gets the block's ``tag_i``, ``ctr`` 0 for taken or -1 for
-not taken, and ``u`` 0. The candidate is chosen from the candidates in
+allocated entry is made valid and gets the block's ``tag_i``, ``ctr`` 0 for
+taken or -1 for not taken, and ``u`` 0. The candidate is chosen from the candidates in
 increasing table order ``C[0], C[1], ...`` (``n`` of them) with two bits
 ``z`` of the allocation LFSR::
 
@@ -680,8 +686,12 @@ valid bit, a key ``A[18:1]``, the entry's ``dir`` as it was at allocation,
 a 10-bit count of ``dir`` outcomes and a ``begun`` flag. A 2-bit
 round-robin pointer chooses the tracker to replace.
 
-Entries are looked up in P2 for every conditional slot of the P2
-prediction, and the lowest hitting way wins. In P3, a slot whose entry hits and whose key matches a tracker
+Entries are looked up in P2 for both slots of the entry that P2 used (the
+L1 way that hit, else the L0 entry), for each slot that is valid and
+conditional, whatever direction P2 gives it. The lowest hitting way wins.
+A slot that P2 does not list, because an earlier slot is predicted taken,
+therefore still has its entry when P3 turns the earlier slot to not
+taken. In P3, a slot whose entry hits and whose key matches a tracker
 with ``begun`` set and a confident entry gets the direction ``not dir``
 when the tracker's count equals ``trip``, and ``dir`` otherwise, with the
 entry's ``dir`` and ``trip``. The slot
@@ -728,21 +738,38 @@ is in P3 in the repair cycle of a back-end or predecode redirect.
 Loop training
 ~~~~~~~~~~~~~
 
-At commit, each conditional slot trained by TAGE looks up its entry with
-outcome ``t``:
+Loop training counts the same instances of a branch as the trackers. At
+commit it takes the conditional slots of the prediction that the block's
+FTQ entry holds then (the final prediction, as a later predecode or
+back-end redirect rewrote it) that end at or before ``L``, slot 0 first.
+These are the slots that add the block's bits to the repaired history.
+Loop training needs no predecode information, so it also takes a block
+whose predecode information never arrived, but a block with an empty
+committed mask trains nothing. Each slot looks up the entry of its key
+with outcome ``t``, taken when the commit's taken mask has the slot's
+offset. The slot's direction was wrong when its predicted direction
+differs from ``t``.
 
 * On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
   reaches 1,023, ``trip`` and ``conf`` are cleared, so a loop of 1,023 or
   more iterations is never predicted.
 * On a hit with ``t != dir``, when ``count`` equals a nonzero ``trip``,
-  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise
-  ``trip`` takes ``count`` and ``conf`` is cleared. ``count`` is then
-  cleared.
-* On a miss, when the slot's final direction was wrong, the lowest way of
+  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise the
+  run has failed: ``trip`` takes ``count`` and ``conf`` is cleared. A failed
+  run of an entry that was not confident before this update also ages it.
+  Its ``age`` is decremented, and when it was already 0 the entry is
+  invalidated instead. ``count`` is then cleared in every case.
+* On a miss, when the slot's direction was wrong, the lowest way of
   the set that is invalid or has ``age`` 0 is written with ``tag``, ``dir =
   not t``, ``trip`` 0, ``count`` 0, ``conf`` 0 and ``age`` 3. With no such
   way, the ``age`` of every way of the set is decremented, saturating at 0.
+
+An entry allocated on a mispredicted iteration rather than on the exit of
+its loop has the wrong ``dir``. It fails on nearly every later iteration,
+so four failed runs invalidate it, and the next mispredicted exit
+allocates it again with the right ``dir``. The first run of a new entry
+also counts as failed, because its ``trip`` is still 0.
 
 The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
 cycle ``c``, and the write is made in that cycle. The P2 lookup of a block
@@ -805,17 +832,20 @@ a replaced region predict a wrong target until they are retrained.
      - 11
 
 Base entries hold a valid bit, the target and a 2-bit confidence ``ctr``.
-Tagged entries hold a tag, the target, a 2-bit ``ctr`` and a 1-bit ``u``.
-The sweep writes every entry to zero. Rows and tags, with ``V`` the tag
-width and folds of the table's length::
+Tagged entries hold a valid bit, a tag, the target, a 2-bit ``ctr`` and a
+1-bit ``u``. The sweep writes every entry to zero, which leaves it invalid.
+A base entry is made valid by its first update and a tagged entry by its
+allocation, and no other write changes a valid bit. Rows and tags, with
+``V`` the tag width and folds of the table's length::
 
    row_base = S[9:1] ^ S[18:10]
    row_k    = S[9:1] ^ S[18:10] ^ fold_9(L) ^ P[8:0]
    tag_k    = (S[V+9:10] ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
 
-The provider is the highest hitting table, and altpred is the next lower
-hitting table, or the base entry when it is valid and no lower table
-hits. ITTAGE's target is the provider's, except that a provider whose
+A tagged entry hits when it is valid and its tag equals ``tag_k``, so a
+swept entry never hits. The provider is the highest hitting table, and
+altpred is the next lower hitting table, or the base entry when it is
+valid and no lower table hits. ITTAGE's target is the provider's, except that a provider whose
 ``ctr`` is 0 yields to altpred when there is one. With no hit, it is the
 base entry's target when that entry is valid, and otherwise ITTAGE has no
 target and the BTB's target stands. ``tgt_src`` is ``TGT_ITTAGE`` when
@@ -829,32 +859,41 @@ writes: an update made for a commit in cycle ``c`` is seen by the blocks
 whose P1 is in cycle ``c + 3`` or later.
 
 Two stored targets are equal when their pointers and offsets are equal.
-Training compares a stored target with the committed target ``T`` through
-``T``'s region pointer, the region entry that holds ``T[47:20]`` after the
-region lookup of this update. An entry whose pointer names another region
-is therefore never equal to ``T``.
+A stored target equals the committed target ``T`` when its offset equals
+``T[19:1]`` and the region entry that its pointer names is valid and holds
+``T[47:20]``. The region table used is the one that every earlier update
+left, before this update's own region write. Because region entries are
+unique, a stored target whose region has been replaced never equals ``T``,
+even when this update writes ``T``'s region into the same entry. ITTAGE's
+prediction was right when it gave the block a target and that target, the
+full address formed in P2, equals ``T``.
 
 Training uses the values that the block read at prediction, each
 replaced by the newest forwarded write of the same table, row and field
-from the last 8 writes of the table, as TAGE does. It applies to a
-committed block whose new BTB entry's taken slot is ``BR_IJUMP`` or
-``BR_ICALL``, with the commit's target ``T``:
+from the last 8 writes of the table, as TAGE does. The provider and
+altpred are the tables that the block found at prediction, and their
+targets are the ones that it read, each replaced in this way. The base
+entry is valid for training when it was valid at prediction or one of
+the forwarded writes names its row, because every base write leaves it
+valid. An altpred of the base entry then counts only when the base entry
+is valid for training. Training applies to a committed block whose new
+BTB entry's taken slot is ``BR_IJUMP`` or ``BR_ICALL``, with the commit's
+target ``T``:
 
 * The provider, or the base entry without one, is updated: when its target
   equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
   ``ctr`` is above 0 it is decremented, else its target is replaced by
   ``T``. A base entry is also made valid. An invalid base entry never
   equals ``T``, so its first update writes ``T``.
-* When a provider's target differed from altpred's, or there was no
-  altpred, the provider's ``u`` is set when the provider was right and
-  cleared when it was wrong.
-* When ITTAGE's target was wrong (the stored target that it predicted is
-  not equal to ``T`` by the rule above), or ITTAGE had none, and the
-  provider is not I6, one table above the provider (any table without a provider)
-  whose entry had ``u`` 0 is allocated with the TAGE rule, using
-  ``LFSR[5:4]``. The new entry gets the tag, ``T``, ``ctr`` 0 and ``u`` 0.
-  With no candidate, the ``u`` of every table above the provider is
-  cleared.
+* When there is no altpred, or the provider's target and altpred's
+  target are not equal as stored targets, the provider's ``u`` is set when
+  the provider's target equals ``T`` and cleared otherwise.
+* When ITTAGE's prediction was not right, including when ITTAGE had no
+  target, and the provider is not I6, one table above the provider (any
+  table without a provider) whose entry had ``u`` 0 is allocated with the
+  TAGE rule, using ``LFSR[5:4]``. The new entry is made valid and gets the
+  tag, ``T``, ``ctr`` 0 and ``u`` 0. With no candidate, the ``u`` of every
+  table above the provider is cleared.
 
 Return stack
 ------------
@@ -893,6 +932,14 @@ takes the stored reference below the top (invalid when the top is in
 ``TGT_BTB`` and changes nothing. Deeper recursion than 32 therefore drops
 the deepest entries, which read as empty.
 
+A swap is a pop followed by a push of ``R`` in the same block. With ``d``
+above 0 it predicts the top address with ``TGT_RAS`` and writes
+``IB[nseq mod 16]`` with ``R`` and the reference below the popped top, so
+``pos`` and ``d`` are unchanged. With ``d`` equal to 0 the pop finds the
+stack empty, the block keeps its BTB target with ``TGT_BTB``, and the
+swap acts as a push. In both cases ``nseq`` becomes the new top and is
+incremented.
+
 A reference is in flight when ``(q - cseq) mod 128`` is less than ``(nseq
 - cseq) mod 128``. The speculative state's top reference is made invalid at
 the end of the cycle in which the push it names commits, unless a P1
@@ -903,15 +950,18 @@ drops. Sequence
 numbers therefore never alias.
 
 The stack operation of a block is that of its taken slot: a call
-(``BR_CALL``, ``BR_ICALL``) pushes and a return (``BR_RET``) pops. Because
-calls and returns are unconditional and end their block, a block applies
-at most one operation, and a call and a return that share a 32-byte window
-are applied in program order by the blocks that end at them. P1 applies
+(``BR_CALL``, ``BR_ICALL``) pushes (``RAS_PUSH``), a return (``BR_RET``)
+pops (``RAS_POP``) and a swap (``BR_SWAP``) pops and then pushes
+(``RAS_SWAP``). Delivery gives the kinds of JALR from its link registers
+(see Branch kinds in :doc:`deliver`). Because calls, returns and swaps are
+unconditional and end their block, a block applies at most one
+operation, and a call and a return that share a 32-byte window are
+applied in program order by the blocks that end at them. P1 applies
 the operation of its prediction from the L0 guess, with the return's
 target from the stack, and every repair applies the corrected one. Every
 block waits in P1 while all 16 buffer entries are in flight, so that an
-override or repair that turns a block into a call always finds a free
-entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
+override or repair that turns a block into a call or a swap always finds
+a free entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
 FTQ space would pulse ``ftq_full``.
 
 After reset every position, depth and sequence number is 0 and the top
@@ -939,11 +989,15 @@ effect at the end of cycle ``c + 2``, so P1 sees it from ``c + 3`` on,
 like the table writes. A push writes
 ``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
 and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
-decrements ``cpos`` and ``cd``. ``full_o`` and the in-flight test use
-``cseq`` as it was before the cycle's commit step. Commit keeps the committed state
-equal to the speculative state at the committed block, because both apply
-the same operations from reset. The 16 spare slots keep every slot that a
-live checkpoint can reach from being overwritten.
+decrements ``cpos`` and ``cd``. A swap with ``cd`` above 0 writes
+``IB[cseq mod 16]`` into ``CS[cpos]`` and increments ``cseq``, leaving
+``cpos`` and ``cd`` unchanged, and with ``cd`` equal to 0 it commits as a
+push. ``full_o`` and the in-flight test use ``cseq`` as it was before the
+cycle's commit step. Commit keeps the committed state equal to the
+speculative state at the committed block, because both apply the same
+operations from reset. The 16 spare slots keep every slot that a live
+checkpoint can reach from being overwritten. The slot that a swap
+overwrites held the popped entry, which no younger block can reach.
 
 L2 BTB
 ------
@@ -1064,10 +1118,10 @@ outcome is:
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
        set, and the path bits are then those of ``S + 2 * o``. When
        ``taken`` is set, the stack operation is that of the slot ending at
-       ``o``, or without such a slot, that of a call or return that
+       ``o``, or without such a slot, that of a call, return or swap that
        predecode found ending at ``o`` (``pd_info.call_end`` and
-       ``ret_end``). Predecode leaves returns and indirect calls that the
-       BTB missed to the back end, so this case follows every cold miss,
+       ``ret_end``, both set for a swap). Predecode leaves returns, swaps
+       and indirect calls that the BTB missed to the back end, so this case follows every cold miss,
        at any offset of the block. The FTQ keeps both masks of every entry
        in flops for this rule. Otherwise there is no stack operation.
    * - FENCE.I or SFENCE.VMA at ``o``
@@ -1102,8 +1156,8 @@ The fields of the later predictors in ``trace_t`` are:
      - Return stack checkpoint of the block on ``alloc_*``.
    * - ``ras_commit``, ``ras_commit_op``
      - Set in cycle ``c + 2`` when the operation of the commit of cycle
-       ``c`` is a push or a pop, with the operation, whether or not the pop
-       finds the committed stack empty.
+       ``c`` is a push, a pop or a swap, with the operation, whether or not
+       the pop finds the committed stack empty.
    * - ``l2_write``
      - Set in the cycle that training writes the L2 BTB.
    * - ``alloc_l2_lost``

@@ -662,11 +662,13 @@ pointers, and the training decision with its forwarding buffer.
 (``l2_train_t``) in its T2 stage and ``loop_train_o`` (``loop_train_t``) in
 cycle ``c + 3``. It forms the corrector's sums with ``sc_part`` and
 ``sc_tage_term`` from the metadata. The final prediction's slots, which
-the T0, TAGE and loop rules compare with, come from the retire record's
+the T0 and TAGE rules compare with, come from the retire record's
 ``final_meta`` (``pred_final_t``), which the FTQ writes in the cycle the
 block becomes final, together with the L2 entry of a block made final from
 the L2. That entry is then the entry the block used at prediction, for
-``l2_train_o.used`` and for the L1 indirect-target rule.
+``l2_train_o.used`` and for the L1 indirect-target rule. Loop training
+takes its slots, keys and predicted directions from the retire record's
+``slots``, the prediction that the entry holds at commit.
 
 ``dif_bpu`` registers the corrector's partial sums, the loop lookups and
 the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms the P3 prediction and the per-bank directions
