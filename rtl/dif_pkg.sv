@@ -759,6 +759,7 @@ package dif_pkg;
 
   // One bank of a tagged table row
   typedef struct packed {
+    logic                      valid;
     logic [TAGE_CTR_W-1:0]     ctr;
     logic [TAGE_TAG_MAX_W-1:0] tag;
     logic [TAGE_U_W-1:0]       u;

@@ -130,7 +130,8 @@ module dif_tage
           wr_mask[slot].ctr = '1;
         end
         if (wr_i[t].tag_we[slot]) begin
-          wr_mask[slot].tag = '1;
+          wr_mask[slot].valid = 1'b1;
+          wr_mask[slot].tag   = '1;
         end
         if (wr_i[t].u_we[slot] || wr_flagged[t]) begin
           wr_mask[slot].u = '1;
@@ -205,6 +206,12 @@ module dif_tage
       end
     end
 
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alloc_check
+      `DIF_ASSERT(AllocSetsValid_A,
+                  wr_i[t].valid && wr_i[t].tag_we[slot] |-> wr_i[t].data[slot].valid, clk_i,
+                  rst_ni)
+    end
+
     `DIF_ASSERT(WrRowKnown_A, wr_i[t].valid |-> !$isunknown(wr_i[t].row), clk_i, rst_ni)
     `DIF_ASSERT_KNOWN(WrValidKnown_A, wr_i[t].valid, clk_i, rst_ni)
   end
@@ -273,7 +280,7 @@ module dif_tage
     // Compare tags and apply the row flag
     always_comb begin
       for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-        hit[t] = p2_rows[t][slot].tag == p2_tag_q[t];
+        hit[t] = p2_rows[t][slot].valid && (p2_rows[t][slot].tag == p2_tag_q[t]);
         ctr[t] = p2_rows[t][slot].ctr;
         useful[t] = p2_flag_q[t] ? '0 : p2_rows[t][slot].u;
         entry_taken[t] = !ctr[t][TAGE_CTR_W-1];

@@ -300,12 +300,13 @@ module dif_tage_train
           end
         end
         if (allocate[slot][table_index]) begin
-          wr_d[table_index].ctr_we[slot]   = 1'b1;
-          wr_d[table_index].tag_we[slot]   = 1'b1;
-          wr_d[table_index].u_we[slot]     = 1'b1;
-          wr_d[table_index].data[slot].ctr = train_i.outcome[slot] ? '0 : CtrWeakNotTaken;
-          wr_d[table_index].data[slot].tag = train_i.meta.tag[table_index];
-          wr_d[table_index].data[slot].u   = '0;
+          wr_d[table_index].ctr_we[slot]     = 1'b1;
+          wr_d[table_index].tag_we[slot]     = 1'b1;
+          wr_d[table_index].u_we[slot]       = 1'b1;
+          wr_d[table_index].data[slot].valid = 1'b1;
+          wr_d[table_index].data[slot].ctr   = train_i.outcome[slot] ? '0 : CtrWeakNotTaken;
+          wr_d[table_index].data[slot].tag   = train_i.meta.tag[table_index];
+          wr_d[table_index].data[slot].u     = '0;
         end
 
         // No candidate means every u above the provider is nonzero, so the decrement cannot wrap.
