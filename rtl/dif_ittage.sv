@@ -111,6 +111,7 @@ module dif_ittage
     localparam int unsigned Length = ITTAGE_FIRST_LENGTH + k - 1;
 
     typedef struct packed {
+      logic                    valid;
       logic [TagW-1:0]         tag;
       itt_target_t             target;
       logic [ITTAGE_CTR_W-1:0] ctr;
@@ -137,10 +138,12 @@ module dif_ittage
 
     // Build the field write
     always_comb begin
+      wr_data.valid  = wr_i[k].data.valid;
       wr_data.tag    = wr_i[k].data.tag[TagW-1:0];
       wr_data.target = wr_i[k].data.target;
       wr_data.ctr    = wr_i[k].data.ctr;
       wr_data.u      = wr_i[k].data.u;
+      wr_mask.valid  = wr_i[k].tag_we;
       wr_mask.tag    = {TagW{wr_i[k].tag_we}};
       wr_mask.target = {TargetW{wr_i[k].target_we}};
       wr_mask.ctr    = {ITTAGE_CTR_W{wr_i[k].ctr_we}};
@@ -168,13 +171,14 @@ module dif_ittage
     // Widen the entry and compare its tag
     always_comb begin
       p2_entry[k]               = '0;
+      p2_entry[k].valid         = rd_data.valid;
       p2_entry[k].tag[TagW-1:0] = rd_data.tag;
       p2_entry[k].target        = rd_data.target;
       p2_entry[k].ctr           = rd_data.ctr;
       p2_entry[k].u             = rd_data.u;
     end
 
-    assign hit[k] = rd_data.tag == p2_tag_q[k][TagW-1:0];
+    assign hit[k] = rd_data.valid && (rd_data.tag == p2_tag_q[k][TagW-1:0]);
     assign write_valid[k] = wr_i[k].valid;
 
     if (TagW < ITTAGE_TAG_MAX_W) begin : gen_tag_check
@@ -184,6 +188,8 @@ module dif_ittage
           clk_i, rst_ni)
     end
 
+    `DIF_ASSERT(AllocSetsValid_A, wr_i[k].valid && wr_i[k].tag_we |-> wr_i[k].data.valid, clk_i,
+                rst_ni)
     `DIF_ASSERT(WrRowKnown_A, wr_i[k].valid |-> !$isunknown(wr_i[k].row), clk_i, rst_ni)
     `DIF_ASSERT_KNOWN(WrValidKnown_A, wr_i[k].valid, clk_i, rst_ni)
   end
@@ -215,7 +221,6 @@ module dif_ittage
   logic        [ ITTAGE_TABLES:1]                   take_alt;
   itt_target_t [ ITTAGE_TABLES:1]                   chosen_target;
   logic        [ ITTAGE_TABLES:1][ITTAGE_SRC_W-1:0] chosen_src;
-  logic        [ ITTAGE_TABLES:1]                   alt_differs;
   logic                                             any_hit;
   logic                                             has_target;
   itt_target_t                                      used_target;
@@ -224,7 +229,8 @@ module dif_ittage
   logic        [ITTAGE_SRC_W-1:0]                   tagged_src;
   logic        [ITTAGE_SRC_W-1:0]                   provider_src;
   itt_entry_t                                       provider_entry;
-  logic                                             provider_alt_differs;
+  logic        [ITTAGE_SRC_W-1:0]                   provider_alt;
+  itt_target_t                                      provider_alt_target;
 
   // Pick the highest hit
   always_comb begin
@@ -254,23 +260,24 @@ module dif_ittage
     assign take_alt[k] = (p2_entry[k].ctr == '0) && alt_valid[k];
     assign chosen_target[k] = take_alt[k] ? alt_target[k] : p2_entry[k].target;
     assign chosen_src[k] = take_alt[k] ? alt_src[k] : ITTAGE_SRC_W'(k);
-    assign alt_differs[k] = !alt_valid[k] || (p2_entry[k].target != alt_target[k]);
   end
 
   // Select by the one-hot provider
   always_comb begin
-    tagged_target        = '0;
-    tagged_src           = '0;
-    provider_src         = '0;
-    provider_entry       = p2_entry[0];
-    provider_alt_differs = 1'b0;
+    tagged_target       = '0;
+    tagged_src          = '0;
+    provider_src        = '0;
+    provider_entry      = p2_entry[0];
+    provider_alt        = ITTAGE_SRC_BASE;
+    provider_alt_target = p2_entry[0].target;
     for (int k = 1; k <= ITTAGE_TABLES; k++) begin
-      tagged_target        = tagged_target | ({TargetW{provider[k]}} & chosen_target[k]);
-      tagged_src           = tagged_src | ({ITTAGE_SRC_W{provider[k]}} & chosen_src[k]);
-      provider_src         = provider_src | ({ITTAGE_SRC_W{provider[k]}} & ITTAGE_SRC_W'(k));
-      provider_alt_differs = provider_alt_differs | (provider[k] & alt_differs[k]);
+      tagged_target = tagged_target | ({TargetW{provider[k]}} & chosen_target[k]);
+      tagged_src    = tagged_src | ({ITTAGE_SRC_W{provider[k]}} & chosen_src[k]);
+      provider_src  = provider_src | ({ITTAGE_SRC_W{provider[k]}} & ITTAGE_SRC_W'(k));
       if (provider[k]) begin
-        provider_entry = p2_entry[k];
+        provider_alt        = alt_src[k];
+        provider_alt_target = alt_target[k];
+        provider_entry      = p2_entry[k];
       end
     end
   end
@@ -290,10 +297,12 @@ module dif_ittage
   assign p2_meta_o.tag = p2_tag_q;
   assign p2_meta_o.hit = hit;
   assign p2_meta_o.provider = provider_src;
+  assign p2_meta_o.base_valid = p2_entry[0].valid;
   assign p2_meta_o.provider_entry = provider_entry;
-  assign p2_meta_o.alt_differs = provider_alt_differs;
+  assign p2_meta_o.alt = provider_alt;
+  assign p2_meta_o.alt_target = provider_alt_target;
   assign p2_meta_o.used = used;
-  assign p2_meta_o.used_target = has_target ? used_target : '0;
+  assign p2_meta_o.used_address = has_target ? p2_target_o[VADDR_W-1:1] : '0;
 
   for (genvar k = 1; k <= ITTAGE_TABLES; k++) begin : gen_useful
     assign p2_meta_o.u[k] = p2_entry[k].u;

@@ -123,16 +123,34 @@ module dif_ittage_train
     end
   end
 
+  // Locate the provider, or the base entry without one
+  logic has_provider;
+  logic [ITTAGE_SRC_W-1:0] provider_table;
+  logic [ITTAGE_TABLES:1] above;
+
+  assign has_provider = (train_i.meta.provider >= ITTAGE_SRC_W'(1)) &&
+                        (train_i.meta.provider <= TopTable);
+  assign provider_table = has_provider ? train_i.meta.provider : ITTAGE_SRC_BASE;
+
+  always_comb begin
+    for (int unsigned table_index = 1; table_index <= ITTAGE_TABLES; table_index++) begin
+      above[table_index] = ITTAGE_SRC_W'(table_index) > provider_table;
+    end
+  end
+
   // Forward the newest write of each table, row and field
   itt_target_t [ITTAGE_TABLES:0] target_read;
   logic [ITTAGE_TABLES:0][ITTAGE_CTR_W-1:0] ctr_read;
   logic [ITTAGE_TABLES:1] u_read;
   logic base_valid_read;
 
+  // Start from the provider's entry and altpred's target as read. The other
+  // tables are never selected.
   always_comb begin
     for (int unsigned table_index = 0; table_index <= ITTAGE_TABLES; table_index++) begin
       logic u_value;
-      target_read[table_index] = train_i.meta.provider_entry.target;
+      target_read[table_index] = (ITTAGE_SRC_W'(table_index) == provider_table) ?
+          train_i.meta.provider_entry.target : train_i.meta.alt_target;
       ctr_read[table_index]    = train_i.meta.provider_entry.ctr;
       u_value = (table_index == 0) ? 1'b0 : train_i.meta.u[table_index];
       for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
@@ -159,26 +177,11 @@ module dif_ittage_train
 
   // Every base write leaves the entry valid
   always_comb begin
-    base_valid_read = train_i.meta.provider_entry.valid;
+    base_valid_read = train_i.meta.base_valid;
     for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
       if (forward_valid[0][depth] && (forward[0][depth].row == train_i.meta.row[0])) begin
         base_valid_read = 1'b1;
       end
-    end
-  end
-
-  // Locate the provider, or the base entry without one
-  logic has_provider;
-  logic [ITTAGE_SRC_W-1:0] provider_table;
-  logic [ITTAGE_TABLES:1] above;
-
-  assign has_provider = (train_i.meta.provider >= ITTAGE_SRC_W'(1)) &&
-                        (train_i.meta.provider <= TopTable);
-  assign provider_table = has_provider ? train_i.meta.provider : ITTAGE_SRC_BASE;
-
-  always_comb begin
-    for (int unsigned table_index = 1; table_index <= ITTAGE_TABLES; table_index++) begin
-      above[table_index] = ITTAGE_SRC_W'(table_index) > provider_table;
     end
   end
 
@@ -202,8 +205,30 @@ module dif_ittage_train
     end
   end
 
-  // An invalid base entry is never right, so its first update writes the target and the valid bit
-  assign provider_right = (provider_target == committed) && (has_provider || base_valid_read);
+  // Compare full targets. A pointer into the region that this update replaces
+  // must not match, so the committed region has to be present already. An
+  // invalid base entry is never right, so its first update writes the target
+  // and the valid bit.
+  assign provider_right = region_hit && (provider_target.region == region_index) &&
+                          (provider_target.offset == committed.offset) &&
+                          (has_provider || base_valid_read);
+
+  // Recompute alt_differs from the forwarded targets
+  itt_target_t alt_target;
+  logic alt_exists;
+  logic alt_differs;
+
+  always_comb begin
+    alt_target = target_read[0];
+    for (int unsigned table_index = 1; table_index <= ITTAGE_TABLES; table_index++) begin
+      if (train_i.meta.alt == ITTAGE_SRC_W'(table_index)) begin
+        alt_target = target_read[table_index];
+      end
+    end
+  end
+
+  assign alt_exists  = (train_i.meta.alt != ITTAGE_SRC_BASE) || base_valid_read;
+  assign alt_differs = !alt_exists || (alt_target != provider_target);
 
   always_comb begin
     provider_ctr_we    = 1'b1;
@@ -219,7 +244,7 @@ module dif_ittage_train
     end
   end
 
-  assign useful_we = has_provider && train_i.meta.alt_differs;
+  assign useful_we = has_provider && alt_differs;
 
   // Find the candidates above the provider. The attempt must not wait for
   // the LFSR, which it steps.
@@ -235,7 +260,7 @@ module dif_ittage_train
   logic [ITTAGE_SRC_W-1:0] alloc_table;
 
   assign predicted_right = (train_i.meta.used != ITTAGE_SRC_NONE) &&
-                           (train_i.meta.used_target == committed);
+                           (train_i.meta.used_address == train_i.target[VADDR_W-1:1]);
   assign attempt = train && !predicted_right && (train_i.meta.provider != TopTable);
   assign candidate = above & ~u_read;
 
@@ -297,6 +322,7 @@ module dif_ittage_train
           wr_d[table_index].target_we   = 1'b1;
           wr_d[table_index].ctr_we      = 1'b1;
           wr_d[table_index].u_we        = 1'b1;
+          wr_d[table_index].data.valid  = 1'b1;
           wr_d[table_index].data.tag    = train_i.meta.tag[table_index];
           wr_d[table_index].data.target = committed;
         end
@@ -397,10 +423,14 @@ module dif_ittage_train
               rst_ni)
   `DIF_ASSERT(AllocOnAttempt_A, (alloc_table != '0) |-> attempt, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(AllocAndDecay_A, (alloc_table != '0) && decay, clk_i, rst_ni)
+  `DIF_ASSERT(AltBelowProvider_A, train && has_provider |-> train_i.meta.alt < provider_table,
+              clk_i, rst_ni)
   `DIF_ASSERT(UsedLegal_A,
               train |-> (train_i.meta.used <= TopTable) || (train_i.meta.used == ITTAGE_SRC_NONE),
               clk_i, rst_ni)
-  `DIF_ASSERT(RegionsFollowTraining_A, !sweep_i && !$past(sweep_i) && !$past(sweep_i, 2)
+  // The history of a short reset still holds the table from before it
+  `DIF_ASSERT(RegionsFollowTraining_A, !sweep_i && !$past(sweep_i) && !$past(sweep_i, 2) &&
+                                       $past(rst_ni) && $past(rst_ni, 2)
                                        |-> regions_o == $past(regions_q, 2), clk_i, rst_ni)
 
   logic [ITTAGE_TABLES:1] alloc_tables;

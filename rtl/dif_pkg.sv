@@ -888,7 +888,7 @@ package dif_pkg;
     logic [REGION_OFFSET_W-1:0] offset;
   } itt_target_t;
 
-  // Entry of the base table (valid used) or of a tagged table (tag and u used)
+  // Entry of the base table or of a tagged table (tag and u used)
   typedef struct packed {
     logic                        valid;
     logic [ITTAGE_TAG_MAX_W-1:0] tag;
@@ -904,17 +904,20 @@ package dif_pkg;
   } itt_region_t;
 
   // What a block read from ITTAGE at prediction, kept for training.
-  // Table 0 is the base table and 1 to 6 are I1 to I6.
+  // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
+  // lower hit below the provider, else the base table whatever its valid bit.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
     logic [ITTAGE_TABLES:1]                       hit;
     logic [ITTAGE_TABLES:1]                       u;
+    logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
-    logic                                         alt_differs;
+    logic [ITTAGE_SRC_W-1:0]                      alt;
+    itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;
-    itt_target_t                                  used_target;
+    logic [VADDR_W-1:1]                           used_address;
   } itt_meta_t;
 
   // Training write of one ITTAGE table, with field enables

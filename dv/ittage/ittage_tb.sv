@@ -70,6 +70,7 @@ module ittage_tb;
   int unsigned hit_count[1:6];
   int unsigned idle_checks;
   int unsigned resets_checked;
+  int unsigned swept_zero_tags;
 
   // Rows written in the previous cycle, per table
   bit last_written[0:6];
@@ -140,6 +141,7 @@ module ittage_tb;
     end else begin
       write_entry.row = model.tagged_row(t, start, hist);
       write_entry.tag_we = 1'($urandom_range(1));
+      write_entry.data.valid = 1'b1;
       write_entry.u_we = 1'($urandom_range(1));
       write_entry.data.u = 1'($urandom_range(1));
       write_entry.data.tag = model.tagged_tag(t, start, hist);
@@ -170,6 +172,7 @@ module ittage_tb;
     source_count[expected.used]++;
     if (expected.provider != 0 && expected.used != expected.provider) yields++;
     if (expected.provider != 0 && !expected.alt_differs) alt_same++;
+    swept_zero_tags += expected.swept_zero_tags;
     for (int unsigned k = 1; k <= 6; k++) if (expected.hit[k]) hit_count[k]++;
 
     if (p2_valid !== (expected.used != 7)) begin
@@ -203,12 +206,22 @@ module ittage_tb;
       fail($sformatf(
            "provider entry %h, expected %h", p2_meta.provider_entry, expected.provider_entry));
     end
-    if (p2_meta.alt_differs !== expected.alt_differs) begin
-      fail($sformatf("alt_differs %b, expected %b", p2_meta.alt_differs, expected.alt_differs));
+    if (p2_meta.base_valid !== expected.base_valid) begin
+      fail($sformatf("base valid %b, expected %b", p2_meta.base_valid, expected.base_valid));
+    end
+    if (p2_meta.alt !== ITTAGE_SRC_W'(expected.alt)) begin
+      fail($sformatf("alt %0d, expected %0d", p2_meta.alt, expected.alt));
+    end
+    if (p2_meta.alt_target !== expected.alt_target) begin
+      fail($sformatf("alt target %h, expected %h", p2_meta.alt_target, expected.alt_target));
     end
     if (p2_meta.used !== src) fail($sformatf("used %0d, expected %0d", p2_meta.used, src));
-    if (p2_meta.used_target !== expected.used_target) begin
-      fail($sformatf("used target %h, expected %h", p2_meta.used_target, expected.used_target));
+    if (expected.used != 7 && p2_meta.used_address !== expand(expected.used_target) >> 1) begin
+      fail($sformatf("used address %h, expected %h", p2_meta.used_address,
+                     expand(expected.used_target) >> 1));
+    end
+    if (expected.used == 7 && p2_meta.used_address !== '0) begin
+      fail($sformatf("used address %h without a target", p2_meta.used_address));
     end
   endfunction
 
@@ -327,6 +340,12 @@ module ittage_tb;
       context_start[i] = random_address();
       context_hist[i]  = random_hist();
     end
+
+    // Give one context per tagged table a tag hash of zero, which the sweep writes
+    for (int unsigned k = 1; k <= 6; k++) begin
+      logic [10:0] tag = model.tagged_tag(k, context_start[k], context_hist[k]);
+      context_start[k][20:10] = context_start[k][20:10] ^ tag;
+    end
     for (int unsigned i = 0; i < TargetPool; i++) target_pool[i] = itt_target_t'($urandom());
     for (int unsigned i = 0; i < REGIONS; i++) begin
       regions[i] = '{valid: 1'b1, high: REGION_W'({$urandom(), $urandom()})};
@@ -367,6 +386,7 @@ module ittage_tb;
              hit_count[2], hit_count[3], hit_count[4], hit_count[5], hit_count[6]);
     $display("ittage_tb: yields %0d, provider equal to altpred %0d, idle P2 cycles %0d", yields,
              alt_same, idle_checks);
+    $display("ittage_tb: %0d lookups met a swept entry with a tag hash of zero", swept_zero_tags);
     $display(
         "ittage_tb: reads with a write of the same row in the same cycle %0d, in the cycle before %0d",
         same_cycle_writes, next_cycle_reads);
@@ -379,6 +399,7 @@ module ittage_tb;
     if (alt_same == 0) fail("no provider agreed with altpred");
     if (same_cycle_writes == 0 || next_cycle_reads == 0) fail("no read met a write of its row");
     if (resets_checked == 0) fail("no reset in traffic");
+    if (swept_zero_tags == 0) fail("no lookup met a swept entry with a tag hash of zero");
 
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d (%0d errors)", test_name, seed, errors);

@@ -16,11 +16,15 @@ package ittage_tb_pkg;
     logic [10:0] tag[1:Tagged];
     bit          hit[1:Tagged];
     bit          u[1:Tagged];
+    bit          base_valid;
     int unsigned provider;
     itt_entry_t  provider_entry;
+    int unsigned alt;
+    itt_target_t alt_target;
     bit          alt_differs;
     int unsigned used;
     itt_target_t used_target;
+    int unsigned swept_zero_tags;
   } lookup_t;
 
   class ittage_ref;
@@ -60,7 +64,10 @@ package ittage_tb_pkg;
         end
         if (wr.ctr_we) entry.ctr = wr.data.ctr;
       end else begin
-        if (wr.tag_we) entry.tag = wr.data.tag & 11'((1 << TagWidth[t]) - 1);
+        if (wr.tag_we) begin
+          entry.valid = wr.data.valid;
+          entry.tag   = wr.data.tag & 11'((1 << TagWidth[t]) - 1);
+        end
         if (wr.target_we) entry.target = wr.data.target;
         if (wr.ctr_we) entry.ctr = wr.data.ctr;
         if (wr.u_we) entry.u = wr.data.u;
@@ -77,20 +84,25 @@ package ittage_tb_pkg;
 
       result.row[0] = base_row(start);
       base = table_q[0][result.row[0]];
+      result.base_valid = base.valid;
       result.provider = 0;
+      result.swept_zero_tags = 0;
       for (int unsigned k = 1; k <= Tagged; k++) begin
         itt_entry_t entry;
         result.row[k] = tagged_row(k, start, hist);
         result.tag[k] = tagged_tag(k, start, hist);
         entry = table_q[k][result.row[k]];
-        result.hit[k] = entry.tag == result.tag[k];
+        result.hit[k] = entry.valid && (entry.tag == result.tag[k]);
         result.u[k] = entry.u;
         if (result.hit[k]) result.provider = k;
+        if (!entry.valid && entry.tag == 0 && result.tag[k] == 0) result.swept_zero_tags++;
       end
 
       // Without a hit the base entry decides alone
       if (result.provider == 0) begin
         result.provider_entry = base;
+        result.alt = 0;
+        result.alt_target = base.target;
         result.alt_differs = 1'b0;
         result.used = base.valid ? 0 : 7;
         result.used_target = base.valid ? base.target : '0;
@@ -105,6 +117,8 @@ package ittage_tb_pkg;
           break;
         end
       end
+      result.alt = (alt < 0) ? 0 : alt;
+      result.alt_target = table_q[result.alt][result.row[result.alt]].target;
       if (alt < 0 && base.valid) alt = 0;
       alt_exists = alt >= 0;
       alt_target = alt_exists ? table_q[alt][result.row[alt]].target : '0;

@@ -46,10 +46,12 @@ module itttrain_tb;
     EVENT_DRAW_SECOND,
     EVENT_DRAW_THIRD,
     EVENT_RESET,
-    EVENT_SWEEP
+    EVENT_SWEEP,
+    EVENT_STALE_POINTER,
+    EVENT_ALT_FORWARDED
   } event_e;
 
-  localparam int EVENTS = 19;
+  localparam int EVENTS = 21;
 
   logic clk;
   logic rst_n;
@@ -219,6 +221,10 @@ module itttrain_tb;
     int                             provider;
     itt_target_t                    provider_target;
     logic        [ITTAGE_CTR_W-1:0] provider_ctr;
+    bit                             base_valid;
+    int                             alt;
+    itt_target_t                    alt_target;
+    bit                             alt_differs;
     bit                             right;
     bit                             wrong;
     int                             candidates      [$];
@@ -254,8 +260,13 @@ module itttrain_tb;
     provider_target =
         newest_target(provider, block.meta.row[provider], block.meta.provider_entry.target);
     provider_ctr = newest_ctr(provider, block.meta.row[provider], block.meta.provider_entry.ctr);
-    right = provider_target == target &&
-        (provider != 0 || block.meta.provider_entry.valid || base_written(block.meta.row[0]));
+    base_valid = block.meta.base_valid || base_written(block.meta.row[0]);
+
+    // Compare full targets. A pointer to the slot that this update fills with
+    // the committed region names the old region, so it is not right.
+    right = hit && provider_target == target && (provider != 0 || base_valid);
+    if (!hit && provider_target == target && (provider != 0 || base_valid))
+      events[EVENT_STALE_POINTER]++;
     expected_wr[provider].valid = 1'b1;
     expected_wr[provider].data.valid = provider == 0;
     if (right) begin
@@ -271,14 +282,21 @@ module itttrain_tb;
       expected_wr[provider].data.target = target;
       events[EVENT_REPLACE]++;
     end
-    if (provider != 0 && block.meta.alt_differs) begin
+    // Recompute alt_differs from altpred's forwarded target
+    alt = int'(block.meta.alt);
+    alt_target = newest_target(alt, block.meta.row[alt], block.meta.alt_target);
+    alt_differs = !(alt != 0 || base_valid) || alt_target != provider_target;
+    if (provider != 0 && alt_differs != (!(alt != 0 || block.meta.base_valid) ||
+                                         block.meta.alt_target != block.meta.provider_entry.target))
+      events[EVENT_ALT_FORWARDED]++;
+    if (provider != 0 && alt_differs) begin
       expected_wr[provider].u_we   = 1'b1;
       expected_wr[provider].data.u = right;
       events[right?EVENT_U_SET : EVENT_U_CLEAR]++;
     end
 
     // Allocate above the provider when ITTAGE was wrong or had no target
-    wrong = block.meta.used == ITTAGE_SRC_NONE || block.meta.used_target != target;
+    wrong = block.meta.used == ITTAGE_SRC_NONE || block.meta.used_address != block.target[VADDR_W-1:1];
     if (wrong && block.meta.provider != ITTAGE_TABLES) begin
       attempted = 1;
       for (int table_index = provider + 1; table_index < TABLES; table_index++) begin
@@ -377,7 +395,13 @@ module itttrain_tb;
     end
     block.meta.provider = ITTAGE_SRC_W'(provider);
     keep = chance(70);
+    block.meta.base_valid = keep;
     block.meta.provider_entry.valid = provider != 0 || keep;
+    block.meta.alt = '0;
+    for (int table_index = 1; table_index < TABLES; table_index++) begin
+      if (provider != ITTAGE_SRC_NONE && table_index < provider && block.meta.hit[table_index])
+        block.meta.alt = ITTAGE_SRC_W'(table_index);
+    end
     if (provider inside {[1 : ITTAGE_TABLES]}) begin
       block.meta.provider_entry.tag = block.meta.tag[provider];
       block.meta.provider_entry.u   = block.meta.u[provider];
@@ -386,7 +410,11 @@ module itttrain_tb;
     other = random_stored();
     block.meta.provider_entry.target = keep ? stored_form(block.target) : other;
     block.meta.provider_entry.ctr = ITTAGE_CTR_W'(random32());
-    block.meta.alt_differs = chance(60);
+    pick = below(3);
+    other = random_stored();
+    if (pick == 0) block.meta.alt_target = stored_form(block.target);
+    else if (pick == 1) block.meta.alt_target = block.meta.provider_entry.target;
+    else block.meta.alt_target = other;
 
     // Choose the table that gave the target and its target
     keep = chance(75);
@@ -397,10 +425,17 @@ module itttrain_tb;
     block.meta.used = ITTAGE_SRC_W'(used);
     pick = below(4);
     other = random_stored();
-    if (used == ITTAGE_SRC_NONE) block.meta.used_target = (pick == 0) ? other : '0;
-    else if (pick < 2) block.meta.used_target = stored_form(block.target);
-    else if (pick == 2) block.meta.used_target = block.meta.provider_entry.target;
-    else block.meta.used_target = other;
+    if (used == ITTAGE_SRC_NONE) begin
+      block.meta.used_address = '0;
+    end else if (pick < 2) begin
+      block.meta.used_address = block.target[VADDR_W-1:1];
+    end else if (pick == 2) begin
+      // Same offset in another region
+      block.meta.used_address = block.target[VADDR_W-1:1];
+      block.meta.used_address[VADDR_W-1:REGION_LOW] = region_highs[below(REGION_POOL)];
+    end else begin
+      block.meta.used_address = {region_highs[below(REGION_POOL)], other.offset};
+    end
     return block;
   endfunction
 
@@ -539,7 +574,9 @@ module itttrain_tb;
       "second candidate drawn",
       "third candidate drawn",
       "reset in traffic",
-      "sweep in traffic"
+      "sweep in traffic",
+      "pointer to a replaced region trained as wrong",
+      "alt_differs changed by a forwarded target"
   };
 
   initial begin
