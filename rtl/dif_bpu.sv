@@ -160,7 +160,7 @@ module dif_bpu
                                                     logic [RAS_ADDR_W-1:0] top_addr);
     block_pred_t result;
     result = pred;
-    if (top_valid && (ending_kind(pred) == BR_RET)) begin
+    if (top_valid && pops_stack(ending_kind(pred))) begin
       result.target  = {top_addr, 1'b0};
       result.tgt_src = TGT_RAS;
     end

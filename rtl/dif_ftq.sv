@@ -240,7 +240,10 @@ module dif_ftq
         end
       end
       if (!found && pd_valid_q[redirect_idx_i]) begin
-        if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
+        if (call_end_q[redirect_idx_i][redirect_i.offset] &&
+            ret_end_q[redirect_idx_i][redirect_i.offset]) begin
+          kind = BR_SWAP;
+        end else if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_CALL;
         end else if (ret_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_RET;
@@ -250,6 +253,7 @@ module dif_ftq
     case (kind)
       BR_CALL, BR_ICALL: redirect_ras_op_o = RAS_PUSH;
       BR_RET: redirect_ras_op_o = RAS_POP;
+      BR_SWAP: redirect_ras_op_o = RAS_SWAP;
       default: redirect_ras_op_o = RAS_NONE;
     endcase
   end

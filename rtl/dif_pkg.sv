@@ -91,7 +91,8 @@ package dif_pkg;
     BR_CALL  = 3'd3,
     BR_IJUMP = 3'd4,
     BR_ICALL = 3'd5,
-    BR_RET   = 3'd6
+    BR_RET   = 3'd6,
+    BR_SWAP  = 3'd7
   } br_kind_e;
 
   // Exception causes carried by micro-ops
@@ -827,7 +828,8 @@ package dif_pkg;
   typedef enum logic [1:0] {
     RAS_NONE = 2'd0,
     RAS_PUSH = 2'd1,
-    RAS_POP  = 2'd2
+    RAS_POP  = 2'd2,
+    RAS_SWAP = 2'd3
   } ras_op_e;
 
   // Operation with the return address of a push
@@ -1402,6 +1404,11 @@ package dif_pkg;
     return pred;
   endfunction
 
+  // A return or a coroutine swap takes its target from the return stack
+  function automatic logic pops_stack(br_kind_e kind);
+    return (kind == BR_RET) || (kind == BR_SWAP);
+  endfunction
+
   // Kind of the slot that a prediction ends taken at
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic br_kind_e ending_kind(block_pred_t pred);
@@ -1431,6 +1438,7 @@ package dif_pkg;
           case (pred.slots[slot].kind)
             BR_CALL, BR_ICALL: update.op = RAS_PUSH;
             BR_RET: update.op = RAS_POP;
+            BR_SWAP: update.op = RAS_SWAP;
             default: update.op = RAS_NONE;
           endcase
         end

@@ -40,7 +40,9 @@ module dif_predecode
     end else if (p[1:0] == 2'b01 && p[15:14] == 2'b11) begin
       kind = BR_COND;
     end else if (p[1:0] == 2'b10 && p[15:13] == 3'b100 && p[11:7] != 5'd0 && p[6:2] == 5'd0) begin
-      if (p[12]) kind = BR_ICALL;
+      // C.JALR links through x1, so a source of x5 swaps coroutines
+      if (p[12] && p[11:7] == 5'd5) kind = BR_SWAP;
+      else if (p[12]) kind = BR_ICALL;
       else if (p[11:7] == 5'd1 || p[11:7] == 5'd5) kind = BR_RET;
       else kind = BR_IJUMP;
     end
@@ -67,7 +69,8 @@ module dif_predecode
       7'b1101111: kind = rd_link ? BR_CALL : BR_JUMP;
       7'b1100111: begin
         if (inst[14:12] == 3'b000) begin
-          if (rd_link) kind = BR_ICALL;
+          if (rd_link && rs1_link && (inst[11:7] != inst[19:15])) kind = BR_SWAP;
+          else if (rd_link) kind = BR_ICALL;
           else if (rs1_link) kind = BR_RET;
           else kind = BR_IJUMP;
         end
@@ -465,8 +468,9 @@ module dif_predecode
     info.inst_end = block_end;
     info.br_end   = branch_any & end_mask;
     for (int e = 0; e < PARCELS; e++) begin
-      info.call_end[e] = block_end[e] && (end_kind[e] == BR_CALL || end_kind[e] == BR_ICALL);
-      info.ret_end[e]  = block_end[e] && (end_kind[e] == BR_RET);
+      info.call_end[e] = block_end[e] &&
+          (end_kind[e] == BR_CALL || end_kind[e] == BR_ICALL || end_kind[e] == BR_SWAP);
+      info.ret_end[e] = block_end[e] && (end_kind[e] == BR_RET || end_kind[e] == BR_SWAP);
     end
     for (int k = 0; k < SLOTS; k++) begin
       if (branch_found[k] && branch_offset[k] <= corr.end_offset) begin

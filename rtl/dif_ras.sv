@@ -83,7 +83,8 @@ module dif_ras
   ras_ckpt_t spec_q;
   ras_ckpt_t spec_d;
 
-  // Decode the operations
+  // Decode the operations. A swap pops when the stack is not empty and always
+  // pushes, so it sets both flags.
   logic repair_push;
   logic repair_pop;
   logic p1_push;
@@ -91,12 +92,17 @@ module dif_ras
   logic commit_push;
   logic commit_pop;
 
-  assign repair_push = repair_i && (repair_update_i.op == RAS_PUSH);
-  assign repair_pop = repair_i && (repair_update_i.op == RAS_POP) && (repair_ckpt_i.depth != '0);
-  assign p1_push = p1_fire_i && (p1_update_i.op == RAS_PUSH);
-  assign p1_pop = p1_fire_i && (p1_update_i.op == RAS_POP) && (ckpt_o.depth != '0);
-  assign commit_push = commit_i && (commit_op_i == RAS_PUSH);
-  assign commit_pop = commit_i && (commit_op_i == RAS_POP) && (cd_q != '0);
+  assign repair_push = repair_i &&
+      ((repair_update_i.op == RAS_PUSH) || (repair_update_i.op == RAS_SWAP));
+  assign repair_pop = repair_i &&
+      ((repair_update_i.op == RAS_POP) || (repair_update_i.op == RAS_SWAP)) &&
+      (repair_ckpt_i.depth != '0);
+  assign p1_push = p1_fire_i && ((p1_update_i.op == RAS_PUSH) || (p1_update_i.op == RAS_SWAP));
+  assign p1_pop = p1_fire_i && ((p1_update_i.op == RAS_POP) || (p1_update_i.op == RAS_SWAP)) &&
+      (ckpt_o.depth != '0);
+  assign commit_push = commit_i && ((commit_op_i == RAS_PUSH) || (commit_op_i == RAS_SWAP));
+  assign commit_pop = commit_i && ((commit_op_i == RAS_POP) || (commit_op_i == RAS_SWAP)) &&
+      (cd_q != '0);
 
   // Drop a checkpoint top that has committed since
   ras_ref_t repair_top;
@@ -116,22 +122,26 @@ module dif_ras
       repair_below_entry.seq, cseq_q, repair_ckpt_i.nseq
   );
 
-  // Apply the corrected operation
+  // Apply the corrected operation, the pop of a swap first
   ras_ckpt_t repaired;
+  ras_ckpt_t repair_popped;
 
   always_comb begin
-    repaired     = repair_ckpt_i;
-    repaired.top = repair_top;
+    repair_popped     = repair_ckpt_i;
+    repair_popped.top = repair_top;
+    if (repair_pop) begin
+      repair_popped.top   = repair_below;
+      repair_popped.pos   = pos_prev(repair_ckpt_i.pos);
+      repair_popped.depth = repair_ckpt_i.depth - depth_t'(1);
+    end
+
+    repaired = repair_popped;
     if (repair_push) begin
       repaired.top.valid = 1'b1;
       repaired.top.seq   = repair_ckpt_i.nseq;
-      repaired.pos       = pos_next(repair_ckpt_i.pos);
-      repaired.depth     = depth_inc(repair_ckpt_i.depth);
+      repaired.pos       = pos_next(repair_popped.pos);
+      repaired.depth     = depth_inc(repair_popped.depth);
       repaired.nseq      = repair_ckpt_i.nseq + seq_t'(1);
-    end else if (repair_pop) begin
-      repaired.top   = repair_below;
-      repaired.pos   = pos_prev(repair_ckpt_i.pos);
-      repaired.depth = repair_ckpt_i.depth - depth_t'(1);
     end
   end
 
@@ -170,27 +180,32 @@ module dif_ras
   ras_ref_t p1_below_entry;
   ras_ref_t p1_below;
 
-  assign p1_below_entry = repair_push ? repair_top : inflight_q[slot_of(ckpt_o.top.seq)].below;
+  assign p1_below_entry = repair_push ? repair_popped.top :
+      inflight_q[slot_of(ckpt_o.top.seq)].below;
   assign p1_below.seq = p1_below_entry.seq;
   assign p1_below.valid = ckpt_o.top.valid && p1_below_entry.valid && in_flight(
       p1_below_entry.seq, cseq_q, ckpt_o.nseq
   );
 
-  // Apply the P1 operation
+  // Apply the P1 operation, the pop of a swap first
+  ras_ckpt_t p1_popped;
   ras_ckpt_t spec_next;
 
   always_comb begin
-    spec_next = ckpt_o;
+    p1_popped = ckpt_o;
+    if (p1_pop) begin
+      p1_popped.top   = p1_below;
+      p1_popped.pos   = pos_prev(ckpt_o.pos);
+      p1_popped.depth = ckpt_o.depth - depth_t'(1);
+    end
+
+    spec_next = p1_popped;
     if (p1_push) begin
       spec_next.top.valid = 1'b1;
       spec_next.top.seq   = ckpt_o.nseq;
-      spec_next.pos       = pos_next(ckpt_o.pos);
-      spec_next.depth     = depth_inc(ckpt_o.depth);
+      spec_next.pos       = pos_next(p1_popped.pos);
+      spec_next.depth     = depth_inc(p1_popped.depth);
       spec_next.nseq      = ckpt_o.nseq + seq_t'(1);
-    end else if (p1_pop) begin
-      spec_next.top   = p1_below;
-      spec_next.pos   = pos_prev(ckpt_o.pos);
-      spec_next.depth = ckpt_o.depth - depth_t'(1);
     end
   end
 
@@ -207,28 +222,31 @@ module dif_ras
     inflight_d = inflight_q;
     if (repair_push) begin
       inflight_d[slot_of(repair_ckpt_i.nseq)].addr  = repair_update_i.addr;
-      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_top;
+      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_popped.top;
     end
     if (p1_push) begin
       inflight_d[slot_of(ckpt_o.nseq)].addr  = p1_update_i.addr;
-      inflight_d[slot_of(ckpt_o.nseq)].below = ckpt_o.top;
+      inflight_d[slot_of(ckpt_o.nseq)].below = p1_popped.top;
     end
   end
 
-  // Move the oldest push into the committed stack, or pop it
+  // Pop the committed stack, then move the oldest push into it
+  pos_t   commit_popped_pos;
+  depth_t commit_popped_depth;
+
+  assign commit_popped_pos   = commit_pop ? pos_prev(cpos_q) : cpos_q;
+  assign commit_popped_depth = commit_pop ? cd_q - depth_t'(1) : cd_q;
+
   always_comb begin
     committed_d = committed_q;
-    cpos_d      = cpos_q;
-    cd_d        = cd_q;
+    cpos_d      = commit_popped_pos;
+    cd_d        = commit_popped_depth;
     cseq_d      = cseq_q;
     if (commit_push) begin
-      committed_d[pos_next(cpos_q)] = inflight_q[slot_of(cseq_q)].addr;
-      cpos_d                        = pos_next(cpos_q);
-      cd_d                          = depth_inc(cd_q);
-      cseq_d                        = cseq_q + seq_t'(1);
-    end else if (commit_pop) begin
-      cpos_d = pos_prev(cpos_q);
-      cd_d   = cd_q - depth_t'(1);
+      committed_d[pos_next(commit_popped_pos)] = inflight_q[slot_of(cseq_q)].addr;
+      cpos_d                                   = pos_next(commit_popped_pos);
+      cd_d                                     = depth_inc(commit_popped_depth);
+      cseq_d                                   = cseq_q + seq_t'(1);
     end
   end
 
@@ -292,5 +310,10 @@ module dif_ras
   `DIF_COVER(RepairTopCommits_C, repair_top.valid && (repair_top.seq == cseq_q) && commit_push,
              clk_i, rst_ni)
   `DIF_COVER(CommittedWrap_C, commit_push && (cpos_q == LastPos), clk_i, rst_ni)
+  `DIF_COVER(P1Swap_C, p1_push && p1_pop, clk_i, rst_ni)
+  `DIF_COVER(RepairSwap_C, repair_push && repair_pop, clk_i, rst_ni)
+  `DIF_COVER(CommitSwap_C, commit_push && commit_pop, clk_i, rst_ni)
+  `DIF_ASSERT(SwapKeepsDepth_A, p1_push && p1_pop |-> spec_next.depth == ckpt_o.depth, clk_i,
+              rst_ni)
 
 endmodule

@@ -106,13 +106,14 @@ module ras_formal
     pos   = earlier.pos;
     depth = earlier.depth;
     nseq  = earlier.nseq;
-    if (update.op == RAS_PUSH) begin
+    if (((update.op == RAS_POP) || (update.op == RAS_SWAP)) && (depth != '0)) begin
+      pos   = pos_down(pos);
+      depth = depth - depth_t'(1);
+    end
+    if ((update.op == RAS_PUSH) || (update.op == RAS_SWAP)) begin
       pos   = pos_up(pos);
       depth = (depth == depth_t'(RAS_DEPTH)) ? depth : depth + depth_t'(1);
       nseq  = nseq + seq_t'(1);
-    end else if ((update.op == RAS_POP) && (depth != '0)) begin
-      pos   = pos_down(pos);
-      depth = depth - depth_t'(1);
     end
     return (later.pos == pos) && (later.depth == depth) && (later.nseq == nseq);
   endfunction
@@ -239,8 +240,6 @@ module ras_formal
       ResetFirst_M : assume (!rst_ni);
     end
     if (rst_ni) begin
-      P1Op_M : assume (p1_update_i.op != ras_op_e'(2'd3));
-      RepairOp_M : assume (repair_update_i.op != ras_op_e'(2'd3));
       if (repair_i) begin
         RepairLive_M : assume (count_t'(repair_block_i) < count_q);
         RepairNotCommitted_M : assume (!commit_i || (repair_block_i != '0));
@@ -302,6 +301,20 @@ module ras_formal
           (later.top.seq == earlier.nseq) && (ib_addr[pushed] == update.addr) &&
           ref_same(ib_link[pushed], earlier.top, first, earlier.nseq) &&
           ref_recent(ib_link[pushed], earlier.nseq);
+    end else if ((update.op == RAS_SWAP) && (earlier.depth != '0)) begin
+      result = result && ref_live(later.top, first, later.nseq) &&
+          (later.top.seq == earlier.nseq) && (ib_addr[pushed] == update.addr) &&
+          ref_recent(ib_link[pushed], earlier.nseq);
+      if (ref_live(earlier.top, first, earlier.nseq)) begin
+        result = result && ref_same(ib_link[pushed], ib_link[top], first, earlier.nseq);
+      end else begin
+        result = result && !ref_live(ib_link[pushed], first, earlier.nseq);
+      end
+    end else if ((update.op == RAS_SWAP) && (earlier.depth == '0)) begin
+      result = result && ref_live(later.top, first, later.nseq) &&
+          (later.top.seq == earlier.nseq) && (ib_addr[pushed] == update.addr) &&
+          ref_same(ib_link[pushed], earlier.top, first, earlier.nseq) &&
+          ref_recent(ib_link[pushed], earlier.nseq);
     end else if ((update.op == RAS_POP) && (earlier.depth != '0)) begin
       if (ref_live(earlier.top, first, earlier.nseq)) begin
         result = result && ref_same(later.top, ib_link[top], first, earlier.nseq);
@@ -319,14 +332,6 @@ module ras_formal
   assign youngest = BlockW'(count_q - count_t'(1));
 
   // Every live block follows from the one before, and the state from the youngest
-  for (genvar i = 0; i < Blocks; i++) begin : gen_live
-    always_comb begin
-      if (rst_ni && (count_t'(i) < count_q)) begin
-        LiveOp_A : assert (live_update_q[i].op != ras_op_e'(2'd3));
-      end
-    end
-  end
-
   for (genvar i = 0; i + 1 < Blocks; i++) begin : gen_chain
     always_comb begin
       if (rst_ni && (count_t'(i + 1) < count_q)) begin
@@ -436,6 +441,8 @@ module ras_formal
       RepairPush_C : cover (check_q && (check_update_q.op == RAS_PUSH));
       RepairPop_C :
       cover (check_q && (check_update_q.op == RAS_POP) && (recorded_stack_q.depth != '0));
+      RepairSwap_C :
+      cover (check_q && (check_update_q.op == RAS_SWAP) && (recorded_stack_q.depth != '0));
       RepairAfterCommit_C :
       cover (check_q && live_ckpt_q[track_pos_q].top.valid && !ref_live(
           live_ckpt_q[track_pos_q].top, cseq, live_ckpt_q[track_pos_q].nseq

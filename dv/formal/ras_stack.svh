@@ -19,24 +19,28 @@
     return (pos == '0) ? pos_t'(RAS_SLOTS - 1) : pos - pos_t'(1);
   endfunction
 
-  // Stack after one operation
+  // Stack after one operation. A swap pops, then pushes.
   function automatic stack_t stack_after(stack_t stack, ras_update_t update);
     stack_t result;
-    result = stack;
-    if (update.op == RAS_PUSH) begin
+    stack_t popped;
+    popped = stack;
+    if (((update.op == RAS_POP) || (update.op == RAS_SWAP)) && (stack.depth != '0)) begin
+      for (int unsigned k = 0; k + 1 < RAS_DEPTH; k++) begin
+        popped.addr[k] = (depth_t'(k + 1) < stack.depth) ? stack.addr[k+1] : '0;
+      end
+      popped.addr[RAS_DEPTH-1] = '0;
+      popped.depth = stack.depth - depth_t'(1);
+    end
+
+    result = popped;
+    if ((update.op == RAS_PUSH) || (update.op == RAS_SWAP)) begin
       result.addr[0] = update.addr;
       for (int unsigned k = 1; k < RAS_DEPTH; k++) begin
-        result.addr[k] = stack.addr[k-1];
+        result.addr[k] = popped.addr[k-1];
       end
-      if (stack.depth != depth_t'(RAS_DEPTH)) begin
-        result.depth = stack.depth + depth_t'(1);
+      if (popped.depth != depth_t'(RAS_DEPTH)) begin
+        result.depth = popped.depth + depth_t'(1);
       end
-    end else if ((update.op == RAS_POP) && (stack.depth != '0)) begin
-      for (int unsigned k = 0; k + 1 < RAS_DEPTH; k++) begin
-        result.addr[k] = (depth_t'(k + 1) < stack.depth) ? stack.addr[k+1] : '0;
-      end
-      result.addr[RAS_DEPTH-1] = '0;
-      result.depth = stack.depth - depth_t'(1);
     end
     return result;
   endfunction

@@ -74,6 +74,19 @@ module ras_tb;
   int unsigned     oldest_repairs;
   int unsigned     resets;
   int unsigned     max_depth;
+  int unsigned     swaps;
+  int unsigned     empty_swaps;
+  int unsigned     repair_swaps;
+  int unsigned     repair_swap_p1_swap;
+  int unsigned     commit_swaps;
+
+  // Coroutine swaps take a small share of every operation mix
+  localparam int unsigned SwapPct = 8;
+
+  // A push and a swap both take a buffer entry, which commit retires
+  function automatic bit pushes_stack(ras_op_e op);
+    return (op == RAS_PUSH) || (op == RAS_SWAP);
+  endfunction
 
   // Draw from a 64-bit xorshift so that both simulators see the same traffic
   function automatic bit [31:0] random32();
@@ -102,6 +115,7 @@ module ras_tb;
     update.addr = random_addr();
     if (roll < push_pct) update.op = RAS_PUSH;
     else if (roll < push_pct + pop_pct) update.op = RAS_POP;
+    else if (roll < push_pct + pop_pct + SwapPct) update.op = RAS_SWAP;
     else update.op = RAS_NONE;
     return update;
   endfunction
@@ -228,9 +242,11 @@ module ras_tb;
       spec          = blocks[target].saved.copy();
       if (blocks[target].ckpt.top.valid && spec.seqs[$] < cseq) dropped_tops++;
       if (target == 0) oldest_repairs++;
-      if (do_commit && blocks[0].op == RAS_PUSH && spec.depth() != 0 && spec.seqs[$] == cseq) begin
+      if (do_commit && pushes_stack(blocks[0].op) && spec.depth() != 0 &&
+          spec.seqs[$] == cseq) begin
         repair_top_commits++;
       end
+      if (correction.op == RAS_SWAP && spec.depth() != 0) repair_swaps++;
       spec.apply(correction.op, correction.addr);
       blocks[target].op   = correction.op;
       blocks[target].addr = correction.addr;
@@ -268,6 +284,10 @@ module ras_tb;
         pops++;
         if (spec.depth() == 0) empty_pops++;
         if (repair && repair_update.op == RAS_PUSH) repair_push_p1_pop++;
+      end else if (p1_update.op == RAS_SWAP) begin
+        swaps++;
+        if (spec.depth() == 0) empty_swaps++;
+        if (repair && repair_update.op == RAS_SWAP) repair_swap_p1_swap++;
       end
       spec.apply(p1_update.op, p1_update.addr);
       if (spec.depth() > max_depth) max_depth = spec.depth();
@@ -276,7 +296,8 @@ module ras_tb;
     // Commit the oldest block
     if (do_commit) begin
       committed = blocks.pop_front();
-      if (committed.op == RAS_PUSH) begin
+      if (committed.op == RAS_SWAP) commit_swaps++;
+      if (pushes_stack(committed.op)) begin
         if (committed.first_seq != cseq) begin
           mismatch("bench commit order", $sformatf("%0d", cseq), $sformatf(
                    "%0d", committed.first_seq));
@@ -357,6 +378,11 @@ module ras_tb;
     require("repair push with a P1 pop", repair_push_p1_pop);
     require("repairs whose top commits", repair_top_commits);
     require("repairs of the oldest block", oldest_repairs);
+    require("P1 swaps", swaps);
+    require("swaps on an empty stack", empty_swaps);
+    require("repair swaps on a stack that is not empty", repair_swaps);
+    require("repair swap with a P1 swap", repair_swap_p1_swap);
+    require("committed swaps", commit_swaps);
     require("resets in traffic", resets);
     $display("ras: deepest stack %0d", max_depth);
 

@@ -51,6 +51,10 @@ package ras_tb_pkg;
       case (op)
         RAS_PUSH: push(addr);
         RAS_POP:  pop();
+        RAS_SWAP: begin
+          pop();
+          push(addr);
+        end
         default:  ;
       endcase
     endfunction
