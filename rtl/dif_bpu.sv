@@ -399,10 +399,11 @@ module dif_bpu
     assign l0_loop_key[slot] = loop_key(p2_start_q, p2_l0_entry_q.slots[slot].offset);
   end
 
-  // Look up the loop entries of the conditional slots of the P2 prediction
+  // Look up both conditional slots of the entry, whatever P2 predicts, so that
+  // a slot that P3 uncovers still has its entry
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_loop_lookup
-    assign loop_p2_cond_o[slot] = p2_pred.slots[slot].valid &&
-        (p2_pred.slots[slot].kind == BR_COND);
+    assign loop_p2_cond_o[slot] = p2_entry.slots[slot].valid &&
+        (p2_entry.slots[slot].kind == BR_COND);
     assign loop_p2_key_o[slot] = l1_hit ? way_loop_key[l1_way][slot] : l0_loop_key[slot];
   end
 

@@ -316,13 +316,22 @@ module dif_bpu_train
   logic [SLOTS-1:0]                 t4_loop_wrong_q;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] t3_loop_key_q;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] t4_loop_key_q;
-  logic [SLOTS-1:0]                 final_wrong;
+  logic [SLOTS-1:0]                 loop_train;
+  logic [SLOTS-1:0]                 loop_outcome;
+  logic [SLOTS-1:0]                 loop_wrong;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] loop_keys;
 
+  // Count the slots that the trackers count: the conditional slots of the held
+  // prediction up to the last committed parcel. These need no predecode
+  // information.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      final_wrong[slot] = retire_i.final_meta.slots[slot].taken != outcome[slot];
-      loop_keys[slot]   = loop_key(retire_i.start, found[slot].offset);
+      loop_train[slot] = t2_valid_q && (t2_committed_q != '0) && retire_i.slots[slot].valid &&
+                         (retire_i.slots[slot].kind == BR_COND) &&
+                         (retire_i.slots[slot].offset <= last);
+      loop_outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
+      loop_wrong[slot] = retire_i.slots[slot].taken != loop_outcome[slot];
+      loop_keys[slot] = loop_key(retire_i.start, retire_i.slots[slot].offset);
     end
   end
 
@@ -338,9 +347,9 @@ module dif_bpu_train
 
   always_ff @(posedge clk_i) begin
     if (t2_valid_q) begin
-      t3_loop_train_q   <= cond & predicted;
-      t3_loop_outcome_q <= outcome;
-      t3_loop_wrong_q   <= final_wrong;
+      t3_loop_train_q   <= loop_train;
+      t3_loop_outcome_q <= loop_outcome;
+      t3_loop_wrong_q   <= loop_wrong;
       t3_loop_key_q     <= loop_keys;
     end
     if (t3_loop_valid_q) begin
@@ -484,6 +493,9 @@ module dif_bpu_train
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
+  `DIF_ASSERT(HeldSlotOrder_A, loop_train[1] && retire_i.slots[0].valid
+                               |-> retire_i.slots[1].offset > retire_i.slots[0].offset, clk_i,
+              rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 

@@ -680,6 +680,7 @@ module dif_ftq
   // can reuse the entry, and that allocation writes at the end of this cycle.
   assign retire_valid_o = retire_valid_q;
   assign retire_o.start = in_ring(retire_idx_q) ? pred_q[retire_idx_q].start : '0;
+  assign retire_o.slots = in_ring(retire_idx_q) ? pred_q[retire_idx_q].slots : '0;
   assign retire_o.ras_op = in_ring(retire_idx_q) ? ras_op_q[retire_idx_q] : RAS_NONE;
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;

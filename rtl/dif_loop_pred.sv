@@ -119,6 +119,15 @@ module dif_loop_pred
           end
           entry.age = AgeConfirmed;
         end else begin
+          // Age an entry that keeps failing, such as one allocated with the
+          // wrong direction on a mispredicted iteration, until it frees its way
+          if (entry.conf != ConfConfident) begin
+            if (entry.age == '0) begin
+              entry.valid = 1'b0;
+            end else begin
+              entry.age = entry.age - age_t'(1);
+            end
+          end
           entry.trip = entry.count;
           entry.conf = '0;
         end

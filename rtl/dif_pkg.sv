@@ -1215,10 +1215,12 @@ package dif_pkg;
     btb_entry_t             l2_entry;
   } pred_final_t;
 
-  // Retired block handed from the FTQ to training, with the stack operation to replay
+  // Retired block handed from the FTQ to training, with the stack operation to
+  // replay and the slots of the prediction that the entry holds at commit
   typedef struct packed {
-    ras_op_e            ras_op;
-    logic [VADDR_W-1:0] start;
+    ras_op_e                ras_op;
+    logic [VADDR_W-1:0]     start;
+    slot_pred_t [SLOTS-1:0] slots;
     logic               pd_valid;
     pd_info_t           pd_info;
     pred_meta_t         meta;

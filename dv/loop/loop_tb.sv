@@ -653,6 +653,8 @@ module loop_tb;
     require("entry counts saturated", model.events.entry_saturated);
     require("trips forgotten at a saturated count", model.events.trip_forgotten);
     require("two slots trained in one set", model.events.same_set_trains);
+    require("failed runs that aged an entry", model.events.failed_runs_aged);
+    require("entries aged out by failed runs", model.events.entries_aged_out);
     require("resets in traffic", resets);
     require("accesses in the first cycle after reset", first_cycle_accesses);
 

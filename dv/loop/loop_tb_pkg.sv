@@ -78,6 +78,8 @@ package loop_tb_pkg;
     int unsigned repair_applied;
     int unsigned repair_no_tracker;
     int unsigned same_set_trains;
+    int unsigned failed_runs_aged;
+    int unsigned entries_aged_out;
   endclass
 
   class loop_ref;
@@ -209,6 +211,16 @@ package loop_tb_pkg;
           events.conf_raised++;
           if (entry.conf == ConfLimit) events.conf_full++;
         end else begin
+          // A failed run ages an entry that was not confident, down to invalid
+          if (entry.conf != ConfLimit) begin
+            if (entry.age == 0) begin
+              entry.valid = 0;
+              events.entries_aged_out++;
+            end else begin
+              entry.age--;
+              events.failed_runs_aged++;
+            end
+          end
           entry.trip  = entry.count;
           entry.conf  = 0;
           entry.count = 0;
