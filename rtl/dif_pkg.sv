@@ -91,7 +91,8 @@ package dif_pkg;
     BR_CALL  = 3'd3,
     BR_IJUMP = 3'd4,
     BR_ICALL = 3'd5,
-    BR_RET   = 3'd6
+    BR_RET   = 3'd6,
+    BR_SWAP  = 3'd7
   } br_kind_e;
 
   // Exception causes carried by micro-ops
@@ -759,6 +760,7 @@ package dif_pkg;
 
   // One bank of a tagged table row
   typedef struct packed {
+    logic                      valid;
     logic [TAGE_CTR_W-1:0]     ctr;
     logic [TAGE_TAG_MAX_W-1:0] tag;
     logic [TAGE_U_W-1:0]       u;
@@ -826,7 +828,8 @@ package dif_pkg;
   typedef enum logic [1:0] {
     RAS_NONE = 2'd0,
     RAS_PUSH = 2'd1,
-    RAS_POP  = 2'd2
+    RAS_POP  = 2'd2,
+    RAS_SWAP = 2'd3
   } ras_op_e;
 
   // Operation with the return address of a push
@@ -887,7 +890,7 @@ package dif_pkg;
     logic [REGION_OFFSET_W-1:0] offset;
   } itt_target_t;
 
-  // Entry of the base table (valid used) or of a tagged table (tag and u used)
+  // Entry of the base table or of a tagged table (tag and u used)
   typedef struct packed {
     logic                        valid;
     logic [ITTAGE_TAG_MAX_W-1:0] tag;
@@ -903,17 +906,20 @@ package dif_pkg;
   } itt_region_t;
 
   // What a block read from ITTAGE at prediction, kept for training.
-  // Table 0 is the base table and 1 to 6 are I1 to I6.
+  // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
+  // lower hit below the provider, else the base table whatever its valid bit.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
     logic [ITTAGE_TABLES:1]                       hit;
     logic [ITTAGE_TABLES:1]                       u;
+    logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
-    logic                                         alt_differs;
+    logic [ITTAGE_SRC_W-1:0]                      alt;
+    itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;
-    itt_target_t                                  used_target;
+    logic [VADDR_W-1:1]                           used_address;
   } itt_meta_t;
 
   // Training write of one ITTAGE table, with field enables
@@ -1219,10 +1225,12 @@ package dif_pkg;
     btb_entry_t             l2_entry;
   } pred_final_t;
 
-  // Retired block handed from the FTQ to training, with the stack operation to replay
+  // Retired block handed from the FTQ to training, with the stack operation to
+  // replay and the slots of the prediction that the entry holds at commit
   typedef struct packed {
-    ras_op_e            ras_op;
-    logic [VADDR_W-1:0] start;
+    ras_op_e                ras_op;
+    logic [VADDR_W-1:0]     start;
+    slot_pred_t [SLOTS-1:0] slots;
     logic               pd_valid;
     pd_info_t           pd_info;
     pred_meta_t         meta;
@@ -1408,6 +1416,11 @@ package dif_pkg;
     return pred;
   endfunction
 
+  // A return or a coroutine swap takes its target from the return stack
+  function automatic logic pops_stack(br_kind_e kind);
+    return (kind == BR_RET) || (kind == BR_SWAP);
+  endfunction
+
   // Kind of the slot that a prediction ends taken at
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic br_kind_e ending_kind(block_pred_t pred);
@@ -1437,6 +1450,7 @@ package dif_pkg;
           case (pred.slots[slot].kind)
             BR_CALL, BR_ICALL: update.op = RAS_PUSH;
             BR_RET: update.op = RAS_POP;
+            BR_SWAP: update.op = RAS_SWAP;
             default: update.op = RAS_NONE;
           endcase
         end
