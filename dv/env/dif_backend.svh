@@ -819,10 +819,10 @@ class dif_backend;
       lost_read[trace.alloc_idx] = trace.alloc_l2_lost;
       backend_first_due = 1'b0;
       if (trace.alloc_l2_lost) l2_lost++;
-      if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_write)
-        fail($sformatf("block %0d at %h has alloc_l2_lost %0d in a cycle with l2_write %0d",
+      if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_busy)
+        fail($sformatf("block %0d at %h has alloc_l2_lost %0d in a cycle with l2_busy %0d",
                        trace.alloc_idx, trace.alloc_pred.start, trace.alloc_l2_lost,
-                       trace.l2_write));
+                       trace.l2_busy));
     end
     if (trace.redirect_valid) begin
       backend_first_due = trace.redirect_src == RSRC_BACKEND && !trace.sweep_busy;
