@@ -168,7 +168,6 @@ package dif_model_pkg;
     int               used;
     itt_target_t      used_target;
     bit [VADDR_W-1:0] target;
-    bit               alt_differs;
   } itt_read_t;
 
   // Training write of one ITTAGE table row
@@ -257,7 +256,7 @@ package dif_model_pkg;
     loop_entry_t      ways[SLOTS][LOOP_WAYS];
   } loop_update_t;
 
-  // L2 BTB write of one commit
+  // L2 BTB update of one commit, with the way that its write cycle chose
   typedef struct {
     longint unsigned       cycle;
     int                    idx;
@@ -266,7 +265,7 @@ package dif_model_pkg;
     bit [L2_TAG_W-1:0]     tag;
     int                    way;
     model_entry_t          entry;
-  } l2_write_t;
+  } l2_update_t;
 
   // One predicted block and what the model worked out for it
   typedef struct {
@@ -327,6 +326,8 @@ package dif_model_pkg;
     bit                 l2_hit;
     int                 l2_way;
     model_entry_t       l2_entry;
+    bit                 l2_same;
+    int                 fault_end;
     bit                 to_p4;
     block_pred_t        p4;
     int                 p4_it_provider;
@@ -334,13 +335,22 @@ package dif_model_pkg;
     cost_class_e        p3_cause;
   } block_record_t;
 
-  // Predictor indexes
+  // Predictor indexes. The BTB hashes fold the block alignment into set and tag, so straight code
+  // spreads over every set at any alignment.
   function automatic int l1_set(logic [VADDR_W-1:0] start);
-    return int'({24'b0, start[8:1]});
+    return int'({24'b0, start[12:5] ^ {4'b0000, start[4:1]}});
   endfunction
 
   function automatic logic [L1_TAG_BITS-1:0] l1_tag(logic [VADDR_W-1:0] start);
-    return start[24:9] ^ start[40:25];
+    return start[28:13] ^ start[44:29] ^ {12'h000, start[4:1]};
+  endfunction
+
+  function automatic int l2_set_of(logic [VADDR_W-1:0] start);
+    return int'({22'b0, start[14:5] ^ {6'b000000, start[4:1]}});
+  endfunction
+
+  function automatic logic [L2_TAG_W-1:0] l2_tag_of(logic [VADDR_W-1:0] start);
+    return start[30:15] ^ start[46:31] ^ {12'h000, start[4:1]};
   endfunction
 
   function automatic int t0_row(logic [VADDR_W-1:0] start);

@@ -30,6 +30,7 @@ class dif_pred_model;
   byte      tage_ctr[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
   shortint  tage_tag[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
   byte      tage_u[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
+  bit       tage_valid[TAGE_TABLES][TAGE_ROW_COUNT][SLOTS];
   bit       tage_flag[TAGE_TABLES][TAGE_ROW_COUNT];
   int       use_alt_pred;
   bit       epoch_pred;
@@ -78,19 +79,19 @@ class dif_pred_model;
   loop_update_t loop_pending[$];
   loop_ckpt_t   trackers;
 
-  // L2 BTB as predictions see it, and the valid bits and pointers of training
+  // L2 BTB words, the updates in flight and the last accepted updates
   bit                l2_valid_pred[L2_SETS][L2_WAYS];
+  bit                l2_round[L2_SETS][L2_WAYS];
   bit [L2_TAG_W-1:0] l2_tag_pred[L2_SETS][L2_WAYS];
   model_entry_t      l2_entry_pred[L2_SETS][L2_WAYS];
-  bit                l2_valid_train[L2_SETS][L2_WAYS];
-  bit [L2_WAY_W-1:0] l2_rr[L2_SETS];
-  l2_write_t         l2_forward[$];
-  l2_write_t         l2_pending[$];
-  l2_write_t         l2_expected[$];
+  l2_update_t        l2_updates[$];
+  l2_update_t        l2_forward[$];
+  bit                l2_accepted_any;
+  longint unsigned   l2_accepted_commit;
 
   // The next block to take an entry is the first after a back-end redirect
   bit backend_first;
-  bit l2_write_now;
+  bit l2_busy_now;
 
   // Global history, head and path history
   bit [GHIST_BITS-1:0]  ghist;
@@ -150,6 +151,9 @@ class dif_pred_model;
   longint unsigned ras_pushes;
   longint unsigned ras_pops;
   longint unsigned ras_empty_pops;
+  longint unsigned ras_swaps;
+  longint unsigned fetch_faults;
+  longint unsigned faulted_branches;
   longint unsigned itt_updates;
   longint unsigned itt_allocs[ITT_TABLES];
   longint unsigned itt_decays;
@@ -168,14 +172,19 @@ class dif_pred_model;
   longint unsigned loop_decisions;
   longint unsigned loop_allocs;
   longint unsigned loop_ages;
+  longint unsigned loop_drops;
   longint unsigned tracker_allocs;
   longint unsigned l2_writes;
   longint unsigned l2_lost;
   longint unsigned l2_finals;
   longint unsigned l2_targets_wrong;
   longint unsigned l2_forwarded;
+  longint unsigned l2_requests;
+  longint unsigned l2_dropped;
+  longint unsigned l2_unchanged;
+  longint unsigned slots_merged;
+  longint unsigned ittage_targets_kept;
   longint unsigned p4_loop_slots;
-  longint unsigned l2_forward_decided;
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
 
@@ -213,6 +222,9 @@ class dif_pred_model;
     ras_pushes = 0;
     ras_pops = 0;
     ras_empty_pops = 0;
+    ras_swaps = 0;
+    fetch_faults = 0;
+    faulted_branches = 0;
     itt_updates = 0;
     itt_decays = 0;
     region_replacements = 0;
@@ -233,14 +245,19 @@ class dif_pred_model;
     loop_decisions = 0;
     loop_allocs = 0;
     loop_ages = 0;
+    loop_drops = 0;
     tracker_allocs = 0;
     l2_writes = 0;
     l2_lost = 0;
     l2_finals = 0;
     l2_targets_wrong = 0;
     l2_forwarded = 0;
+    l2_requests = 0;
+    l2_dropped = 0;
+    l2_unchanged = 0;
+    slots_merged = 0;
+    ittage_targets_kept = 0;
     p4_loop_slots = 0;
-    l2_forward_decided = 0;
     foreach (mispredicts_by_dir[i]) mispredicts_by_dir[i] = 0;
     foreach (branches_by_dir[i]) branches_by_dir[i] = 0;
   endfunction
@@ -270,6 +287,7 @@ class dif_pred_model;
           tage_ctr[t][r][s] = 0;
           tage_tag[t][r][s] = 0;
           tage_u[t][r][s] = 0;
+          tage_valid[t][r][s] = 0;
         end
         tage_flag[t][r] = 0;
       end
@@ -343,15 +361,15 @@ class dif_pred_model;
         l2_valid_pred[set][way] = 0;
         l2_tag_pred[set][way] = '0;
         l2_entry_pred[set][way] = '0;
-        l2_valid_train[set][way] = 0;
+        l2_round[set][way] = 0;
       end
-      l2_rr[set] = '0;
     end
     l2_forward.delete();
-    l2_pending.delete();
-    l2_expected.delete();
+    l2_updates.delete();
+    l2_accepted_any = 0;
+    l2_accepted_commit = 0;
     backend_first = 0;
-    l2_write_now = 0;
+    l2_busy_now = 0;
 
     pending.delete();
     l1_forward.delete();
@@ -692,6 +710,24 @@ class dif_pred_model;
         ras_spec.nseq++;
         ras_pushes++;
       end
+      RAS_SWAP: begin
+        if (ras_spec.depth == 0) begin
+          ras_empty_pops++;
+          ras_apply(RAS_PUSH, return_addr);
+        end else begin
+          ras_ref_t below;
+          below = '0;
+          if (ras_spec.top.valid && ras_in_flight(ras_spec.top.seq))
+            below = ras_ib_below[ras_spec.top.seq % RAS_INFLIGHT];
+          if (below.valid && !ras_in_flight(below.seq)) below.valid = 0;
+          ras_ib_addr[ras_spec.nseq % RAS_INFLIGHT] = return_addr[VADDR_W-1:1];
+          ras_ib_below[ras_spec.nseq % RAS_INFLIGHT] = below;
+          ras_spec.top.valid = 1;
+          ras_spec.top.seq = ras_spec.nseq;
+          ras_spec.nseq++;
+          ras_swaps++;
+        end
+      end
       RAS_POP: begin
         if (ras_spec.depth == 0) begin
           ras_empty_pops++;
@@ -732,6 +768,15 @@ class dif_pred_model;
         ras_cpos = (ras_cpos + 1) % RAS_SLOTS;
         ras_cseq++;
         if (ras_cd < RAS_DEPTH) ras_cd++;
+      end
+      RAS_SWAP: begin
+        if (ras_cd == 0) begin
+          ras_commit_step(RAS_PUSH);
+        end else begin
+          ras_cs[ras_cpos] = ras_ib_addr[ras_cseq % RAS_INFLIGHT];
+          if (ras_spec.top.valid && ras_spec.top.seq == ras_cseq) ras_spec.top.valid = 0;
+          ras_cseq++;
+        end
       end
       RAS_POP: begin
         if (ras_cd > 0) begin
@@ -802,7 +847,7 @@ class dif_pred_model;
       r.row[k] = itt_row_of(b.start, ckpt, k);
       r.tag[k] = itt_tag_of(b.start, ckpt, k);
       r.entry[k] = itt_pred[k][r.row[k]];
-      r.hit[k] = int'(r.entry[k].tag) == r.tag[k];
+      r.hit[k] = r.entry[k].valid && int'(r.entry[k].tag) == r.tag[k];
     end
 
     // Provider, then altpred below it
@@ -818,8 +863,6 @@ class dif_pred_model;
     // A provider with ctr 0 yields to altpred
     if (r.provider >= 1) r.used = (r.entry[r.provider].ctr == 0 && r.alt >= 0) ? r.alt : r.provider;
     else r.used = r.entry[0].valid ? 0 : -1;
-    r.alt_differs = r.provider >= 1 && r.alt >= 0 &&
-                    r.entry[r.provider].target != r.entry[r.alt].target;
     r.used_target = r.used >= 0 ? r.entry[r.used].target : '0;
     r.target = r.used >= 0 ? itt_address(r.used_target) : '0;
     b.itt = r;
@@ -892,7 +935,7 @@ class dif_pred_model;
         row = b.tage_row[t];
         r.ctr[t] = tage_ctr[t][row][s];
         r.u[t] = tage_flag[t][row] ? 0 : tage_u[t][row][s];
-        r.hit[t] = tage_tag[t][row][s] == b.tage_tag[t];
+        r.hit[t] = tage_valid[t][row][s] && tage_tag[t][row][s] == b.tage_tag[t];
         if (r.hit[t]) begin
           if (r.provider < 0) r.provider = t;
           else if (r.alt < 0) r.alt = t;
@@ -967,15 +1010,16 @@ class dif_pred_model;
     return -1;
   endfunction
 
-  // P2 lookup of the conditional slots of the P2 prediction
+  // P2 lookup of both conditional slots of the entry that P2 used, whatever their direction
   function void loop_lookup(ref block_record_t b);
     for (int s = 0; s < SLOTS; s++) begin
       loop_read_t r;
       int way;
       r = '{default: 0};
-      if (listed_cond(b.p2, s)) begin
+      if (b.p2_has_entry && b.used_entry.slots[s].valid && b.used_entry.slots[s].kind == BR_COND)
+      begin
         r.looked_up = 1;
-        r.key = loop_key(b.start, b.p2.slots[s].offset);
+        r.key = loop_key(b.start, b.used_entry.slots[s].offset);
         way = loop_way_of(r.key, 0);
         if (way >= 0) begin
           loop_entry_t e;
@@ -1196,10 +1240,10 @@ class dif_pred_model;
   function void l2_lookup(ref block_record_t b, input longint unsigned cycle);
     int set;
     bit [L2_TAG_W-1:0] tag;
-    b.l2_lost = l2_write_now;
+    b.l2_lost = l2_busy_now;
     if (b.l2_lost) l2_lost++;
-    set = int'(l2_set(b.start));
-    tag = l2_tag(b.start);
+    set = l2_set_of(b.start);
+    tag = l2_tag_of(b.start);
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
@@ -1270,10 +1314,24 @@ class dif_pred_model;
     br_kind_e kind;
     bit [VADDR_W-1:0] target;
     dif_decode_model::branch_info(raw, rvc, pc, kind, target);
+    if (kind == BR_ICALL && swaps_links(raw, rvc)) kind = BR_SWAP;
     b.inst_end[end_parcel] = 1;
     b.br_kind[end_parcel] = kind;
     b.br_rvc[end_parcel] = rvc;
     b.br_target[end_parcel] = target;
+  endfunction
+
+  // JALR with both link registers, different ones, and C.JALR through x5 swap coroutines
+  static function automatic bit swaps_links(bit [31:0] raw, bit rvc);
+    bit [4:0] rd, rs1;
+    if (rvc) begin
+      rd = 5'd1;
+      rs1 = raw[11:7];
+    end else begin
+      rd = raw[11:7];
+      rs1 = raw[19:15];
+    end
+    return rd inside {5'd1, 5'd5} && rs1 inside {5'd1, 5'd5} && rd != rs1;
   endfunction
 
   // A block continues the previous one when it starts right after its end and
@@ -1346,7 +1404,6 @@ class dif_pred_model;
     b.itt.used = -1;
     b.itt.used_target = '0;
     b.itt.target = '0;
-    b.itt.alt_differs = 0;
     b.p3 = '0;
     b.it_provider = ITT_NONE;
     b.p2_src = SRC_NONE;
@@ -1370,6 +1427,8 @@ class dif_pred_model;
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
+    b.l2_same = 0;
+    b.fault_end = PARCELS;
     b.to_p4 = 0;
     b.p4 = '0;
     b.p4_it_provider = ITT_NONE;
@@ -1572,13 +1631,6 @@ class dif_pred_model;
         for (int way = 0; way < LOOP_WAYS; way++)
           loop_pred[update.set[m]][way] = update.ways[m][way];
     end
-    while (l2_pending.size() > 0 && l2_pending[0].cycle + 3 <= cycle) begin
-      l2_write_t w;
-      w = l2_pending.pop_front();
-      l2_valid_pred[w.set][w.way] = 1;
-      l2_tag_pred[w.set][w.way] = w.tag;
-      l2_entry_pred[w.set][w.way] = w.entry;
-    end
   endfunction
 
   function void apply_sc(sc_update_t update);
@@ -1591,25 +1643,60 @@ class dif_pred_model;
     theta_pred = update.theta;
   endfunction
 
-  // Corrector threshold and L2 write of this cycle
+  // Corrector threshold, and the read and write cycles of the accepted L2 updates
   function void check_later_trace(longint unsigned cycle, trace_t tr);
-    bit due;
-    l2_write_t w;
+    bit write;
+    l2_update_t u;
     if (int'(tr.sc_theta) != theta_pred)
       fail(cycle, $sformatf("sc_theta %0d, expected %0d", tr.sc_theta, theta_pred));
-    while (l2_expected.size() > 0 && l2_expected[0].cycle + 2 < cycle) begin
-      w = l2_expected.pop_front();
-      fail(cycle, $sformatf("L2 write of idx %0d start %h committed in %0d was not checked", w.idx,
-                            w.start, w.cycle));
+    l2_busy_now = 0;
+    write = 0;
+    foreach (l2_updates[n])
+      if (l2_updates[n].cycle + 2 == cycle || l2_updates[n].cycle + 3 == cycle) l2_busy_now = 1;
+    if (tr.l2_busy != l2_busy_now)
+      fail(cycle, $sformatf("l2_busy %0d, expected %0d", tr.l2_busy, l2_busy_now));
+    if (l2_updates.size() > 0 && l2_updates[0].cycle + 3 == cycle) begin
+      u = l2_updates.pop_front();
+      write = l2_update(u);
     end
-    due = l2_expected.size() > 0 && l2_expected[0].cycle + 2 == cycle;
-    if (due) w = l2_expected.pop_front();
-    l2_write_now = due;
-    if (due) l2_writes++;
-    if (tr.l2_write != due)
-      fail(cycle, due ? $sformatf("no l2_write for idx %0d start %h committed in %0d (set %0d way %0d)",
-                                  w.idx, w.start, w.cycle, w.set, w.way) :
-                        "l2_write without an L2 write of the commit two cycles back");
+    if (tr.l2_write != write)
+      fail(cycle, write ? $sformatf("no l2_write for idx %0d start %h committed in %0d (set %0d way %0d)",
+                                    u.idx, u.start, u.cycle, u.set, u.way) :
+                          "l2_write without an L2 update that writes in this cycle");
+  endfunction
+
+  // Write cycle of an L2 update: the way that holds the tag, else the lowest invalid way, else the
+  // pointer's way, whose round bit then flips. A way that already holds the entry is not written.
+  function bit l2_update(ref l2_update_t u);
+    int pointer;
+    bit replace;
+    u.way = -1;
+    for (int way = 0; way < L2_WAYS; way++)
+      if (l2_valid_pred[u.set][way] && l2_tag_pred[u.set][way] == u.tag) u.way = way;
+    if (u.way >= 0 && l2_entry_pred[u.set][u.way] == u.entry) begin
+      l2_unchanged++;
+      return 0;
+    end
+    replace = 0;
+    if (u.way < 0) begin
+      for (int way = L2_WAYS - 1; way >= 0; way--) if (!l2_valid_pred[u.set][way]) u.way = way;
+    end
+    if (u.way < 0) begin
+      pointer = 0;
+      for (int way = L2_WAYS - 1; way >= 1; way--)
+        if (l2_round[u.set][way] != l2_round[u.set][0]) pointer = way;
+      u.way = pointer;
+      replace = 1;
+    end
+    l2_valid_pred[u.set][u.way] = 1;
+    l2_tag_pred[u.set][u.way] = u.tag;
+    l2_entry_pred[u.set][u.way] = u.entry;
+    if (replace) l2_round[u.set][u.way] = !l2_round[u.set][u.way];
+    l2_writes++;
+    if (verbose)
+      $display("pred_l2 %0d idx %0d start %h set %0d way %0d%s", u.cycle, u.idx, u.start, u.set,
+               u.way, replace ? " replaced" : "");
+    return 1;
   endfunction
 
   // Tagged table writes, the row flag rule, then the useful reset
@@ -1620,7 +1707,10 @@ class dif_pred_model;
       if (!w.valid) continue;
       for (int s = 0; s < SLOTS; s++) begin
         if (w.ctr_we[s]) tage_ctr[t][w.row][s] = byte'(w.ctr[s]);
-        if (w.tag_we[s]) tage_tag[t][w.row][s] = shortint'(w.tag[s]);
+        if (w.tag_we[s]) begin
+          tage_tag[t][w.row][s] = shortint'(w.tag[s]);
+          tage_valid[t][w.row][s] = 1;
+        end
         if (w.u_we[s]) tage_u[t][w.row][s] = byte'(w.u[s]);
         else if (tage_flag[t][w.row]) tage_u[t][w.row][s] = 0;
       end
@@ -1752,7 +1842,7 @@ class dif_pred_model;
 
   // A return takes the top that the block's P1 cycle read, when the stack was not empty
   static function automatic void take_return(ref block_record_t b, ref block_pred_t p);
-    if (taken_kind(p) != BR_RET || !b.ras_top_valid) return;
+    if (!(taken_kind(p) inside {BR_RET, BR_SWAP}) || !b.ras_top_valid) return;
     p.target = b.ras_top;
     p.tgt_src = TGT_RAS;
   endfunction
@@ -1925,6 +2015,7 @@ class dif_pred_model;
     blocks[idx].ftq_pred = p;
     if (blocks[idx].from_l2) begin
       blocks[idx].used_entry = blocks[idx].l2_entry;
+      blocks[idx].l2_same = 1;
       l2_finals++;
     end
   endfunction
@@ -1963,6 +2054,8 @@ class dif_pred_model;
       if (blocks[idx].valid && !freed_now(tr, idx)) begin
         p3_stage(blocks[idx]);
         blocks[idx].ftq_pred = blocks[idx].p3;
+        blocks[idx].l2_same = blocks[idx].l2_hit &&
+                              blocks[idx].l2_entry == blocks[idx].used_entry;
         if (blocks[idx].to_p4) begin
           p4_due = 1;
           p4_next = idx;
@@ -2216,7 +2309,7 @@ class dif_pred_model;
     if (r.cause != CAUSE_MISPREDICT || !r.taken) return RAS_NONE;
     for (int i = 0; i < SLOTS; i++)
       if (p.slots[i].valid && p.slots[i].offset == r.offset) return kind_op(p.slots[i].kind);
-    if (b.inst_end[r.offset]) return kind_op(b.br_kind[r.offset]);
+    if (b.inst_end[r.offset] && int'(r.offset) < b.fault_end) return kind_op(b.br_kind[r.offset]);
     return RAS_NONE;
   endfunction
 
@@ -2233,6 +2326,7 @@ class dif_pred_model;
     case (kind)
       BR_CALL, BR_ICALL: return RAS_PUSH;
       BR_RET: return RAS_POP;
+      BR_SWAP: return RAS_SWAP;
       default: return RAS_NONE;
     endcase
   endfunction
@@ -2268,7 +2362,10 @@ class dif_pred_model;
   function void on_commit(longint unsigned cycle, commit_t c);
     block_record_t b;
     int last_parcel;
-    int branch_offsets[$];
+    int pd_last, pd_count;
+    int pd_first[SLOTS];
+    bit merged;
+    bit [SLOTS-1:0] committed_slot;
     model_entry_t old_entry, new_entry;
     bit old_hit;
     int old_way, fwd;
@@ -2312,11 +2409,18 @@ class dif_pred_model;
                             c.ftq_idx, b.start, c.taken, c.committed));
 
     count_mispredicts(b, c, last_parcel);
+    loop_train(cycle, b, c, last_parcel);
 
-    // Branches that predecode finds up to the last committed parcel
-    for (int n = 0; n <= last_parcel; n++)
-      if (b.inst_end[n] && b.br_kind[n] != BR_NONE) branch_offsets.push_back(n);
-    if (branch_offsets.size() == 0) return;
+    // Predecode information up to the corrected end and the first fetch fault
+    pd_last = predecode_end(b);
+    if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
+    pd_count = 0;
+    for (int n = 0; n <= pd_last; n++) begin
+      if (!(b.inst_end[n] && b.br_kind[n] != BR_NONE)) continue;
+      if (pd_count < SLOTS) pd_first[pd_count] = n;
+      pd_count++;
+    end
+    if (pd_count == 0 || pd_first[0] > last_parcel) return;
 
     set = l1_set(b.start);
     tag = l1_tag(b.start);
@@ -2332,36 +2436,56 @@ class dif_pred_model;
       old_entry = l1_forward[fwd].entry;
     end
 
-    // Build the new entry
+    // Slots from predecode, and slot 1 merged from the old entry when predecode stopped before it
     new_entry = '0;
-    for (int i = 0; i < SLOTS && i < branch_offsets.size(); i++) begin
-      int o;
-      o = branch_offsets[i];
-      if (i > 0 && new_entry.slots[0].kind != BR_COND) break;
-      new_entry.slots[i].valid = 1;
-      new_entry.slots[i].kind = b.br_kind[o];
-      new_entry.slots[i].offset = OFFSET_W'(o);
-      new_entry.slots[i].rvc = b.br_rvc[o];
-      if (c.taken[o]) new_entry.slots[i].target = c.target;
-      else if (b.br_kind[o] inside {BR_COND, BR_JUMP, BR_CALL})
-        new_entry.slots[i].target = b.br_target[o];
-      else if (old_entry.slots[i].valid && old_entry.slots[i].offset == OFFSET_W'(o))
-        new_entry.slots[i].target = old_entry.slots[i].target;
-      else new_entry.slots[i].target = '0;
-    end
-
-    // End at slot 1 when predecode recorded any branch after it, committed or not
-    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
-    if (new_entry.slots[SLOTS-1].valid) begin
-      int pd_end;
-      pd_end = predecode_end(b);
-      for (int n = int'(new_entry.slots[SLOTS-1].offset) + 1; n <= pd_end; n++) begin
-        if (b.inst_end[n] && b.br_kind[n] != BR_NONE) begin
-          new_entry.end_offset = new_entry.slots[SLOTS-1].offset;
-          break;
-        end
+    merged = 0;
+    put_slot(new_entry, b, 0, pd_first[0]);
+    if (new_entry.slots[0].kind == BR_COND) begin
+      if (pd_count > 1) begin
+        put_slot(new_entry, b, 1, pd_first[1]);
+      end else if (old_entry.slots[0].valid && old_entry.slots[1].valid &&
+                   old_entry.slots[0].offset == new_entry.slots[0].offset &&
+                   old_entry.slots[0].kind == new_entry.slots[0].kind &&
+                   int'(old_entry.slots[1].offset) > last_inst_end(b, pd_last)) begin
+        new_entry.slots[1] = old_entry.slots[1];
+        merged = 1;
+        slots_merged++;
       end
     end
+
+    // Slot targets
+    for (int i = 0; i < SLOTS; i++) begin
+      bit [OFFSET_W-1:0] o;
+      bit same_old;
+      if (!new_entry.slots[i].valid || (i == 1 && merged)) continue;
+      o = new_entry.slots[i].offset;
+      same_old = old_entry.slots[i].valid && old_entry.slots[i].offset == o;
+      if (int'(o) <= last_parcel && c.taken[o]) begin
+        if (new_entry.slots[i].kind inside {BR_IJUMP, BR_ICALL} && b.itt.used >= 0 && same_old) begin
+          new_entry.slots[i].target = old_entry.slots[i].target;
+          ittage_targets_kept++;
+        end else begin
+          new_entry.slots[i].target = c.target;
+        end
+      end else if (new_entry.slots[i].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
+        new_entry.slots[i].target = b.br_target[o];
+      end else if (same_old) begin
+        new_entry.slots[i].target = old_entry.slots[i].target;
+      end
+    end
+
+    // End after slot 1 once a third branch has been seen, on this pass or an earlier one
+    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    if (new_entry.slots[1].valid &&
+        (pd_count > SLOTS || (old_entry.slots[1].valid &&
+                              old_entry.slots[1].offset == new_entry.slots[1].offset &&
+                              old_entry.end_offset == new_entry.slots[1].offset)))
+      new_entry.end_offset = new_entry.slots[1].offset;
+
+    // Slots up to the last committed parcel train the counters and the other predictors
+    for (int i = 0; i < SLOTS; i++)
+      committed_slot[i] = new_entry.slots[i].valid &&
+                          int'(new_entry.slots[i].offset) <= last_parcel;
 
     // Pick the L1 way
     if (!old_hit) begin
@@ -2389,7 +2513,7 @@ class dif_pred_model;
     pending.push_back(w);
     l1_forward.push_back('{set: set, tag: tag, way: old_way, entry: new_entry});
     if (l1_forward.size() > 8) void'(l1_forward.pop_front());
-    l2_train(cycle, b, new_entry);
+    l2_request(cycle, b, new_entry, old_entry, old_hit);
 
     // Bimodal counters of the conditional slots
     row = t0_row(b.start);
@@ -2404,7 +2528,7 @@ class dif_pred_model;
     for (int i = 0; i < SLOTS; i++) begin
       bit outcome;
       bit matched;
-      if (!(new_entry.slots[i].valid && new_entry.slots[i].kind == BR_COND)) continue;
+      if (!(committed_slot[i] && new_entry.slots[i].kind == BR_COND)) continue;
       outcome = c.taken[new_entry.slots[i].offset];
       matched = b.final_got && b.final_seen.slots[i].valid &&
                 b.final_seen.slots[i].kind == BR_COND &&
@@ -2453,7 +2577,7 @@ class dif_pred_model;
       train = '0;
       outcome = '0;
       for (int i = 0; i < SLOTS; i++) begin
-        if (!(new_entry.slots[i].valid && new_entry.slots[i].kind == BR_COND)) continue;
+        if (!(committed_slot[i] && new_entry.slots[i].kind == BR_COND)) continue;
         train[i] = b.final_got && b.final_seen.slots[i].valid &&
                    b.final_seen.slots[i].kind == BR_COND &&
                    b.final_seen.slots[i].offset == new_entry.slots[i].offset;
@@ -2462,19 +2586,13 @@ class dif_pred_model;
       tage_attempt = 0;
       if (train != '0) tage_attempt = tage_train(cycle, b, train, outcome, old_ctr);
 
-      // The corrector and the loop entries train the same slots as TAGE
-      if (train != '0) begin
-        bit [SLOTS-1:0] wrong;
-        for (int i = 0; i < SLOTS; i++)
-          wrong[i] = train[i] && b.final_seen.slots[i].taken != outcome[i];
-        sc_train(cycle, b, train, outcome);
-        loop_train(cycle, b, new_entry, train, outcome, wrong);
-      end
+      // The corrector trains the same slots as TAGE
+      if (train != '0) sc_train(cycle, b, train, outcome);
 
       // ITTAGE follows the new entry's taken slot
       kind = BR_NONE;
       for (int i = 0; i < SLOTS; i++)
-        if (new_entry.slots[i].valid && c.taken[new_entry.slots[i].offset]) begin
+        if (committed_slot[i] && c.taken[new_entry.slots[i].offset]) begin
           kind = new_entry.slots[i].kind;
           break;
         end
@@ -2523,6 +2641,22 @@ class dif_pred_model;
       w.l0 = line;
       pending.push_back(w);
     end
+  endfunction
+
+  // Slot of a new entry from the branch that predecode found ending at parcel o
+  static function automatic void put_slot(ref model_entry_t entry, input block_record_t b,
+                                          input int i, input int o);
+    entry.slots[i].valid = 1;
+    entry.slots[i].kind = b.br_kind[o];
+    entry.slots[i].offset = OFFSET_W'(o);
+    entry.slots[i].rvc = b.br_rvc[o];
+    entry.slots[i].target = '0;
+  endfunction
+
+  // Highest parcel at which predecode saw an instruction end, -1 for none
+  static function automatic int last_inst_end(block_record_t b, int pd_last);
+    for (int n = pd_last; n >= 0; n--) if (b.inst_end[n]) return n;
+    return -1;
   endfunction
 
   // Newest forwarded corrector write of a table, row and bank, -1 when none
@@ -2596,22 +2730,25 @@ class dif_pred_model;
     sc_pending.push_back(update);
   endfunction
 
-  // Loop entry update of the slots that TAGE trains, slot 0 first
-  function void loop_train(longint unsigned cycle, block_record_t b, model_entry_t entry,
-                           bit [SLOTS-1:0] train, bit [SLOTS-1:0] outcome,
-                           bit [SLOTS-1:0] wrong);
+  // Loop entry update of the conditional slots that the FTQ entry holds up to the last committed
+  // parcel, slot 0 first. These are the slots behind the block's repaired history bits.
+  function void loop_train(longint unsigned cycle, block_record_t b, commit_t c,
+                           int last_parcel);
     loop_update_t update;
+    block_pred_t p;
     update.cycle = cycle;
     update.count = 0;
+    p = b.ftq_pred;
     for (int s = 0; s < SLOTS; s++) begin
       bit [LOOP_KEY_W-1:0] key;
       int set, way;
       bit t;
-      if (!train[s]) continue;
-      key = loop_key(b.start, entry.slots[s].offset);
+      if (!(p.slots[s].valid && p.slots[s].kind == BR_COND)) continue;
+      if (int'(p.slots[s].offset) > last_parcel) continue;
+      key = loop_key(b.start, p.slots[s].offset);
       set = int'(loop_set(key));
       way = loop_way_of(key, 1);
-      t = outcome[s];
+      t = c.taken[p.slots[s].offset];
       if (way >= 0) begin
         loop_entry_t e;
         e = loop_table[set][way];
@@ -2622,21 +2759,30 @@ class dif_pred_model;
             e.trip = '0;
             e.conf = '0;
           end
+        end else if (e.trip != '0 && e.count == e.trip) begin
+          if (e.conf != '1) e.conf++;
+          e.age = 3'd7;
+          e.count = '0;
         end else begin
-          if (e.trip != '0 && e.count == e.trip) begin
-            if (e.conf != '1) e.conf++;
-            e.age = 3'd7;
-          end else begin
-            e.trip = e.count;
-            e.conf = '0;
+
+          // A failed run ages an entry that was not confident, and drops it at age 0
+          if (e.conf != '1) begin
+            if (e.age == '0) begin
+              e.valid = 0;
+              loop_drops++;
+            end else begin
+              e.age--;
+            end
           end
+          e.trip = e.count;
+          e.conf = '0;
           e.count = '0;
         end
         loop_table[set][way] = e;
         if (verbose)
-          $display("pred_loop_train %0d idx %0d start %h slot %0d key %h outcome %0d: count %0d trip %0d conf %0d",
-                   cycle, b.idx, b.start, s, key, t, e.count, e.trip, e.conf);
-      end else if (wrong[s]) begin
+          $display("pred_loop_train %0d idx %0d start %h slot %0d key %h outcome %0d: count %0d trip %0d conf %0d age %0d valid %0d",
+                   cycle, b.idx, b.start, s, key, t, e.count, e.trip, e.conf, e.age, e.valid);
+      end else if (p.slots[s].taken != t) begin
         int victim;
         victim = -1;
         for (int w = 0; w < LOOP_WAYS; w++) begin
@@ -2669,60 +2815,48 @@ class dif_pred_model;
     if (update.count > 0) loop_pending.push_back(update);
   endfunction
 
-  // L2 write of a block that writes a BTB entry and did not lose its read
-  function void l2_train(longint unsigned cycle, block_record_t b, model_entry_t entry);
-    l2_write_t w;
+  // L2 update request of a block that writes a BTB entry, asked only where the L2 may hold something
+  // other than the new entry. The request of commit c is taken in c + 1 unless one was taken in c.
+  function void l2_request(longint unsigned cycle, block_record_t b, model_entry_t entry,
+                           model_entry_t old_entry, bit l1_holds);
+    l2_update_t u;
     int forward;
-    bit write;
-    if (b.l2_lost) return;
-    w.cycle = cycle;
-    w.idx = b.idx;
-    w.start = b.start;
-    w.set = int'(l2_set(b.start));
-    w.tag = l2_tag(b.start);
-    w.entry = entry;
+    bit request;
+    u.cycle = cycle;
+    u.idx = b.idx;
+    u.start = b.start;
+    u.set = l2_set_of(b.start);
+    u.tag = l2_tag_of(b.start);
+    u.way = -1;
+    u.entry = entry;
     forward = -1;
     for (int n = l2_forward.size() - 1; n >= 0; n--) begin
-      if (l2_forward[n].set == w.set && l2_forward[n].tag == w.tag) begin
+      if (l2_forward[n].set == u.set && l2_forward[n].tag == u.tag) begin
         forward = n;
         break;
       end
     end
-    if (forward >= 0) write = l2_forward[forward].entry != entry;
-    else if (!b.l2_hit) write = 1;
-    else write = entry != b.used_entry;
     if (forward >= 0) begin
+      request = l2_forward[forward].entry != entry;
       l2_forwarded++;
-      if (write != (!b.l2_hit || entry != b.used_entry)) l2_forward_decided++;
-    end
-    if (!write) return;
-
-    // Way: the forwarded one, the hit, the lowest invalid, else the pointer
-    if (forward >= 0) begin
-      w.way = l2_forward[forward].way;
-    end else if (b.l2_hit) begin
-      w.way = b.l2_way;
+    end else if (b.l2_lost) begin
+      request = !l1_holds || old_entry != entry;
+    end else if (!b.l2_hit) begin
+      request = 1;
     end else begin
-      w.way = -1;
-      for (int way = 0; way < L2_WAYS; way++) begin
-        if (!l2_valid_train[w.set][way]) begin
-          w.way = way;
-          break;
-        end
-      end
-      if (w.way < 0) begin
-        w.way = int'(l2_rr[w.set]);
-        l2_rr[w.set]++;
-      end
+      request = !b.l2_same || entry != b.used_entry;
     end
-    l2_valid_train[w.set][w.way] = 1;
-    l2_forward.push_back(w);
+    if (!request) return;
+    l2_requests++;
+    if (l2_accepted_any && l2_accepted_commit + 1 == cycle) begin
+      l2_dropped++;
+      return;
+    end
+    l2_accepted_any = 1;
+    l2_accepted_commit = cycle;
+    l2_updates.push_back(u);
+    l2_forward.push_back(u);
     if (l2_forward.size() > L2_FWD_DEPTH) void'(l2_forward.pop_front());
-    l2_pending.push_back(w);
-    l2_expected.push_back(w);
-    if (verbose)
-      $display("pred_l2 %0d idx %0d start %h set %0d way %0d forward %0d hit %0d", cycle, b.idx,
-               b.start, w.set, w.way, forward, b.l2_hit);
   endfunction
 
   // Newest forwarded write of one field of a table row and bank, -1 when none
@@ -2902,13 +3036,21 @@ class dif_pred_model;
     return e;
   endfunction
 
+  // A stored target equals a full one through the region table as earlier updates left it
+  static function automatic bit same_target(itt_target_t stored, bit [VADDR_W-1:0] target,
+                                            itt_region_t regions[REGIONS]);
+    return stored.offset == target[REGION_LOW-1:1] && regions[stored.region].valid &&
+           regions[stored.region].high == target[VADDR_W-1:REGION_LOW];
+  endfunction
+
   // ITTAGE update of a block whose new entry ends at an indirect jump or call
   function bit itt_train(longint unsigned cycle, block_record_t b, bit [VADDR_W-1:0] target);
     itt_update_t update;
     itt_entry_t view[ITT_TABLES];
     itt_target_t stored;
+    itt_region_t earlier[REGIONS];
     int pointer;
-    int p, upd;
+    int p, upd, alt;
     bit right, wrong, attempt;
 
     update.cycle = cycle;
@@ -2924,7 +3066,8 @@ class dif_pred_model;
       update.writes[t].data = '0;
     end
 
-    // Region of the committed target
+    // Region of the committed target, after keeping the table that compares targets
+    earlier = regions_train;
     pointer = -1;
     for (int i = 0; i < REGIONS; i++) begin
       if (regions_train[i].valid && regions_train[i].high == target[VADDR_W-1:REGION_LOW]) begin
@@ -2950,7 +3093,7 @@ class dif_pred_model;
     upd = p >= 1 ? p : 0;
 
     // Provider, or the base entry without one. An invalid base entry is never right.
-    right = view[upd].target == stored && (upd != 0 || view[0].valid);
+    right = same_target(view[upd].target, target, earlier) && (upd != 0 || view[0].valid);
     update.writes[upd].valid = 1;
     update.writes[upd].data = view[upd];
     if (right) begin
@@ -2965,14 +3108,18 @@ class dif_pred_model;
     end
     if (upd == 0) update.writes[0].data.valid = 1;
 
-    // Useful bit when altpred differed or was missing
-    if (p >= 1 && (b.itt.alt_differs || b.itt.alt < 0)) begin
+    // Useful bit when altpred differs from the provider as stored, or is missing. A base altpred
+    // counts only when the base entry is valid for training.
+    alt = -1;
+    if (b.itt.alt >= 1) alt = b.itt.alt;
+    else if (view[0].valid) alt = 0;
+    if (p >= 1 && (alt < 0 || view[p].target != view[alt].target)) begin
       update.writes[p].u_we = 1;
       update.writes[p].data.u = right;
     end
 
-    // Allocate above the provider when ITTAGE was wrong or had no target
-    wrong = b.itt.used < 0 || b.itt.used_target != stored;
+    // Allocate above the provider when ITTAGE's full target was wrong or missing
+    wrong = b.itt.used < 0 || b.itt.target != target;
     attempt = 0;
     if (wrong && p != ITT_TABLES - 1) begin
       int candidates[$];
@@ -2991,6 +3138,7 @@ class dif_pred_model;
         update.writes[chosen].ctr_we = 1;
         update.writes[chosen].u_we = 1;
         update.writes[chosen].data = '0;
+        update.writes[chosen].data.valid = 1;
         update.writes[chosen].data.tag = ITTAGE_TAG_MAX_W'(b.itt.tag[chosen]);
         update.writes[chosen].data.target = stored;
         update.alloc = chosen;
@@ -3027,7 +3175,10 @@ class dif_pred_model;
       itt_row_write_t w;
       w = update.writes[t];
       if (!w.valid) continue;
-      if (w.tag_we) itt_pred[t][w.row].tag = w.data.tag;
+      if (w.tag_we) begin
+        itt_pred[t][w.row].tag = w.data.tag;
+        itt_pred[t][w.row].valid = 1;
+      end
       if (w.target_we) itt_pred[t][w.row].target = w.data.target;
       if (w.ctr_we) itt_pred[t][w.row].ctr = w.data.ctr;
       if (w.u_we) itt_pred[t][w.row].u = w.data.u;
@@ -3143,11 +3294,11 @@ class dif_pred_model;
     if (actual_taken && p.taken && p.end_offset == OFFSET_W'(last_parcel)) begin
       br_kind_e kind;
       kind = taken_kind(p);
-      if (kind == BR_RET) returns_committed++;
+      if (kind inside {BR_RET, BR_SWAP}) returns_committed++;
       if (kind inside {BR_IJUMP, BR_ICALL}) indirects_committed++;
       if (p.target == c.target) return;
       if (p.btb_src == SRC_L2 && p.tgt_src == TGT_BTB) l2_targets_wrong++;
-      if (kind == BR_RET) returns_wrong[p.tgt_src]++;
+      if (kind inside {BR_RET, BR_SWAP}) returns_wrong[p.tgt_src]++;
       else if (kind inside {BR_IJUMP, BR_ICALL}) indirects_wrong[p.tgt_src]++;
       else targets_wrong_other++;
       return;
@@ -3205,6 +3356,9 @@ class dif_pred_model;
     end
     ras_commit_due(cycle);
 
+    // Fetch faults on the bus limit the predecode information of their blocks
+    note_fetch_faults();
+
     // Training sees the commit in the cycle it is taken
     if (tr.train_valid != vif.commit_valid)
       fail(cycle, $sformatf("train_valid %0d with commit_valid %0d", tr.train_valid,
@@ -3213,6 +3367,26 @@ class dif_pred_model;
       fail(cycle, $sformatf("train_idx %0d, commit names idx %0d", tr.train_idx,
                             vif.commit.ftq_idx));
     if (vif.commit_valid) on_commit(cycle, vif.commit);
+  endfunction
+
+  // Predecode information stops at a block's first fetch fault. Take its offset from the exception
+  // micro-op that rename accepts, which the back-end model checks against the program oracle.
+  function void note_fetch_faults();
+    if (!vif.uop_ready) return;
+    for (int i = 0; i < BUS_SLOTS; i++) begin
+      uop_t uop;
+      int idx;
+      if (!vif.uop_valid[i]) continue;
+      uop = vif.uop[i];
+      if (!uop.exc_valid || !(uop.exc_cause inside {EXC_FETCH_ACCESS, EXC_FETCH_PAGE})) continue;
+      idx = int'(uop.ftq_idx);
+      if (!blocks[idx].valid) continue;
+      if (int'(uop.offset) >= blocks[idx].fault_end) continue;
+      fetch_faults++;
+      for (int n = int'(uop.offset); n < blocks[idx].fault_end; n++)
+        if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
+      blocks[idx].fault_end = int'(uop.offset);
+    end
   endfunction
 
   // P1 waits exactly while every buffer entry is in flight. The state of a back-end or predecode
@@ -3300,7 +3474,8 @@ class dif_pred_model;
       if (entry.cycle + 2 == cycle && tr.train_it_valid && tr.train_it_alloc != 0)
         text = {text, $sformatf(" | ITTAGE alloc I%0d", tr.train_it_alloc)};
       if (entry.cycle + 2 == cycle && tr.ras_commit)
-        text = {text, $sformatf(" | stack %s", tr.ras_commit_op == RAS_PUSH ? "push" : "pop")};
+        text = {text, $sformatf(" | stack %s", tr.ras_commit_op == RAS_PUSH ? "push" :
+                                              tr.ras_commit_op == RAS_POP ? "pop" : "swap")};
       if (entry.cycle + 2 == cycle && tr.u_reset) text = {text, " | useful reset"};
       $display("%s", text);
     end
@@ -3347,8 +3522,8 @@ class dif_pred_model;
              epoch_u_cleared, stale_u_cleared);
     $display("pred_model: %0d P3 overrides (%0d dropped, %0d right after the block's own P2 override), %0d P2 overrides lost to a P3 override",
              overrides_p3, overrides_p3_dropped, overrides_p3_after_p2, overrides_p2_lost);
-    $display("pred_model: return stack %0d pushes, %0d pops, %0d pops of an empty stack, %0d cycles full",
-             ras_pushes, ras_pops, ras_empty_pops, ras_full_cycles);
+    $display("pred_model: return stack %0d pushes, %0d pops, %0d swaps, %0d pops of an empty stack, %0d cycles full",
+             ras_pushes, ras_pops, ras_swaps, ras_empty_pops, ras_full_cycles);
     $display("pred_model: %0d ITTAGE updates, allocations I1..I6 %0d %0d %0d %0d %0d %0d, %0d decays, %0d region writes",
              itt_updates, itt_allocs[1], itt_allocs[2], itt_allocs[3], itt_allocs[4],
              itt_allocs[5], itt_allocs[6], itt_decays, region_replacements);
@@ -3359,10 +3534,14 @@ class dif_pred_model;
              overrides_p4, overrides_p4_dropped, l2_finals, p4_loop_slots);
     $display("pred_model: %0d corrector updates, %0d theta changes, theta %0d, TC %0d",
              sc_updates, sc_theta_changes, theta_train, tc_train);
-    $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d tracker allocations",
-             loop_decisions, loop_allocs, loop_ages, tracker_allocs);
-    $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d updates found a forwarded write, %0d of them decided by it",
-             l2_writes, l2_lost, l2_forwarded, l2_forward_decided);
+    $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d entries dropped after failed runs, %0d tracker allocations",
+             loop_decisions, loop_allocs, loop_ages, loop_drops, tracker_allocs);
+    $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place, %0d decided by an accepted update)",
+             l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
+    $display("pred_model: %0d second slots merged from the old entry, %0d indirect BTB targets kept while ITTAGE predicted",
+             slots_merged, ittage_targets_kept);
+    $display("pred_model: %0d fetch faults on the bus, %0d branches dropped behind them",
+             fetch_faults, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
