@@ -47,10 +47,18 @@ Testbench
        the rules of :doc:`predictors`. It checks the P1 prediction, the
        final prediction on ``final_*`` and ``final4_*`` (direction per
        slot, end offset, target, provider, altpred), the tracker
-       checkpoint of every block, ``theta`` in every cycle, every L2 write
-       and lost read, and that an override happens exactly when a later
-       stage differs. It holds every table of the corrector, loop
-       predictor and L2 BTB with their training and forwarding.
+       checkpoint of every block, ``theta`` in every cycle, the two busy
+       cycles and the write of every accepted L2 update, every lost read,
+       and that an override happens exactly when a later stage differs. It
+       holds every table of the corrector, loop predictor and L2 BTB with
+       their training and forwarding, and decides each L2 update request
+       and its way as the L2 BTB does. It also checks that every commit
+       with a taken transfer ends at it. The model finds branches from the
+       program image. It learns where a block's fetch fault lies from the
+       exception micro-op that rename takes, which the back-end model
+       checks against the program oracle, and leaves the branches from
+       that offset on out of training, because predecode information stops
+       at the first faulting instruction.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
        difference. P3 overrides are classed by cause (ITTAGE, corrector,
