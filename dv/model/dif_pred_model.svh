@@ -3536,7 +3536,7 @@ class dif_pred_model;
              sc_updates, sc_theta_changes, theta_train, tc_train);
     $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d entries dropped after failed runs, %0d tracker allocations",
              loop_decisions, loop_allocs, loop_ages, loop_drops, tracker_allocs);
-    $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place, %0d decided by an accepted update)",
+    $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place), %0d blocks checked against an accepted update",
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
     $display("pred_model: %0d second slots merged from the old entry, %0d indirect BTB targets kept while ITTAGE predicted",
              slots_merged, ittage_targets_kept);
