@@ -241,7 +241,10 @@ module dif_ftq
         end
       end
       if (!found && pd_valid_q[redirect_idx_i]) begin
-        if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
+        if (call_end_q[redirect_idx_i][redirect_i.offset] &&
+            ret_end_q[redirect_idx_i][redirect_i.offset]) begin
+          kind = BR_SWAP;
+        end else if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_CALL;
         end else if (ret_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_RET;
@@ -251,6 +254,7 @@ module dif_ftq
     case (kind)
       BR_CALL, BR_ICALL: redirect_ras_op_o = RAS_PUSH;
       BR_RET: redirect_ras_op_o = RAS_POP;
+      BR_SWAP: redirect_ras_op_o = RAS_SWAP;
       default: redirect_ras_op_o = RAS_NONE;
     endcase
   end
@@ -679,6 +683,7 @@ module dif_ftq
   // can reuse the entry, and that allocation writes at the end of this cycle.
   assign retire_valid_o = retire_valid_q;
   assign retire_o.start = in_ring(retire_idx_q) ? pred_q[retire_idx_q].start : '0;
+  assign retire_o.slots = in_ring(retire_idx_q) ? pred_q[retire_idx_q].slots : '0;
   assign retire_o.ras_op = in_ring(retire_idx_q) ? ras_op_q[retire_idx_q] : RAS_NONE;
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;
