@@ -493,9 +493,8 @@ module dif_bpu_train
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
-  `DIF_ASSERT(HeldSlotOrder_A, loop_train[1] && retire_i.slots[0].valid
-                               |-> retire_i.slots[1].offset > retire_i.slots[0].offset, clk_i,
-              rst_ni)
+  `DIF_ASSERT(HeldSlotOrder_A, &loop_train |-> retire_i.slots[1].offset > retire_i.slots[0].offset,
+              clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 

@@ -151,7 +151,7 @@ module dif_ittage_train
       logic u_value;
       target_read[table_index] = (ITTAGE_SRC_W'(table_index) == provider_table) ?
           train_i.meta.provider_entry.target : train_i.meta.alt_target;
-      ctr_read[table_index]    = train_i.meta.provider_entry.ctr;
+      ctr_read[table_index] = train_i.meta.provider_entry.ctr;
       u_value = (table_index == 0) ? 1'b0 : train_i.meta.u[table_index];
       for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
         itt_forward_t entry;
@@ -429,9 +429,9 @@ module dif_ittage_train
               train |-> (train_i.meta.used <= TopTable) || (train_i.meta.used == ITTAGE_SRC_NONE),
               clk_i, rst_ni)
   // The history of a short reset still holds the table from before it
-  `DIF_ASSERT(RegionsFollowTraining_A, !sweep_i && !$past(sweep_i) && !$past(sweep_i, 2) &&
-                                       $past(rst_ni) && $past(rst_ni, 2)
-                                       |-> regions_o == $past(regions_q, 2), clk_i, rst_ni)
+  `DIF_ASSERT(RegionsFollowTraining_A,
+              !sweep_i && $past(rst_ni && !sweep_i) && $past(rst_ni && !sweep_i, 2)
+              |-> regions_o == $past(regions_q, 2), clk_i, rst_ni)
 
   logic [ITTAGE_TABLES:1] alloc_tables;
 

@@ -85,6 +85,12 @@ module dif_ras
 
   // Decode the operations. A swap pops when the stack is not empty and always
   // pushes, so it sets both flags.
+  logic repair_op_pushes;
+  logic repair_op_pops;
+  logic p1_op_pushes;
+  logic p1_op_pops;
+  logic commit_op_pushes;
+  logic commit_op_pops;
   logic repair_push;
   logic repair_pop;
   logic p1_push;
@@ -92,17 +98,19 @@ module dif_ras
   logic commit_push;
   logic commit_pop;
 
-  assign repair_push = repair_i &&
-      ((repair_update_i.op == RAS_PUSH) || (repair_update_i.op == RAS_SWAP));
-  assign repair_pop = repair_i &&
-      ((repair_update_i.op == RAS_POP) || (repair_update_i.op == RAS_SWAP)) &&
-      (repair_ckpt_i.depth != '0);
-  assign p1_push = p1_fire_i && ((p1_update_i.op == RAS_PUSH) || (p1_update_i.op == RAS_SWAP));
-  assign p1_pop = p1_fire_i && ((p1_update_i.op == RAS_POP) || (p1_update_i.op == RAS_SWAP)) &&
-      (ckpt_o.depth != '0);
-  assign commit_push = commit_i && ((commit_op_i == RAS_PUSH) || (commit_op_i == RAS_SWAP));
-  assign commit_pop = commit_i && ((commit_op_i == RAS_POP) || (commit_op_i == RAS_SWAP)) &&
-      (cd_q != '0);
+  assign repair_op_pushes = (repair_update_i.op == RAS_PUSH) || (repair_update_i.op == RAS_SWAP);
+  assign repair_op_pops = (repair_update_i.op == RAS_POP) || (repair_update_i.op == RAS_SWAP);
+  assign p1_op_pushes = (p1_update_i.op == RAS_PUSH) || (p1_update_i.op == RAS_SWAP);
+  assign p1_op_pops = (p1_update_i.op == RAS_POP) || (p1_update_i.op == RAS_SWAP);
+  assign commit_op_pushes = (commit_op_i == RAS_PUSH) || (commit_op_i == RAS_SWAP);
+  assign commit_op_pops = (commit_op_i == RAS_POP) || (commit_op_i == RAS_SWAP);
+
+  assign repair_push = repair_i && repair_op_pushes;
+  assign repair_pop = repair_i && repair_op_pops && (repair_ckpt_i.depth != '0);
+  assign p1_push = p1_fire_i && p1_op_pushes;
+  assign p1_pop = p1_fire_i && p1_op_pops && (ckpt_o.depth != '0);
+  assign commit_push = commit_i && commit_op_pushes;
+  assign commit_pop = commit_i && commit_op_pops && (cd_q != '0);
 
   // Drop a checkpoint top that has committed since
   ras_ref_t repair_top;
@@ -179,9 +187,11 @@ module dif_ras
   // Load the reference below the P1 top. A push of the repair is not in the buffer yet.
   ras_ref_t p1_below_entry;
   ras_ref_t p1_below;
+  slot_t    p1_top_slot;
 
-  assign p1_below_entry = repair_push ? repair_popped.top :
-      inflight_q[slot_of(ckpt_o.top.seq)].below;
+  assign p1_top_slot = slot_of(ckpt_o.top.seq);
+
+  assign p1_below_entry = repair_push ? repair_popped.top : inflight_q[p1_top_slot].below;
   assign p1_below.seq = p1_below_entry.seq;
   assign p1_below.valid = ckpt_o.top.valid && p1_below_entry.valid && in_flight(
       p1_below_entry.seq, cseq_q, ckpt_o.nseq

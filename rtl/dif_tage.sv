@@ -208,8 +208,7 @@ module dif_tage
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alloc_check
       `DIF_ASSERT(AllocSetsValid_A,
-                  wr_i[t].valid && wr_i[t].tag_we[slot] |-> wr_i[t].data[slot].valid, clk_i,
-                  rst_ni)
+                  wr_i[t].valid && wr_i[t].tag_we[slot] |-> wr_i[t].data[slot].valid, clk_i, rst_ni)
     end
 
     `DIF_ASSERT(WrRowKnown_A, wr_i[t].valid |-> !$isunknown(wr_i[t].row), clk_i, rst_ni)
