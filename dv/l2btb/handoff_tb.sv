@@ -91,6 +91,9 @@ module handoff_tb;
     logic [SLOTS-1:0]                 outcome;
     logic [SLOTS-1:0]                 wrong;
     int                               sums[SLOTS];
+    logic [SLOTS-1:0]                 loop_train;
+    logic [SLOTS-1:0]                 loop_outcome;
+    logic [SLOTS-1:0]                 loop_wrong;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0] key;
   } expect_t;
 
@@ -237,6 +240,23 @@ module handoff_tb;
         record.meta.tage.slots[slot].provider = dir_src_e'($urandom_range(9));
         record.meta.tage.slots[slot].alt = dir_src_e'($urandom_range(9));
       end
+    end
+
+    // Slots of the prediction that the entry holds at commit, in parcel order
+    record.slots = '0;
+    offset = $urandom_range(7);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (chance(60) && record.pd_info.first[slot].valid &&
+          record.pd_info.first[slot].offset >= offset) begin
+        offset = record.pd_info.first[slot].offset;
+      end
+      if (offset < PARCELS && chance(80)) begin
+        record.slots[slot].valid  = 1'b1;
+        record.slots[slot].kind   = chance(70) ? BR_COND : random_kind();
+        record.slots[slot].offset = OFFSET_W'(offset);
+        record.slots[slot].taken  = 1'($urandom());
+      end
+      offset += 1 + $urandom_range(5);
     end
 
     // End the commit at a random parcel, and take the branch that ends it
@@ -391,7 +411,17 @@ module handoff_tb;
           final_slot.kind == BR_COND && final_slot.offset == found[slot].offset;
       result.wrong[slot] = final_slot.taken != result.outcome[slot];
       result.sums[slot] = corrector_sum(record, slot);
-      result.key[slot] = 18'((record.start + 2 * found[slot].offset) >> 1);
+    end
+
+    // Loop training counts the conditional slots that the entry holds, up to the committed end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_pred_t held;
+      held = record.slots[slot];
+      result.loop_train[slot] = last >= 0 && held.valid && held.kind == BR_COND &&
+          int'(held.offset) <= last;
+      result.loop_outcome[slot] = block_commit.taken[held.offset];
+      result.loop_wrong[slot] = held.taken != result.loop_outcome[slot];
+      result.key[slot] = 18'((record.start + 2 * held.offset) >> 1);
     end
 
     // Record this block's L1 write for later blocks
@@ -451,22 +481,23 @@ module handoff_tb;
     check(loop_train.valid === valid, $sformatf(
           "loop_train.valid %b, expected %b", loop_train.valid, valid));
     if (!valid) return;
-    check(loop_train.train === want.train, $sformatf(
-          "loop_train.train %b, expected %b", loop_train.train, want.train));
+    check(loop_train.train === want.loop_train, $sformatf(
+          "loop_train.train %b, expected %b", loop_train.train, want.loop_train));
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (!want.train[slot]) continue;
-      if (want.wrong[slot]) wrong_slots++;
+      if (!want.loop_train[slot]) continue;
+      if (want.loop_wrong[slot]) wrong_slots++;
       check(
-          loop_train.outcome[slot] === want.outcome[slot] &&
-            loop_train.wrong[slot] === want.wrong[slot] && loop_train.key[slot] === want.key[slot],
+          loop_train.outcome[slot] === want.loop_outcome[slot] &&
+            loop_train.wrong[slot] === want.loop_wrong[slot] &&
+            loop_train.key[slot] === want.key[slot],
           $sformatf(
           "loop_train slot %0d outcome %b wrong %b key %h, expected %b %b %h",
           slot,
           loop_train.outcome[slot],
           loop_train.wrong[slot],
           loop_train.key[slot],
-          want.outcome[slot],
-          want.wrong[slot],
+          want.loop_outcome[slot],
+          want.loop_wrong[slot],
           want.key[slot]
           ));
     end
