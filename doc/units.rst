@@ -650,9 +650,10 @@ buffer of accepted updates, and the read and write of each update.
      - in
      - ``l2_train_t``
      - The block committed in the previous cycle, from ``dif_bpu_train``
-       in its T2 stage. ``l1_holds`` is set when the L1 holds the new
-       entry (an L1 hit or forwarded L1 write, and ``O`` equal to the new
-       entry), and ``l2_same`` comes from the final record.
+       in its T2 stage. ``mask`` names the taken slot whose target ITTAGE
+       owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
+       or forwarded L1 write, and ``O`` matching the new entry), and
+       ``l2_same`` comes from the final record.
    * - ``write_o``
      - out
      - logic
