@@ -265,6 +265,7 @@ package dif_model_pkg;
     bit [L2_TAG_W-1:0]     tag;
     int                    way;
     model_entry_t          entry;
+    int                    mask;
   } l2_update_t;
 
   // One predicted block and what the model worked out for it
@@ -342,7 +343,7 @@ package dif_model_pkg;
   endfunction
 
   function automatic logic [L1_TAG_BITS-1:0] l1_tag(logic [VADDR_W-1:0] start);
-    return start[28:13] ^ start[44:29] ^ {12'h000, start[4:1]};
+    return start[28:13] ^ start[44:29] ^ {start[4:1], 12'h000};
   endfunction
 
   function automatic int l2_set_of(logic [VADDR_W-1:0] start);
@@ -350,7 +351,7 @@ package dif_model_pkg;
   endfunction
 
   function automatic logic [L2_TAG_W-1:0] l2_tag_of(logic [VADDR_W-1:0] start);
-    return start[30:15] ^ start[46:31] ^ {12'h000, start[4:1]};
+    return start[30:15] ^ start[46:31] ^ {start[4:1], 12'h000};
   endfunction
 
   function automatic int t0_row(logic [VADDR_W-1:0] start);

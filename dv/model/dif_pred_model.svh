@@ -183,7 +183,7 @@ class dif_pred_model;
   longint unsigned l2_dropped;
   longint unsigned l2_unchanged;
   longint unsigned slots_merged;
-  longint unsigned ittage_targets_kept;
+  longint unsigned ittage_targets_masked;
   longint unsigned p4_loop_slots;
   longint unsigned mispredicts_by_dir[13];
   longint unsigned branches_by_dir[13];
@@ -256,7 +256,7 @@ class dif_pred_model;
     l2_dropped = 0;
     l2_unchanged = 0;
     slots_merged = 0;
-    ittage_targets_kept = 0;
+    ittage_targets_masked = 0;
     p4_loop_slots = 0;
     foreach (mispredicts_by_dir[i]) mispredicts_by_dir[i] = 0;
     foreach (branches_by_dir[i]) branches_by_dir[i] = 0;
@@ -1673,7 +1673,7 @@ class dif_pred_model;
     u.way = -1;
     for (int way = 0; way < L2_WAYS; way++)
       if (l2_valid_pred[u.set][way] && l2_tag_pred[u.set][way] == u.tag) u.way = way;
-    if (u.way >= 0 && l2_entry_pred[u.set][u.way] == u.entry) begin
+    if (u.way >= 0 && entries_match(l2_entry_pred[u.set][u.way], u.entry, u.mask)) begin
       l2_unchanged++;
       return 0;
     end
@@ -2461,12 +2461,7 @@ class dif_pred_model;
       o = new_entry.slots[i].offset;
       same_old = old_entry.slots[i].valid && old_entry.slots[i].offset == o;
       if (int'(o) <= last_parcel && c.taken[o]) begin
-        if (new_entry.slots[i].kind inside {BR_IJUMP, BR_ICALL} && b.itt.used >= 0 && same_old) begin
-          new_entry.slots[i].target = old_entry.slots[i].target;
-          ittage_targets_kept++;
-        end else begin
-          new_entry.slots[i].target = c.target;
-        end
+        new_entry.slots[i].target = c.target;
       end else if (new_entry.slots[i].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
         new_entry.slots[i].target = b.br_target[o];
       end else if (same_old) begin
@@ -2513,7 +2508,7 @@ class dif_pred_model;
     pending.push_back(w);
     l1_forward.push_back('{set: set, tag: tag, way: old_way, entry: new_entry});
     if (l1_forward.size() > 8) void'(l1_forward.pop_front());
-    l2_request(cycle, b, new_entry, old_entry, old_hit);
+    l2_request(cycle, b, new_entry, old_entry, old_hit, l2_mask(b, new_entry, committed_slot, c));
 
     // Bimodal counters of the conditional slots
     row = t0_row(b.start);
@@ -2815,10 +2810,41 @@ class dif_pred_model;
     if (update.count > 0) loop_pending.push_back(update);
   endfunction
 
+  // The L2 leaves a taken indirect target to ITTAGE when ITTAGE had one for the block. Return the
+  // index of that slot, -1 for none.
+  static function automatic int l2_mask(block_record_t b, model_entry_t entry,
+                                        bit [SLOTS-1:0] committed_slot, commit_t c);
+    if (b.itt.used < 0) return -1;
+    for (int i = 0; i < SLOTS; i++)
+      if (committed_slot[i] && c.taken[entry.slots[i].offset] &&
+          entry.slots[i].kind inside {BR_IJUMP, BR_ICALL})
+        return i;
+    return -1;
+  endfunction
+
+  // Entries match when they are equal outside the masked slot's target
+  static function automatic bit entries_match(model_entry_t a, model_entry_t b, int mask);
+    if (mask >= 0) begin
+      a.slots[mask].target = '0;
+      b.slots[mask].target = '0;
+    end
+    return a == b;
+  endfunction
+
+  // Request rule in its order: an accepted update of the set and tag, a lost read, a miss, a hit
+  function automatic bit l2_requests_update(block_record_t b, model_entry_t entry,
+                                            model_entry_t old_entry, bit l1_holds, int forward,
+                                            int mask);
+    if (forward >= 0) return !entries_match(l2_forward[forward].entry, entry, mask);
+    if (b.l2_lost) return !l1_holds || !entries_match(old_entry, entry, mask);
+    if (!b.l2_hit) return 1;
+    return !b.l2_same || !entries_match(entry, b.used_entry, mask);
+  endfunction
+
   // L2 update request of a block that writes a BTB entry, asked only where the L2 may hold something
   // other than the new entry. The request of commit c is taken in c + 1 unless one was taken in c.
   function void l2_request(longint unsigned cycle, block_record_t b, model_entry_t entry,
-                           model_entry_t old_entry, bit l1_holds);
+                           model_entry_t old_entry, bit l1_holds, int mask);
     l2_update_t u;
     int forward;
     bit request;
@@ -2829,6 +2855,7 @@ class dif_pred_model;
     u.tag = l2_tag_of(b.start);
     u.way = -1;
     u.entry = entry;
+    u.mask = mask;
     forward = -1;
     for (int n = l2_forward.size() - 1; n >= 0; n--) begin
       if (l2_forward[n].set == u.set && l2_forward[n].tag == u.tag) begin
@@ -2836,16 +2863,10 @@ class dif_pred_model;
         break;
       end
     end
-    if (forward >= 0) begin
-      request = l2_forward[forward].entry != entry;
-      l2_forwarded++;
-    end else if (b.l2_lost) begin
-      request = !l1_holds || old_entry != entry;
-    end else if (!b.l2_hit) begin
-      request = 1;
-    end else begin
-      request = !b.l2_same || entry != b.used_entry;
-    end
+    request = l2_requests_update(b, entry, old_entry, l1_holds, forward, mask);
+    if (forward >= 0) l2_forwarded++;
+    if (!request && mask >= 0 && l2_requests_update(b, entry, old_entry, l1_holds, forward, -1))
+      ittage_targets_masked++;
     if (!request) return;
     l2_requests++;
     if (l2_accepted_any && l2_accepted_commit + 1 == cycle) begin
@@ -3538,8 +3559,8 @@ class dif_pred_model;
              loop_decisions, loop_allocs, loop_ages, loop_drops, tracker_allocs);
     $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place), %0d blocks checked against an accepted update",
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
-    $display("pred_model: %0d second slots merged from the old entry, %0d indirect BTB targets kept while ITTAGE predicted",
-             slots_merged, ittage_targets_kept);
+    $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
+             slots_merged, ittage_targets_masked);
     $display("pred_model: %0d fetch faults on the bus, %0d branches dropped behind them",
              fetch_faults, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
