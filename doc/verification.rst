@@ -150,21 +150,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 70
-
-   * - Test
-     - Seed
-     - Reason
-   * - ``ftq_flush_storm``
-     - 17
-     - A P2 override of block ``0x5807ac`` in cycle 8508 gives a taken end
-       at offset 8 (target ``0x5807be``) that the predictor model does not
-       hold. It follows self-modifying code and has not yet been traced to
-       the model or the RTL.
+No run is listed now.
 
 Common checks
 -------------
