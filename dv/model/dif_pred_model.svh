@@ -1666,7 +1666,7 @@ class dif_pred_model;
   endfunction
 
   // Write cycle of an L2 update: the way that holds the tag, else the lowest invalid way, else the
-  // pointer's way, whose round bit then flips. A way that already holds the entry is not written.
+  // pointer's way, whose round bit then flips. A way that matches the entry is not written.
   function bit l2_update(ref l2_update_t u);
     int pointer;
     bit replace;
