@@ -466,7 +466,8 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loop_repair": begin
-        instructions = 80000;
+        // Run long enough that either simulator's program reaches the floor of whole-run exits
+        instructions = 160000;
         max_cycles = 600000;
         segments = 24;
         w_straight = 1;
