@@ -639,8 +639,8 @@ buffer of accepted updates, and the read and write of each update.
      - out
      - logic
      - An update holds the port in this cycle (its read or its write
-       cycle), so the P1 block gets no lookup. It is a register and does
-       not depend on ``rd_en_i``.
+       cycle), so the P1 block gets no lookup. It comes from registers and
+       does not depend on ``rd_en_i``.
    * - ``p2_hit_o``, ``p2_way_o``, ``p2_entry_o``
      - out
      - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
