@@ -16,7 +16,7 @@ checkpoint (``loop_ckpt_t``), its recorded stack operation, a metadata
 record for training and the record of its final prediction
 (``pred_final_t``). The checkpoints, the metadata, the predecode
 information and the L2 entry of the final record are arrays in
-``dif_ram_1r1w``. The slots and the ``from_l2`` and ``l2_same`` flags of
+``dif_ram_1r1w``. The slots and the ``from_l2``, ``l2_same`` and ``l2_same_but`` flags of
 the final record are flops, because P3 and P4 can both write one in the same cycle. The
 prediction stays in flops, because fetch requests, prefetch requests,
 cuts and the final read index it in the same cycle. The stack operation
@@ -116,7 +116,7 @@ Ports
      - in
      - logic, index, ``pred_final_t``
      - P3 marks a held entry final and stores the slots of its final
-       prediction and ``l2_same``. P3 never makes a block final from the
+       prediction, ``l2_same`` and ``l2_same_but``. P3 never makes a block final from the
        L2, so ``from_l2`` and ``l2_entry`` are not used.
    * - ``p4_write_i``, ``p4_idx_i``, ``p4_pred_i``
      - in

@@ -1090,8 +1090,10 @@ result for their prediction:
 
 Every block keeps its lookup for training: lost, or hit and way. The FTQ
 also keeps ``l2_same``, set when the lookup hit and the entry that hit
-equals ``U``, the entry that the block used at prediction (see Training).
-A block made final from the L2 has ``l2_same`` set.
+equals ``U``, the entry that the block used at prediction (see Training),
+and for each slot index ``s`` the bit ``l2_same_but[s]``, set when the
+lookup hit and the two are equal outside the target of slot ``s``. A
+block made final from the L2 has all of them set.
 
 Update requests
 ~~~~~~~~~~~~~~~
@@ -1124,7 +1126,9 @@ newest of the last 8 accepted updates (below) that named its set and tag:
    * - The lookup missed
      - Always.
    * - The lookup hit
-     - ``l2_same`` is clear, or ``N`` does not match ``U``.
+     - The entry that hit does not match ``U`` (``l2_same`` is clear for
+       an empty mask, ``l2_same_but`` of the masked slot otherwise), or
+       ``N`` does not match ``U``.
 
 The mask is that of the block being checked. An empty slot of an entry
 that training built is all zeros. The common cases come out as follows.
@@ -1140,7 +1144,7 @@ that training built is all zeros. The common cases come out as follows.
    * - A slot, its target or the end offset corrected
      - Requests, and the entry is written.
    * - Block that hits the L1 while its L2 entry is stale
-     - Requests (``l2_same`` is clear), and the entry is written.
+     - Requests, and the entry is written.
    * - Block that lost its read while the L1 does not hold its entry
      - Requests, and the update's own read decides.
    * - Taken indirect jump or call whose target changed while ITTAGE had

@@ -653,7 +653,9 @@ buffer of accepted updates, and the read and write of each update.
        in its T2 stage. ``mask`` names the taken slot whose target ITTAGE
        owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
        or forwarded L1 write, and ``O`` matching the new entry), and
-       ``l2_same`` comes from the final record.
+       ``l2_same`` is set when the L2 entry that hit matches the entry
+       that the block used, under ``mask``, from the final record's
+       ``l2_same`` and ``l2_same_but``.
    * - ``write_o``
      - out
      - logic
@@ -671,9 +673,9 @@ cycle ``c + 3``. It forms the corrector's sums with ``sc_part`` and
 the T0 and TAGE rules compare with, come from the retire record's
 ``final_meta`` (``pred_final_t``), which the FTQ writes in the cycle the
 block becomes final, together with the L2 entry of a block made final from
-the L2 and the ``l2_same`` flag. That entry is then the entry the block
+the L2 and the ``l2_same`` and ``l2_same_but`` flags. That entry is then the entry the block
 used at prediction, for ``l2_train_o.used`` and for the old entry of the
-new BTB entry's rules. P3 forms ``l2_same`` by comparing the registered L2
+new BTB entry's rules. P3 forms the flags by comparing the registered L2
 entry with the entry that P2 used. Loop training takes its slots, keys and
 predicted directions from the retire record's ``slots``, the prediction
 that the entry holds at commit.
