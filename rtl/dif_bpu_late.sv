@@ -297,6 +297,11 @@ module dif_bpu_late
   assign final_meta_o.slots = p3_pred.slots;
   assign final_meta_o.from_l2 = 1'b0;
   assign final_meta_o.l2_same = p3_l2_hit_q && (p3_l2_entry_q == p3_entry_q);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_l2_same
+    assign final_meta_o.l2_same_but[slot] = p3_l2_hit_q &&
+        btb_match(p3_l2_entry_q, p3_entry_q, SLOTS'(1) << slot);
+  end
   assign final_meta_o.l2_entry = '0;
 
   assign loop_key_o = p3_loop_key_q;
@@ -332,6 +337,7 @@ module dif_bpu_late
   assign p4_final_meta_o.slots = p4_pred_q.slots;
   assign p4_final_meta_o.from_l2 = 1'b1;
   assign p4_final_meta_o.l2_same = 1'b1;
+  assign p4_final_meta_o.l2_same_but = '1;
   assign p4_final_meta_o.l2_entry = p4_l2_entry_q;
 
   // Stage registers

@@ -332,7 +332,8 @@ module dif_bpu_train
   assign l2_train_o.mask = itt_owned;
   assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) &&
       btb_match(old_entry, new_entry, itt_owned);
-  assign l2_train_o.l2_same = retire_i.final_meta.l2_same;
+  assign l2_train_o.l2_same = (itt_owned == '0) ? retire_i.final_meta.l2_same :
+      |(itt_owned & retire_i.final_meta.l2_same_but);
   assign l2_train_o.used = used_entry;
   assign l2_train_o.entry = new_entry;
 
@@ -527,6 +528,7 @@ module dif_bpu_train
   `DIF_ASSERT(HeldSlotOrder_A, &loop_train |-> retire_i.slots[1].offset > retire_i.slots[0].offset,
               clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(OneOwnedTarget_A, $onehot0(itt_owned), clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 
 endmodule

@@ -136,6 +136,7 @@ module dif_ftq
   slot_pred_t  [FTQ_ENTRIES-1:0][     SLOTS-1:0] final_slots_q;
   logic        [FTQ_ENTRIES-1:0]                 from_l2_q;
   logic        [FTQ_ENTRIES-1:0]                 l2_same_q;
+  logic        [FTQ_ENTRIES-1:0][     SLOTS-1:0] l2_same_but_q;
   logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
   logic        [FTQ_ENTRIES-1:0]                 held_q;
   logic        [FTQ_ENTRIES-1:0]                 flushed;
@@ -521,9 +522,11 @@ module dif_ftq
       if (final_p4) begin
         final_slots_q[entry] <= p4_final_meta_i.slots;
         l2_same_q[entry]     <= p4_final_meta_i.l2_same;
+        l2_same_but_q[entry] <= p4_final_meta_i.l2_same_but;
       end else if (final_p3) begin
         final_slots_q[entry] <= final_meta_i.slots;
         l2_same_q[entry]     <= final_meta_i.l2_same;
+        l2_same_but_q[entry] <= final_meta_i.l2_same_but;
       end
     end
 
@@ -691,6 +694,7 @@ module dif_ftq
   assign retire_o.final_meta.slots = in_ring(retire_idx_q) ? final_slots_q[retire_idx_q] : '0;
   assign retire_o.final_meta.from_l2 = in_ring(retire_idx_q) && from_l2_q[retire_idx_q];
   assign retire_o.final_meta.l2_same = in_ring(retire_idx_q) && l2_same_q[retire_idx_q];
+  assign retire_o.final_meta.l2_same_but = in_ring(retire_idx_q) ? l2_same_but_q[retire_idx_q] : '0;
   assign retire_o.final_meta.l2_entry = retire_o.final_meta.from_l2 ? retire_l2_entry : '0;
 
   // Occupancy

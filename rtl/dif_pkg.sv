@@ -1135,7 +1135,7 @@ package dif_pkg;
   // Committed block handed to L2 training. used is the entry the block was
   // predicted with (L1, L0 or L2), entry the new one. mask names the slot
   // whose target ITTAGE owns, l1_holds is set when the L1 holds the new
-  // entry, and l2_same when the L2 lookup hit an entry equal to used.
+  // entry, and l2_same when the L2 lookup hit an entry that matches used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
@@ -1229,12 +1229,13 @@ package dif_pkg;
 
   // What training needs from a block's final prediction, written in the cycle
   // the block becomes final. l2_entry is the entry of a block made final from
-  // the L2 BTB, and l2_same is set when the L2 lookup hit the entry the block
-  // used.
+  // the L2 BTB. l2_same is set when the L2 lookup hit the entry the block used,
+  // and l2_same_but when the two differ at most in that slot's target.
   typedef struct packed {
     slot_pred_t [SLOTS-1:0] slots;
     logic                   from_l2;
     logic                   l2_same;
+    logic [SLOTS-1:0]       l2_same_but;
     btb_entry_t             l2_entry;
   } pred_final_t;
 

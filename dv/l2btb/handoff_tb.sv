@@ -447,7 +447,9 @@ module handoff_tb;
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
-      check(l2_train.l2_same === pending_record.final_meta.l2_same, "l2_train.l2_same");
+      check(l2_train.l2_same === ((want.mask == '0) ? pending_record.final_meta.l2_same :
+                                  |(want.mask & pending_record.final_meta.l2_same_but)),
+            "l2_train.l2_same");
       check(l2_train.mask === want.mask, $sformatf(
             "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;
