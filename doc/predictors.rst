@@ -233,7 +233,9 @@ from the predecode information and the old entry ``O``. ``O`` is the newest
 forwarded L1 write of the block's set and tag (see Forwarding), else the
 entry that the block used at prediction ``U``. ``U`` is the L2 entry for a
 block made final from the L2, else the L1 entry on an L1 hit, else the L0
-entry on an L0 hit, and all zeros for a block predicted without an entry.
+entry on an L0 hit, else the L2 entry on an L2 hit, and all zeros
+otherwise. The fourth case is the first block after a back-end redirect,
+whose L2 lookup serves training only.
 
 Slot 0 of ``N`` is ``pd_info.first[0]``. When slot 0 is conditional, slot 1
 is ``pd_info.first[1]`` when that is valid, whether or not it ends past
