@@ -62,14 +62,16 @@ P2, the L1 BTB and the bimodal table
 The L1 BTB has 256 sets of 4 ways. The set and the 16-bit tag of a block
 start are::
 
-   set = S[12:5] ^ {4'b0000, S[4:1]}
+   set = S[12:5] ^ {S[4:1], 4'b0000}
    tag = S[28:13] ^ S[44:29] ^ {S[4:1], 12'h000}
 
 Consecutive 32-byte blocks of straight code differ in ``S[12:5]``, so they
 fall in different sets at every alignment, and a run of 256 of them uses
-every set once. The tag repeats ``S[4:1]`` in its top bits, where it meets
-``S[28:25]``, so two starts that share set and tag lie at least 32 MiB
-apart. Valid bits are in flops.
+every set once. The alignment bits go into the top of the set, so two
+starts in different sets by ``S[12:5]`` alone can share a set only when
+they lie at least 512 bytes apart. The tag repeats ``S[4:1]`` in its top
+bits, where it meets ``S[28:25]``, so two starts that share set and tag lie
+at least 32 MiB apart. Valid bits are in flops.
 A way hits when it is valid and its tag matches, and the lowest hitting way
 wins.
 
@@ -1059,12 +1061,13 @@ The L2 BTB has 1,024 sets of 8 ways. Each way is a single-port RAM of
 bit, its 16-bit tag and its entry. No L2 state is kept in flops. The set
 and tag of a block start are::
 
-   set = S[14:5] ^ {6'b000000, S[4:1]}
+   set = S[14:5] ^ {S[4:1], 6'b000000}
    tag = S[30:15] ^ S[46:31] ^ {S[4:1], 12'h000}
 
 As in the L1 BTB, consecutive blocks of straight code fall in different
-sets at every alignment, and two starts that share set and tag lie at
-least 128 MiB apart. A way hits when its valid bit is set and its tag
+sets at every alignment, two starts share a set only when they lie at
+least 2 KiB apart, and two starts that share set and tag lie at least
+128 MiB apart. A way hits when its valid bit is set and its tag
 matches. Training never writes a tag into a second way of a set, so at
 most one way hits.
 

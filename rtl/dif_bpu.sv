@@ -456,7 +456,7 @@ module dif_bpu
 
   assign p2_meta_o.l1_hit = l1_hit;
   assign p2_meta_o.l1_way = l1_way;
-  assign p2_meta_o.entry = p2_entry;
+  assign p2_meta_o.entry = (!l1_hit && !p2_l0_hit_q && p2_l2_hit) ? l2_entry_i : p2_entry;
   assign p2_meta_o.t0_ctr = t0_ctr_i;
   assign p2_meta_o.slots = p2_pred.slots;
   assign p2_meta_o.tage = tage_meta_i;

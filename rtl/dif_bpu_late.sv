@@ -296,11 +296,15 @@ module dif_bpu_late
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
   assign final_meta_o.slots = p3_pred.slots;
   assign final_meta_o.from_l2 = 1'b0;
-  assign final_meta_o.l2_same = p3_l2_hit_q && (p3_l2_entry_q == p3_entry_q);
+  // A block without an L1 or L0 entry trains from its L2 entry
+  logic l2_used;
+
+  assign l2_used = p3_p2_pred_q.btb_src == SRC_NONE;
+  assign final_meta_o.l2_same = p3_l2_hit_q && (l2_used || (p3_l2_entry_q == p3_entry_q));
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_l2_same
     assign final_meta_o.l2_same_but[slot] = p3_l2_hit_q &&
-        btb_match(p3_l2_entry_q, p3_entry_q, SLOTS'(1) << slot);
+        (l2_used || btb_match(p3_l2_entry_q, p3_entry_q, SLOTS'(1) << slot));
   end
   assign final_meta_o.l2_entry = '0;
 
