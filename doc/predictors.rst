@@ -68,8 +68,7 @@ start are::
 Consecutive 32-byte blocks of straight code differ in ``S[12:5]``, so they
 fall in different sets at every alignment, and a run of 256 of them uses
 every set once. The alignment bits go into the top of the set, so two
-starts in different sets by ``S[12:5]`` alone can share a set only when
-they lie at least 512 bytes apart. The tag repeats ``S[4:1]`` in its top
+starts less than 480 bytes apart never share a set. The tag repeats ``S[4:1]`` in its top
 bits, where it meets ``S[28:25]``, so two starts that share set and tag lie
 at least 32 MiB apart. Valid bits are in flops.
 A way hits when it is valid and its tag matches, and the lowest hitting way
@@ -1065,9 +1064,9 @@ and tag of a block start are::
    tag = S[30:15] ^ S[46:31] ^ {S[4:1], 12'h000}
 
 As in the L1 BTB, consecutive blocks of straight code fall in different
-sets at every alignment, two starts share a set only when they lie at
-least 2 KiB apart, and two starts that share set and tag lie at least
-128 MiB apart. A way hits when its valid bit is set and its tag
+sets at every alignment, two starts less than 2,000 bytes apart never
+share a set, and two starts that share set and tag lie at least 128 MiB
+apart. A way hits when its valid bit is set and its tag
 matches. Training never writes a tag into a second way of a set, so at
 most one way hits.
 
