@@ -1162,7 +1162,7 @@ package dif_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   // L2 set of a block start
   function automatic logic [L2_SET_W-1:0] l2_set(logic [VADDR_W-1:0] start);
-    return start[14:5] ^ {6'b000000, start[4:1]};
+    return start[14:5] ^ {start[4:1], 6'b000000};
   endfunction
 
   // L2 tag of a block start
@@ -1367,7 +1367,7 @@ package dif_pkg;
 
   // L1 BTB set of a block start. Consecutive blocks differ in start[12:5].
   function automatic logic [L1_SET_W-1:0] l1_set(logic [VADDR_W-1:0] start);
-    return start[12:5] ^ {4'b0000, start[4:1]};
+    return start[12:5] ^ {start[4:1], 4'b0000};
   endfunction
 
   // L1 BTB tag of a block start

@@ -329,7 +329,7 @@ module handoff_tb;
         int'(found[1].offset) <= last;
 
     // Entry used at prediction, replaced by the newest L1 write of the same set and tag
-    set = record.start[12:5] ^ {4'd0, record.start[4:1]};
+    set = record.start[12:5] ^ {record.start[4:1], 4'd0};
     tag = record.start[28:13] ^ record.start[44:29] ^ {record.start[4:1], 12'd0};
     result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
     old = result.used;

@@ -119,7 +119,7 @@ module l2btb_tb;
   function automatic logic [VADDR_W-1:0] start_of(int unsigned set, logic [15:0] tag);
     logic [VADDR_W-1:0] start;
     start = random_address();
-    start[14:5] = 10'(set) ^ {6'd0, start[4:1]};
+    start[14:5] = 10'(set) ^ {start[4:1], 6'd0};
     start[30:15] = tag ^ start[46:31] ^ {start[4:1], 12'd0};
     return start;
   endfunction

@@ -59,7 +59,7 @@ package l2btb_tb_pkg;
     int unsigned        dropped;
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
-      return int'(start[14:5] ^ {6'd0, start[4:1]});
+      return int'(start[14:5] ^ {start[4:1], 6'd0});
     endfunction
 
     function logic [15:0] tag_of(logic [VADDR_W-1:0] start);
