@@ -62,14 +62,15 @@ P2, the L1 BTB and the bimodal table
 The L1 BTB has 256 sets of 4 ways. The set and the 16-bit tag of a block
 start are::
 
-   set = S[12:5] ^ {4'b0000, S[4:1]}
+   set = S[12:5] ^ {S[4:1], 4'b0000}
    tag = S[28:13] ^ S[44:29] ^ {S[4:1], 12'h000}
 
 Consecutive 32-byte blocks of straight code differ in ``S[12:5]``, so they
 fall in different sets at every alignment, and a run of 256 of them uses
-every set once. The tag repeats ``S[4:1]`` in its top bits, where it meets
-``S[28:25]``, so two starts that share set and tag lie at least 32 MiB
-apart. Valid bits are in flops.
+every set once. The alignment bits go into the top of the set, so two
+starts less than 480 bytes apart never share a set. The tag repeats ``S[4:1]`` in its top
+bits, where it meets ``S[28:25]``, so two starts that share set and tag lie
+at least 32 MiB apart. Valid bits are in flops.
 A way hits when it is valid and its tag matches, and the lowest hitting way
 wins.
 
@@ -233,7 +234,9 @@ from the predecode information and the old entry ``O``. ``O`` is the newest
 forwarded L1 write of the block's set and tag (see Forwarding), else the
 entry that the block used at prediction ``U``. ``U`` is the L2 entry for a
 block made final from the L2, else the L1 entry on an L1 hit, else the L0
-entry on an L0 hit, and all zeros for a block predicted without an entry.
+entry on an L0 hit, else the L2 entry on an L2 hit, and all zeros
+otherwise. The fourth case is the first block after a back-end redirect,
+whose L2 lookup serves training only.
 
 Slot 0 of ``N`` is ``pd_info.first[0]``. When slot 0 is conditional, slot 1
 is ``pd_info.first[1]`` when that is valid, whether or not it ends past
@@ -1057,12 +1060,13 @@ The L2 BTB has 1,024 sets of 8 ways. Each way is a single-port RAM of
 bit, its 16-bit tag and its entry. No L2 state is kept in flops. The set
 and tag of a block start are::
 
-   set = S[14:5] ^ {6'b000000, S[4:1]}
+   set = S[14:5] ^ {S[4:1], 6'b000000}
    tag = S[30:15] ^ S[46:31] ^ {S[4:1], 12'h000}
 
 As in the L1 BTB, consecutive blocks of straight code fall in different
-sets at every alignment, and two starts that share set and tag lie at
-least 128 MiB apart. A way hits when its valid bit is set and its tag
+sets at every alignment, two starts less than 2,000 bytes apart never
+share a set, and two starts that share set and tag lie at least 128 MiB
+apart. A way hits when its valid bit is set and its tag
 matches. Training never writes a tag into a second way of a set, so at
 most one way hits.
 
@@ -1090,8 +1094,10 @@ result for their prediction:
 
 Every block keeps its lookup for training: lost, or hit and way. The FTQ
 also keeps ``l2_same``, set when the lookup hit and the entry that hit
-equals ``U``, the entry that the block used at prediction (see Training).
-A block made final from the L2 has ``l2_same`` set.
+equals ``U``, the entry that the block used at prediction (see Training),
+and for each slot index ``s`` the bit ``l2_same_but[s]``, set when the
+lookup hit and the two are equal outside the target of slot ``s``. A
+block made final from the L2 has all of them set.
 
 Update requests
 ~~~~~~~~~~~~~~~
@@ -1124,7 +1130,9 @@ newest of the last 8 accepted updates (below) that named its set and tag:
    * - The lookup missed
      - Always.
    * - The lookup hit
-     - ``l2_same`` is clear, or ``N`` does not match ``U``.
+     - The entry that hit does not match ``U`` (``l2_same`` is clear for
+       an empty mask, ``l2_same_but`` of the masked slot otherwise), or
+       ``N`` does not match ``U``.
 
 The mask is that of the block being checked. An empty slot of an entry
 that training built is all zeros. The common cases come out as follows.
@@ -1140,7 +1148,7 @@ that training built is all zeros. The common cases come out as follows.
    * - A slot, its target or the end offset corrected
      - Requests, and the entry is written.
    * - Block that hits the L1 while its L2 entry is stale
-     - Requests (``l2_same`` is clear), and the entry is written.
+     - Requests, and the entry is written.
    * - Block that lost its read while the L1 does not hold its entry
      - Requests, and the update's own read decides.
    * - Taken indirect jump or call whose target changed while ITTAGE had

@@ -329,7 +329,7 @@ module handoff_tb;
         int'(found[1].offset) <= last;
 
     // Entry used at prediction, replaced by the newest L1 write of the same set and tag
-    set = record.start[12:5] ^ {4'd0, record.start[4:1]};
+    set = record.start[12:5] ^ {record.start[4:1], 4'd0};
     tag = record.start[28:13] ^ record.start[44:29] ^ {record.start[4:1], 12'd0};
     result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
     old = result.used;
@@ -447,7 +447,9 @@ module handoff_tb;
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
-      check(l2_train.l2_same === pending_record.final_meta.l2_same, "l2_train.l2_same");
+      check(l2_train.l2_same === ((want.mask == '0) ? pending_record.final_meta.l2_same :
+                                  |(want.mask & pending_record.final_meta.l2_same_but)),
+            "l2_train.l2_same");
       check(l2_train.mask === want.mask, $sformatf(
             "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;
