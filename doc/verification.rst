@@ -411,28 +411,32 @@ Tests
      - Expansion and decoded fields against the decode model, and every
        micro-op operation decoded at least once.
    * - ``ras_unit``
-     - Return stack testbench (``dv/ras``): random P1 pushes and pops,
-       repairs to stored checkpoints with random corrected operations,
-       commits that replay each block's last operation, and a reset in
-       traffic, in five traffic mixes.
+     - Return stack testbench (``dv/ras``): random P1 pushes, pops and
+       swaps, repairs to stored checkpoints with random corrected
+       operations, commits that replay each block's last operation, and a
+       reset in traffic, in five traffic mixes.
      - ``top_valid_o``, ``top_addr_o``, ``ckpt_o`` and ``full_o`` every
-       cycle against a list model of the stack, and 15 corner cases
-       reached, among them a full buffer and a repair whose checkpoint top
-       commits in that cycle.
+       cycle against a list model of the stack, and 20 corner cases
+       reached, among them a full buffer, a repair whose checkpoint top
+       commits in that cycle, and swaps on an empty stack, in repairs and
+       at commit.
    * - ``ittage_unit``
      - ITTAGE testbench (``dv/ittage``): lookups from a pool of repeating
        starts and histories, random region tables, random field writes,
        30% of them to the row read in the same cycle, and a reset with a
        second sweep.
      - Every P2 output every cycle against a model of the tables, and each
-       source, the yield rule and both same-cycle and next-cycle row
-       collisions reached.
+       source, the yield rule, both same-cycle and next-cycle row
+       collisions, and lookups whose tag hash is 0 on a swept entry
+       reached.
    * - ``itttrain_unit``, ``itttrain_commit``
      - ITTAGE training testbench (``dv/itttrain``) with random committed
        blocks and forwarding, and a testbench of the ITTAGE hand-off and
        stack step of BTB training.
      - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
-       ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``.
+       ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
+       runs must reach a stored pointer to the region that the update
+       replaces, and an ``alt_differs`` that a forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``
@@ -444,7 +448,8 @@ Tests
    * - ``loop_unit``
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
        updates, repairs from recorded checkpoints, and training.
-     - Every output and the trackers after each repair, entry for entry.
+     - Every output and the trackers after each repair, entry for entry,
+       and failed runs that age an entry and invalidate it.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second
