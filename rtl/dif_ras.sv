@@ -130,26 +130,29 @@ module dif_ras
       repair_below_entry.seq, cseq_q, repair_ckpt_i.nseq
   );
 
-  // Apply the corrected operation, the pop of a swap first
+  // Apply the corrected operation. A swap that pops leaves the position and
+  // depth as they were, so every field still picks from three values.
   ras_ckpt_t repaired;
-  ras_ckpt_t repair_popped;
+  ras_ref_t  repair_push_below;
+
+  assign repair_push_below = repair_pop ? repair_below : repair_top;
 
   always_comb begin
-    repair_popped     = repair_ckpt_i;
-    repair_popped.top = repair_top;
-    if (repair_pop) begin
-      repair_popped.top   = repair_below;
-      repair_popped.pos   = pos_prev(repair_ckpt_i.pos);
-      repair_popped.depth = repair_ckpt_i.depth - depth_t'(1);
-    end
-
-    repaired = repair_popped;
+    repaired     = repair_ckpt_i;
+    repaired.top = repair_top;
     if (repair_push) begin
       repaired.top.valid = 1'b1;
       repaired.top.seq   = repair_ckpt_i.nseq;
-      repaired.pos       = pos_next(repair_popped.pos);
-      repaired.depth     = depth_inc(repair_popped.depth);
       repaired.nseq      = repair_ckpt_i.nseq + seq_t'(1);
+    end else if (repair_pop) begin
+      repaired.top = repair_below;
+    end
+    if (repair_push && !repair_pop) begin
+      repaired.pos   = pos_next(repair_ckpt_i.pos);
+      repaired.depth = depth_inc(repair_ckpt_i.depth);
+    end else if (repair_pop && !repair_push) begin
+      repaired.pos   = pos_prev(repair_ckpt_i.pos);
+      repaired.depth = repair_ckpt_i.depth - depth_t'(1);
     end
   end
 
@@ -191,31 +194,33 @@ module dif_ras
 
   assign p1_top_slot = slot_of(ckpt_o.top.seq);
 
-  assign p1_below_entry = repair_push ? repair_popped.top : inflight_q[p1_top_slot].below;
+  assign p1_below_entry = repair_push ? repair_push_below : inflight_q[p1_top_slot].below;
   assign p1_below.seq = p1_below_entry.seq;
   assign p1_below.valid = ckpt_o.top.valid && p1_below_entry.valid && in_flight(
       p1_below_entry.seq, cseq_q, ckpt_o.nseq
   );
 
-  // Apply the P1 operation, the pop of a swap first
-  ras_ckpt_t p1_popped;
+  // Apply the P1 operation in the same way
   ras_ckpt_t spec_next;
+  ras_ref_t  p1_push_below;
+
+  assign p1_push_below = p1_pop ? p1_below : ckpt_o.top;
 
   always_comb begin
-    p1_popped = ckpt_o;
-    if (p1_pop) begin
-      p1_popped.top   = p1_below;
-      p1_popped.pos   = pos_prev(ckpt_o.pos);
-      p1_popped.depth = ckpt_o.depth - depth_t'(1);
-    end
-
-    spec_next = p1_popped;
+    spec_next = ckpt_o;
     if (p1_push) begin
       spec_next.top.valid = 1'b1;
       spec_next.top.seq   = ckpt_o.nseq;
-      spec_next.pos       = pos_next(p1_popped.pos);
-      spec_next.depth     = depth_inc(p1_popped.depth);
       spec_next.nseq      = ckpt_o.nseq + seq_t'(1);
+    end else if (p1_pop) begin
+      spec_next.top = p1_below;
+    end
+    if (p1_push && !p1_pop) begin
+      spec_next.pos   = pos_next(ckpt_o.pos);
+      spec_next.depth = depth_inc(ckpt_o.depth);
+    end else if (p1_pop && !p1_push) begin
+      spec_next.pos   = pos_prev(ckpt_o.pos);
+      spec_next.depth = ckpt_o.depth - depth_t'(1);
     end
   end
 
@@ -232,31 +237,35 @@ module dif_ras
     inflight_d = inflight_q;
     if (repair_push) begin
       inflight_d[slot_of(repair_ckpt_i.nseq)].addr  = repair_update_i.addr;
-      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_popped.top;
+      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_push_below;
     end
     if (p1_push) begin
       inflight_d[slot_of(ckpt_o.nseq)].addr  = p1_update_i.addr;
-      inflight_d[slot_of(ckpt_o.nseq)].below = p1_popped.top;
+      inflight_d[slot_of(ckpt_o.nseq)].below = p1_push_below;
     end
   end
 
-  // Pop the committed stack, then move the oldest push into it
-  pos_t   commit_popped_pos;
-  depth_t commit_popped_depth;
+  // Move the oldest push into the committed stack, or pop it. A swap that
+  // pops overwrites the popped slot.
+  pos_t commit_slot;
 
-  assign commit_popped_pos   = commit_pop ? pos_prev(cpos_q) : cpos_q;
-  assign commit_popped_depth = commit_pop ? cd_q - depth_t'(1) : cd_q;
+  assign commit_slot = commit_pop ? cpos_q : pos_next(cpos_q);
 
   always_comb begin
     committed_d = committed_q;
-    cpos_d      = commit_popped_pos;
-    cd_d        = commit_popped_depth;
+    cpos_d      = cpos_q;
+    cd_d        = cd_q;
     cseq_d      = cseq_q;
     if (commit_push) begin
-      committed_d[pos_next(commit_popped_pos)] = inflight_q[slot_of(cseq_q)].addr;
-      cpos_d                                   = pos_next(commit_popped_pos);
-      cd_d                                     = depth_inc(commit_popped_depth);
-      cseq_d                                   = cseq_q + seq_t'(1);
+      committed_d[commit_slot] = inflight_q[slot_of(cseq_q)].addr;
+      cseq_d                   = cseq_q + seq_t'(1);
+    end
+    if (commit_push && !commit_pop) begin
+      cpos_d = pos_next(cpos_q);
+      cd_d   = depth_inc(cd_q);
+    end else if (commit_pop && !commit_push) begin
+      cpos_d = pos_prev(cpos_q);
+      cd_d   = cd_q - depth_t'(1);
     end
   end
 
@@ -323,7 +332,6 @@ module dif_ras
   `DIF_COVER(P1Swap_C, p1_push && p1_pop, clk_i, rst_ni)
   `DIF_COVER(RepairSwap_C, repair_push && repair_pop, clk_i, rst_ni)
   `DIF_COVER(CommitSwap_C, commit_push && commit_pop, clk_i, rst_ni)
-  `DIF_ASSERT(SwapKeepsDepth_A, p1_push && p1_pop |-> spec_next.depth == ckpt_o.depth, clk_i,
-              rst_ni)
+  `DIF_ASSERT(SwapKeepsPosition_A, p1_push && p1_pop |-> spec_next.pos == ckpt_o.pos, clk_i, rst_ni)
 
 endmodule
