@@ -17,10 +17,11 @@ module itttrain_commit_tb;
     EVENT_NO_PREDECODE,
     EVENT_PUSH,
     EVENT_POP,
+    EVENT_SWAP,
     EVENT_REPLAY_UNTRAINED
   } event_e;
 
-  localparam int EVENTS = 9;
+  localparam int EVENTS = 10;
 
   logic                       clk;
   logic                       rst_n;
@@ -151,8 +152,8 @@ module itttrain_commit_tb;
     record.pd_valid = !chance(5);
     record.meta.ittage.row[0] = ITTAGE_ROW_W'(random32());
     record.meta.ittage.provider = ITTAGE_SRC_W'(below(8));
-    record.meta.ittage.used_target.offset = REGION_OFFSET_W'(random32());
-    pick = below(3);
+    record.meta.ittage.used_address = (VADDR_W - 1)'(random32());
+    pick = below(4);
     record.ras_op = ras_op_e'(pick);
 
     // Place up to three branches in parcel order
@@ -269,6 +270,7 @@ module itttrain_commit_tb;
       expected_op  = pending_record.ras_op;
       if (pending_record.ras_op == RAS_PUSH) events[EVENT_PUSH]++;
       if (pending_record.ras_op == RAS_POP) events[EVENT_POP]++;
+      if (pending_record.ras_op == RAS_SWAP) events[EVENT_SWAP]++;
       if (expected_ras && (!pending_record.pd_valid || pending_commit.committed == '0))
         events[EVENT_REPLAY_UNTRAINED]++;
     end else if (itt_train.valid !== 1'b0) begin
@@ -288,6 +290,7 @@ module itttrain_commit_tb;
       "nothing trained",
       "push replayed",
       "pop replayed",
+      "swap replayed",
       "step of untrained block"
   };
 
