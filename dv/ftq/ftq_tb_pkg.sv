@@ -998,7 +998,7 @@ package ftq_tb_pkg;
     endfunction
 
     // Operation of the branch ending at an offset, from the slots, else from the call and
-    // return masks of predecode
+    // return masks of predecode, which both mark a swap
     function automatic ras_op_e expected_ras_op(entry_t e, logic [OFFSET_W-1:0] offset);
       br_kind_e kind;
       bit found;
@@ -1011,7 +1011,8 @@ package ftq_tb_pkg;
         end
       end
       if (!found && e.pd_valid) begin
-        if (e.pd_info.call_end[offset]) kind = BR_CALL;
+        if (e.pd_info.call_end[offset] && e.pd_info.ret_end[offset]) kind = BR_SWAP;
+        else if (e.pd_info.call_end[offset]) kind = BR_CALL;
         else if (e.pd_info.ret_end[offset]) kind = BR_RET;
         if (kind != BR_NONE) cover_ras_op_pd++;
       end else if (found) begin
@@ -1020,6 +1021,7 @@ package ftq_tb_pkg;
       case (kind)
         BR_CALL, BR_ICALL: return RAS_PUSH;
         BR_RET: return RAS_POP;
+        BR_SWAP: return RAS_SWAP;
         default: return RAS_NONE;
       endcase
     endfunction
@@ -1034,6 +1036,9 @@ package ftq_tb_pkg;
       if (vif.retire.start != retire_entry.pred.start)
         fail($sformatf("retire start %h, expected %h (block %0d)", vif.retire.start,
                        retire_entry.pred.start, retire_entry.uid));
+      if (!retire_entry.cut_over_write && vif.retire.slots !== retire_entry.pred.slots)
+        fail($sformatf("retire slots %h, expected %h (block %0d)", vif.retire.slots,
+                       retire_entry.pred.slots, retire_entry.uid));
       if (vif.retire.pd_valid != retire_entry.pd_valid)
         fail($sformatf("retire pd_valid %0d, expected %0d (block %0d)", vif.retire.pd_valid,
                        retire_entry.pd_valid, retire_entry.uid));
