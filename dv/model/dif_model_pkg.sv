@@ -327,7 +327,6 @@ package dif_model_pkg;
     bit                 l2_hit;
     int                 l2_way;
     model_entry_t       l2_entry;
-    bit                 l2_same;
     int                 fault_end;
     bit                 to_p4;
     block_pred_t        p4;
@@ -339,7 +338,7 @@ package dif_model_pkg;
   // Predictor indexes. The BTB hashes fold the block alignment into set and tag, so straight code
   // spreads over every set at any alignment.
   function automatic int l1_set(logic [VADDR_W-1:0] start);
-    return int'({24'b0, start[12:5] ^ {4'b0000, start[4:1]}});
+    return int'({24'b0, start[12:5] ^ {start[4:1], 4'b0000}});
   endfunction
 
   function automatic logic [L1_TAG_BITS-1:0] l1_tag(logic [VADDR_W-1:0] start);
@@ -347,7 +346,7 @@ package dif_model_pkg;
   endfunction
 
   function automatic int l2_set_of(logic [VADDR_W-1:0] start);
-    return int'({22'b0, start[14:5] ^ {6'b000000, start[4:1]}});
+    return int'({22'b0, start[14:5] ^ {start[4:1], 6'b000000}});
   endfunction
 
   function automatic logic [L2_TAG_W-1:0] l2_tag_of(logic [VADDR_W-1:0] start);

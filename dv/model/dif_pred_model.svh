@@ -1427,7 +1427,6 @@ class dif_pred_model;
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
-    b.l2_same = 0;
     b.fault_end = PARCELS;
     b.to_p4 = 0;
     b.p4 = '0;
@@ -2015,7 +2014,6 @@ class dif_pred_model;
     blocks[idx].ftq_pred = p;
     if (blocks[idx].from_l2) begin
       blocks[idx].used_entry = blocks[idx].l2_entry;
-      blocks[idx].l2_same = 1;
       l2_finals++;
     end
   endfunction
@@ -2054,8 +2052,10 @@ class dif_pred_model;
       if (blocks[idx].valid && !freed_now(tr, idx)) begin
         p3_stage(blocks[idx]);
         blocks[idx].ftq_pred = blocks[idx].p3;
-        blocks[idx].l2_same = blocks[idx].l2_hit &&
-                              blocks[idx].l2_entry == blocks[idx].used_entry;
+
+        // Train a block without an L1 or L0 entry from its L2 hit
+        if (!blocks[idx].p2_has_entry && blocks[idx].l2_hit)
+          blocks[idx].used_entry = blocks[idx].l2_entry;
         if (blocks[idx].to_p4) begin
           p4_due = 1;
           p4_next = idx;
@@ -2838,7 +2838,7 @@ class dif_pred_model;
     if (forward >= 0) return !entries_match(l2_forward[forward].entry, entry, mask);
     if (b.l2_lost) return !l1_holds || !entries_match(old_entry, entry, mask);
     if (!b.l2_hit) return 1;
-    return !b.l2_same || !entries_match(entry, b.used_entry, mask);
+    return !entries_match(b.l2_entry, b.used_entry, mask) || !entries_match(entry, b.used_entry, mask);
   endfunction
 
   // L2 update request of a block that writes a BTB entry, asked only where the L2 may hold something
