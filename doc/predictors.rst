@@ -1105,10 +1105,10 @@ Update requests
 Training asks for an L2 update only where the L2 could hold something
 that predicts differently from the new entry ``N`` of the block. Indirect
 targets belong to ITTAGE, so the L2 does not follow them while ITTAGE
-predicts the block. When ``N``'s taken slot is a ``BR_IJUMP`` or
-``BR_ICALL`` and ITTAGE had a target for the block at prediction (its
-lookup found a provider or a base entry that gives one, see ITTAGE), that
-slot's target is masked. Two entries match when they are equal in every
+predicts the block. When ITTAGE had a target for the block at prediction
+(its lookup found a provider or a base entry that gives one, see ITTAGE),
+the target of ``N``'s ``BR_IJUMP`` or ``BR_ICALL`` slot is masked, whether
+or not that slot is taken in this commit. Two entries match when they are equal in every
 field outside the mask. The L0 and L1 entries still take the commit's
 target, as every P1 and P2 prediction follows them.
 

@@ -650,8 +650,8 @@ buffer of accepted updates, and the read and write of each update.
      - in
      - ``l2_train_t``
      - The block committed in the previous cycle, from ``dif_bpu_train``
-       in its T2 stage. ``mask`` names the taken slot whose target ITTAGE
-       owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
+       in its T2 stage. ``mask`` names the indirect slot whose target
+       ITTAGE owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
        or forwarded L1 write, and ``O`` matching the new entry), and
        ``l2_same`` is set when the L2 entry that hit matches the entry
        that the block used, under ``mask``, from the final record's
