@@ -220,8 +220,6 @@ module dif_bpu_train
       hint[slot] = (found[slot].kind == BR_COND) ? taken[slot] : 1'b1;
       same_offset[slot] = old_entry.slots[slot].valid &&
           (old_entry.slots[slot].offset == found[slot].offset);
-      itt_owned[slot] = taken[slot] && itt_target &&
-          ((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL));
       if ((slot == 0) ? branch[0] : second) begin
         new_entry.slots[slot].valid  = 1'b1;
         new_entry.slots[slot].kind   = found[slot].kind;
@@ -250,6 +248,12 @@ module dif_bpu_train
     if (new_entry.slots[1].valid && third) begin
       new_entry.end_offset = new_entry.slots[1].offset;
     end
+  end
+
+  // Leave the indirect target to ITTAGE when it had one for the block
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_owned
+    assign itt_owned[slot] = itt_target && new_entry.slots[slot].valid &&
+        ((new_entry.slots[slot].kind == BR_IJUMP) || (new_entry.slots[slot].kind == BR_ICALL));
   end
 
   // Look up the newest T0 write of each counter

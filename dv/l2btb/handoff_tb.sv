@@ -360,11 +360,6 @@ module handoff_tb;
       result.entry.slots[slot].kind   = found[slot].kind;
       result.entry.slots[slot].offset = found[slot].offset;
       result.entry.slots[slot].rvc    = found[slot].rvc;
-      if (taken && found[slot].kind inside {BR_IJUMP, BR_ICALL} &&
-          record.meta.ittage.used != ITTAGE_SRC_NONE) begin
-        result.mask[slot] = 1'b1;
-        kept_indirect++;
-      end
       if (taken) begin
         result.entry.slots[slot].target = block_commit.target;
       end else if (found[slot].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
@@ -378,6 +373,16 @@ module handoff_tb;
     if (merge) begin
       result.entry.slots[1] = old.slots[1];
       merged_slots++;
+    end
+
+    // ITTAGE owns the target of an indirect slot when it had one for the block
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (result.entry.slots[slot].valid &&
+          result.entry.slots[slot].kind inside {BR_IJUMP, BR_ICALL} &&
+          record.meta.ittage.used != ITTAGE_SRC_NONE) begin
+        result.mask[slot] = 1'b1;
+        kept_indirect++;
+      end
     end
     if (result.entry.slots[1].valid) begin
       if (record.pd_info.more) begin
