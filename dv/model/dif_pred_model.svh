@@ -2508,7 +2508,7 @@ class dif_pred_model;
     pending.push_back(w);
     l1_forward.push_back('{set: set, tag: tag, way: old_way, entry: new_entry});
     if (l1_forward.size() > 8) void'(l1_forward.pop_front());
-    l2_request(cycle, b, new_entry, old_entry, old_hit, l2_mask(b, new_entry, committed_slot, c));
+    l2_request(cycle, b, new_entry, old_entry, old_hit, l2_mask(b, new_entry));
 
     // Bimodal counters of the conditional slots
     row = t0_row(b.start);
@@ -2810,15 +2810,12 @@ class dif_pred_model;
     if (update.count > 0) loop_pending.push_back(update);
   endfunction
 
-  // The L2 leaves a taken indirect target to ITTAGE when ITTAGE had one for the block. Return the
-  // index of that slot, -1 for none.
-  static function automatic int l2_mask(block_record_t b, model_entry_t entry,
-                                        bit [SLOTS-1:0] committed_slot, commit_t c);
+  // The L2 leaves the target of the entry's indirect jump or call to ITTAGE when ITTAGE had one for
+  // the block, taken or not. Return the index of that slot, -1 for none.
+  static function automatic int l2_mask(block_record_t b, model_entry_t entry);
     if (b.itt.used < 0) return -1;
     for (int i = 0; i < SLOTS; i++)
-      if (committed_slot[i] && c.taken[entry.slots[i].offset] &&
-          entry.slots[i].kind inside {BR_IJUMP, BR_ICALL})
-        return i;
+      if (entry.slots[i].valid && entry.slots[i].kind inside {BR_IJUMP, BR_ICALL}) return i;
     return -1;
   endfunction
 
