@@ -91,7 +91,7 @@ module dif_bpu_late
                                                logic [VADDR_W-1:0] itt_target);
     block_pred_t result;
     result = pred;
-    if (top_valid && (ending_kind(pred) == BR_RET)) begin
+    if (top_valid && pops_stack(ending_kind(pred))) begin
       result.target  = {top_addr, 1'b0};
       result.tgt_src = TGT_RAS;
     end
@@ -296,6 +296,16 @@ module dif_bpu_late
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
   assign final_meta_o.slots = p3_pred.slots;
   assign final_meta_o.from_l2 = 1'b0;
+  // A block without an L1 or L0 entry trains from its L2 entry
+  logic l2_used;
+
+  assign l2_used = p3_p2_pred_q.btb_src == SRC_NONE;
+  assign final_meta_o.l2_same = p3_l2_hit_q && (l2_used || (p3_l2_entry_q == p3_entry_q));
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_l2_same
+    assign final_meta_o.l2_same_but[slot] = p3_l2_hit_q &&
+        (l2_used || btb_match(p3_l2_entry_q, p3_entry_q, SLOTS'(1) << slot));
+  end
   assign final_meta_o.l2_entry = '0;
 
   assign loop_key_o = p3_loop_key_q;
@@ -330,6 +340,8 @@ module dif_bpu_late
   assign p4_final_o = p4_valid_q && !override4_i;
   assign p4_final_meta_o.slots = p4_pred_q.slots;
   assign p4_final_meta_o.from_l2 = 1'b1;
+  assign p4_final_meta_o.l2_same = 1'b1;
+  assign p4_final_meta_o.l2_same_but = '1;
   assign p4_final_meta_o.l2_entry = p4_l2_entry_q;
 
   // Stage registers

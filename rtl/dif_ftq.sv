@@ -135,6 +135,8 @@ module dif_ftq
   logic        [FTQ_ENTRIES-1:0]                 final_q;
   slot_pred_t  [FTQ_ENTRIES-1:0][     SLOTS-1:0] final_slots_q;
   logic        [FTQ_ENTRIES-1:0]                 from_l2_q;
+  logic        [FTQ_ENTRIES-1:0]                 l2_same_q;
+  logic        [FTQ_ENTRIES-1:0][     SLOTS-1:0] l2_same_but_q;
   logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
   logic        [FTQ_ENTRIES-1:0]                 held_q;
   logic        [FTQ_ENTRIES-1:0]                 flushed;
@@ -240,7 +242,10 @@ module dif_ftq
         end
       end
       if (!found && pd_valid_q[redirect_idx_i]) begin
-        if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
+        if (call_end_q[redirect_idx_i][redirect_i.offset] &&
+            ret_end_q[redirect_idx_i][redirect_i.offset]) begin
+          kind = BR_SWAP;
+        end else if (call_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_CALL;
         end else if (ret_end_q[redirect_idx_i][redirect_i.offset]) begin
           kind = BR_RET;
@@ -250,6 +255,7 @@ module dif_ftq
     case (kind)
       BR_CALL, BR_ICALL: redirect_ras_op_o = RAS_PUSH;
       BR_RET: redirect_ras_op_o = RAS_POP;
+      BR_SWAP: redirect_ras_op_o = RAS_SWAP;
       default: redirect_ras_op_o = RAS_NONE;
     endcase
   end
@@ -515,8 +521,12 @@ module dif_ftq
     always_ff @(posedge clk_i) begin
       if (final_p4) begin
         final_slots_q[entry] <= p4_final_meta_i.slots;
+        l2_same_q[entry]     <= p4_final_meta_i.l2_same;
+        l2_same_but_q[entry] <= p4_final_meta_i.l2_same_but;
       end else if (final_p3) begin
         final_slots_q[entry] <= final_meta_i.slots;
+        l2_same_q[entry]     <= final_meta_i.l2_same;
+        l2_same_but_q[entry] <= final_meta_i.l2_same_but;
       end
     end
 
@@ -676,12 +686,15 @@ module dif_ftq
   // can reuse the entry, and that allocation writes at the end of this cycle.
   assign retire_valid_o = retire_valid_q;
   assign retire_o.start = in_ring(retire_idx_q) ? pred_q[retire_idx_q].start : '0;
+  assign retire_o.slots = in_ring(retire_idx_q) ? pred_q[retire_idx_q].slots : '0;
   assign retire_o.ras_op = in_ring(retire_idx_q) ? ras_op_q[retire_idx_q] : RAS_NONE;
   assign retire_o.pd_valid = in_ring(retire_idx_q) && pd_valid_q[retire_idx_q];
   assign retire_o.pd_info = retire_pd_info;
   assign retire_o.meta = retire_meta;
   assign retire_o.final_meta.slots = in_ring(retire_idx_q) ? final_slots_q[retire_idx_q] : '0;
   assign retire_o.final_meta.from_l2 = in_ring(retire_idx_q) && from_l2_q[retire_idx_q];
+  assign retire_o.final_meta.l2_same = in_ring(retire_idx_q) && l2_same_q[retire_idx_q];
+  assign retire_o.final_meta.l2_same_but = in_ring(retire_idx_q) ? l2_same_but_q[retire_idx_q] : '0;
   assign retire_o.final_meta.l2_entry = retire_o.final_meta.from_l2 ? retire_l2_entry : '0;
 
   // Occupancy

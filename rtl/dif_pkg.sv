@@ -91,7 +91,8 @@ package dif_pkg;
     BR_CALL  = 3'd3,
     BR_IJUMP = 3'd4,
     BR_ICALL = 3'd5,
-    BR_RET   = 3'd6
+    BR_RET   = 3'd6,
+    BR_SWAP  = 3'd7
   } br_kind_e;
 
   // Exception causes carried by micro-ops
@@ -759,6 +760,7 @@ package dif_pkg;
 
   // One bank of a tagged table row
   typedef struct packed {
+    logic                      valid;
     logic [TAGE_CTR_W-1:0]     ctr;
     logic [TAGE_TAG_MAX_W-1:0] tag;
     logic [TAGE_U_W-1:0]       u;
@@ -826,7 +828,8 @@ package dif_pkg;
   typedef enum logic [1:0] {
     RAS_NONE = 2'd0,
     RAS_PUSH = 2'd1,
-    RAS_POP  = 2'd2
+    RAS_POP  = 2'd2,
+    RAS_SWAP = 2'd3
   } ras_op_e;
 
   // Operation with the return address of a push
@@ -887,7 +890,7 @@ package dif_pkg;
     logic [REGION_OFFSET_W-1:0] offset;
   } itt_target_t;
 
-  // Entry of the base table (valid used) or of a tagged table (tag and u used)
+  // Entry of the base table or of a tagged table (tag and u used)
   typedef struct packed {
     logic                        valid;
     logic [ITTAGE_TAG_MAX_W-1:0] tag;
@@ -903,17 +906,20 @@ package dif_pkg;
   } itt_region_t;
 
   // What a block read from ITTAGE at prediction, kept for training.
-  // Table 0 is the base table and 1 to 6 are I1 to I6.
+  // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
+  // lower hit below the provider, else the base table whatever its valid bit.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
     logic [ITTAGE_TABLES:1]                       hit;
     logic [ITTAGE_TABLES:1]                       u;
+    logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
-    logic                                         alt_differs;
+    logic [ITTAGE_SRC_W-1:0]                      alt;
+    itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;
-    itt_target_t                                  used_target;
+    logic [VADDR_W-1:1]                           used_address;
   } itt_meta_t;
 
   // Training write of one ITTAGE table, with field enables
@@ -1109,8 +1115,11 @@ package dif_pkg;
   localparam int unsigned L2_TAG_W = 16;
   localparam int unsigned L2_FWD_DEPTH = 8;
 
-  // One L2 way as stored in its RAM
+  // One L2 way as stored in its RAM. The round bits of a set encode its
+  // replacement pointer.
   typedef struct packed {
+    logic                valid;
+    logic                round;
     logic [L2_TAG_W-1:0] tag;
     btb_entry_t          entry;
   } l2_line_t;
@@ -1124,24 +1133,41 @@ package dif_pkg;
   } l2_meta_t;
 
   // Committed block handed to L2 training. used is the entry the block was
-  // predicted with (L1, L0 or L2), entry the new one.
+  // predicted with (L1, L0 or L2), entry the new one. mask names the slot
+  // whose target ITTAGE owns, l1_holds is set when the L1 holds the new
+  // entry, and l2_same when the L2 lookup hit an entry that matches used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
     l2_meta_t           meta;
+    logic [SLOTS-1:0]   mask;
+    logic               l1_holds;
+    logic               l2_same;
     btb_entry_t         used;
     btb_entry_t         entry;
   } l2_train_t;
 
+  // Entries match when they are equal outside the targets of masked slots
+  function automatic logic btb_match(btb_entry_t first, btb_entry_t second,
+                                     logic [SLOTS-1:0] mask);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (mask[slot]) begin
+        first.slots[slot].target  = '0;
+        second.slots[slot].target = '0;
+      end
+    end
+    return first == second;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // L2 set of a block start
   function automatic logic [L2_SET_W-1:0] l2_set(logic [VADDR_W-1:0] start);
-    return start[L2_SET_W:1];
+    return start[14:5] ^ {start[4:1], 6'b000000};
   endfunction
 
   // L2 tag of a block start
   function automatic logic [L2_TAG_W-1:0] l2_tag(logic [VADDR_W-1:0] start);
-    return start[26:11] ^ start[42:27];
+    return start[30:15] ^ start[46:31] ^ {start[4:1], 12'h000};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1183,6 +1209,7 @@ package dif_pkg;
     loop_ckpt_t              final4_loop;
     logic [SC_THETA_W-1:0]   sc_theta;
     logic                    l2_write;
+    logic                    l2_busy;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
   } trace_t;
@@ -1202,17 +1229,22 @@ package dif_pkg;
 
   // What training needs from a block's final prediction, written in the cycle
   // the block becomes final. l2_entry is the entry of a block made final from
-  // the L2 BTB.
+  // the L2 BTB. l2_same is set when the L2 lookup hit the entry the block used,
+  // and l2_same_but when the two differ at most in that slot's target.
   typedef struct packed {
     slot_pred_t [SLOTS-1:0] slots;
     logic                   from_l2;
+    logic                   l2_same;
+    logic [SLOTS-1:0]       l2_same_but;
     btb_entry_t             l2_entry;
   } pred_final_t;
 
-  // Retired block handed from the FTQ to training, with the stack operation to replay
+  // Retired block handed from the FTQ to training, with the stack operation to
+  // replay and the slots of the prediction that the entry holds at commit
   typedef struct packed {
-    ras_op_e            ras_op;
-    logic [VADDR_W-1:0] start;
+    ras_op_e                ras_op;
+    logic [VADDR_W-1:0]     start;
+    slot_pred_t [SLOTS-1:0] slots;
     logic               pd_valid;
     pd_info_t           pd_info;
     pred_meta_t         meta;
@@ -1333,14 +1365,14 @@ package dif_pkg;
   // Index functions take the whole block start and use a field of it.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // L1 BTB set of a block start
+  // L1 BTB set of a block start. Consecutive blocks differ in start[12:5].
   function automatic logic [L1_SET_W-1:0] l1_set(logic [VADDR_W-1:0] start);
-    return start[L1_SET_W:1];
+    return start[12:5] ^ {start[4:1], 4'b0000};
   endfunction
 
   // L1 BTB tag of a block start
   function automatic logic [L1_TAG_W-1:0] l1_tag(logic [VADDR_W-1:0] start);
-    return start[24:9] ^ start[40:25];
+    return start[28:13] ^ start[44:29] ^ {start[4:1], 12'h000};
   endfunction
 
   // T0 row of a block start
@@ -1398,6 +1430,11 @@ package dif_pkg;
     return pred;
   endfunction
 
+  // A return or a coroutine swap takes its target from the return stack
+  function automatic logic pops_stack(br_kind_e kind);
+    return (kind == BR_RET) || (kind == BR_SWAP);
+  endfunction
+
   // Kind of the slot that a prediction ends taken at
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic br_kind_e ending_kind(block_pred_t pred);
@@ -1427,6 +1464,7 @@ package dif_pkg;
           case (pred.slots[slot].kind)
             BR_CALL, BR_ICALL: update.op = RAS_PUSH;
             BR_RET: update.op = RAS_POP;
+            BR_SWAP: update.op = RAS_SWAP;
             default: update.op = RAS_NONE;
           endcase
         end
