@@ -122,6 +122,9 @@ class dif_backend;
   block_pred_t kept_final[1 << FTQ_IDX_W];
   bit kept_final_known[1 << FTQ_IDX_W];
 
+  // Predictor rule checks that follow the correct path
+  dif_rule_monitor rules;
+
   // Indirect jumps whose target follows branch outcomes, and ITTAGE as the trace shows it
   bit indirect_missed[bit [63:0]][$];
   longint unsigned it_providers[8];
@@ -656,6 +659,7 @@ class dif_backend;
 
     check_block_end(uop);
     if (expected.kind == K_RET) check_return(uop, expected);
+    if (rules != null) rules.take_uop(uop, expected);
     if (expected.kind == K_COND) begin
       watch_loop_branch(uop, expected);
       watch_biased_branch(uop, expected);

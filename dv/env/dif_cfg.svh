@@ -158,6 +158,39 @@ class dif_cfg;
   int min_l2_finals = 0;
   int min_l2_lost = 0;
 
+  // Predictor rule tests: segment weights and shapes
+  int w_aligned_runs = 0;
+  int w_branch_windows = 0;
+  int w_coroutine = 0;
+  int w_indirect_churn = 0;
+  int w_l2_set_flood = 0;
+  int w_swept_prologue = 0;
+  int w_itt_same_offset = 0;
+  int w_loop_pair = 0;
+  int w_loop_alias = 0;
+  int aligned_runs = 4;
+  int aligned_blocks = 96;
+  int window_count = 24;
+  int three_branch_percent = 50;
+  int coroutine_swaps_min = 1;
+  int coroutine_swaps_max = 6;
+  int churn_trips = 12;
+  int l2_flood_blocks = 12;
+  int swept_windows = 18;
+  int swept_tail = 20;
+
+  // Predictor rule checks, each after the warm-up share of the run
+  int rule_warmup_percent = 30;
+  bit check_aligned = 1'b0;
+  bit check_windows = 1'b0;
+  bit check_swaps = 1'b0;
+  bit check_churn = 1'b0;
+  bit check_l2_first_write = 1'b0;
+  bit check_swept = 1'b0;
+  bit check_decided = 1'b0;
+  int min_swaps = 100;
+  int min_decided_exits = 10;
+
   // Rate measurement
   bit measure_rate = 1'b0;
   real rate_target = 6.0;
@@ -547,9 +580,129 @@ class dif_cfg;
         instructions = 0;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
-      default: return 1'b0;
+      default: if (!apply_rule_test(test)) return 1'b0;
     endcase
     foreach (regimes[i]) if (regimes[i].priv == PRIV_M) identity_map = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // Settings of the predictor rule tests
+  function bit apply_rule_test(string test);
+    case (test)
+      "btb_alignment": begin
+        instructions = 40000;
+        max_cycles = 400000;
+        segments = 1;
+        w_straight = 0;
+        w_aligned_runs = 1;
+        aligned_runs = 4;
+        aligned_blocks = 96;
+        check_aligned = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "btb_stable_end": begin
+        instructions = 30000;
+        max_cycles = 300000;
+        segments = 4;
+        w_straight = 1;
+        w_branch_windows = 6;
+        window_count = 32;
+        check_windows = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ras_coroutine": begin
+        instructions = 30000;
+        w_straight = 1;
+        w_coroutine = 6;
+        w_call = 2;
+        w_cond = 1;
+        inject_percent = 3;
+        inject_mispredict_percent = 3;
+        repeat_redirect_percent = 20;
+        same_cycle_commit = 1'b1;
+        redirect_delay_max = 1;
+        commit_delay_max = 2;
+        check_return_stack = 1'b1;
+        check_swaps = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_write_policy": begin
+        instructions = 40000;
+        max_cycles = 400000;
+        segments = 16;
+        w_straight = 1;
+        w_indirect_churn = 4;
+        w_branch_windows = 1;
+        w_cond = 1;
+        window_count = 12;
+        three_branch_percent = 0;
+        check_churn = 1'b1;
+        check_windows = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_coherence": begin
+        instructions = 50000;
+        max_cycles = 600000;
+        segments = 10;
+        w_straight = 0;
+        w_l2_set_flood = 3;
+        w_wide = 1;
+        wide_hops_min = 500;
+        wide_hops_max = 700;
+        wide_cond_percent = 10;
+        flood_passes = 12;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        check_l2_first_write = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "swept_entries": begin
+        instructions = 20000;
+        segments = 1;
+        w_straight = 0;
+        w_swept_prologue = 1;
+        check_swept = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ittage_training": begin
+        instructions = 40000;
+        segments = 12;
+        w_straight = 0;
+        w_itt_same_offset = 2;
+        w_region_spin = 1;
+        w_switch = 1;
+        switch_trips = 8;
+        commit_delay_max = 1;
+        check_ittage = 1'b1;
+        indirect_bound_percent = 100;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "loop_second_slot": begin
+        instructions = 60000;
+        max_cycles = 600000;
+        segments = 3;
+        w_straight = 0;
+        w_loop_pair = 1;
+        inner_trip_min = 20;
+        inner_trip_max = 40;
+        outer_trip_min = 4;
+        outer_trip_max = 8;
+        check_decided = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "loop_aging": begin
+        instructions = 60000;
+        max_cycles = 600000;
+        segments = 2;
+        w_straight = 0;
+        w_loop_alias = 1;
+        inner_trip_min = 30;
+        inner_trip_max = 60;
+        check_decided = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      default: return 1'b0;
+    endcase
     return 1'b1;
   endfunction
 

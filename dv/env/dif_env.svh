@@ -12,6 +12,7 @@ class dif_env;
   dif_pred_model pred;
   dif_cost_checker cost;
   dif_cover cover_monitor;
+  dif_rule_monitor rules;
 
   int errors;
   int reset_cycles_left;
@@ -96,6 +97,8 @@ class dif_env;
     cost.pred = pred;
     cover_monitor = new(vif);
     cover_monitor.pred = pred;
+    rules = new(vif, cfg, oracle, backend);
+    backend.rules = rules;
     return 1'b1;
   endfunction
 
@@ -240,6 +243,7 @@ class dif_env;
       pred.run();
       cost.run();
       cover_monitor.run();
+      rules.run();
     join_none
 
     // Run the cycle loop from the reset at time zero
@@ -301,6 +305,7 @@ class dif_env;
     if (pred != null) total += pred.errors;
     if (cost != null) total += cost.errors;
     if (cover_monitor != null) total += cover_monitor.errors;
+    if (rules != null) total += rules.errors;
     return total;
   endfunction
 
@@ -312,6 +317,7 @@ class dif_env;
       backend.report();
       pred.report();
       cost.report();
+      rules.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       if (count_of("prefetch_issued") < cfg.min_prefetches)

@@ -94,7 +94,9 @@ package dif_env_pkg;
   `include "dif_program.svh"
   `include "dif_axi_model.svh"
   `include "dif_tlb_model.svh"
+  typedef class dif_rule_monitor;
   `include "dif_backend.svh"
+  `include "dif_rule_monitor.svh"
   `include "dif_cover.svh"
   `include "dif_env.svh"
 

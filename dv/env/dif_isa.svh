@@ -126,6 +126,22 @@ class dif_isa;
     endcase
   endfunction
 
+  // JALR whose rd and rs1 are both link registers and differ, which pops and then pushes
+  static function bit coroutine_swap(bit [31:0] raw, bit rvc);
+    bit [4:0] rd;
+    bit [4:0] rs1;
+    if (rvc) begin
+      if ({raw[15:12], raw[6:0]} != {4'b1001, 5'd0, 2'b10}) return 1'b0;
+      rd = 5'd1;
+      rs1 = raw[11:7];
+    end else begin
+      if (raw[6:0] != 7'b1100111) return 1'b0;
+      rd = raw[11:7];
+      rs1 = raw[19:15];
+    end
+    return link_reg(rd) && link_reg(rs1) && rd != rs1;
+  endfunction
+
   // Random legal instruction without control flow
   static function bit [31:0] random_plain32();
     bit [4:0] rd;

@@ -1398,7 +1398,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[30];
+    int weights[39];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1407,7 +1407,9 @@ class dif_program;
                 cfg.w_chain, cfg.w_decay, cfg.w_call_return_branch, cfg.w_switch,
                 cfg.w_virtual, cfg.w_itt_chain, cfg.w_region_switch, cfg.w_region_virtual,
                 cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
-                cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop};
+                cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop, cfg.w_aligned_runs,
+                cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
+                cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1476,7 +1478,16 @@ class dif_program;
         26: seg_wide();
         27: seg_biased_pairs();
         28: seg_set_flood();
-        default: seg_flood_loop();
+        29: seg_flood_loop();
+        30: seg_aligned_runs();
+        31: seg_branch_windows();
+        32: seg_coroutine();
+        33: seg_indirect_churn();
+        34: seg_l2_set_flood();
+        35: seg_swept_prologue();
+        36: seg_itt_same_offset($urandom_range(0, 1));
+        37: seg_loop_pair();
+        default: seg_loop_alias();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
@@ -1746,6 +1757,10 @@ class dif_program;
           if (ras_depth < RAS_DEPTH) ras_depth++;
         end
         K_ICALL: begin
+          if (dif_isa::coroutine_swap(entry.raw, entry.rvc)) begin
+            if (return_stack.size() > 0) void'(return_stack.pop_back());
+            if (ras_depth > 0) ras_depth--;
+          end
           return_stack.push_back(entry.pc + (entry.rvc ? 2 : 4));
           if (ras_depth < RAS_DEPTH) ras_depth++;
           indirect_count[entry.pc] = (indirect_count.exists(entry.pc) ?
@@ -1799,6 +1814,538 @@ class dif_program;
     put32(patch.pc, patch.variants[patch.current]);
     patches[index] = patch;
     have_peek = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Segments of the predictor rule tests
+  // ---------------------------------------------------------------------------
+
+  localparam bit [63:0] ALIGNED_BASE = 64'h0000_0000_0061_0000;
+  localparam bit [63:0] ALIGNED_AREA_BYTES = 64'h0000_0000_0000_1000;
+  localparam int ALIGNED_AREAS = 16;
+  localparam bit [63:0] WINDOW_BASE = 64'h0000_0000_0062_0000;
+  localparam int WINDOW_SLOTS = 1024;
+  localparam bit [63:0] COROUTINE_BASE = 64'h0000_0000_0063_0000;
+  localparam bit [63:0] COROUTINE_END = 64'h0000_0000_0063_8000;
+  localparam bit [63:0] ALIAS_BASE = 64'h0000_0000_0063_8000;
+  localparam bit [63:0] ALIAS_PARTNER = 64'h0000_0000_0000_2002;
+  localparam int ALIAS_SLOTS = 32;
+  localparam bit [63:0] L2_FLOOD_BASE = 64'h0000_0000_0064_8000;
+  localparam bit [63:0] L2_FLOOD_BYTES = 64'h0000_0000_0001_8000;
+  localparam bit [63:0] SAME_OFFSET_BASE = 64'h0000_0000_0008_0000;
+
+  // Blocks and sites that the rule checks follow
+  bit aligned_blocks[bit [63:0]];
+  int stable_end[bit [63:0]];
+  int early_alternating[bit [63:0]];
+  bit coroutine_swaps[bit [63:0]];
+  bit churn_sites[bit [63:0]];
+  bit decide_sites[bit [63:0]];
+  int next_aligned;
+  int next_window;
+  int next_alias;
+  int next_same_offset;
+  bit [63:0] coroutine_cursor;
+  bit l2_flood_used[bit [63:0]];
+
+  // BTB sets of a block start as the specification hashes them
+  static function int btb_l1_set(bit [63:0] start);
+    return int'(start[12:5] ^ {4'b0000, start[4:1]});
+  endfunction
+
+  static function int btb_l2_set(bit [63:0] start);
+    return int'(start[14:5] ^ {6'b000000, start[4:1]});
+  endfunction
+
+  // Straight runs at several alignments, each 32-byte window holding one never-taken branch, so
+  // that every block falls through to the block 32 bytes on and keeps a BTB entry
+  function void seg_aligned_runs();
+    int alignments[$];
+    int next;
+    if (next_aligned + cfg.aligned_runs > ALIGNED_AREAS) begin
+      seg_straight();
+      return;
+    end
+    for (int a = 0; a < 16; a++) alignments.push_back(a);
+    alignments.shuffle();
+    next = new_label();
+    emit_jump(next, 1'b0);
+
+    // Emit the runs, each ending in a jump to the next one
+    for (int r = 0; r <= cfg.aligned_runs; r++) begin
+      bit [63:0] start;
+      bit [63:0] main_cursor;
+      if (r == cfg.aligned_runs) begin
+        place(next);
+        break;
+      end
+      main_cursor = cursor;
+      start = ALIGNED_BASE + ALIGNED_AREA_BYTES * next_aligned + 64'd2 * alignments[r];
+      next_aligned++;
+      cursor = start;
+      place(next);
+      next = new_label();
+      for (int b = 0; b < cfg.aligned_blocks; b++) begin
+        bit [63:0] window;
+        int skip;
+        window = start + 64'd32 * b;
+        aligned_blocks[window] = 1'b1;
+        emit_plains($urandom_range(0, 3));
+        skip = new_label();
+        emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+        emit_plain();
+        place(skip);
+        if (b + 1 == cfg.aligned_blocks) emit_jump(next, 1'b0);
+        fill_to(window + 32);
+      end
+      cursor = main_cursor;
+    end
+  endfunction
+
+  // Windows reached by a jump, either with three branches or with an alternating branch that
+  // skips the never-taken branch behind it
+  function void seg_branch_windows();
+    bit [63:0] main_cursor;
+    int next;
+    if (next_window + cfg.window_count > WINDOW_SLOTS) begin
+      seg_straight();
+      return;
+    end
+    next = new_label();
+    emit_jump(next, 1'b0);
+    main_cursor = cursor;
+    for (int w = 0; w < cfg.window_count; w++) begin
+      bit [63:0] window;
+      window = WINDOW_BASE + 64'd64 * next_window + 64'd2 * $urandom_range(0, 3);
+      next_window++;
+      cursor = window;
+      place(next);
+      next = new_label();
+      if ($urandom_range(0, 99) < cfg.three_branch_percent) emit_three_branch_window(window, next);
+      else emit_alternating_window(window, next);
+    end
+    cursor = main_cursor;
+    place(next);
+  endfunction
+
+  // Two never-taken branches and a jump to the next window, all in one window
+  function void emit_three_branch_window(bit [63:0] window, int next);
+    int skip;
+    emit_plains($urandom_range(0, 1));
+    skip = new_label();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+    emit_plain();
+    place(skip);
+    skip = new_label();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+    stable_end[window] = int'((cursor - 2 - window) >> 1);
+    emit_plain();
+    place(skip);
+    emit_jump(next, $urandom_range(0, 1));
+  endfunction
+
+  // A branch that alternates and, when taken, skips a never-taken branch. The jump to the next
+  // window lies in the window after it, so the block holds two branches only.
+  function void emit_alternating_window(bit [63:0] window, int next);
+    cond_rule_t rule;
+    int over;
+    int skip;
+    emit_plains($urandom_range(0, 1));
+    over = new_label();
+    rule = fixed_rule(DIR_PATTERN, 1);
+    rule.pattern = 32'h5555_5555;
+    rule.period = 2;
+    emit_cond_forward(over, rule, 1'b1);
+    emit_plain();
+    skip = new_label();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+    early_alternating[window] = int'((cursor - 2 - window) >> 1);
+    emit_plain();
+    place(skip);
+    place(over);
+    emit_plain();
+    fill_to(window + 32);
+    emit_jump(next, $urandom_range(0, 1));
+  endfunction
+
+  // JALR through a link register to a label, with rd and rs1 given
+  function void emit_link_jump(bit [4:0] rd, bit [4:0] rs1, int label);
+    indirect_rule_t rule;
+    bit [63:0] site;
+    int labels_of_site[$];
+    site = cursor;
+    rule.count = 1;
+    rule.random_order = 1'b0;
+    rule.selector_count = 0;
+    indirect_rules[site] = rule;
+    labels_of_site.push_back(label);
+    indirect_labels[site] = labels_of_site;
+    if (rd == 5'd1 && rs1 != 5'd1 && $urandom_range(0, 1)) emit16(dif_isa::enc_cjr(rs1, 1'b1));
+    else emit32(dif_isa::enc_jalr(rd, rs1, 12'd0));
+    if (dif_isa::coroutine_swap(get32(site), dif_isa::is_rvc(get16(site))))
+      coroutine_swaps[site] = 1'b1;
+  endfunction
+
+  // Call a function that runs two coroutines. The first starts the second with a call through
+  // x5, then each resumes the other with a JALR whose rd and rs1 are x1 and x5, which pops the
+  // other's resume address and pushes its own. The second ends with a return through x5, and the
+  // first returns to the caller. A JALR through x1 into x1 calls a function on the way.
+  function void seg_coroutine();
+    bit [63:0] main_cursor;
+    int first_resume[$];
+    int second_resume[$];
+    int entry;
+    int swaps;
+    if (coroutine_cursor == 0) coroutine_cursor = COROUTINE_BASE + 64'd2 * $urandom_range(0, 15);
+    if (coroutine_cursor + 64'h400 > COROUTINE_END) begin
+      seg_call();
+      return;
+    end
+    entry = new_label();
+    emit_ref(entry, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    emit_plains($urandom_range(0, 2));
+    main_cursor = cursor;
+    cursor = coroutine_cursor;
+    swaps = $urandom_range(cfg.coroutine_swaps_min, cfg.coroutine_swaps_max);
+    for (int j = 0; j <= swaps; j++) begin
+      first_resume.push_back(new_label());
+      second_resume.push_back(new_label());
+    end
+
+    // Emit the first coroutine
+    place(entry);
+    emit_plains($urandom_range(1, 3));
+    emit_ref(second_resume[0], FIX_JAL, dif_isa::enc_jal(5'd5, 21'd0));
+    for (int j = 1; j < swaps; j++) begin
+      place(first_resume[j]);
+      emit_plains($urandom_range(1, 4));
+      if ($urandom_range(0, 3) == 0) emit_random_skip();
+      emit_link_jump(5'd5, 5'd1, second_resume[j]);
+    end
+    place(first_resume[swaps]);
+    emit_plains($urandom_range(1, 3));
+    if ($urandom_range(0, 1))
+      emit_link_jump(5'd1, 5'd1, function_labels[$urandom_range(0, function_labels.size() - 1)]);
+    emit_return(1'b0);
+
+    // Emit the second coroutine
+    for (int j = 0; j < swaps; j++) begin
+      place(second_resume[j]);
+      emit_plains($urandom_range(1, 4));
+      if ($urandom_range(0, 3) == 0) emit_random_skip();
+      if (j + 1 < swaps) emit_link_jump(5'd1, 5'd5, first_resume[j + 1]);
+      else emit_return(1'b1);
+    end
+    coroutine_cursor = (cursor + 64'd63) & ~64'd63;
+    cursor = main_cursor;
+  endfunction
+
+  // Loop around an indirect jump whose target changes at random among several cases, so that
+  // ITTAGE keeps providing the block's target and the committed target keeps changing
+  function void seg_indirect_churn();
+    bit [63:0] top;
+    bit [63:0] site;
+    bit [63:0] offset;
+    bit [63:0] no_targets[$];
+    int cases[$];
+    int merge;
+    top = cursor;
+    merge = new_label();
+    repeat ($urandom_range(4, 8)) cases.push_back(new_label());
+    emit_plains($urandom_range(1, 3));
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, 1'b1);
+    indirect_labels[site] = cases;
+    churn_sites[site] = 1'b1;
+    foreach (cases[i]) begin
+      place(cases[i]);
+      emit_plains($urandom_range(1, 3));
+      emit_jump(merge, 1'b0);
+    end
+    place(merge);
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.churn_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Loop through blocks that share one L2 BTB set, and so one L1 BTB set, each with an alternating branch before its jump, so that their entries change
+  // and the L2 is written by many blocks of one set in a few cycles
+  function void seg_l2_set_flood();
+    bit [63:0] top;
+    bit [63:0] base;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] starts[$];
+    int next;
+    top = cursor;
+    base = L2_FLOOD_BASE + 64'd2 * $urandom_range(0, 15) + 64'd64 * $urandom_range(0, 31);
+    for (bit [63:0] candidate = base; candidate < L2_FLOOD_BASE + L2_FLOOD_BYTES &&
+         starts.size() < cfg.l2_flood_blocks; candidate += 64'd32) begin
+      if (btb_l2_set(candidate) != btb_l2_set(base)) continue;
+      if (l2_flood_used.exists(candidate >> 6) || l2_flood_used.exists((candidate >> 6) + 1))
+        continue;
+      starts.push_back(candidate);
+    end
+    if (starts.size() < 9) begin
+      seg_wide();
+      return;
+    end
+    foreach (starts[i]) begin
+      l2_flood_used[starts[i] >> 6] = 1'b1;
+      l2_flood_used[(starts[i] >> 6) + 1] = 1'b1;
+    end
+    next = new_label();
+    emit_jump(next, 1'b0);
+    main_cursor = cursor;
+
+    // Emit the blocks
+    foreach (starts[k]) begin
+      cond_rule_t rule;
+      int skip;
+      cursor = starts[k];
+      place(next);
+      next = new_label();
+      skip = new_label();
+      rule = fixed_rule(DIR_PATTERN, 1);
+      rule.pattern = 32'h5555_5555;
+      rule.period = 2;
+      emit_cond_forward(skip, rule, 1'b1);
+      emit_plain();
+      place(skip);
+      emit_jump(next, 1'b0);
+    end
+
+    // Return to the main loop and close it
+    cursor = main_cursor;
+    place(next);
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.flood_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Code at the program start with never-taken branches and indirect jumps, run four times
+  // through an indirect jump, so that the global history stays zero and the tag hashes of the
+  // first tagged tables are 0 before any allocation. Mixed code follows.
+  function void seg_swept_prologue();
+    bit [63:0] site;
+    bit [63:0] no_targets[$];
+    int loop_targets[$];
+    int top;
+    int leave;
+    top = new_label();
+    leave = new_label();
+    place(top);
+    for (int i = 0; i < cfg.swept_windows; i++) begin
+      int skip;
+      emit_plains($urandom_range(0, 2));
+      skip = new_label();
+      emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+      emit_plain();
+      place(skip);
+      if (i % 3 == 2) begin
+        int targets[$];
+        targets.push_back(new_label());
+        site = cursor;
+        emit_indirect(no_targets, 1'b0, 1'b0);
+        indirect_labels[site] = targets;
+        emit_plains($urandom_range(1, 2));
+        place(targets[0]);
+      end
+    end
+    repeat (3) loop_targets.push_back(top);
+    loop_targets.push_back(leave);
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, 1'b0);
+    indirect_labels[site] = loop_targets;
+    place(leave);
+
+    // Mixed code behind the prologue
+    repeat (cfg.swept_tail) begin
+      case ($urandom_range(0, 4))
+        0: seg_cond();
+        1: seg_cond_pair();
+        2: seg_loop();
+        3: seg_indirect();
+        default: seg_call();
+      endcase
+    end
+  endfunction
+
+  // Switch as in seg_itt_regions, with every case at one offset in a different region, so that
+  // a region pointer that takes over a replaced region's slot meets an entry with a matching
+  // offset
+  function void seg_itt_same_offset(bit call);
+    bit [63:0] selectors[$];
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] place_offset;
+    int cases[$];
+    int count;
+    int merge;
+
+    // Open the pass with a fixed filler and the selectors
+    count = 2;
+    top = cursor;
+    emit_filler(ITT_FILLER_BITS);
+    fill_to((cursor + 31) & ~64'd31);
+    for (int i = 0; i < count; i++) begin
+      cond_rule_t rule;
+      rule = fixed_rule(DIR_BIAS, 1);
+      rule.bias = 50;
+      selectors.push_back(cursor);
+      emit_window_branch(rule);
+    end
+
+    // Emit the site
+    emit_plains($urandom_range(0, 2));
+    for (int i = 0; i < 4; i++) cases.push_back(new_label());
+    merge = new_label();
+    emit_correlated(selectors, cases, call);
+    if (call) emit_jump(merge, 1'b0);
+    main_cursor = cursor;
+
+    // Place every case at the same offset of the next regions
+    place_offset = SAME_OFFSET_BASE + 64'h100 * next_same_offset;
+    next_same_offset++;
+    foreach (cases[i]) begin
+      int region;
+      region = next_region;
+      next_region = (next_region + 1) % TARGET_REGIONS;
+      cursor = REGION_BASE + REGION_BYTES * region + place_offset;
+      place(cases[i]);
+      emit_plains($urandom_range(1, 4));
+      if (call) begin
+        emit_return(1'b0);
+      end else begin
+        bit [63:0] site;
+        bit [63:0] no_targets[$];
+        int back[$];
+        site = cursor;
+        back.push_back(merge);
+        emit_indirect(no_targets, 1'b0, 1'b0);
+        indirect_labels[site] = back;
+      end
+    end
+
+    // Close the loop
+    cursor = main_cursor;
+    place(merge);
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.switch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Three nested loops whose two inner back edges share one 32-byte block with no other branch.
+  // The inner body runs past 32 bytes, so the block that holds both edges never holds the
+  // random branch of the body. When P3 turns the inner edge not taken at its exit, the middle
+  // edge becomes slot 1 of the block.
+  function void seg_loop_pair();
+    bit [63:0] outer_top;
+    bit [63:0] middle_top;
+    bit [63:0] inner_top;
+    bit [63:0] offset;
+    bit [63:0] edge_pc;
+    outer_top = cursor;
+    emit_plains($urandom_range(1, 2));
+    middle_top = cursor;
+    emit_plains($urandom_range(1, 2));
+    inner_top = cursor;
+    emit_random_skip();
+    fill_to(inner_top + 32 + 64'd2 * $urandom_range(0, 8));
+
+    // Close the inner and the middle loop back to back
+    edge_pc = cursor;
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED,
+                                    $urandom_range(cfg.inner_trip_min, cfg.inner_trip_max));
+    offset = inner_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    loop_sites[cursor] = 1'b1;
+    decide_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED,
+                                    $urandom_range(cfg.outer_trip_min, cfg.outer_trip_max));
+    offset = middle_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd9, 5'd0, offset[12:0]));
+
+    // Close the outer loop in a window of its own
+    fill_to(inner_top + 64);
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(3, 5));
+    offset = outer_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // A loop whose back edge opens a block reached by a jump, and a never-taken branch that
+  // opens a block 0x2002 bytes away, which the loop body visits. Both are slot 0 of blocks whose
+  // starts differ in bits 1 and 13 only, so they share one T0 counter. The never-taken branch
+  // pulls the counter down, an iteration of the loop mispredicts, and the loop entry is then
+  // allocated with the wrong direction. A random branch in the body keeps TAGE from learning
+  // the exit.
+  function void seg_loop_alias();
+    bit [63:0] outer_top;
+    bit [63:0] loop_top;
+    bit [63:0] block;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    int station;
+    int edge_block;
+    int back;
+    int enter;
+    int skip;
+    if (next_alias >= ALIAS_SLOTS) begin
+      seg_loop_pair();
+      return;
+    end
+    station = new_label();
+    edge_block = new_label();
+    back = new_label();
+    enter = new_label();
+
+    // Enter the loop out of line, inside an outer loop
+    outer_top = cursor;
+    emit_plains($urandom_range(1, 2));
+    emit_jump(enter, 1'b0);
+    fill_to((cursor + 31) & ~64'd31);
+    place(back);
+    loop_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(4, 8));
+    offset = outer_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    main_cursor = cursor;
+
+    // Emit the loop top and its jump to the station
+    cursor = ALIAS_BASE + 64'h100 * next_alias + 64'd2 * $urandom_range(0, 3);
+    next_alias++;
+    place(enter);
+    loop_top = cursor;
+    emit_random_skip();
+    emit_plains($urandom_range(0, 1));
+    emit_jump(station, 1'b0);
+
+    // Emit the block of the back edge, then the jump out of the loop
+    fill_to((cursor + 31) & ~64'd31);
+    block = cursor;
+    place(edge_block);
+    emit_plains($urandom_range(1, 2));
+    loop_sites[cursor] = 1'b1;
+    decide_sites[cursor] = 1'b1;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED,
+                                    $urandom_range(cfg.inner_trip_min, cfg.inner_trip_max));
+    offset = loop_top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    emit_jump(back, 1'b0);
+
+    // Emit the station with the never-taken branch
+    cursor = block ^ ALIAS_PARTNER;
+    place(station);
+    skip = new_label();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
+    emit_plain();
+    place(skip);
+    emit_jump(edge_block, 1'b0);
+    cursor = main_cursor;
   endfunction
 
 endclass
