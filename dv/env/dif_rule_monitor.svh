@@ -53,6 +53,10 @@ class dif_rule_monitor;
   longint unsigned lost_reads;
   longint unsigned lost_reads_late;
   longint unsigned swept_hits;
+  longint unsigned tage_tag_zero;
+  longint unsigned itt_tag_zero;
+  longint unsigned alternating_merged;
+  longint unsigned lost_then_written;
   longint unsigned tage_checked;
   longint unsigned itt_checked;
   longint unsigned aligned_late[bit [VADDR_W-1:0]];
@@ -256,7 +260,10 @@ class dif_rule_monitor;
                                     entry_commits[record.start] + 1 : 1;
       if (record.lost)
         entry_lost[record.start] = entry_lost.exists(record.start) ? entry_lost[record.start] + 1 : 1;
-      if (record.l2_written) entry_written[record.start] = 1'b1;
+      if (record.l2_written) begin
+        entry_written[record.start] = 1'b1;
+        if (entry_lost.exists(record.start)) lost_then_written++;
+      end
     end
   endfunction
 
@@ -319,9 +326,26 @@ class dif_rule_monitor;
                    start, k, row));
   endfunction
 
+  // Lookups whose tag hash is 0 in a row that no allocation has written
+  function void count_tag_zero(int idx, bit [VADDR_W-1:0] start);
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      int row;
+      if (dif_pred_model::tage_tag_of(start, hist_of[idx], t) != 0) continue;
+      row = dif_pred_model::tage_row_of(start, hist_of[idx], t);
+      if (!tage_written.exists(tage_key(t, row, 0)) || !tage_written.exists(tage_key(t, row, 1)))
+        tage_tag_zero++;
+    end
+    for (int k = 1; k <= ITTAGE_TABLES; k++) begin
+      if (dif_pred_model::itt_tag_of(start, hist_of[idx], k) != 0) continue;
+      if (!itt_written.exists(k * ITT_ROW_COUNT + dif_pred_model::itt_row_of(start, hist_of[idx], k)))
+        itt_tag_zero++;
+    end
+  endfunction
+
   function void check_swept_p3(trace_t tr);
     int idx;
     idx = int'(tr.final_idx);
+    count_tag_zero(idx, tr.final_pred.start);
     for (int s = 0; s < SLOTS; s++) begin
       if (!tr.final_pred.slots[s].valid || tr.final_pred.slots[s].kind != BR_COND) continue;
       check_tage_source(idx, tr.final_pred.start, tr.final_pred.dir_src[s], s, "takes its direction from");
@@ -386,6 +410,7 @@ class dif_rule_monitor;
     if (cfg.check_windows && oracle.early_alternating.exists(64'(start))) begin
       if (prediction.slots[0].valid && !prediction.slots[0].taken) begin
         alternating_checked++;
+        if (prediction.slots[1].valid) alternating_merged++;
         if (!prediction.slots[1].valid ||
             int'(prediction.slots[1].offset) != oracle.early_alternating[64'(start)])
           fail($sformatf("block %h predicts its alternating branch not taken without the branch at offset %0d (final, %s)",
@@ -540,7 +565,24 @@ class dif_rule_monitor;
     if (entry_commits.num() == 0) fail("no block with an entry committed");
   endfunction
 
+  // Corners of the rules that the tests must reach
+  function void report_cover();
+    longint unsigned decided;
+    decided = 0;
+    foreach (decided_exits[pc]) decided += decided_exits[pc];
+    if (cfg.check_swept) begin
+      $display("cover: tage_tag_zero_unwritten %0d", tage_tag_zero);
+      $display("cover: ittage_tag_zero_unwritten %0d", itt_tag_zero);
+    end
+    if (cfg.check_windows) $display("cover: alternating_slot_merged %0d", alternating_merged);
+    if (cfg.check_churn) $display("cover: ittage_target_no_l2_write %0d", churn_commits - churn_writes);
+    if (cfg.check_l2_first_write) $display("cover: l2_lost_then_written %0d", lost_then_written);
+    if (cfg.check_swaps) $display("cover: swap_after_winner %0d", swaps_first);
+    if (cfg.check_decided) $display("cover: loop_exit_decided %0d", decided);
+  endfunction
+
   function void report();
+    report_cover();
     $display("rules: %0d L2 writes (%0d after warm-up, %0d without a commit two cycles before), %0d lost L2 reads (%0d after warm-up)",
              l2_writes, l2_writes_late, l2_writes_unmatched, lost_reads, lost_reads_late);
     if (cfg.check_swept)
