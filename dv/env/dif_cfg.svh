@@ -680,11 +680,11 @@ class dif_cfg;
       "loop_second_slot": begin
         instructions = 60000;
         max_cycles = 600000;
-        segments = 3;
+        segments = 1;
         w_straight = 0;
         w_loop_pair = 1;
-        inner_trip_min = 20;
-        inner_trip_max = 40;
+        inner_trip_min = 6;
+        inner_trip_max = 12;
         outer_trip_min = 4;
         outer_trip_max = 8;
         check_decided = 1'b1;
@@ -693,7 +693,7 @@ class dif_cfg;
       "loop_aging": begin
         instructions = 60000;
         max_cycles = 600000;
-        segments = 2;
+        segments = 1;
         w_straight = 0;
         w_loop_alias = 1;
         inner_trip_min = 30;

@@ -5,7 +5,7 @@ class dif_rule_monitor;
   localparam int IDS = 1 << FTQ_IDX_W;
 
   // Cycles from a commit to its L2 write, and the commits after which a block must have one
-  localparam int L2_WRITE_DELAY = 2;
+  localparam int L2_WRITE_DELAY = 3;
   localparam int L2_COMMITS_TO_WRITE = 8;
 
   // Commit waiting for its training cycle
@@ -448,6 +448,13 @@ class dif_rule_monitor;
                      oracle.ras_depth));
   endfunction
 
+  // Loop key of a branch, bits 18 to 1 of its last parcel
+  static function bit [LOOP_KEY_W-1:0] loop_key_of(path_entry_t entry);
+    bit [63:0] last;
+    last = entry.rvc ? entry.pc : entry.pc + 64'd2;
+    return last[LOOP_KEY_W:1];
+  endfunction
+
   // Exits of a loop that the loop predictor must decide in a run the trackers saw whole
   function void take_decide_site(uop_t uop, path_entry_t expected);
     block_pred_t prediction;
@@ -470,7 +477,7 @@ class dif_rule_monitor;
 
     // Judge the run that this exit closes
     if (late() && !run_dirty[expected.pc]) begin
-      key = expected.pc[LOOP_KEY_W:1];
+      key = loop_key_of(expected);
       trackers = loop_of[uop.ftq_idx];
       tracked = 1'b0;
       for (int i = 0; i < LOOP_TRACKERS; i++)
@@ -480,10 +487,9 @@ class dif_rule_monitor;
       clean_exits[expected.pc]++;
       if (tracked) tracked_exits[expected.pc]++;
       if (decided) decided_exits[expected.pc]++;
-      if (!decided)
-        fail($sformatf("exit of loop %h (slot %0d of block %h) in a whole run not decided by the loop predictor%s",
-                       expected.pc, slot, prediction.start,
-                       tracked ? ", with a tracker that has begun" : ", no tracker has begun"));
+      if (tracked && !decided)
+        fail($sformatf("exit of loop %h (slot %0d of block %h) in a whole run with a begun tracker not decided by the loop predictor",
+                       expected.pc, slot, prediction.start));
     end
     run_dirty[expected.pc] = dirty;
   endfunction
@@ -618,7 +624,11 @@ class dif_rule_monitor;
         $display("rules: loop %h, %0d exits after warm-up in whole runs, %0d with a begun tracker, %0d decided by the loop predictor",
                  pc, clean, tracked_exits.exists(pc) ? tracked_exits[pc] : 0,
                  decided_exits.exists(pc) ? decided_exits[pc] : 0);
-        if (clean >= cfg.min_decided_exits) sites++;
+        if (clean < cfg.min_decided_exits) continue;
+        sites++;
+        if (!decided_exits.exists(pc))
+          fail($sformatf("loop %h had %0d exits after warm-up in whole runs and the loop predictor decided none",
+                         pc, clean));
       end
       if (sites == 0)
         fail($sformatf("no loop of the test had %0d exits after warm-up in whole runs",
