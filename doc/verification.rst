@@ -390,6 +390,56 @@ Tests
        jump, whose starts differ in bits 1 and 13. The pair then shares one
        T0 counter but not a C0 row.
      - The corrector check below.
+   * - ``btb_alignment``
+     - Four straight runs of 96 blocks, each entered at its own alignment,
+       with one never-taken branch in every 32-byte window.
+     - The BTB set check below. Reports the L1 and L2 sets that the runs
+       use and their L1 BTB misses after warm-up.
+   * - ``btb_stable_end``
+     - Windows reached by a jump. Half hold two never-taken branches and a
+       jump, and half an alternating branch that skips a never-taken one,
+       with the jump in the next window.
+     - After warm-up a three-branch block ends after its second branch and
+       predecode never corrects it. A block whose alternating branch is
+       predicted not taken lists its second slot in P1 and in its final
+       prediction, and no commit of these blocks writes the L2 BTB.
+   * - ``ras_coroutine``
+     - Calls into two coroutines that resume each other through JALR with
+       rd and rs1 x1 and x5, a call through x1 into x1 on the way, 3%
+       injected redirects and 3% forced mispredicts, 20% of them sent
+       twice.
+     - The return check of the return stack tests, and the swap check
+       below, also on the first swap after each winner.
+   * - ``l2_write_policy``
+     - Loops around indirect jumps with four to eight targets in random
+       order, and alternating windows as in ``btb_stable_end``.
+     - After warm-up no commit whose target ITTAGE gave, and no commit of
+       an alternating window, writes the L2 BTB.
+   * - ``l2_coherence``
+     - Loops through 12 blocks of one L2 set, each with an alternating
+       branch before its jump, and chains of 500 to 700 jumps.
+     - The final-cycle and L2 checks, the predictor model's L2 update
+       checks, and the written-entry check below.
+   * - ``swept_entries``
+     - Never-taken branches and indirect jumps at the program start, run
+       four times through an indirect jump so that the global history
+       stays zero, then mixed code.
+     - The swept-entry check below.
+   * - ``ittage_training``
+     - Switches whose four cases lie at one offset in successive 1 MiB
+       regions, region spins and correlated switches.
+     - The predictor model's ITTAGE training and allocation checks, and the
+       swept-entry check.
+   * - ``loop_second_slot``
+     - One nest of three loops whose inner and middle back edges share a
+       block, with inner trips of 6 to 12 and a random branch in the inner
+       body.
+     - The loop exit check below on the middle back edge.
+   * - ``loop_aging``
+     - A loop whose back edge shares its T0 counter with a never-taken
+       branch that the body visits, so that an iteration mispredicts
+       before any exit, inside an outer loop.
+     - The loop exit check below on the inner back edge.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -716,6 +766,56 @@ Every winner source, all six back-end causes included, won at least once
 while a tracker counted in both seeds of ``loop_repair``. The runs are
 short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
+
+
+Predictor rule checks
+~~~~~~~~~~~~~~~~~~~~~
+
+A rule monitor follows the trace and the correct path for the nine tests
+above. It matches each ``l2_write`` to the commit three cycles before it,
+and each TAGE or ITTAGE allocation to the commit two cycles before it, and
+fails a test when a training output has no commit at that distance. Every
+check counts only blocks after warm-up (the first 30% of the run) unless
+it says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule and bound
+   * - BTB sets
+     - Each block start with a BTB entry is counted in the L1 set that the
+       hashed index gives. A block of an aligned run whose set holds at
+       most four such starts must hit the L1 BTB (``SRC_L1``). Bound 0.
+   * - Swept entry
+     - The monitor keeps the row and bank of every TAGE allocation and the
+       row of every ITTAGE allocation since reset. A final direction or
+       altpred from table ``Tk``, or a target from ``Ik``, must come from a
+       written entry. Bound 0, over the whole run.
+   * - Swap
+     - A swap that the BTB knows (its block's final prediction ends taken
+       at it) at a stack depth above 0 must be predicted from the stack
+       with the right target. The test needs 100 such swaps and 20 first
+       swaps after a winner.
+   * - Written entry
+     - A block that committed a BTB entry 8 times must have written the L2
+       BTB at least once, whatever its lost reads.
+   * - Loop exit
+     - An exit of the tested back edge in a run that the trackers saw
+       whole, and whose block's tracker checkpoint holds a begun tracker
+       for it, must be decided by the loop predictor. A back edge with 10
+       or more such exits must have at least one decided, and at least one
+       back edge must reach 10.
+
+The tests were run once against the design before these rules were
+fixed, seed 1 each, and all but ``l2_coherence`` and ``ittage_training``
+failed there: every aligned block missed the L1 BTB, three-branch blocks
+went through predecode, alternating blocks lost their second slot and
+wrote the L2 BTB, ITTAGE targets rewrote the L2 BTB, swept entries gave
+directions, swaps took their targets from ITTAGE, the middle back edge
+never had a whole run, and the aliased loop was never decided. The other
+two need the predictor model of the new rules, which is their check.
 
 Corner cases
 ------------
