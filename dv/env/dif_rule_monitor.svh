@@ -244,13 +244,16 @@ class dif_rule_monitor;
         end
     end
 
-    // Windows whose entry must stay the same
-    if (cfg.check_windows && record.late && record.branch &&
+    // Windows whose entry must stay the same. A block predicted without its L1 or L2 entry may
+    // write the L2 legitimately, because the entry it used is then not the one it trains.
+    if (cfg.check_windows && record.late && record.branch && record.final_known &&
+        prediction.btb_src inside {SRC_L1, SRC_L2} &&
         (oracle.stable_end.exists(record.start) || oracle.early_alternating.exists(record.start))) begin
       window_blocks++;
       if (record.l2_written) begin
         window_writes++;
-        fail($sformatf("commit of window block %h wrote the L2 BTB after warm-up", record.start));
+        fail($sformatf("commit of window block %h, predicted from %s, wrote the L2 BTB after warm-up",
+                       record.start, prediction.btb_src.name()));
       end
     end
 
