@@ -16,8 +16,8 @@ checkpoint (``loop_ckpt_t``), its recorded stack operation, a metadata
 record for training and the record of its final prediction
 (``pred_final_t``). The checkpoints, the metadata, the predecode
 information and the L2 entry of the final record are arrays in
-``dif_ram_1r1w``. The slots and the ``from_l2`` flag of the final record
-are flops, because P3 and P4 can both write one in the same cycle. The
+``dif_ram_1r1w``. The slots and the ``from_l2`` and ``l2_same`` flags of
+the final record are flops, because P3 and P4 can both write one in the same cycle. The
 prediction stays in flops, because fetch requests, prefetch requests,
 cuts and the final read index it in the same cycle. The stack operation
 and the call and return masks of the predecode information are also kept
@@ -116,8 +116,8 @@ Ports
      - in
      - logic, index, ``pred_final_t``
      - P3 marks a held entry final and stores the slots of its final
-       prediction. P3 never makes a block final from the L2, so the other
-       fields are not used.
+       prediction and ``l2_same``. P3 never makes a block final from the
+       L2, so ``from_l2`` and ``l2_entry`` are not used.
    * - ``p4_write_i``, ``p4_idx_i``, ``p4_pred_i``
      - in
      - logic, index, ``block_pred_t``
@@ -174,10 +174,11 @@ Ports
      - Combinational. The stack operation of the branch that ends at
        ``redirect_i.offset`` in the entry that ``redirect_idx_i`` names:
        that of the first slot of ``redirect_pred_o`` ending there, else,
-       with predecode information present, a call when ``call_end`` has
-       the offset and a return when ``ret_end`` has it. A call
-       (``BR_CALL``, ``BR_ICALL``) gives ``RAS_PUSH``, a return
-       ``RAS_POP`` and every other case ``RAS_NONE``. The cause and ``taken`` bit are applied by the
+       with predecode information present, a swap when both ``call_end``
+       and ``ret_end`` have the offset, else a call when ``call_end`` has
+       it and a return when ``ret_end`` has it. A call (``BR_CALL``,
+       ``BR_ICALL``) gives ``RAS_PUSH``, a return ``RAS_POP``, a swap
+       (``BR_SWAP``) ``RAS_SWAP`` and every other case ``RAS_NONE``. The cause and ``taken`` bit are applied by the
        prediction side.
    * - ``redirect_ready_o``
      - out
@@ -226,7 +227,8 @@ Ports
      - out
      - logic, ``ftq_retire_t``
      - Registered. In the cycle after a taken commit, the block start,
-       recorded stack operation (``ras_op``), predecode information (with
+       recorded stack operation (``ras_op``), the slots of the prediction
+       that the entry holds (``slots``), predecode information (with
        ``pd_valid``), metadata and final record (``final_meta``) of the
        committed entry. A ``ras_op_write_i`` for the entry in its commit
        cycle is included. ``final_meta.l2_entry`` is zero unless

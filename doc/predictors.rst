@@ -24,6 +24,9 @@ are zero (``DIR_NONE``). Unconditional slots report ``DIR_NONE``.
 ``TGT_RAS`` for a return whose target came from the return stack,
 ``TGT_ITTAGE`` for an indirect jump or call whose target came from ITTAGE,
 and ``TGT_BTB`` otherwise, including blocks that do not end taken.
+A coroutine swap (``BR_SWAP``) takes its target from the return stack as
+a return does, so every rule on this page that gives a return the stack's
+top address applies to a swap too.
 
 BTB entries
 ~~~~~~~~~~~
@@ -56,9 +59,19 @@ cost in :doc:`costs`.
 P2, the L1 BTB and the bimodal table
 ------------------------------------
 
-The L1 BTB has 256 sets of 4 ways. The set is ``S[8:1]`` and the tag is
-``S[24:9] ^ S[40:25]`` (16 bits). Valid bits are in flops. A way hits when
-it is valid and its tag matches, and the lowest hitting way wins.
+The L1 BTB has 256 sets of 4 ways. The set and the 16-bit tag of a block
+start are::
+
+   set = S[12:5] ^ {4'b0000, S[4:1]}
+   tag = S[28:13] ^ S[44:29] ^ {S[4:1], 12'h000}
+
+Consecutive 32-byte blocks of straight code differ in ``S[12:5]``, so they
+fall in different sets at every alignment, and a run of 256 of them uses
+every set once. The tag repeats ``S[4:1]`` in its top bits, where it meets
+``S[28:25]``, so two starts that share set and tag lie at least 32 MiB
+apart. Valid bits are in flops.
+A way hits when it is valid and its tag matches, and the lowest hitting way
+wins.
 
 The bimodal table T0 has 4,096 rows of two 2-bit counters, one per slot.
 The row is ``S[12:1] ^ S[24:13]``. Slot ``i`` of the block uses counter
@@ -206,25 +219,64 @@ Training
 
 Training takes the committed block in the cycle of its commit, ``c``, and
 its writes become visible to every prediction whose P1 is in cycle
-``c + 3`` or later, and to no earlier one. Here a prediction's P1 cycle is
-the cycle in which it takes its FTQ entry. A block with an empty committed
-mask, or whose predecode information never arrived, trains nothing.
+``c + 3`` or later, and to no earlier one. The L2 BTB is the exception,
+with ``c + 4`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
+which it takes its FTQ entry. A block with an empty committed
+mask, or whose predecode information never arrived, trains nothing,
+except for the loop predictor (see Loop training).
 Otherwise let ``L`` be the highest set bit of the committed mask.
 
-The branches of the block are the ones that predecode recorded
-(``pd_info``), in parcel order, that end at or before ``L``. A block with
-none writes no BTB entry and no counter. Otherwise the new entry holds the
-first two as slots, the second only when the first is conditional. Direct
-slots take their decoded target. The taken slot takes the commit's
-target. Other indirect slots keep the target of the same slot in the entry
-that the block used at prediction when its offset matches, and zero
-otherwise. The entry's end offset is the offset of slot 1
-when predecode recorded a further branch after it, and 15 otherwise. That
-further branch may lie past ``L``: it is any branch of the block's
-predecode information, which runs to the block's corrected end.
+The committed branches of the block are the ones that predecode recorded
+(``pd_info.first``) that end at or before ``L``. A block with none writes
+no BTB entry and no counter. Otherwise training builds a new entry ``N``
+from the predecode information and the old entry ``O``. ``O`` is the newest
+forwarded L1 write of the block's set and tag (see Forwarding), else the
+entry that the block used at prediction ``U``. ``U`` is the L2 entry for a
+block made final from the L2, else the L1 entry on an L1 hit, else the L0
+entry on an L0 hit, and all zeros for a block predicted without an entry.
 
-Each conditional slot of the new entry updates its T0 counter with its
-outcome, taken when the commit's taken mask has its offset. When the
+Slot 0 of ``N`` is ``pd_info.first[0]``. When slot 0 is conditional, slot 1
+is ``pd_info.first[1]`` when that is valid, whether or not it ends past
+``L``. When slot 0 is conditional and ``pd_info.first[1]`` is not valid,
+slot 1 is merged from ``O``: it is ``O``'s slot 1, with all its fields,
+when ``O``'s slot 0 has the offset and kind of ``N``'s slot 0, ``O``'s slot
+1 is valid, and no bit of ``pd_info.inst_end`` is set at or above its
+offset, so that predecode did not see that far. Otherwise slot 1 is empty.
+Slots that end at or before ``L`` are the committed slots. A slot past
+``L`` is kept in the entry only, and trains no counter and no other
+predictor. Every rule below and in the predictor sections that speaks of a
+conditional slot of the new entry means a committed one. In this way a
+block whose first branch alternates keeps its second slot when the first
+is taken, and its entry stops changing from one pass to the next.
+
+The targets of ``N``'s slots are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Slot
+     - Target
+   * - Merged from ``O``
+     - ``O``'s target.
+   * - Taken (the commit's taken mask has its offset)
+     - The commit's target.
+   * - ``BR_COND``, ``BR_JUMP``, ``BR_CALL``, not taken
+     - The decoded target.
+   * - ``BR_IJUMP``, ``BR_ICALL``, ``BR_RET``, not taken
+     - ``O``'s target when ``O``'s slot of the same index is valid with
+       the same offset, else zero.
+
+The end offset of ``N`` is the offset of slot 1 when slot 1 is valid and
+either predecode recorded a third branch (``pd_info.more``) or ``O``'s slot
+1 is valid with the same offset and ``O``'s end offset equals it. Otherwise it is 15.
+Predecode sees only up to the block's corrected end, so a pass that ends
+the block after slot 1 cannot see the third branch. ``O`` then carries the
+end forward, and the block ends after its second slot on every pass once
+a third branch has been seen.
+
+Each committed conditional slot of the new entry updates its T0 counter
+with its outcome, taken when the commit's taken mask has its offset. When the
 block's final prediction had a conditional slot at the same index and
 offset, the counter moves by one towards the outcome and saturates.
 Otherwise it is written as 2 for taken and 1 for not taken. The final
@@ -238,7 +290,7 @@ that the set's 2-bit round-robin pointer names, which then advances by one.
 The L0 write goes to the entry with the same tag if there is one, else to
 the lowest invalid entry, else the entry that a 5-bit round-robin pointer
 names, which then advances by one. L0 hints are the slot's outcome in this
-commit, and 1 for unconditional slots. Both choices use the valid bits,
+commit (0 for a slot past ``L``), and 1 for unconditional slots. Both choices use the valid bits,
 tags and pointers as they are in cycle ``c + 2``, when the write is made,
 so they include every earlier commit's write.
 
@@ -254,9 +306,9 @@ in place of what was read at prediction.
 The eight are counted separately for the L1 BTB and for T0, over the
 commits taken before the one being trained. Every commit that writes a BTB
 entry adds one L1 write, and every commit with a conditional slot adds one
-T0 write. A forwarded L1 write replaces the entry that the block used at
-prediction (L1 or L0) for the indirect-target rule, and its way is used
-for the write even when the block missed in the L1. T0 forwarding is per
+T0 write. A forwarded L1 write is ``O`` for the rules of the new
+entry, and its way is used for the write even when the block missed in
+the L1. T0 forwarding is per
 counter: counter ``i`` comes from the newest write of the row that wrote
 counter ``i``.
 
@@ -265,7 +317,9 @@ Reset sweep
 
 After reset, every predictor RAM is written with its reset value, one row
 per cycle, for 4,096 cycles. The trace's ``sweep_busy`` is high meanwhile.
-The L0 BTB and every valid bit are cleared by the reset itself.
+The L0 BTB and every valid bit held in flops are cleared by the reset
+itself. The L2 BTB keeps its valid bits in its RAM, and the sweep clears
+them.
 
 The sweep runs in the 4,096 cycles that follow the release of ``rst_ni``,
 and P1 runs from the next cycle on. In the last sweep cycle the trace
@@ -419,10 +473,11 @@ history lengths form a geometric series from 6 to 1,000:
      - 10
 
 Each table has 1,024 rows of two slot banks, 2,048 entries in all. Slot
-``s`` of a block uses bank ``s`` of the row. An entry holds a 3-bit signed
-counter ``ctr`` (-4 to 3, taken when ``ctr >= 0``), a ``W_i``-bit partial
-tag and a 2-bit useful counter ``u``. The sweep writes every entry to
-zero.
+``s`` of a block uses bank ``s`` of the row. An entry holds a valid bit, a
+3-bit signed counter ``ctr`` (-4 to 3, taken when ``ctr >= 0``), a
+``W_i``-bit partial tag and a 2-bit useful counter ``u``. The sweep writes
+every entry to zero, which leaves it invalid. Allocation sets the valid
+bit, and no other write changes it.
 
 Each table keeps three folds: ``FI_i = fold_10(L_i)``, ``FT_i =
 fold_W(L_i)`` and ``FU_i = fold_(W-1)(L_i)`` with ``W = W_i``. Row and tag
@@ -432,8 +487,9 @@ its low ``m_i`` bits cleared::
    row_i = S[10:1] ^ S[20:11] ^ FI_i ^ Pm_i[9:0]
    tag_i = (S[W+10:11] ^ FT_i ^ (FU_i << 1))[W-1:0]
 
-A bank hits when its tag equals ``tag_i``. Every table is read in P1 and
-the result is used in P2.
+A bank hits when it is valid and its tag equals ``tag_i``, so a swept
+entry never hits, whatever the tag hash. Every table is read in P1 and the
+result is used in P2.
 
 TAGE prediction
 ~~~~~~~~~~~~~~~
@@ -487,8 +543,8 @@ With ``t`` the outcome:
    provider is decremented, saturating at 0.
 
 Every write goes to the row that the block read at prediction. The
-allocated entry gets the block's ``tag_i``, ``ctr`` 0 for taken or -1 for
-not taken, and ``u`` 0. The candidate is chosen from the candidates in
+allocated entry is made valid and gets the block's ``tag_i``, ``ctr`` 0 for
+taken or -1 for not taken, and ``u`` 0. The candidate is chosen from the candidates in
 increasing table order ``C[0], C[1], ...`` (``n`` of them) with two bits
 ``z`` of the allocation LFSR::
 
@@ -680,8 +736,12 @@ valid bit, a key ``A[18:1]``, the entry's ``dir`` as it was at allocation,
 a 10-bit count of ``dir`` outcomes and a ``begun`` flag. A 2-bit
 round-robin pointer chooses the tracker to replace.
 
-Entries are looked up in P2 for every conditional slot of the P2
-prediction, and the lowest hitting way wins. In P3, a slot whose entry hits and whose key matches a tracker
+Entries are looked up in P2 for both slots of the entry that P2 used (the
+L1 way that hit, else the L0 entry), for each slot that is valid and
+conditional, whatever direction P2 gives it. The lowest hitting way wins.
+A slot that P2 does not list, because an earlier slot is predicted taken,
+therefore still has its entry when P3 turns the earlier slot to not
+taken. In P3, a slot whose entry hits and whose key matches a tracker
 with ``begun`` set and a confident entry gets the direction ``not dir``
 when the tracker's count equals ``trip``, and ``dir`` otherwise, with the
 entry's ``dir`` and ``trip``. The slot
@@ -728,21 +788,38 @@ is in P3 in the repair cycle of a back-end or predecode redirect.
 Loop training
 ~~~~~~~~~~~~~
 
-At commit, each conditional slot trained by TAGE looks up its entry with
-outcome ``t``:
+Loop training counts the same instances of a branch as the trackers. At
+commit it takes the conditional slots of the prediction that the block's
+FTQ entry holds then (the final prediction, as a later predecode or
+back-end redirect rewrote it) that end at or before ``L``, slot 0 first.
+These are the slots that add the block's bits to the repaired history.
+Loop training needs no predecode information, so it also takes a block
+whose predecode information never arrived, but a block with an empty
+committed mask trains nothing. Each slot looks up the entry of its key
+with outcome ``t``, taken when the commit's taken mask has the slot's
+offset. The slot's direction was wrong when its predicted direction
+differs from ``t``.
 
 * On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
   reaches 1,023, ``trip`` and ``conf`` are cleared, so a loop of 1,023 or
   more iterations is never predicted.
 * On a hit with ``t != dir``, when ``count`` equals a nonzero ``trip``,
-  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise
-  ``trip`` takes ``count`` and ``conf`` is cleared. ``count`` is then
-  cleared.
-* On a miss, when the slot's final direction was wrong, the lowest way of
+  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise the
+  run has failed: ``trip`` takes ``count`` and ``conf`` is cleared. A failed
+  run of an entry that was not confident before this update also ages it.
+  Its ``age`` is decremented, and when it was already 0 the entry is
+  invalidated instead. ``count`` is then cleared in every case.
+* On a miss, when the slot's direction was wrong, the lowest way of
   the set that is invalid or has ``age`` 0 is written with ``tag``, ``dir =
   not t``, ``trip`` 0, ``count`` 0, ``conf`` 0 and ``age`` 3. With no such
   way, the ``age`` of every way of the set is decremented, saturating at 0.
+
+An entry allocated on a mispredicted iteration rather than on the exit of
+its loop has the wrong ``dir``. It fails on nearly every later iteration,
+so four failed runs invalidate it, and the next mispredicted exit
+allocates it again with the right ``dir``. The first run of a new entry
+also counts as failed, because its ``trip`` is still 0.
 
 The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
 cycle ``c``, and the write is made in that cycle. The P2 lookup of a block
@@ -805,17 +882,20 @@ a replaced region predict a wrong target until they are retrained.
      - 11
 
 Base entries hold a valid bit, the target and a 2-bit confidence ``ctr``.
-Tagged entries hold a tag, the target, a 2-bit ``ctr`` and a 1-bit ``u``.
-The sweep writes every entry to zero. Rows and tags, with ``V`` the tag
-width and folds of the table's length::
+Tagged entries hold a valid bit, a tag, the target, a 2-bit ``ctr`` and a
+1-bit ``u``. The sweep writes every entry to zero, which leaves it invalid.
+A base entry is made valid by its first update and a tagged entry by its
+allocation, and no other write changes a valid bit. Rows and tags, with
+``V`` the tag width and folds of the table's length::
 
    row_base = S[9:1] ^ S[18:10]
    row_k    = S[9:1] ^ S[18:10] ^ fold_9(L) ^ P[8:0]
    tag_k    = (S[V+9:10] ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
 
-The provider is the highest hitting table, and altpred is the next lower
-hitting table, or the base entry when it is valid and no lower table
-hits. ITTAGE's target is the provider's, except that a provider whose
+A tagged entry hits when it is valid and its tag equals ``tag_k``, so a
+swept entry never hits. The provider is the highest hitting table, and
+altpred is the next lower hitting table, or the base entry when it is
+valid and no lower table hits. ITTAGE's target is the provider's, except that a provider whose
 ``ctr`` is 0 yields to altpred when there is one. With no hit, it is the
 base entry's target when that entry is valid, and otherwise ITTAGE has no
 target and the BTB's target stands. ``tgt_src`` is ``TGT_ITTAGE`` when
@@ -829,32 +909,41 @@ writes: an update made for a commit in cycle ``c`` is seen by the blocks
 whose P1 is in cycle ``c + 3`` or later.
 
 Two stored targets are equal when their pointers and offsets are equal.
-Training compares a stored target with the committed target ``T`` through
-``T``'s region pointer, the region entry that holds ``T[47:20]`` after the
-region lookup of this update. An entry whose pointer names another region
-is therefore never equal to ``T``.
+A stored target equals the committed target ``T`` when its offset equals
+``T[19:1]`` and the region entry that its pointer names is valid and holds
+``T[47:20]``. The region table used is the one that every earlier update
+left, before this update's own region write. Because region entries are
+unique, a stored target whose region has been replaced never equals ``T``,
+even when this update writes ``T``'s region into the same entry. ITTAGE's
+prediction was right when it gave the block a target and that target, the
+full address formed in P2, equals ``T``.
 
 Training uses the values that the block read at prediction, each
 replaced by the newest forwarded write of the same table, row and field
-from the last 8 writes of the table, as TAGE does. It applies to a
-committed block whose new BTB entry's taken slot is ``BR_IJUMP`` or
-``BR_ICALL``, with the commit's target ``T``:
+from the last 8 writes of the table, as TAGE does. The provider and
+altpred are the tables that the block found at prediction, and their
+targets are the ones that it read, each replaced in this way. The base
+entry is valid for training when it was valid at prediction or one of
+the forwarded writes names its row, because every base write leaves it
+valid. An altpred of the base entry then counts only when the base entry
+is valid for training. Training applies to a committed block whose new
+BTB entry's taken slot is ``BR_IJUMP`` or ``BR_ICALL``, with the commit's
+target ``T``:
 
 * The provider, or the base entry without one, is updated: when its target
   equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
   ``ctr`` is above 0 it is decremented, else its target is replaced by
   ``T``. A base entry is also made valid. An invalid base entry never
   equals ``T``, so its first update writes ``T``.
-* When a provider's target differed from altpred's, or there was no
-  altpred, the provider's ``u`` is set when the provider was right and
-  cleared when it was wrong.
-* When ITTAGE's target was wrong (the stored target that it predicted is
-  not equal to ``T`` by the rule above), or ITTAGE had none, and the
-  provider is not I6, one table above the provider (any table without a provider)
-  whose entry had ``u`` 0 is allocated with the TAGE rule, using
-  ``LFSR[5:4]``. The new entry gets the tag, ``T``, ``ctr`` 0 and ``u`` 0.
-  With no candidate, the ``u`` of every table above the provider is
-  cleared.
+* When there is no altpred, or the provider's target and altpred's
+  target are not equal as stored targets, the provider's ``u`` is set when
+  the provider's target equals ``T`` and cleared otherwise.
+* When ITTAGE's prediction was not right, including when ITTAGE had no
+  target, and the provider is not I6, one table above the provider (any
+  table without a provider) whose entry had ``u`` 0 is allocated with the
+  TAGE rule, using ``LFSR[5:4]``. The new entry is made valid and gets the
+  tag, ``T``, ``ctr`` 0 and ``u`` 0. With no candidate, the ``u`` of every
+  table above the provider is cleared.
 
 Return stack
 ------------
@@ -893,6 +982,14 @@ takes the stored reference below the top (invalid when the top is in
 ``TGT_BTB`` and changes nothing. Deeper recursion than 32 therefore drops
 the deepest entries, which read as empty.
 
+A swap is a pop followed by a push of ``R`` in the same block. With ``d``
+above 0 it predicts the top address with ``TGT_RAS`` and writes
+``IB[nseq mod 16]`` with ``R`` and the reference below the popped top, so
+``pos`` and ``d`` are unchanged. With ``d`` equal to 0 the pop finds the
+stack empty, the block keeps its BTB target with ``TGT_BTB``, and the
+swap acts as a push. In both cases ``nseq`` becomes the new top and is
+incremented.
+
 A reference is in flight when ``(q - cseq) mod 128`` is less than ``(nseq
 - cseq) mod 128``. The speculative state's top reference is made invalid at
 the end of the cycle in which the push it names commits, unless a P1
@@ -903,15 +1000,18 @@ drops. Sequence
 numbers therefore never alias.
 
 The stack operation of a block is that of its taken slot: a call
-(``BR_CALL``, ``BR_ICALL``) pushes and a return (``BR_RET``) pops. Because
-calls and returns are unconditional and end their block, a block applies
-at most one operation, and a call and a return that share a 32-byte window
-are applied in program order by the blocks that end at them. P1 applies
+(``BR_CALL``, ``BR_ICALL``) pushes (``RAS_PUSH``), a return (``BR_RET``)
+pops (``RAS_POP``) and a swap (``BR_SWAP``) pops and then pushes
+(``RAS_SWAP``). Delivery gives the kinds of JALR from its link registers
+(see Branch kinds in :doc:`deliver`). Because calls, returns and swaps are
+unconditional and end their block, a block applies at most one
+operation, and a call and a return that share a 32-byte window are
+applied in program order by the blocks that end at them. P1 applies
 the operation of its prediction from the L0 guess, with the return's
 target from the stack, and every repair applies the corrected one. Every
 block waits in P1 while all 16 buffer entries are in flight, so that an
-override or repair that turns a block into a call always finds a free
-entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
+override or repair that turns a block into a call or a swap always finds
+a free entry. Such a wait pulses ``ras_full`` in the cycles in which a wait for
 FTQ space would pulse ``ftq_full``.
 
 After reset every position, depth and sequence number is 0 and the top
@@ -939,51 +1039,155 @@ effect at the end of cycle ``c + 2``, so P1 sees it from ``c + 3`` on,
 like the table writes. A push writes
 ``IB[cseq mod 16]`` into ``CS[(cpos + 1) mod 48]``, increments ``cpos``
 and ``cseq``, and sets ``cd = min(cd + 1, 32)``. A pop with ``cd`` above 0
-decrements ``cpos`` and ``cd``. ``full_o`` and the in-flight test use
-``cseq`` as it was before the cycle's commit step. Commit keeps the committed state
-equal to the speculative state at the committed block, because both apply
-the same operations from reset. The 16 spare slots keep every slot that a
-live checkpoint can reach from being overwritten.
+decrements ``cpos`` and ``cd``. A swap with ``cd`` above 0 writes
+``IB[cseq mod 16]`` into ``CS[cpos]`` and increments ``cseq``, leaving
+``cpos`` and ``cd`` unchanged, and with ``cd`` equal to 0 it commits as a
+push. ``full_o`` and the in-flight test use ``cseq`` as it was before the
+cycle's commit step. Commit keeps the committed state equal to the
+speculative state at the committed block, because both apply the same
+operations from reset. The 16 spare slots keep every slot that a live
+checkpoint can reach from being overwritten. The slot that a swap
+overwrites held the popped entry, which no younger block can reach.
 
 L2 BTB
 ------
 
-The L2 BTB has 1,024 sets of 8 ways in a single-port RAM, with valid bits
-and a 3-bit round-robin pointer per set in flops. The
-set is ``S[10:1]`` and the tag ``S[26:11] ^ S[42:27]`` (16 bits). The
-lowest hitting way wins.
+The L2 BTB has 1,024 sets of 8 ways. Each way is a single-port RAM of
+1,024 words, one per set, and a word holds the way's valid bit, its round
+bit, its 16-bit tag and its entry. No L2 state is kept in flops. The set
+and tag of a block start are::
 
-It is read in the block's P1 cycle for every block and used in P4 when
-the block missed the L1 BTB (see P3 and P4). Two blocks get no L2 result
-for their prediction:
+   set = S[14:5] ^ {6'b000000, S[4:1]}
+   tag = S[30:15] ^ S[46:31] ^ {S[4:1], 12'h000}
 
-* the block that takes its FTQ entry in a cycle in which training writes
-  the L2, which loses its read and is counted (``l2_read_lost``),
+As in the L1 BTB, consecutive blocks of straight code fall in different
+sets at every alignment, and two starts that share set and tag lie at
+least 128 MiB apart. A way hits when its valid bit is set and its tag
+matches. Training never writes a tag into a second way of a set, so at
+most one way hits.
+
+The round bits of a set hold its replacement pointer. The pointer is the
+lowest way ``w`` from 1 to 7 whose round bit differs from that of way 0,
+and 0 when all eight round bits are equal. A write to the way that the
+pointer names, made because the set has no invalid way, inverts that
+way's round bit, which advances the pointer by one. Every other write
+keeps the round bit that the way had. The sweep writes every word to zero
+in the first 1,024 sweep cycles, so every way is invalid and the pointer
+is 0 after reset.
+
+Lookup
+~~~~~~
+
+The L2 is read in the block's P1 cycle for every block and used in P4
+when the block missed the L1 BTB (see P3 and P4). Two blocks get no L2
+result for their prediction:
+
+* the block that takes its FTQ entry in a cycle in which an L2 update
+  holds the port (its read or its write cycle, below), which loses its
+  read and is counted (``l2_read_lost``),
 * the first block after a back-end redirect, whose lookup serves training
   only, so that the redirect keeps its stated cost.
 
-The lookup (hit and way, or lost) is kept with every block for training.
-For a block whose final prediction came from the L2, the entry that the
-block used at prediction is the L2 entry, for the indirect-target rule of
-Training and for the rule below.
+Every block keeps its lookup for training: lost, or hit and way. The FTQ
+also keeps ``l2_same``, set when the lookup hit and the entry that hit
+equals ``U``, the entry that the block used at prediction (see Training).
+A block made final from the L2 has ``l2_same`` set.
 
-Training keeps its last 8 L2 writes. A block that lost its read writes
-nothing. For any other block that writes a BTB entry, let ``F`` be the
-newest of those writes that named the block's set and tag. The L2 is
-written when
+Update requests
+~~~~~~~~~~~~~~~
 
-* there is an ``F`` and its entry differs from the new entry,
-* there is no ``F`` and the block missed in the L2,
-* there is no ``F``, the block hit, and the new entry differs from the
-  entry that the block used at prediction.
+Training asks for an L2 update only where the L2 could hold something
+that predicts differently from the new entry ``N`` of the block. Indirect
+targets belong to ITTAGE, so the L2 does not follow them while ITTAGE
+predicts the block. When ``N``'s taken slot is a ``BR_IJUMP`` or
+``BR_ICALL`` and ITTAGE had a target for the block at prediction (its
+lookup found a provider or a base entry that gives one, see ITTAGE), that
+slot's target is masked. Two entries match when they are equal in every
+field outside the mask. The L0 and L1 entries still take the commit's
+target, as every P1 and P2 prediction follows them.
 
-The write goes to ``F``'s way, else the way that hit, else the lowest
-invalid way, else the way that the set's pointer names, which then
-advances by one. The valid bits and pointers are those of cycle ``c + 2``,
-when the write is made, for a commit in cycle ``c``. A block that hit in
-the L2 and missed in the L1 fills the L1 through the ordinary L1 training
-write, and every entry that the L1 holds was written to the L2 when it
-was trained, so L1 victims stay in the L2 until the L2 replaces them.
+Every committed block that writes a BTB entry is checked, with ``F`` the
+newest of the last 8 accepted updates (below) that named its set and tag:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case, in order
+     - The block requests an update when
+   * - ``F`` exists
+     - ``F``'s entry does not match ``N``.
+   * - The read was lost
+     - The L1 does not hold ``N``: the block neither hit the L1 at
+       prediction nor found a forwarded L1 write of its set and tag, or
+       ``O`` does not match ``N``.
+   * - The lookup missed
+     - Always.
+   * - The lookup hit
+     - ``l2_same`` is clear, or ``N`` does not match ``U``.
+
+The mask is that of the block being checked. An empty slot of an entry
+that training built is all zeros. The common cases come out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Block
+     - L2
+   * - New block, or an L1 entry whose L2 copy was lost or replaced
+     - Requests, and the entry is written.
+   * - A slot, its target or the end offset corrected
+     - Requests, and the entry is written.
+   * - Block that hits the L1 while its L2 entry is stale
+     - Requests (``l2_same`` is clear), and the entry is written.
+   * - Block that lost its read while the L1 does not hold its entry
+     - Requests, and the update's own read decides.
+   * - Taken indirect jump or call whose target changed while ITTAGE had
+       one
+     - No request, because the target is masked.
+   * - First branch alternating, second slot past the committed end
+     - No request, because the slot is merged.
+   * - Block that hits the L2 and misses the L1 with an unchanged entry
+     - No request. The L1 is filled by the ordinary L1 write.
+
+Updates
+~~~~~~~
+
+The request of the commit of cycle ``c`` is accepted in cycle ``c + 1``
+unless a request was accepted in cycle ``c``. A request that is not
+accepted is dropped, and the block requests again on a later commit for
+as long as its L2 copy differs. An accepted update takes the port for two
+cycles:
+
+#. In cycle ``c + 2`` it reads all eight words of the set.
+#. In cycle ``c + 3`` it compares their tags with the block's tag. When a
+   way hits and its entry matches ``N`` under the block's mask, nothing is
+   written. Otherwise it
+   writes the way that hits, else the lowest invalid way, else the way
+   that the pointer names. The word written has its valid bit set, the
+   block's tag, ``N`` and the round bit given above. The trace's
+   ``l2_write`` is set in this cycle when the write is made.
+
+The port is held in both cycles whether or not the write is made, so the
+blocks whose P1 is in cycle ``c + 2`` or ``c + 3`` lose their reads. A
+prediction whose P1 is in cycle ``c + 4`` or later sees the update, one
+cycle later than the writes of the other tables. Updates never overlap,
+and each one reads its set after the write of the one before, so an
+update always sees the L2 as it is: a tag is never written into a second
+way, and a way that was replaced after the block's lookup is never
+overwritten with the block's entry.
+
+The last 8 accepted updates are kept for the ``F`` rule as set, tag and
+``N``, whether or not their write was made, because the L2 holds an entry
+that matches ``N`` under that tag after either outcome. An entry that a later update of the
+same set replaced within those 8 is still taken as present, so such a
+block makes its request only once the update has left the 8.
+
+Every block that writes the L1 also writes the L2 unless the L2 is known
+to hold its entry, so an entry that the L1 replaces is normally still in
+the L2. A block that hit in the L2 and missed in the L1 fills the L1
+through the ordinary L1 training write.
 
 Overrides with the later predictors
 -----------------------------------
@@ -1064,10 +1268,10 @@ outcome is:
        redirect's ``taken`` bit. The block ends taken when ``taken`` is
        set, and the path bits are then those of ``S + 2 * o``. When
        ``taken`` is set, the stack operation is that of the slot ending at
-       ``o``, or without such a slot, that of a call or return that
+       ``o``, or without such a slot, that of a call, return or swap that
        predecode found ending at ``o`` (``pd_info.call_end`` and
-       ``ret_end``). Predecode leaves returns and indirect calls that the
-       BTB missed to the back end, so this case follows every cold miss,
+       ``ret_end``, both set for a swap). Predecode leaves returns, swaps
+       and indirect calls that the BTB missed to the back end, so this case follows every cold miss,
        at any offset of the block. The FTQ keeps both masks of every entry
        in flops for this rule. Otherwise there is no stack operation.
    * - FENCE.I or SFENCE.VMA at ``o``
@@ -1102,12 +1306,17 @@ The fields of the later predictors in ``trace_t`` are:
      - Return stack checkpoint of the block on ``alloc_*``.
    * - ``ras_commit``, ``ras_commit_op``
      - Set in cycle ``c + 2`` when the operation of the commit of cycle
-       ``c`` is a push or a pop, with the operation, whether or not the pop
-       finds the committed stack empty.
+       ``c`` is a push, a pop or a swap, with the operation, whether or not
+       the pop finds the committed stack empty.
    * - ``l2_write``
-     - Set in the cycle that training writes the L2 BTB.
+     - Set in the cycle that an L2 update writes the RAM, cycle ``c + 3``
+       for the commit of cycle ``c``.
+   * - ``l2_busy``
+     - Set in the two cycles that an accepted L2 update holds the port,
+       ``c + 2`` and ``c + 3``.
    * - ``alloc_l2_lost``
-     - The block on ``alloc_*`` lost its L2 read.
+     - The block on ``alloc_*`` lost its L2 read. It equals ``l2_busy``
+       in every cycle that reports a block on ``alloc_*``.
    * - ``final_loop``
      - The tracker checkpoint of the block on ``final_*``.
    * - ``final4_*``

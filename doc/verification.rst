@@ -47,10 +47,18 @@ Testbench
        the rules of :doc:`predictors`. It checks the P1 prediction, the
        final prediction on ``final_*`` and ``final4_*`` (direction per
        slot, end offset, target, provider, altpred), the tracker
-       checkpoint of every block, ``theta`` in every cycle, every L2 write
-       and lost read, and that an override happens exactly when a later
-       stage differs. It holds every table of the corrector, loop
-       predictor and L2 BTB with their training and forwarding.
+       checkpoint of every block, ``theta`` in every cycle, the two busy
+       cycles and the write of every accepted L2 update, every lost read,
+       and that an override happens exactly when a later stage differs. It
+       holds every table of the corrector, loop predictor and L2 BTB with
+       their training and forwarding, and decides each L2 update request
+       and its way as the L2 BTB does. It also checks that every commit
+       with a taken transfer ends at it. The model finds branches from the
+       program image. It learns where a block's fetch fault lies from the
+       exception micro-op that rename takes, which the back-end model
+       checks against the program oracle, and leaves the branches from
+       that offset on out of training, because predecode information stops
+       at the first faulting instruction.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
        difference. P3 overrides are classed by cause (ITTAGE, corrector,
@@ -142,21 +150,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 70
-
-   * - Test
-     - Seed
-     - Reason
-   * - ``ftq_flush_storm``
-     - 17
-     - A P2 override of block ``0x5807ac`` in cycle 8508 gives a taken end
-       at offset 8 (target ``0x5807be``) that the predictor model does not
-       hold. It follows self-modifying code and has not yet been traced to
-       the model or the RTL.
+No run is listed now.
 
 Common checks
 -------------
@@ -453,28 +447,32 @@ Tests
      - Expansion and decoded fields against the decode model, and every
        micro-op operation decoded at least once.
    * - ``ras_unit``
-     - Return stack testbench (``dv/ras``): random P1 pushes and pops,
-       repairs to stored checkpoints with random corrected operations,
-       commits that replay each block's last operation, and a reset in
-       traffic, in five traffic mixes.
+     - Return stack testbench (``dv/ras``): random P1 pushes, pops and
+       swaps, repairs to stored checkpoints with random corrected
+       operations, commits that replay each block's last operation, and a
+       reset in traffic, in five traffic mixes.
      - ``top_valid_o``, ``top_addr_o``, ``ckpt_o`` and ``full_o`` every
-       cycle against a list model of the stack, and 15 corner cases
-       reached, among them a full buffer and a repair whose checkpoint top
-       commits in that cycle.
+       cycle against a list model of the stack, and 20 corner cases
+       reached, among them a full buffer, a repair whose checkpoint top
+       commits in that cycle, and swaps on an empty stack, in repairs and
+       at commit.
    * - ``ittage_unit``
      - ITTAGE testbench (``dv/ittage``): lookups from a pool of repeating
        starts and histories, random region tables, random field writes,
        30% of them to the row read in the same cycle, and a reset with a
        second sweep.
      - Every P2 output every cycle against a model of the tables, and each
-       source, the yield rule and both same-cycle and next-cycle row
-       collisions reached.
+       source, the yield rule, both same-cycle and next-cycle row
+       collisions, and lookups whose tag hash is 0 on a swept entry
+       reached.
    * - ``itttrain_unit``, ``itttrain_commit``
      - ITTAGE training testbench (``dv/itttrain``) with random committed
        blocks and forwarding, and a testbench of the ITTAGE hand-off and
        stack step of BTB training.
      - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
-       ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``.
+       ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
+       runs must reach a stored pointer to the region that the update
+       replaces, and an ``alt_differs`` that a forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``
@@ -486,7 +484,8 @@ Tests
    * - ``loop_unit``
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
        updates, repairs from recorded checkpoints, and training.
-     - Every output and the trackers after each repair, entry for entry.
+     - Every output and the trackers after each repair, entry for entry,
+       and failed runs that age an entry and invalidate it.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second
@@ -681,7 +680,7 @@ not be the first block after a back-end win (the next block on
 ``alloc_*``, at the redirect's target, with no other winner in between).
 When both groups report, the ``final4_*`` block must be the older. In
 every cycle that reports a block on ``alloc_*``, ``alloc_l2_lost`` must
-equal ``l2_write``, and over the run the ``l2_read_lost`` events must
+equal ``l2_busy``, and over the run the ``l2_read_lost`` events must
 equal the blocks reported with a lost read. The timing of that event is
 not given, so only the totals are compared.
 

@@ -189,39 +189,66 @@ module dif_bpu_train
                                                     retire_i.meta.entry;
 
   // Build the new entry
-  /* verilator lint_off UNUSEDSIGNAL */
   btb_entry_t             old_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   btb_entry_t             new_entry;
   logic       [SLOTS-1:0] outcome;
+  logic       [SLOTS-1:0] taken;
   logic       [SLOTS-1:0] hint;
+  logic       [SLOTS-1:0] same_offset;
+  logic       [SLOTS-1:0] itt_owned;
+  logic                   itt_target;
+  logic                   second;
+  logic                   merge;
+  logic                   third;
 
-  assign old_entry = l1_forward_hit ? l1_forward_entry : used_entry;
+  assign old_entry  = l1_forward_hit ? l1_forward_entry : used_entry;
+  assign itt_target = retire_i.meta.ittage.used != ITTAGE_SRC_NONE;
+
+  // Take the second slot past the committed end from predecode, else from
+  // the old entry when predecode did not reach it
+  assign second = branch[0] && (found[0].kind == BR_COND) && found[1].valid;
+  assign merge = branch[0] && (found[0].kind == BR_COND) && !found[1].valid &&
+      old_entry.slots[0].valid && (old_entry.slots[0].offset == found[0].offset) &&
+      (old_entry.slots[0].kind == BR_COND) && old_entry.slots[1].valid &&
+      ((retire_i.pd_info.inst_end >> old_entry.slots[1].offset) == '0);
 
   always_comb begin
-    new_entry            = '0;
-    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    new_entry = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       outcome[slot] = t2_taken_q[found[slot].offset];
-      hint[slot]    = (found[slot].kind == BR_COND) ? outcome[slot] : 1'b1;
-      if (branch[slot]) begin
+      taken[slot] = branch[slot] && outcome[slot];
+      hint[slot] = (found[slot].kind == BR_COND) ? taken[slot] : 1'b1;
+      same_offset[slot] = old_entry.slots[slot].valid &&
+          (old_entry.slots[slot].offset == found[slot].offset);
+      itt_owned[slot] = taken[slot] && itt_target &&
+          ((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL));
+      if ((slot == 0) ? branch[0] : second) begin
         new_entry.slots[slot].valid  = 1'b1;
         new_entry.slots[slot].kind   = found[slot].kind;
         new_entry.slots[slot].offset = found[slot].offset;
         new_entry.slots[slot].rvc    = found[slot].rvc;
-        if (outcome[slot]) begin
+        if (taken[slot]) begin
           new_entry.slots[slot].target = t2_target_q;
         end else if ((found[slot].kind == BR_COND) || (found[slot].kind == BR_JUMP) ||
                      (found[slot].kind == BR_CALL)) begin
           new_entry.slots[slot].target = found[slot].target;
-        end else if (old_entry.slots[slot].valid &&
-                     (old_entry.slots[slot].offset == found[slot].offset)) begin
+        end else if (same_offset[slot]) begin
           new_entry.slots[slot].target = old_entry.slots[slot].target;
         end
       end
     end
-    if (branch[1] && more) begin
-      new_entry.end_offset = found[1].offset;
+    if (merge) begin
+      new_entry.slots[1] = old_entry.slots[1];
+      hint[1] = old_entry.slots[1].kind != BR_COND;
+    end
+
+    // End after the second slot once a third branch has been seen
+    third = more || (old_entry.slots[1].valid &&
+        (old_entry.slots[1].offset == new_entry.slots[1].offset) &&
+        (old_entry.end_offset == new_entry.slots[1].offset));
+    new_entry.end_offset = OFFSET_W'(PARCELS - 1);
+    if (new_entry.slots[1].valid && third) begin
+      new_entry.end_offset = new_entry.slots[1].offset;
     end
   end
 
@@ -302,6 +329,10 @@ module dif_bpu_train
   assign l2_train_o.valid = branch[0];
   assign l2_train_o.start = retire_i.start;
   assign l2_train_o.meta = retire_i.meta.l2;
+  assign l2_train_o.mask = itt_owned;
+  assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) &&
+      btb_match(old_entry, new_entry, itt_owned);
+  assign l2_train_o.l2_same = retire_i.final_meta.l2_same;
   assign l2_train_o.used = used_entry;
   assign l2_train_o.entry = new_entry;
 
@@ -316,13 +347,22 @@ module dif_bpu_train
   logic [SLOTS-1:0]                 t4_loop_wrong_q;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] t3_loop_key_q;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] t4_loop_key_q;
-  logic [SLOTS-1:0]                 final_wrong;
+  logic [SLOTS-1:0]                 loop_train;
+  logic [SLOTS-1:0]                 loop_outcome;
+  logic [SLOTS-1:0]                 loop_wrong;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] loop_keys;
 
+  // Count the slots that the trackers count: the conditional slots of the held
+  // prediction up to the last committed parcel. These need no predecode
+  // information.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      final_wrong[slot] = retire_i.final_meta.slots[slot].taken != outcome[slot];
-      loop_keys[slot]   = loop_key(retire_i.start, found[slot].offset);
+      loop_train[slot] = t2_valid_q && (t2_committed_q != '0) && retire_i.slots[slot].valid &&
+                         (retire_i.slots[slot].kind == BR_COND) &&
+                         (retire_i.slots[slot].offset <= last);
+      loop_outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
+      loop_wrong[slot] = retire_i.slots[slot].taken != loop_outcome[slot];
+      loop_keys[slot] = loop_key(retire_i.start, retire_i.slots[slot].offset);
     end
   end
 
@@ -338,9 +378,9 @@ module dif_bpu_train
 
   always_ff @(posedge clk_i) begin
     if (t2_valid_q) begin
-      t3_loop_train_q   <= cond & predicted;
-      t3_loop_outcome_q <= outcome;
-      t3_loop_wrong_q   <= final_wrong;
+      t3_loop_train_q   <= loop_train;
+      t3_loop_outcome_q <= loop_outcome;
+      t3_loop_wrong_q   <= loop_wrong;
       t3_loop_key_q     <= loop_keys;
     end
     if (t3_loop_valid_q) begin
@@ -484,6 +524,8 @@ module dif_bpu_train
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
+  `DIF_ASSERT(HeldSlotOrder_A, &loop_train |-> retire_i.slots[1].offset > retire_i.slots[0].offset,
+              clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 

@@ -83,7 +83,14 @@ module dif_ras
   ras_ckpt_t spec_q;
   ras_ckpt_t spec_d;
 
-  // Decode the operations
+  // Decode the operations. A swap pops when the stack is not empty and always
+  // pushes, so it sets both flags.
+  logic repair_op_pushes;
+  logic repair_op_pops;
+  logic p1_op_pushes;
+  logic p1_op_pops;
+  logic commit_op_pushes;
+  logic commit_op_pops;
   logic repair_push;
   logic repair_pop;
   logic p1_push;
@@ -91,12 +98,19 @@ module dif_ras
   logic commit_push;
   logic commit_pop;
 
-  assign repair_push = repair_i && (repair_update_i.op == RAS_PUSH);
-  assign repair_pop = repair_i && (repair_update_i.op == RAS_POP) && (repair_ckpt_i.depth != '0);
-  assign p1_push = p1_fire_i && (p1_update_i.op == RAS_PUSH);
-  assign p1_pop = p1_fire_i && (p1_update_i.op == RAS_POP) && (ckpt_o.depth != '0);
-  assign commit_push = commit_i && (commit_op_i == RAS_PUSH);
-  assign commit_pop = commit_i && (commit_op_i == RAS_POP) && (cd_q != '0);
+  assign repair_op_pushes = (repair_update_i.op == RAS_PUSH) || (repair_update_i.op == RAS_SWAP);
+  assign repair_op_pops = (repair_update_i.op == RAS_POP) || (repair_update_i.op == RAS_SWAP);
+  assign p1_op_pushes = (p1_update_i.op == RAS_PUSH) || (p1_update_i.op == RAS_SWAP);
+  assign p1_op_pops = (p1_update_i.op == RAS_POP) || (p1_update_i.op == RAS_SWAP);
+  assign commit_op_pushes = (commit_op_i == RAS_PUSH) || (commit_op_i == RAS_SWAP);
+  assign commit_op_pops = (commit_op_i == RAS_POP) || (commit_op_i == RAS_SWAP);
+
+  assign repair_push = repair_i && repair_op_pushes;
+  assign repair_pop = repair_i && repair_op_pops && (repair_ckpt_i.depth != '0);
+  assign p1_push = p1_fire_i && p1_op_pushes;
+  assign p1_pop = p1_fire_i && p1_op_pops && (ckpt_o.depth != '0);
+  assign commit_push = commit_i && commit_op_pushes;
+  assign commit_pop = commit_i && commit_op_pops && (cd_q != '0);
 
   // Drop a checkpoint top that has committed since
   ras_ref_t repair_top;
@@ -116,8 +130,12 @@ module dif_ras
       repair_below_entry.seq, cseq_q, repair_ckpt_i.nseq
   );
 
-  // Apply the corrected operation
+  // Apply the corrected operation. A swap that pops leaves the position and
+  // depth as they were, so every field still picks from three values.
   ras_ckpt_t repaired;
+  ras_ref_t  repair_push_below;
+
+  assign repair_push_below = repair_pop ? repair_below : repair_top;
 
   always_comb begin
     repaired     = repair_ckpt_i;
@@ -125,11 +143,14 @@ module dif_ras
     if (repair_push) begin
       repaired.top.valid = 1'b1;
       repaired.top.seq   = repair_ckpt_i.nseq;
-      repaired.pos       = pos_next(repair_ckpt_i.pos);
-      repaired.depth     = depth_inc(repair_ckpt_i.depth);
       repaired.nseq      = repair_ckpt_i.nseq + seq_t'(1);
     end else if (repair_pop) begin
-      repaired.top   = repair_below;
+      repaired.top = repair_below;
+    end
+    if (repair_push && !repair_pop) begin
+      repaired.pos   = pos_next(repair_ckpt_i.pos);
+      repaired.depth = depth_inc(repair_ckpt_i.depth);
+    end else if (repair_pop && !repair_push) begin
       repaired.pos   = pos_prev(repair_ckpt_i.pos);
       repaired.depth = repair_ckpt_i.depth - depth_t'(1);
     end
@@ -169,26 +190,35 @@ module dif_ras
   // Load the reference below the P1 top. A push of the repair is not in the buffer yet.
   ras_ref_t p1_below_entry;
   ras_ref_t p1_below;
+  slot_t    p1_top_slot;
 
-  assign p1_below_entry = repair_push ? repair_top : inflight_q[slot_of(ckpt_o.top.seq)].below;
+  assign p1_top_slot = slot_of(ckpt_o.top.seq);
+
+  assign p1_below_entry = repair_push ? repair_push_below : inflight_q[p1_top_slot].below;
   assign p1_below.seq = p1_below_entry.seq;
   assign p1_below.valid = ckpt_o.top.valid && p1_below_entry.valid && in_flight(
       p1_below_entry.seq, cseq_q, ckpt_o.nseq
   );
 
-  // Apply the P1 operation
+  // Apply the P1 operation in the same way
   ras_ckpt_t spec_next;
+  ras_ref_t  p1_push_below;
+
+  assign p1_push_below = p1_pop ? p1_below : ckpt_o.top;
 
   always_comb begin
     spec_next = ckpt_o;
     if (p1_push) begin
       spec_next.top.valid = 1'b1;
       spec_next.top.seq   = ckpt_o.nseq;
-      spec_next.pos       = pos_next(ckpt_o.pos);
-      spec_next.depth     = depth_inc(ckpt_o.depth);
       spec_next.nseq      = ckpt_o.nseq + seq_t'(1);
     end else if (p1_pop) begin
-      spec_next.top   = p1_below;
+      spec_next.top = p1_below;
+    end
+    if (p1_push && !p1_pop) begin
+      spec_next.pos   = pos_next(ckpt_o.pos);
+      spec_next.depth = depth_inc(ckpt_o.depth);
+    end else if (p1_pop && !p1_push) begin
       spec_next.pos   = pos_prev(ckpt_o.pos);
       spec_next.depth = ckpt_o.depth - depth_t'(1);
     end
@@ -207,26 +237,33 @@ module dif_ras
     inflight_d = inflight_q;
     if (repair_push) begin
       inflight_d[slot_of(repair_ckpt_i.nseq)].addr  = repair_update_i.addr;
-      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_top;
+      inflight_d[slot_of(repair_ckpt_i.nseq)].below = repair_push_below;
     end
     if (p1_push) begin
       inflight_d[slot_of(ckpt_o.nseq)].addr  = p1_update_i.addr;
-      inflight_d[slot_of(ckpt_o.nseq)].below = ckpt_o.top;
+      inflight_d[slot_of(ckpt_o.nseq)].below = p1_push_below;
     end
   end
 
-  // Move the oldest push into the committed stack, or pop it
+  // Move the oldest push into the committed stack, or pop it. A swap that
+  // pops overwrites the popped slot.
+  pos_t commit_slot;
+
+  assign commit_slot = commit_pop ? cpos_q : pos_next(cpos_q);
+
   always_comb begin
     committed_d = committed_q;
     cpos_d      = cpos_q;
     cd_d        = cd_q;
     cseq_d      = cseq_q;
     if (commit_push) begin
-      committed_d[pos_next(cpos_q)] = inflight_q[slot_of(cseq_q)].addr;
-      cpos_d                        = pos_next(cpos_q);
-      cd_d                          = depth_inc(cd_q);
-      cseq_d                        = cseq_q + seq_t'(1);
-    end else if (commit_pop) begin
+      committed_d[commit_slot] = inflight_q[slot_of(cseq_q)].addr;
+      cseq_d                   = cseq_q + seq_t'(1);
+    end
+    if (commit_push && !commit_pop) begin
+      cpos_d = pos_next(cpos_q);
+      cd_d   = depth_inc(cd_q);
+    end else if (commit_pop && !commit_push) begin
       cpos_d = pos_prev(cpos_q);
       cd_d   = cd_q - depth_t'(1);
     end
@@ -292,5 +329,9 @@ module dif_ras
   `DIF_COVER(RepairTopCommits_C, repair_top.valid && (repair_top.seq == cseq_q) && commit_push,
              clk_i, rst_ni)
   `DIF_COVER(CommittedWrap_C, commit_push && (cpos_q == LastPos), clk_i, rst_ni)
+  `DIF_COVER(P1Swap_C, p1_push && p1_pop, clk_i, rst_ni)
+  `DIF_COVER(RepairSwap_C, repair_push && repair_pop, clk_i, rst_ni)
+  `DIF_COVER(CommitSwap_C, commit_push && commit_pop, clk_i, rst_ni)
+  `DIF_ASSERT(SwapKeepsPosition_A, p1_push && p1_pop |-> spec_next.pos == ckpt_o.pos, clk_i, rst_ni)
 
 endmodule

@@ -702,7 +702,10 @@ class dif_backend;
     predicted = sign_extend(uop.pred_target);
     foreach (oracle.copy_pcs[i])
       if (expected.pc == oracle.copy_pcs[i]) copy_missed[i].push_back(predicted != expected.next_pc);
-    if (predicted != expected.next_pc) begin
+
+    // A taken transfer must be the last committed instruction of its block, so a wrong direction
+    // is a mispredict even where the target is the fall-through address
+    if (predicted != expected.next_pc || uop.pred_taken != expected.taken) begin
       if (expected.kind == K_COND && !expected.rvc && expected.pc[11:0] == 12'hffe &&
           tlb.last_request.exists(expected.pc[VADDR_W-1:12] + 1) &&
           tlb.last_request[expected.pc[VADDR_W-1:12] + 1] + 200 > vif.cycle)
@@ -820,10 +823,10 @@ class dif_backend;
       lost_read[trace.alloc_idx] = trace.alloc_l2_lost;
       backend_first_due = 1'b0;
       if (trace.alloc_l2_lost) l2_lost++;
-      if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_write)
-        fail($sformatf("block %0d at %h has alloc_l2_lost %0d in a cycle with l2_write %0d",
+      if (cfg.check_l2 && trace.alloc_l2_lost != trace.l2_busy)
+        fail($sformatf("block %0d at %h has alloc_l2_lost %0d in a cycle with l2_busy %0d",
                        trace.alloc_idx, trace.alloc_pred.start, trace.alloc_l2_lost,
-                       trace.l2_write));
+                       trace.l2_busy));
     end
     if (trace.redirect_valid) begin
       backend_first_due = trace.redirect_src == RSRC_BACKEND && !trace.sweep_busy;
