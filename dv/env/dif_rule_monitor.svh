@@ -281,7 +281,7 @@ class dif_rule_monitor;
   function void note_tage_allocations(trace_t tr);
     commit_record_t record;
     if (!find_commit(record)) begin
-      if (tr.train_alloc != '0) fail("TAGE allocation without a commit two cycles before");
+      if (tr.train_alloc != '0) fail("TAGE allocation without a commit three cycles before");
       return;
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -297,7 +297,7 @@ class dif_rule_monitor;
     commit_record_t record;
     int k;
     if (!find_commit(record)) begin
-      fail("ITTAGE allocation without a commit two cycles before");
+      fail("ITTAGE allocation without a commit three cycles before");
       return;
     end
     k = int'(tr.train_it_alloc);
@@ -592,7 +592,7 @@ class dif_rule_monitor;
 
   function void report();
     report_cover();
-    $display("rules: %0d L2 writes (%0d after warm-up, %0d without a commit two cycles before), %0d lost L2 reads (%0d after warm-up)",
+    $display("rules: %0d L2 writes (%0d after warm-up, %0d without a commit three cycles before), %0d lost L2 reads (%0d after warm-up)",
              l2_writes, l2_writes_late, l2_writes_unmatched, lost_reads, lost_reads_late);
     if (cfg.check_swept)
       $display("rules: %0d TAGE and %0d ITTAGE table sources checked, %0d from entries that no allocation wrote (bound 0)",
