@@ -1921,15 +1921,17 @@ class dif_program;
       cursor = window;
       place(next);
       next = new_label();
-      if ($urandom_range(0, 99) < cfg.three_branch_percent) emit_three_branch_window(window, next);
-      else emit_alternating_window(window, next);
+      if ($urandom_range(0, 99) < cfg.three_branch_percent)
+        emit_three_branch_window(window, next, w + 1 == cfg.window_count);
+      else emit_alternating_window(window, next, w + 1 == cfg.window_count);
     end
     cursor = main_cursor;
     place(next);
   endfunction
 
-  // Two never-taken branches and a jump to the next window, all in one window
-  function void emit_three_branch_window(bit [63:0] window, int next);
+  // Two never-taken branches and a jump to the next window, all in one window. The last window
+  // returns to the main code, which a compressed jump cannot reach.
+  function void emit_three_branch_window(bit [63:0] window, int next, bit last);
     int skip;
     emit_plains($urandom_range(0, 1));
     skip = new_label();
@@ -1941,12 +1943,12 @@ class dif_program;
     stable_end[window] = int'((cursor - 2 - window) >> 1);
     emit_plain();
     place(skip);
-    emit_jump(next, $urandom_range(0, 1));
+    emit_jump(next, $urandom_range(0, 1) && !last);
   endfunction
 
   // A branch that alternates and, when taken, skips a never-taken branch. The jump to the next
   // window lies in the window after it, so the block holds two branches only.
-  function void emit_alternating_window(bit [63:0] window, int next);
+  function void emit_alternating_window(bit [63:0] window, int next, bit last);
     cond_rule_t rule;
     int over;
     int skip;
@@ -1965,7 +1967,7 @@ class dif_program;
     place(over);
     emit_plain();
     fill_to(window + 32);
-    emit_jump(next, $urandom_range(0, 1));
+    emit_jump(next, $urandom_range(0, 1) && !last);
   endfunction
 
   // JALR through a link register to a label, with rd and rs1 given
