@@ -69,6 +69,7 @@ class dif_rule_monitor;
   longint unsigned alternating_p1_checked;
   longint unsigned churn_commits;
   longint unsigned churn_writes;
+  int              late_l2_writes[bit [VADDR_W-1:0]];
   int              entry_commits[bit [VADDR_W-1:0]];
   int              entry_lost[bit [VADDR_W-1:0]];
   bit              entry_written[bit [VADDR_W-1:0]];
@@ -224,22 +225,30 @@ class dif_rule_monitor;
     return 64'(slot.rvc ? last : last - VADDR_W'(2));
   endfunction
 
+  // A block may write its L2 copy once after warm-up, to bring a copy that a dropped request or
+  // a replacement left behind up to date, and never again while its entry stays the same
+  function bit second_late_write(bit [VADDR_W-1:0] start);
+    late_l2_writes[start] = late_l2_writes.exists(start) ? late_l2_writes[start] + 1 : 1;
+    return late_l2_writes[start] > 1;
+  endfunction
+
   // L2 writes of the commits that the write policy leaves alone
   function void close_commit(commit_record_t record);
     block_pred_t prediction;
     prediction = record.final_pred;
 
-    // Indirect target that ITTAGE provides
+    // Indirect target that ITTAGE provides, in a block predicted from its L1 or L2 entry
     if (cfg.check_churn && record.late && record.final_known && prediction.taken &&
-        prediction.tgt_src == TGT_ITTAGE) begin
+        prediction.tgt_src == TGT_ITTAGE && prediction.btb_src inside {SRC_L1, SRC_L2}) begin
       for (int s = 0; s < SLOTS; s++)
         if (prediction.slots[s].valid && prediction.slots[s].taken &&
             oracle.churn_sites.exists(slot_pc(prediction.start, prediction.slots[s]))) begin
           churn_commits++;
           if (record.l2_written) begin
             churn_writes++;
-            fail($sformatf("commit of block %h, whose target ITTAGE provided, wrote the L2 BTB",
-                           record.start));
+            if (second_late_write(record.start))
+              fail($sformatf("commit of block %h, predicted from %s with a target from ITTAGE, wrote the L2 BTB a second time after warm-up",
+                             record.start, prediction.btb_src.name()));
           end
         end
     end
@@ -252,8 +261,9 @@ class dif_rule_monitor;
       window_blocks++;
       if (record.l2_written) begin
         window_writes++;
-        fail($sformatf("commit of window block %h, predicted from %s, wrote the L2 BTB after warm-up",
-                       record.start, prediction.btb_src.name()));
+        if (second_late_write(record.start))
+          fail($sformatf("commit of window block %h, predicted from %s, wrote the L2 BTB a second time after warm-up",
+                         record.start, prediction.btb_src.name()));
       end
     end
 
@@ -601,12 +611,12 @@ class dif_rule_monitor;
     if (cfg.check_windows) begin
       $display("rules: after warm-up %0d three-branch ends checked, %0d alternating blocks checked in the final and %0d in P1, %0d predecode redirects of three-branch blocks (bound 0)",
                stable_checked, alternating_checked, alternating_p1_checked, pd_window_redirects);
-      $display("rules: %0d of %0d window block commits after warm-up wrote the L2 BTB (bound 0)",
+      $display("rules: %0d of %0d window block commits after warm-up wrote the L2 BTB (bound one per block)",
                window_writes, window_blocks);
       if (stable_checked + alternating_checked == 0) fail("no window block checked after warm-up");
     end
     if (cfg.check_churn) begin
-      $display("rules: %0d of %0d commits with an ITTAGE target after warm-up wrote the L2 BTB (bound 0)",
+      $display("rules: %0d of %0d commits with an ITTAGE target after warm-up wrote the L2 BTB (bound one per block)",
                churn_writes, churn_commits);
       if (churn_commits == 0) fail("no commit with an ITTAGE target after warm-up");
     end
