@@ -396,7 +396,7 @@ Tests
      - After warm-up a three-branch block ends after its second branch and
        predecode never corrects it. A block whose alternating branch is
        predicted not taken lists its second slot in P1 and in its final
-       prediction, and no commit of these blocks writes the L2 BTB.
+       prediction, and these blocks write the L2 BTB at most once each.
    * - ``ras_coroutine``
      - Calls into two coroutines that resume each other through JALR with
        rd and rs1 x1 and x5, a call through x1 into x1 on the way, 3%
@@ -407,8 +407,8 @@ Tests
    * - ``l2_write_policy``
      - Loops around indirect jumps with four to eight targets in random
        order, and alternating windows as in ``btb_stable_end``.
-     - After warm-up no commit whose target ITTAGE gave, and no commit of
-       an alternating window, writes the L2 BTB.
+     - After warm-up a block whose target ITTAGE gave, or an alternating
+       window, writes the L2 BTB at most once.
    * - ``l2_coherence``
      - Loops through 12 blocks of one L2 set, each with an alternating
        branch before its jump, and chains of 500 to 700 jumps.
@@ -797,6 +797,11 @@ it says otherwise.
        at it) at a stack depth above 0 must be predicted from the stack
        with the right target. The test needs 100 such swaps and 20 first
        swaps after a winner.
+   * - Stable L2 copy
+     - Only commits of a block predicted from its L1 or L2 entry count. A
+       block may write the L2 BTB once after warm-up, because a dropped
+       request or a replaced copy leaves its L2 copy behind, and a second
+       write while its entry stays the same fails the test.
    * - Written entry
      - A block that committed a BTB entry 8 times must have written the L2
        BTB at least once, whatever its lost reads.
