@@ -384,6 +384,56 @@ Tests
        jump, whose starts differ in bits 1 and 13. The pair then shares one
        T0 counter but not a C0 row.
      - The corrector check below.
+   * - ``btb_alignment``
+     - Four straight runs of 96 blocks, each entered at its own alignment,
+       with one never-taken branch in every 32-byte window.
+     - The BTB set check below. Reports the L1 and L2 sets that the runs
+       use and their L1 BTB misses after warm-up.
+   * - ``btb_stable_end``
+     - Windows reached by a jump. Half hold two never-taken branches and a
+       jump, and half an alternating branch that skips a never-taken one,
+       with the jump in the next window.
+     - After warm-up a three-branch block ends after its second branch and
+       predecode never corrects it. A block whose alternating branch is
+       predicted not taken lists its second slot in P1 and in its final
+       prediction, and these blocks write the L2 BTB at most once each.
+   * - ``ras_coroutine``
+     - Calls into two coroutines that resume each other through JALR with
+       rd and rs1 x1 and x5, a call through x1 into x1 on the way, 3%
+       injected redirects and 3% forced mispredicts, 20% of them sent
+       twice.
+     - The return check of the return stack tests, and the swap check
+       below, also on the first swap after each winner.
+   * - ``l2_write_policy``
+     - Loops around indirect jumps with four to eight targets in random
+       order, and alternating windows as in ``btb_stable_end``.
+     - After warm-up a block whose target ITTAGE gave, or an alternating
+       window, writes the L2 BTB at most once.
+   * - ``l2_coherence``
+     - Loops through 12 blocks of one L2 set, each with an alternating
+       branch before its jump, and chains of 500 to 700 jumps.
+     - The final-cycle and L2 checks, the predictor model's L2 update
+       checks, and the written-entry check below.
+   * - ``swept_entries``
+     - Never-taken branches and indirect jumps at the program start, run
+       four times through an indirect jump so that the global history
+       stays zero, then mixed code.
+     - The swept-entry check below.
+   * - ``ittage_training``
+     - Switches whose four cases lie at one offset in successive 1 MiB
+       regions, region spins and correlated switches.
+     - The predictor model's ITTAGE training and allocation checks, and the
+       swept-entry check.
+   * - ``loop_second_slot``
+     - One nest of three loops whose inner and middle back edges share a
+       block, with inner trips of 6 to 12 and a random branch in the inner
+       body.
+     - The loop exit check below on the middle back edge.
+   * - ``loop_aging``
+     - A loop whose back edge shares its T0 counter with a never-taken
+       branch that the body visits, so that an iteration mispredicts
+       before any exit, inside an outer loop.
+     - The loop exit check below on the inner back edge.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -715,6 +765,120 @@ Every winner source, all six back-end causes included, won at least once
 while a tracker counted in both seeds of ``loop_repair``. The runs are
 short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
+
+
+Predictor rule checks
+~~~~~~~~~~~~~~~~~~~~~
+
+A rule monitor follows the trace and the correct path for the nine tests
+above. It matches each ``l2_write`` to the commit three cycles before it,
+and each TAGE or ITTAGE allocation to the commit two cycles before it, and
+fails a test when a training output has no commit at that distance. Every
+check counts only blocks after warm-up (the first 30% of the run) unless
+it says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule and bound
+   * - BTB sets
+     - Each block start with a BTB entry is counted in the L1 set that the
+       hashed index gives. A block of an aligned run whose set holds at
+       most four such starts must hit the L1 BTB (``SRC_L1``). Bound 0.
+   * - Swept entry
+     - The monitor keeps the row and bank of every TAGE allocation and the
+       row of every ITTAGE allocation since reset. A final direction or
+       altpred from table ``Tk``, or a target from ``Ik``, must come from a
+       written entry. Bound 0, over the whole run.
+   * - Swap
+     - A swap that the BTB knows (its block's final prediction ends taken
+       at it) at a stack depth above 0 must be predicted from the stack
+       with the right target. The test needs 100 such swaps and 20 first
+       swaps after a winner.
+   * - Stable L2 copy
+     - Only commits of a block predicted from its L1 or L2 entry count. A
+       block may write the L2 BTB once after warm-up, because a dropped
+       request or a replaced copy leaves its L2 copy behind, and a second
+       write while its entry stays the same fails the test.
+   * - Written entry
+     - A block that committed a BTB entry 8 times must have written the L2
+       BTB at least once, whatever its lost reads.
+   * - Loop exit
+     - An exit of the tested back edge in a run that the trackers saw
+       whole, and whose block's tracker checkpoint holds a begun tracker
+       for it, must be decided by the loop predictor. A back edge with 10
+       or more such exits must have at least one decided, and at least one
+       back edge must reach 10.
+
+The tests were run once against the design before these rules were
+fixed, seed 1 each, and all but ``l2_coherence`` and ``ittage_training``
+failed there: every aligned block missed the L1 BTB, three-branch blocks
+went through predecode, alternating blocks lost their second slot and
+wrote the L2 BTB, ITTAGE targets rewrote the L2 BTB, swept entries gave
+directions, swaps took their targets from ITTAGE, the middle back edge
+never had a whole run, and the aliased loop was never decided. The other
+two need the predictor model of the new rules, which is their check.
+
+With the fixed rules, both seeds of all nine tests pass in the simulator,
+and the predictor model reports no disagreement. They measured the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seeds
+     - Measured after warm-up
+   * - ``btb_alignment``
+     - 1, 17
+     - The 384 aligned blocks use 192 L1 sets (64 by bits 8 to 1), none
+       holding more than four entries. 0 of 2,748 and 0 of 2,757
+       predictions missed the L1 BTB, against 2,743 of 2,743 before.
+   * - ``btb_stable_end``
+     - 1, 17
+     - 1,127 and 1,312 three-branch blocks ended after their second
+       branch, with no predecode redirect. 754 and 655 alternating blocks
+       listed their second slot. None of 2,619 and 2,623 window commits
+       wrote the L2 BTB.
+   * - ``ras_coroutine``
+     - 1, 17
+     - 2,117 and 2,386 swaps known to the BTB, all predicted from the stack,
+       1,943 and 2,218 of them first after a winner. No return at a depth
+       above 0 mispredicted (1,009 and 1,121 counted).
+   * - ``l2_write_policy``
+     - 1, 17
+     - None of 2,204 and 2,913 commits with an ITTAGE target, and none of
+       1,255 and 642 window commits, wrote the L2 BTB. 301 and 244 L2
+       writes and 2,134 and 2,272 lost reads over the run.
+   * - ``l2_coherence``
+     - 1, 17
+     - 9,382 and 8,377 L2 writes and 18,440 and 16,433 lost reads over the
+       run. All 6,304 and 6,011 blocks with an entry wrote the L2 BTB.
+   * - ``swept_entries``
+     - 1, 17
+     - 1,521 and 1,314 TAGE sources and 231 and 307 ITTAGE sources
+       checked over the run, none from an unwritten entry.
+   * - ``ittage_training``
+     - 1, 17
+     - 1,396 and 1,050 ITTAGE updates, 1,012 and 756 allocations and 234
+       and 214 region writes, all agreeing with the predictor model. The
+       jumps are not bounded, because replaced regions make them
+       mispredict by design.
+   * - ``loop_second_slot``
+     - 1, 17
+     - 44 and 108 exits of the middle back edge in whole runs, all decided
+       by the loop predictor.
+   * - ``loop_aging``
+     - 1, 17
+     - 123 and 75 exits of the aliased loop in whole runs, all decided.
+
+The P1 part of the alternating-block check was never reached, because the
+windows and the other blocks of these tests overflow the 32 entries of the
+L0 BTB, so no window block was predicted from the L0 BTB. The L1 and
+final predictions carry that check.
 
 Corner cases
 ------------
