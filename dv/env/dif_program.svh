@@ -1850,11 +1850,11 @@ class dif_program;
 
   // BTB sets of a block start as the specification hashes them
   static function int btb_l1_set(bit [63:0] start);
-    return int'(start[12:5] ^ {4'b0000, start[4:1]});
+    return int'(start[12:5] ^ {start[4:1], 4'b0000});
   endfunction
 
   static function int btb_l2_set(bit [63:0] start);
-    return int'(start[14:5] ^ {6'b000000, start[4:1]});
+    return int'(start[14:5] ^ {start[4:1], 6'b000000});
   endfunction
 
   // Straight runs at several alignments, each 32-byte window holding one never-taken branch, so
