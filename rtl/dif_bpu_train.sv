@@ -220,8 +220,6 @@ module dif_bpu_train
       hint[slot] = (found[slot].kind == BR_COND) ? taken[slot] : 1'b1;
       same_offset[slot] = old_entry.slots[slot].valid &&
           (old_entry.slots[slot].offset == found[slot].offset);
-      itt_owned[slot] = taken[slot] && itt_target &&
-          ((found[slot].kind == BR_IJUMP) || (found[slot].kind == BR_ICALL));
       if ((slot == 0) ? branch[0] : second) begin
         new_entry.slots[slot].valid  = 1'b1;
         new_entry.slots[slot].kind   = found[slot].kind;
@@ -250,6 +248,12 @@ module dif_bpu_train
     if (new_entry.slots[1].valid && third) begin
       new_entry.end_offset = new_entry.slots[1].offset;
     end
+  end
+
+  // Leave the indirect target to ITTAGE when it had one for the block
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_owned
+    assign itt_owned[slot] = itt_target && new_entry.slots[slot].valid &&
+        ((new_entry.slots[slot].kind == BR_IJUMP) || (new_entry.slots[slot].kind == BR_ICALL));
   end
 
   // Look up the newest T0 write of each counter
@@ -332,7 +336,8 @@ module dif_bpu_train
   assign l2_train_o.mask = itt_owned;
   assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) &&
       btb_match(old_entry, new_entry, itt_owned);
-  assign l2_train_o.l2_same = retire_i.final_meta.l2_same;
+  assign l2_train_o.l2_same = (itt_owned == '0) ? retire_i.final_meta.l2_same :
+      |(itt_owned & retire_i.final_meta.l2_same_but);
   assign l2_train_o.used = used_entry;
   assign l2_train_o.entry = new_entry;
 
@@ -527,6 +532,7 @@ module dif_bpu_train
   `DIF_ASSERT(HeldSlotOrder_A, &loop_train |-> retire_i.slots[1].offset > retire_i.slots[0].offset,
               clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(OneOwnedTarget_A, $onehot0(itt_owned), clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)
 
 endmodule

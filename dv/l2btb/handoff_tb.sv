@@ -329,7 +329,7 @@ module handoff_tb;
         int'(found[1].offset) <= last;
 
     // Entry used at prediction, replaced by the newest L1 write of the same set and tag
-    set = record.start[12:5] ^ {4'd0, record.start[4:1]};
+    set = record.start[12:5] ^ {record.start[4:1], 4'd0};
     tag = record.start[28:13] ^ record.start[44:29] ^ {record.start[4:1], 12'd0};
     result.used = record.final_meta.from_l2 ? record.final_meta.l2_entry : record.meta.entry;
     old = result.used;
@@ -360,11 +360,6 @@ module handoff_tb;
       result.entry.slots[slot].kind   = found[slot].kind;
       result.entry.slots[slot].offset = found[slot].offset;
       result.entry.slots[slot].rvc    = found[slot].rvc;
-      if (taken && found[slot].kind inside {BR_IJUMP, BR_ICALL} &&
-          record.meta.ittage.used != ITTAGE_SRC_NONE) begin
-        result.mask[slot] = 1'b1;
-        kept_indirect++;
-      end
       if (taken) begin
         result.entry.slots[slot].target = block_commit.target;
       end else if (found[slot].kind inside {BR_COND, BR_JUMP, BR_CALL}) begin
@@ -378,6 +373,16 @@ module handoff_tb;
     if (merge) begin
       result.entry.slots[1] = old.slots[1];
       merged_slots++;
+    end
+
+    // ITTAGE owns the target of an indirect slot when it had one for the block
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (result.entry.slots[slot].valid &&
+          result.entry.slots[slot].kind inside {BR_IJUMP, BR_ICALL} &&
+          record.meta.ittage.used != ITTAGE_SRC_NONE) begin
+        result.mask[slot] = 1'b1;
+        kept_indirect++;
+      end
     end
     if (result.entry.slots[1].valid) begin
       if (record.pd_info.more) begin
@@ -447,7 +452,9 @@ module handoff_tb;
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
-      check(l2_train.l2_same === pending_record.final_meta.l2_same, "l2_train.l2_same");
+      check(l2_train.l2_same === ((want.mask == '0) ? pending_record.final_meta.l2_same :
+                                  |(want.mask & pending_record.final_meta.l2_same_but)),
+            "l2_train.l2_same");
       check(l2_train.mask === want.mask, $sformatf(
             "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;

@@ -1427,7 +1427,6 @@ class dif_pred_model;
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
-    b.l2_same = 0;
     b.fault_end = PARCELS;
     b.to_p4 = 0;
     b.p4 = '0;
@@ -2015,7 +2014,6 @@ class dif_pred_model;
     blocks[idx].ftq_pred = p;
     if (blocks[idx].from_l2) begin
       blocks[idx].used_entry = blocks[idx].l2_entry;
-      blocks[idx].l2_same = 1;
       l2_finals++;
     end
   endfunction
@@ -2054,8 +2052,10 @@ class dif_pred_model;
       if (blocks[idx].valid && !freed_now(tr, idx)) begin
         p3_stage(blocks[idx]);
         blocks[idx].ftq_pred = blocks[idx].p3;
-        blocks[idx].l2_same = blocks[idx].l2_hit &&
-                              blocks[idx].l2_entry == blocks[idx].used_entry;
+
+        // Train a block without an L1 or L0 entry from its L2 hit
+        if (!blocks[idx].p2_has_entry && blocks[idx].l2_hit)
+          blocks[idx].used_entry = blocks[idx].l2_entry;
         if (blocks[idx].to_p4) begin
           p4_due = 1;
           p4_next = idx;
@@ -2508,7 +2508,7 @@ class dif_pred_model;
     pending.push_back(w);
     l1_forward.push_back('{set: set, tag: tag, way: old_way, entry: new_entry});
     if (l1_forward.size() > 8) void'(l1_forward.pop_front());
-    l2_request(cycle, b, new_entry, old_entry, old_hit, l2_mask(b, new_entry, committed_slot, c));
+    l2_request(cycle, b, new_entry, old_entry, old_hit, l2_mask(b, new_entry));
 
     // Bimodal counters of the conditional slots
     row = t0_row(b.start);
@@ -2810,15 +2810,12 @@ class dif_pred_model;
     if (update.count > 0) loop_pending.push_back(update);
   endfunction
 
-  // The L2 leaves a taken indirect target to ITTAGE when ITTAGE had one for the block. Return the
-  // index of that slot, -1 for none.
-  static function automatic int l2_mask(block_record_t b, model_entry_t entry,
-                                        bit [SLOTS-1:0] committed_slot, commit_t c);
+  // The L2 leaves the target of the entry's indirect jump or call to ITTAGE when ITTAGE had one for
+  // the block, taken or not. Return the index of that slot, -1 for none.
+  static function automatic int l2_mask(block_record_t b, model_entry_t entry);
     if (b.itt.used < 0) return -1;
     for (int i = 0; i < SLOTS; i++)
-      if (committed_slot[i] && c.taken[entry.slots[i].offset] &&
-          entry.slots[i].kind inside {BR_IJUMP, BR_ICALL})
-        return i;
+      if (entry.slots[i].valid && entry.slots[i].kind inside {BR_IJUMP, BR_ICALL}) return i;
     return -1;
   endfunction
 
@@ -2838,7 +2835,7 @@ class dif_pred_model;
     if (forward >= 0) return !entries_match(l2_forward[forward].entry, entry, mask);
     if (b.l2_lost) return !l1_holds || !entries_match(old_entry, entry, mask);
     if (!b.l2_hit) return 1;
-    return !b.l2_same || !entries_match(entry, b.used_entry, mask);
+    return !entries_match(b.l2_entry, b.used_entry, mask) || !entries_match(entry, b.used_entry, mask);
   endfunction
 
   // L2 update request of a block that writes a BTB entry, asked only where the L2 may hold something
