@@ -821,9 +821,9 @@ directions, swaps took their targets from ITTAGE, the middle back edge
 never had a whole run, and the aliased loop was never decided. The other
 two need the predictor model of the new rules, which is their check.
 
-With the fixed rules, both seeds of all nine tests pass in the simulator,
-and the predictor model reports no disagreement. They measured the
-following.
+With the fixed rules, both seeds of all nine tests pass in the simulator
+and in Verilator, and the predictor model reports no disagreement. In the
+simulator they measured the following.
 
 .. list-table::
    :header-rows: 1
@@ -834,36 +834,37 @@ following.
      - Measured after warm-up
    * - ``btb_alignment``
      - 1, 17
-     - The 384 aligned blocks use 192 L1 sets (64 by bits 8 to 1), none
+     - The 384 aligned blocks use 224 L1 sets (64 by bits 8 to 1), none
        holding more than four entries. 0 of 2,748 and 0 of 2,757
        predictions missed the L1 BTB, against 2,743 of 2,743 before.
    * - ``btb_stable_end``
      - 1, 17
      - 1,127 and 1,312 three-branch blocks ended after their second
        branch, with no predecode redirect. 754 and 655 alternating blocks
-       listed their second slot. None of 2,619 and 2,623 window commits
+       listed their second slot. None of 2,619 and 2,624 window commits
        wrote the L2 BTB.
    * - ``ras_coroutine``
      - 1, 17
-     - 2,117 and 2,386 swaps known to the BTB, all predicted from the stack,
-       1,943 and 2,218 of them first after a winner. No return at a depth
-       above 0 mispredicted (1,009 and 1,121 counted).
+     - 2,548 and 2,700 swaps known to the BTB, all predicted from the stack,
+       2,430 and 2,595 of them first after a winner. No return at a depth
+       above 0 mispredicted (1,305 and 1,340 counted).
    * - ``l2_write_policy``
      - 1, 17
-     - None of 2,204 and 2,913 commits with an ITTAGE target, and none of
-       1,255 and 642 window commits, wrote the L2 BTB. 301 and 244 L2
-       writes and 2,134 and 2,272 lost reads over the run.
+     - None of 2,220 and 2,927 commits with an ITTAGE target, and none of
+       1,257 and 648 window commits, wrote the L2 BTB. 267 and 191 L2
+       writes and 442 and 312 lost reads over the run.
    * - ``l2_coherence``
      - 1, 17
-     - 9,382 and 8,377 L2 writes and 18,440 and 16,433 lost reads over the
-       run. All 6,304 and 6,011 blocks with an entry wrote the L2 BTB.
+     - 9,176 and 8,348 L2 writes and 17,547 and 16,219 lost reads over the
+       run. 6,311 of 6,311 and 5,996 of 5,997 blocks with an entry wrote
+       the L2 BTB, and the last one committed fewer than 8 times.
    * - ``swept_entries``
      - 1, 17
-     - 1,521 and 1,314 TAGE sources and 231 and 307 ITTAGE sources
+     - 1,660 and 1,354 TAGE sources and 231 and 307 ITTAGE sources
        checked over the run, none from an unwritten entry.
    * - ``ittage_training``
      - 1, 17
-     - 1,396 and 1,050 ITTAGE updates, 1,012 and 756 allocations and 234
+     - 1,396 and 1,050 ITTAGE updates, 1,058 and 762 allocations and 234
        and 214 region writes, all agreeing with the predictor model. The
        jumps are not bounded, because replaced regions make them
        mispredict by design.
