@@ -38,7 +38,6 @@ class dif_rule_monitor;
   bit          lost_of[IDS];
   bit          branch_of[IDS];
   bit          first_pending[IDS];
-  bit          late_of[IDS];
   bit [VADDR_W-1:0] start_of[IDS];
   commit_record_t commits[$];
 
@@ -133,7 +132,7 @@ class dif_rule_monitor;
     end
     tr = vif.trace;
 
-    // Match training outputs to the commit two cycles before
+    // Match training outputs to their commits
     if (tr.l2_write) begin
       l2_writes++;
       if (late()) l2_writes_late++;
