@@ -197,15 +197,17 @@ Fetch pipeline
 
    * - Stage
      - Decode path
-     - Micro-op cache path (not built yet)
+     - Micro-op cache path
    * - F1
      - Block from the FTQ or from P1. ITLB lookup for one or two pages.
        Cache arrays addressed.
-     - Same, with the micro-op cache arrays addressed.
+     - Same, with the micro-op cache RAMs of every way read at the
+       block's set.
    * - F2
      - Tag compare for one or two lines, way select, 32 bytes aligned to
        the block start.
-     - Hit check, up to 16 micro-ops into the queue's output stage.
+     - Tag and page compare, way select of one or two lines, mask of the
+       covered end offsets. Up to 16 micro-ops offered to delivery.
    * - F3
      - Predecode, once the block's prediction is final.
      - On the bus under P3's selection.
@@ -221,8 +223,9 @@ Fetch pipeline
 
 A back-end redirect accepted in cycle t runs P1 and F1 for its target in
 t+1, and puts the first micro-op on the bus in t+6 from the instruction
-cache when the ITLB and cache hit. The micro-op cache will shorten this to
-t+3. Nothing else may use an array in the first cycle after a redirect.
+cache when the ITLB and cache hit, or in t+3 when the block hits in the
+micro-op cache. Nothing else may use an array in the first cycle after a
+redirect.
 
 Instruction cache and ITLB
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,27 +279,39 @@ and a group waits unchanged while ``uop_ready_i`` is low.
 Micro-op cache
 ~~~~~~~~~~~~~~
 
-The micro-op cache is not built yet. It will hold 512 lines of eight
-micro-ops, in 64 sets of 8 ways, keyed by block start. A line's tag holds
-the block start, the carry-in flag, the line number, the physical page
-number and the end offset through which the line was decoded. A hit needs
-the physical page to match the ITLB and the lines to cover the block's
-final end. A block of more than eight micro-ops uses two lines of one set.
+The micro-op cache holds 512 lines of eight micro-ops, in 64 sets of 8
+ways, keyed by block start. A block of more than eight micro-ops takes two
+lines of one set, which are read together. A line's tag holds the block
+start, the carry-in flag, the line number, the physical page number and
+the end offset through which the block was decoded. The lines sit in one
+single-port RAM per way, tag and micro-ops in the same row, and the valid
+bits are flops.
+
+Every block looks up the cache in F1 beside the instruction cache. In F2
+the tag, line number and physical page are compared, the hitting ways
+selected, and the end offsets that the lines cover are worked out. A hit
+needs the physical page to match the ITLB and the lines to cover the
+block's final end, which delivery checks under the final prediction. The
+first block after a back-end redirect is offered on a hit without waiting
+for the instruction cache, so its micro-ops can reach the bus in t+3.
 
 Lines hold no prediction, which comes from the FTQ. They do keep the
-block's branch positions and kinds, which are written to the FTQ on each
-hit for repair and training, and the first parcel of an instruction that
-the block leaves unfinished, for the aligner. Decode fills a block's lines
-after decoding it, except for these blocks, which are never cached:
+block's branch positions and kinds, which delivery writes to the FTQ on
+each hit for repair and training, and the first parcel of an instruction
+that the block leaves unfinished, for the aligner of a carry-in successor
+that misses. Delivery fills a block's lines after decoding it, except for
+these blocks, which are never cached:
 
 * a block that crosses a page,
 * a carry-in block that starts on a page boundary, because its carried
   parcel lies in a page that the tag does not name,
 * a block that holds a page-fault or access-fault micro-op.
 
-A waiting fill takes the arrays from the next lookup, whose block then goes
-through decode. FENCE.I and SFENCE.VMA clear the cache and cancel pending
-fills.
+A waiting fill takes the arrays from the next lookup, except in the first
+cycle after a redirect, and that block goes through decode without being
+filled again. A fill replaces any copy of its block in the set, so a
+block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
+cancel pending fills. The exact rules are in :doc:`fetch`.
 
 Training
 --------

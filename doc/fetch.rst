@@ -35,6 +35,10 @@ F2. Only a fault in the first part lets the block go without the second.
      - Ten fill buffers, AXI4 read master, line install requests
    * - ``dif_prefetch``
      - Prefetch queue, tag probe and prefetch misses
+   * - ``dif_uop_cache``
+     - Micro-op cache lines, valid bits, lookup, way select and hit record
+   * - ``dif_uop_cache_fill``
+     - Micro-op cache fill buffer, duplicate check and way choice
 
 Instruction cache
 -----------------
@@ -130,6 +134,9 @@ are ready.
    * - Case
      - Cycle
    * - ITLB and cache hit, block offered
+     - ``t+2``
+   * - ITLB hit and micro-op cache hit after a back-end redirect, block
+       offered, whatever the instruction cache holds
      - ``t+2``
    * - ITLB miss, TLB request accepted (``q``)
      - ``t+2``
@@ -322,10 +329,198 @@ Response
      - The second part lies in the next page (set 63 of the first page).
    * - ``ppn_lo``
      - Physical page of the first part, zero when it faults.
+   * - ``parcels_valid``
+     - The parcel and fault fields are present. Clear only for a block
+       offered early on a micro-op cache hit, whose ``parcels``,
+       ``fault_lo`` and ``fault_hi`` are then zero.
+   * - ``uc``
+     - The block's micro-op cache lookup, described under Micro-op cache.
 
 When the first part faults, the block is offered without waiting for the
 second part. ``resp_o`` is stable while valid and not taken, unless a
 flush drops the block.
+
+Micro-op cache
+--------------
+
+The micro-op cache holds decoded blocks, so that a block that hits skips
+predecode, alignment and decode. It has 512 lines of eight micro-ops in 64
+sets of 8 ways. A block of up to eight micro-ops takes one line, and a
+block of nine to sixteen takes two lines of the same set, which are read
+together. Each line is one row of its way's RAM and holds the line's tag,
+its micro-ops in the stored form ``uc_uop_t``, and the block's predecode
+information and carried parcel.
+
+.. list-table:: Arrays
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Array
+     - Size
+     - Organization
+   * - Lines
+     - 8 ways x 64 x 1,280
+     - One single-port RAM per way through ``dif_ram_1rw``, which maps
+       each to five 64x256 macros. A row holds one ``uc_line_t`` (1,236
+       bits), and the rest is zero.
+   * - Valid bits
+     - 64 x 8 flops
+     - Cleared in one cycle by reset, FENCE.I and SFENCE.VMA
+   * - Signatures
+     - 64 x 8 x 8 flops
+     - Hash of each line's tag and physical page, read by a fill
+   * - Replacement pointers
+     - 64 x 3 flops
+     - One per set
+
+The set of a block is ``start[10:5]``. The tag of a line holds the rest of
+the block start (``start[47:11]`` and ``start[4:1]``), the carry-in flag
+of the block, the line number (``second`` is set on the second line), the
+44-bit physical page of the block, the end offset through which the block
+was decoded and the block's micro-op count. Both lines of a block carry
+the same tag apart from ``second``.
+
+Tags sit in the RAM rows with the micro-ops because a hit needs both in
+F2, and a single read of one row per way gives both. The tags of one way
+would also take 6,144 bits, more than the 4,096 bits that the RAM wrapper
+keeps in flops. A fill needs to see the tags of its set while the RAM
+belongs to it for a write, so the signatures are kept in flops as well.
+
+Lookup
+~~~~~~
+
+A block is looked up in F1 in the cycle it is read from the instruction
+cache arrays for its F1 read, unless a fill writes the micro-op cache in
+that cycle (see Fills). The RAMs of all eight ways are read at the
+block's set and the valid bits of the set are sampled. A replay in F2
+does not look up again.
+
+In its first F2 cycle the block hits when all of these hold:
+
+* its lookup was made,
+* its first page hits in the ITLB without a fault, and no translation was
+  installed during its F1 cycle,
+* a valid way of the set holds a first line whose tag matches the block
+  start and whose physical page equals the ITLB result,
+* when that line's count is above 8, a valid way of the set holds a second
+  line with the same tag and physical page,
+* when the block is the first after reset or after a flush with ``all``
+  set, the line's carry-in flag is clear.
+
+A block that crosses a page never hits, because no line is written for
+one. The lookup result is taken in the first F2 cycle and kept unchanged
+while the block stays in F2.
+
+A block is offered when every part is final, as on a miss. A block that
+hits and is the first after reset or after a flush with ``all`` set is
+also offered in its first F2 cycle while a part still waits on the
+instruction cache. It then has ``parcels_valid`` clear and keeps that form
+until it is taken or dropped. The parts' fills go on and install their
+lines as usual. A hit is offered on ``resp_o`` with these fields of
+``uc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``hit``
+     - The block hit.
+   * - ``no_fill``
+     - Delivery must not fill the micro-op cache from this block. Set when
+       the block's lookup was lost to a fill write, or the block crosses a
+       page. Valid with or without ``hit``.
+   * - ``carry_in``
+     - Carry-in flag of the lines.
+   * - ``end_offset``
+     - End offset through which the lines were decoded.
+   * - ``covered``
+     - Bit ``e`` is set when a final end offset of ``e`` is covered (see
+       Use of a hit).
+   * - ``count``
+     - Number of micro-ops, 0 to 16.
+   * - ``uops``
+     - Micro-ops in order, entries from ``count`` on are zero.
+   * - ``pd_info``
+     - Predecode information of the block up to ``end_offset``, as
+       delivery built it when it decoded the block.
+   * - ``carry_out``
+     - First parcel of a 32-bit instruction that starts at ``end_offset``,
+       when there is one.
+
+Every other field of ``uc`` is zero when ``hit`` is clear.
+
+Use of a hit
+~~~~~~~~~~~~
+
+Delivery uses a hit once the block's prediction is final, with end offset
+``E``. The hit is used when the block's own carry-in equals ``carry_in``
+and ``covered[E]`` is set. ``covered[e]`` is set when ``e`` equals
+``end_offset``, or when ``e`` is smaller and an instruction of the block
+ends at parcel ``e`` (``pd_info.inst_end[e]``). A used hit gives the
+micro-ops whose ``offset`` is at most ``E``, and a carry-out of
+``carry_out`` when ``E`` equals ``end_offset`` and the block is final not
+taken.
+
+A hit that is not used goes through predecode and decode from its parcels
+like a miss. If ``parcels_valid`` is clear, the carry-in matches by
+construction, and delivery issues the micro-ops up to ``end_offset`` and
+corrects the block to end there, not taken, by a predecode redirect, so
+the rest of the block is fetched as the next block.
+
+Fills
+~~~~~
+
+Delivery offers a decoded block on ``uc_fill`` with its key (start,
+carry-in flag, physical page and end offset), its micro-ops in order, its
+predecode information and its carried parcel. It never offers a block
+that has ``no_fill`` set, a block whose hit was used, a block that holds
+a page-fault or access-fault micro-op, or a carry-in block that starts on
+a page boundary. ``dif_fetch`` itself ignores a fill for a block that
+crosses a page or for a carry-in block that starts on a page boundary.
+
+The fill port is always ready and has a one-entry buffer.
+
+#. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
+   when the buffer is empty or is written in ``c``, and no FENCE.I or
+   SFENCE.VMA is accepted in ``c``. Otherwise it is dropped.
+#. A buffered fill writes the arrays in the first cycle that is neither
+   the cycle after a flush nor a cycle in which a FENCE.I or SFENCE.VMA is
+   accepted. A fence drops the buffered fill.
+#. A block read for F1 in the cycle of a fill write makes no lookup. It
+   misses with ``no_fill`` set.
+
+A write first clears the valid bit of every line of the set whose
+signature equals the fill's. It then writes the first line (micro-ops 0
+to 7) and, when the count is above 8, the second line (micro-ops 8 to 15)
+into the chosen ways, and sets their valid bits and signatures. A block
+therefore never has two copies in a set, whatever its carry-in flag or
+end offset.
+
+The ways are chosen in the order ``P``, ``P+1``, up to ``P+7`` (modulo 8),
+where ``P`` is the set's pointer. The first line takes the first way in
+that order that is invalid after the clear, or ``P`` if there is none. The
+second line takes the first invalid way in that order other than the
+first line's, or else the first way in that order other than the first
+line's. The pointer then advances by the number of lines written.
+
+The signature is the XOR of the eleven bytes of the 88-bit value
+``{3'b0, tag, ppn}``, where ``tag`` is ``{start[47:11], start[4:1]}``.
+
+Fences and reset
+~~~~~~~~~~~~~~~~
+
+A FENCE.I or SFENCE.VMA accepted in cycle ``t`` clears every valid bit at
+the end of ``t`` and drops a buffered fill and a fill offered in ``t``.
+The blocks looked up before ``t`` are dropped by the flush of the same
+redirect, so no block sees a line of the old contents after it. A
+fill of a block that delivery decoded before ``t`` can no longer arrive,
+because the flush drops that block in delivery as well.
+
+Reset clears the valid bits, empties the fill buffer and sets the
+pointers to 0. The RAM rows and the signatures are not reset, and they
+are only used together with a set valid bit.
 
 Events
 ------
@@ -350,6 +545,11 @@ Events
      - A demand buffer's burst address was accepted.
    * - ``prefetch_issued``
      - A prefetch buffer's burst address was accepted.
+   * - ``uop_cache_access``
+     - A block accepted in F1 and kept, whose lookup was made.
+   * - ``uop_cache_hit``
+     - A block hit in its first F2 cycle, and no flush dropped it in that
+       cycle.
 
 Each event is registered, so it pulses one cycle after its cause. Every
 other bit of ``events_o`` is zero.
@@ -357,8 +557,8 @@ other bit of ``events_o`` is zero.
 Reset
 -----
 
-While ``rst_ni`` is low, every buffer is free, the ITLB and cache hold no
-valid entry, and ``resp_valid``, ``axi_ar_valid_o`` and ``tlb_req_valid_o``
+While ``rst_ni`` is low, every buffer is free, the ITLB, the instruction
+cache and the micro-op cache hold no valid entry, and ``resp_valid``, ``axi_ar_valid_o`` and ``tlb_req_valid_o``
 are low. ``axi_r_ready_o`` follows ``rst_ni``, so it is high in every cycle
 out of reset. The fetch and prefetch ready signals are not forced low in
 reset, which is safe because the prediction side offers nothing while it is

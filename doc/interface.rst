@@ -504,8 +504,16 @@ Each bit of ``events_o`` pulses for one cycle per event.
      - A demand translation, and one that missed.
    * - ``fill_issued``, ``prefetch_issued``
      - A demand fill or a prefetch fill sent its burst.
-   * - ``uop_cache_access``, ``uop_cache_hit``
-     - A micro-op cache lookup and hit.
+   * - ``uop_cache_access``
+     - Pulses in the cycle after a block is accepted in F1 and kept by any
+       flush of that cycle, when its micro-op cache lookup was made, that
+       is when no micro-op cache fill wrote in that cycle. Once per block.
+   * - ``uop_cache_hit``
+     - Pulses in the cycle after the first F2 cycle of a block that hit in
+       the micro-op cache by the rule of :doc:`fetch`, unless a flush
+       dropped the block in that F2 cycle. Once per block, and only for a
+       block counted by ``uop_cache_access``. A hit counts whether or not
+       delivery then uses it.
    * - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
    * - ``bus_empty``

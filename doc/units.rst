@@ -20,8 +20,10 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
        ``dif_bpu_train``
      - Prediction P1 to P4, redirect arbitration, FTQ, training
    * - ``dif_fetch``
-     - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
-     - F1 and F2: translation, tags, data, fills, prefetch
+     - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``,
+       ``dif_uop_cache``, ``dif_uop_cache_fill``
+     - F1 and F2: translation, tags, data, fills, prefetch, micro-op
+       cache lookup and fills
    * - ``dif_deliver``
      - ``dif_predecode``, ``dif_aligner``, ``dif_ibuf``, ``dif_decode``,
        ``dif_rvc_expand``, ``dif_decoder``, ``dif_uop_queue``
@@ -61,7 +63,9 @@ Timing of one block
 
 A back-end redirect accepted in cycle t flushes the whole fetch side in t,
 runs P1 and F1 for its target in t+1, and drives the first micro-op on the
-bus in t+6 when the ITLB and cache hit.
+bus in t+6 when the ITLB and cache hit. When the block hits in the
+micro-op cache, it is offered in t+2 and its micro-ops go to the bus in
+its P3 cycle, t+3.
 
 Channels
 --------
@@ -107,8 +111,16 @@ Channels
        block start. Parcels from ``split`` on come from the second line
        (``split`` is 16 when there is none). ``fault_lo`` and ``fault_hi``
        describe the two parts. ``page_cross`` is set when the second part
-       lies in another page. A block waits here while the faulting part's
-       fill or translation is pending, so every valid response is final.
+       lies in another page. A block waits here while a part's fill or
+       translation is pending, so every valid response is final. The one
+       exception is a micro-op cache hit offered early with
+       ``parcels_valid`` clear. ``uc`` carries the block's micro-op cache
+       lookup (see :doc:`fetch`).
+   * - ``uc_fill_valid``, ``uc_fill`` (``uc_fill_t``)
+     - deliver, fetch
+     - One decoded block per transfer, always accepted, for the micro-op
+       cache. Which blocks are offered, and when a fill is kept or
+       dropped, is given in :doc:`fetch`.
    * - ``final_rd_idx``, ``final_rd`` (``ftq_final_t``)
      - deliver, predict
      - Combinational read of a block's prediction. ``final_pred`` is set
@@ -148,6 +160,79 @@ for the first of these, in parcel order:
 
 Conditional branches that the BTB missed, returns and indirect jumps are
 left to the back end. A corrected block is marked ``SRC_PREDECODE``.
+
+Micro-op cache unit
+-------------------
+
+``dif_uop_cache`` sits inside ``dif_fetch``. Its lookup runs beside the
+instruction cache, with the RAM read in F1 and the hit in F2, and its fill
+port comes from delivery through ``dif_fetch``. Its rules are given in
+:doc:`fetch`.
+
+.. list-table:: ``dif_uop_cache`` ports
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``lookup_i``, ``lookup_start_i``
+     - in
+     - logic, address
+     - Read every way at the set of the block start, in F1. Never high
+       together with ``fill_go_o``.
+   * - ``cmp_ppn_i``
+     - in
+     - ``PPN_W`` bits
+     - Physical page of the block in its first F2 cycle.
+   * - ``cmp_first_i``
+     - in
+     - logic
+     - The F2 block is the first after reset or after a flush with
+       ``all`` set, so only lines without carry-in hit.
+   * - ``hit_o``, ``rec_o``
+     - out
+     - logic, ``uc_hit_t``
+     - Lookup result in the cycle after ``lookup_i``. ``rec_o.no_fill`` is
+       zero, and ``dif_fetch`` sets it.
+   * - ``fill_valid_i``, ``fill_i``
+     - in
+     - logic, ``uc_fill_t``
+     - Fill from delivery, always accepted.
+   * - ``fill_hold_i``
+     - in
+     - logic
+     - The buffered fill may not write in this cycle (the cycle after a
+       flush).
+   * - ``fill_go_o``
+     - out
+     - logic
+     - The buffered fill writes the arrays in this cycle, so no lookup is
+       made.
+   * - ``fence_i``
+     - in
+     - logic
+     - FENCE.I or SFENCE.VMA accepted. Clears every valid bit and drops
+       the fills.
+
+.. list-table:: ``dif_fetch`` ports added for the micro-op cache
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``uc_fill_valid_i``, ``uc_fill_i``
+     - in
+     - logic, ``uc_fill_t``
+     - Fill channel from delivery. Both default to zero, so a top level
+       that does not connect them has no fills.
+   * - ``resp_o``
+     - out
+     - ``fetch_resp_t``
+     - Gains ``parcels_valid`` and the lookup record ``uc``.
 
 History and TAGE units
 ----------------------

@@ -426,6 +426,7 @@ module dif_fetch
     resp_o.start = f2_req_q.start;
     resp_o.start_hi = f2_req_q.start_hi;
     resp_o.restart = f2_req_q.restart;
+    resp_o.parcels_valid = 1'b1;
     for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
       resp_o.parcels[parcel] = window[ParcelBits'(parcel)+ParcelBits'(f2_req_q.start[OFFSET_W:1])];
     end

@@ -56,6 +56,15 @@ package dif_pkg;
   localparam int unsigned UC_SETS = 64;
   localparam int unsigned UC_WAYS = 8;
   localparam int unsigned UC_LINE_UOPS = 8;
+  localparam int unsigned UC_BLOCK_LINES = 2;
+  localparam int unsigned UC_BLOCK_UOPS = UC_LINE_UOPS * UC_BLOCK_LINES;
+  localparam int unsigned UC_SET_W = $clog2(UC_SETS);
+  localparam int unsigned UC_WAY_W = $clog2(UC_WAYS);
+  localparam int unsigned UC_SET_LSB = 5;
+  localparam int unsigned UC_TAG_W = VADDR_W - 1 - UC_SET_W;
+  localparam int unsigned UC_COUNT_W = $clog2(UC_BLOCK_UOPS + 1);
+  localparam int unsigned UC_SIG_W = 8;
+  localparam int unsigned UC_ROW_W = 1280;
 
   // AXI4 read channel
   localparam int unsigned AXI_ID_W = 4;
@@ -508,20 +517,6 @@ package dif_pkg;
     exc_cause_e cause;
   } fetch_fault_t;
 
-  // Block bytes from F2 to predecode
-  typedef struct packed {
-    logic [FTQ_IDX_W-1:0]             ftq_idx;
-    logic [VADDR_W-1:0]               start;
-    logic [VADDR_HI_W-1:0]            start_hi;
-    logic                             restart;
-    logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
-    logic [OFFSET_W:0]                split;
-    fetch_fault_t                     fault_lo;
-    fetch_fault_t                     fault_hi;
-    logic                             page_cross;
-    logic [PPN_W-1:0]                 ppn_lo;
-  } fetch_resp_t;
-
   // Branch found by predecode
   typedef struct packed {
     logic                valid;
@@ -540,6 +535,101 @@ package dif_pkg;
     pd_branch_t [SLOTS-1:0] first;
     logic                   more;
   } pd_info_t;
+
+  // Micro-op as the micro-op cache stores it. Delivery adds pc, FTQ index, block_last, the
+  // prediction and the exception fields (an illegal one takes raw as tval).
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    logic                rvc;
+    logic [31:0]         raw;
+    uop_op_e             op;
+    fu_e                 fu;
+    reg_type_e           rd_type;
+    logic [4:0]          rd;
+    reg_type_e           rs1_type;
+    logic [4:0]          rs1;
+    reg_type_e           rs2_type;
+    logic [4:0]          rs2;
+    reg_type_e           rs3_type;
+    logic [4:0]          rs3;
+    logic [31:0]         imm;
+    logic [2:0]          rm;
+    logic                aq;
+    logic                rl;
+    br_kind_e            br_kind;
+    logic                illegal;
+  } uc_uop_t;
+
+  // First parcel of an instruction that a block leaves unfinished
+  typedef struct packed {
+    logic                valid;
+    logic [PARCEL_W-1:0] parcel;
+  } uc_carry_t;
+
+  // Lookup result of a block in F2
+  typedef struct packed {
+    logic                                  hit;
+    logic                                  no_fill;
+    logic                                  carry_in;
+    logic [OFFSET_W-1:0]                   end_offset;
+    logic [PARCELS-1:0]                    covered;
+    logic [UC_COUNT_W-1:0]                 count;
+    uc_uop_t [UC_BLOCK_UOPS-1:0]           uops;
+    pd_info_t                              pd_info;
+    uc_carry_t                             carry_out;
+  } uc_hit_t;
+
+  // Decoded block offered to the micro-op cache
+  typedef struct packed {
+    logic [VADDR_W-1:0]          start;
+    logic                        carry_in;
+    logic [PPN_W-1:0]            ppn;
+    logic [OFFSET_W-1:0]         end_offset;
+    logic [UC_COUNT_W-1:0]       count;
+    uc_uop_t [UC_BLOCK_UOPS-1:0] uops;
+    pd_info_t                    pd_info;
+    uc_carry_t                   carry_out;
+  } uc_fill_t;
+
+  // One micro-op cache line as stored in its way's RAM row
+  typedef struct packed {
+    logic [UC_TAG_W-1:0]        tag;
+    logic                       carry_in;
+    logic                       second;
+    logic [PPN_W-1:0]           ppn;
+    logic [OFFSET_W-1:0]        end_offset;
+    logic [UC_COUNT_W-1:0]      count;
+    uc_uop_t [UC_LINE_UOPS-1:0] uops;
+    pd_info_t                   pd_info;
+    uc_carry_t                  carry_out;
+  } uc_line_t;
+
+  // Micro-op cache set and tag of a block start
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [UC_SET_W-1:0] uc_set_of(logic [VADDR_W-1:0] start);
+    return start[UC_SET_LSB+:UC_SET_W];
+  endfunction
+
+  function automatic logic [UC_TAG_W-1:0] uc_tag_of(logic [VADDR_W-1:0] start);
+    return {start[VADDR_W-1:UC_SET_LSB+UC_SET_W], start[UC_SET_LSB-1:1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Block from F2 to delivery, with its bytes and its micro-op cache lookup
+  typedef struct packed {
+    logic [FTQ_IDX_W-1:0]             ftq_idx;
+    logic [VADDR_W-1:0]               start;
+    logic [VADDR_HI_W-1:0]            start_hi;
+    logic                             restart;
+    logic                             parcels_valid;
+    logic [PARCELS-1:0][PARCEL_W-1:0] parcels;
+    logic [OFFSET_W:0]                split;
+    fetch_fault_t                     fault_lo;
+    fetch_fault_t                     fault_hi;
+    logic                             page_cross;
+    logic [PPN_W-1:0]                 ppn_lo;
+    uc_hit_t                          uc;
+  } fetch_resp_t;
 
   // Predecode redirect to the prediction pipeline
   typedef struct packed {
