@@ -80,7 +80,7 @@ check-tools:
 
 LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver \
                   ras_unit:dif_ras sc_unit:dif_sc sc_unit:dif_sc_train loop_unit:dif_loop_pred \
-                  l2_unit:dif_btb_l2
+                  l2_unit:dif_btb_l2 uop_cache_unit:dif_uop_cache
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
 

@@ -34,6 +34,10 @@ module dif_fetch
     input  logic        resp_ready_i,
     output fetch_resp_t resp_o,
 
+    // Micro-op cache fills from delivery, none where left open
+    input logic     uc_fill_valid_i = 1'b0,
+    input uc_fill_t uc_fill_i = '0,
+
     // AXI4 read master
     output logic    axi_ar_valid_o,
     input  logic    axi_ar_ready_i,
@@ -86,6 +90,19 @@ module dif_fetch
 
   assign fence  = redirect_accept_i && redirect_i.cause == CAUSE_FENCE_I;
   assign sfence = redirect_accept_i && redirect_i.cause == CAUSE_SFENCE_VMA;
+
+  // Track whether the next block can have a carry-in
+  logic first_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_next_q <= 1'b1;
+    end else if (flush_i.valid) begin
+      first_next_q <= flush_i.all;
+    end else if (fetch_req_valid_i && fetch_req_ready_o) begin
+      first_next_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,6 +210,19 @@ module dif_fetch
   logic [IC_TAG_W-1:0] probe_ppn;
   logic pf_miss_valid;
   logic [IC_LINE_W-1:0] pf_miss_line;
+
+  logic uc_lookup;
+  logic uc_fill_go;
+  logic uc_cmp;
+  logic uc_cmp_ok;
+  logic uc_hit;
+  logic uc_early;
+  uc_hit_t uc_rec;
+  logic uc_looked_q;
+  logic uc_lost_q;
+  logic uc_first_q;
+  logic uc_early_q;
+  logic uc_bare_q;
 
   dif_itlb #(
       .PORTS(2)
@@ -414,8 +444,9 @@ module dif_fetch
     end
   end
 
-  // Offer the block once every part is final
-  assign resp_valid_o = f2_valid_q && &final_part;
+  // Offer the block once every part is final, or at once on a hit that cannot have a carry-in
+  assign uc_early = f2_valid_q && uc_first_q && uc_hit;
+  assign resp_valid_o = f2_valid_q && (&final_part || uc_early);
   assign resp_fire = resp_valid_o && resp_ready_i;
 
   always_comb begin
@@ -426,7 +457,7 @@ module dif_fetch
     resp_o.start = f2_req_q.start;
     resp_o.start_hi = f2_req_q.start_hi;
     resp_o.restart = f2_req_q.restart;
-    resp_o.parcels_valid = 1'b1;
+    resp_o.parcels_valid = &final_part && !uc_bare_q;
     for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
       resp_o.parcels[parcel] = window[ParcelBits'(parcel)+ParcelBits'(f2_req_q.start[OFFSET_W:1])];
     end
@@ -437,7 +468,14 @@ module dif_fetch
       resp_o.fault_hi = part_state_q[Hi] == PART_DONE ? part_fault_q[Hi] : new_fault[Hi];
     end
     resp_o.page_cross = f2_cross_q;
+    if (!resp_o.parcels_valid) begin
+      resp_o.parcels  = '0;
+      resp_o.fault_lo = '0;
+      resp_o.fault_hi = '0;
+    end
     resp_o.ppn_lo = resp_o.fault_lo.valid ? '0 : xlat_now[Lo].ppn;
+    resp_o.uc = uc_rec;
+    resp_o.uc.no_fill = uc_lost_q || f2_cross_q;
   end
 
   // Ask for the next translation, first part first
@@ -502,7 +540,7 @@ module dif_fetch
   // Read for an offered request before it is known to be taken, so that the array enables do
   // not wait for the tag compare. A block waiting on a translation or fill cannot leave F2, so
   // then the arrays go to installs and probes unless a flush frees F2.
-  assign f2_waiting = f2_valid_q && (part_state_q[Lo] inside {PART_XLAT, PART_FILL} ||
+  assign f2_waiting = f2_valid_q && !uc_early_q && (part_state_q[Lo] inside {PART_XLAT, PART_FILL} ||
       (part_state_q[Hi] inside {PART_XLAT, PART_FILL} && !part_xlat_q[Lo].fault.valid &&
        !part_fault_q[Lo].valid));
   assign f1_owner = fetch_req_valid_i && !(f2_waiting && !flush_i.valid) && !fetch_blocked &&
@@ -546,6 +584,51 @@ module dif_fetch
 
   assign itlb_page[Lo] = {fetch_req_i.start_hi, fetch_req_i.start[VADDR_W-1:PAGE_OFFSET_W]};
   assign itlb_page[Hi] = probe_port ? probe_page : itlb_page[Lo] + 1'b1;
+
+  // Micro-op cache
+
+  // A waiting fill takes the arrays from the lookup of this cycle
+  assign uc_lookup = f1_owner && !uc_fill_go;
+  assign uc_cmp = f2_valid_q && f2_fresh_q;
+  assign uc_cmp_ok = uc_looked_q && !xlat_now[Lo].miss && !xlat_now[Lo].fault.valid && !late[Lo];
+
+  dif_uop_cache u_uop_cache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_i      (uc_lookup),
+      .lookup_start_i(fetch_req_i.start),
+      .cmp_i         (uc_cmp),
+      .cmp_ok_i      (uc_cmp_ok),
+      .cmp_ppn_i     (xlat_now[Lo].ppn),
+      .cmp_first_i   (uc_first_q),
+      .hit_o         (uc_hit),
+      .rec_o         (uc_rec),
+      .fill_valid_i  (uc_fill_valid_i),
+      .fill_i        (uc_fill_i),
+      .fill_hold_i   (flush_q),
+      .fill_go_o     (uc_fill_go),
+      .fence_i       (fence || sfence)
+  );
+
+  // Note how the new block was looked up, and whether it went out without its bytes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uc_looked_q <= 1'b0;
+      uc_lost_q   <= 1'b0;
+      uc_first_q  <= 1'b0;
+      uc_early_q  <= 1'b0;
+      uc_bare_q   <= 1'b0;
+    end else if (f1_read) begin
+      uc_looked_q <= !uc_fill_go;
+      uc_lost_q   <= uc_fill_go;
+      uc_first_q  <= first_next_q;
+      uc_early_q  <= 1'b0;
+      uc_bare_q   <= 1'b0;
+    end else begin
+      uc_early_q <= uc_early_q || uc_early;
+      uc_bare_q  <= uc_bare_q || (resp_valid_o && !resp_ready_i && !resp_o.parcels_valid);
+    end
+  end
 
   // F2 next state
 
@@ -660,6 +743,8 @@ module dif_fetch
     events_d.itlb_miss = f2_valid_q && f2_fresh_q && |needs_xlat;
     events_d.fill_issued = fill_issued;
     events_d.prefetch_issued = prefetch_issued;
+    events_d.uop_cache_access = f1_accept && !uc_fill_go;
+    events_d.uop_cache_hit = uc_cmp && uc_hit && !f2_kill;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -698,6 +783,12 @@ module dif_fetch
       fill_wr_req && !flush_q && !urgent_replay && fill_wait_q == FillWaitW'(FillWaitLimit) |-> fill_go,
       clk_i, rst_ni)
   `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(UcFillAfterFlush_A, flush_q && uc_fill_go, clk_i, rst_ni)
+  `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i, rst_ni)
+  `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(UcHitAcrossPage_A, resp_valid_o && resp_o.uc.hit && f2_cross_q, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(UcHitWithCarry_A, resp_valid_o && uc_first_q && resp_o.uc.carry_in, clk_i,
+                    rst_ni)
   `DIF_ASSERT_KNOWN(RespValidKnown_A, resp_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FetchReadyKnown_A, fetch_req_ready_o, clk_i, rst_ni)
 

@@ -4,4 +4,6 @@ rtl/dif_itlb.sv
 rtl/dif_icache.sv
 rtl/dif_icache_fill.sv
 rtl/dif_prefetch.sv
+rtl/dif_uop_cache_fill.sv
+rtl/dif_uop_cache.sv
 rtl/dif_fetch.sv
