@@ -106,8 +106,9 @@ Units
      - ``dif_btb_l2``
      - Not built yet
    * - Micro-op cache
-     - ``dif_uop_cache``
-     - Not built yet
+     - ``dif_uop_cache``, ``dif_uop_cache_fill``
+     - Present on the fetch side. Delivery does not use hits or send
+       fills yet
 
 Prediction pipeline
 -------------------

@@ -512,7 +512,8 @@ Fences and reset
 ~~~~~~~~~~~~~~~~
 
 A FENCE.I or SFENCE.VMA accepted in cycle ``t`` clears every valid bit at
-the end of ``t`` and drops a buffered fill and a fill offered in ``t``.
+the end of ``t`` and drops a buffered fill and a fill offered in ``t``. A
+lookup made in ``t`` finds no valid line.
 The blocks looked up before ``t`` are dropped by the flush of the same
 redirect, so no block sees a line of the old contents after it. A
 fill of a block that delivery decoded before ``t`` can no longer arrive,

@@ -446,6 +446,18 @@ Tests
        specification, and a set of corner cases that each run must reach.
        The references of these three benches are written with their units,
        as above.
+   * - ``ucache_unit``
+     - Micro-op cache testbench (``dv/ucache``): lookups, compares and
+       fills over four hot sets of 14 blocks, some of which share a
+       signature or a start with another, fills for blocks that are never
+       cached, held fill cycles, fences in three mixes and a reset in
+       traffic with a lookup and a fill in the first cycle after it.
+     - Every hit record, ``fill_go_o`` and every written row against a
+       reference written from the micro-op cache rules of :doc:`fetch`, and
+       14 cover points that each run must reach, among them hits of two
+       lines, a missing second line, a block cleared by another's
+       signature and a fill held by a flush. The reference is written with
+       the unit, so it is not independent of it.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
