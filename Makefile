@@ -29,6 +29,7 @@ L2BTB_LISTS    := -f rtl/l2_unit.f -f $(MACRO_LIST) -f dv/l2btb/l2btb_tb.f
 LOOP_LISTS     := -f rtl/loop_unit.f -f dv/loop/loop_tb.f
 HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
 UCACHE_LISTS   := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache/ucache_tb.f
+UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -134,6 +135,7 @@ VERILATOR_L2BTB := $(BUILD)/verilator/l2btb/Vl2btb_tb
 VERILATOR_LOOP  := $(BUILD)/verilator/loop/Vloop_tb
 VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
 VERILATOR_UCACHE := $(BUILD)/verilator/ucache/Vucache_tb
+VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -214,10 +216,16 @@ $(VERILATOR_UCACHE): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(UCACHE_LISTS) --top-module ucache_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_UCFETCH): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: fetch side micro-op cache bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(UCFETCH_LISTS) --top-module ucache_fetch_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
-             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% ucache_unit.%
+             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% ucache_unit.% ucache_fetch.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -229,7 +237,8 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter l2btb_unit.%,$(TEST_RUNS)),$(VERILATOR_L2BTB)) \
   $(if $(filter loop_unit.%,$(TEST_RUNS)),$(VERILATOR_LOOP)) \
   $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF)) \
-  $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE))
+  $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE)) \
+  $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
@@ -240,7 +249,8 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter sc_unit,$(1)),$(VERILATOR_SC), \
   $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
   $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF), \
-  $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE),$(VERILATOR_TB)))))))))))) \
+  $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE), \
+  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -267,7 +277,9 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(HANDOFF_LISTS),handoff_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ucache_unit,$(1)), \
   $(call sim_run,$(UCACHE_LISTS),ucache_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))))))
+  $(if $(filter ucache_fetch,$(1)), \
+  $(call sim_run,$(UCFETCH_LISTS),ucache_fetch_tb,$(2),dif_fetch,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass

@@ -512,12 +512,17 @@ Fences and reset
 ~~~~~~~~~~~~~~~~
 
 A FENCE.I or SFENCE.VMA accepted in cycle ``t`` clears every valid bit at
-the end of ``t`` and drops a buffered fill and a fill offered in ``t``. A
-lookup made in ``t`` finds no valid line.
-The blocks looked up before ``t`` are dropped by the flush of the same
-redirect, so no block sees a line of the old contents after it. A
-fill of a block that delivery decoded before ``t`` can no longer arrive,
-because the flush drops that block in delivery as well.
+the end of ``t+1``. A fill still buffered at the end of ``t+1`` and a fill
+offered in ``t+1`` are dropped, and a fill written in ``t`` or ``t+1`` is
+lost with the clear. Lookups made in ``t`` and ``t+1`` find no valid
+line. The clear waits one cycle to keep the redirect's cause off the 512
+valid bits in its own cycle. Because ``t+1`` is the cycle after a flush,
+no fill writes in it inside ``dif_fetch``, so the buffered fill and a fill
+offered in ``t`` are dropped there. The blocks looked up before ``t`` are
+dropped by the flush of the same redirect, so no block sees a line of the
+old contents after it. A fill of a block that delivery decoded before
+``t`` cannot arrive after ``t+1``, because the flush drops that block in
+delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
 pointers to 0. The RAM rows and the signatures are not reset, and they

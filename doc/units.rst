@@ -213,8 +213,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``fence_i``
      - in
      - logic
-     - FENCE.I or SFENCE.VMA accepted. Clears every valid bit and drops
-       the fills.
+     - FENCE.I or SFENCE.VMA accepted. Every valid bit is cleared at the
+       end of the next cycle, and the fills of that cycle are dropped.
 
 .. list-table:: ``dif_fetch`` ports added for the micro-op cache
    :header-rows: 1

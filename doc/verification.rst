@@ -458,6 +458,17 @@ Tests
        lines, a missing second line, a block cleared by another's
        signature and a fill held by a flush. The reference is written with
        the unit, so it is not independent of it.
+   * - ``ucache_fetch``
+     - ``dif_fetch`` with an AXI responder of fixed latency and no
+       translation, driven through directed cases: a cold block, a hit
+       after a back-end redirect, FENCE.I with a fill in its cycle and in
+       the next, a hit offered before the instruction cache fill, a later
+       block that waits for its bytes, a carry-in line against the first
+       block after a redirect, a lookup lost to a fill write, a
+       page-crossing block and SFENCE.VMA.
+     - The response cycle, ``parcels_valid``, the parcels, the hit record,
+       ``no_fill``, a response that stays unchanged while it waits, and
+       the ``uop_cache_access`` and ``uop_cache_hit`` counts.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its

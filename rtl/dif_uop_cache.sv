@@ -36,6 +36,18 @@ module dif_uop_cache
 
   // Valid bits, signatures and pointers
 
+  // Apply a fence one cycle late, so that the redirect's cause does not reach the 512 valid bits
+  // in its own cycle. Lookups of both cycles find nothing, and fills of the second are dropped.
+  logic fence_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+    end else begin
+      fence_q <= fence_i;
+    end
+  end
+
   logic [UC_SETS-1:0][UC_WAYS-1:0] valid_q;
   logic [UC_SETS-1:0][UC_WAYS-1:0][UC_SIG_W-1:0] sig_q;
   logic [UC_SETS-1:0][UC_WAY_W-1:0] ptr_q;
@@ -55,7 +67,7 @@ module dif_uop_cache
       .fill_valid_i(fill_valid_i),
       .fill_i      (fill_i),
       .hold_i      (fill_hold_i),
-      .fence_i     (fence_i),
+      .drop_i      (fence_q),
       .set_o       (fill_set),
       .set_valid_i (valid_q[fill_set]),
       .set_sig_i   (sig_q[fill_set]),
@@ -74,12 +86,18 @@ module dif_uop_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      ptr_q   <= '0;
-    end else if (fence_i) begin
+    end else if (fence_q) begin
       valid_q <= '0;
     end else if (fill_go_o) begin
       valid_q[fill_set] <= (valid_q[fill_set] & ~fill_clear) | fill_write;
-      ptr_q[fill_set]   <= fill_ptr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_q <= '0;
+    end else if (fill_go_o) begin
+      ptr_q[fill_set] <= fill_ptr;
     end
   end
 
@@ -132,7 +150,7 @@ module dif_uop_cache
       look_valid_q <= '0;
       look_tag_q   <= '0;
     end else if (lookup_i) begin
-      look_valid_q <= fence_i ? '0 : valid_q[uc_set_of(lookup_start_i)];
+      look_valid_q <= (fence_i || fence_q) ? '0 : valid_q[uc_set_of(lookup_start_i)];
       look_tag_q   <= uc_tag_of(lookup_start_i);
     end
   end
@@ -217,7 +235,7 @@ module dif_uop_cache
   `DIF_ASSERT(SecondHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_hit), clk_i, rst_ni)
   `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i,
               rst_ni)
-  `DIF_ASSERT(FenceClearsAll_A, fence_i |=> valid_q == '0, clk_i, rst_ni)
+  `DIF_ASSERT(FenceClearsAll_A, fence_q |=> valid_q == '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FillGoKnown_A, fill_go_o, clk_i, rst_ni)
   `DIF_ASSERT(LookupAddrKnown_A, lookup_i |-> !$isunknown(lookup_start_i), clk_i, rst_ni)

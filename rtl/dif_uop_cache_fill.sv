@@ -12,7 +12,7 @@ module dif_uop_cache_fill
     input logic     fill_valid_i,
     input uc_fill_t fill_i,
     input logic     hold_i,
-    input logic     fence_i,
+    input logic     drop_i,
 
     // State of the buffered fill's set
     output logic [UC_SET_W-1:0]                set_o,
@@ -65,15 +65,16 @@ module dif_uop_cache_fill
   uc_fill_t buf_q;
   logic take;
 
-  assign go_o = buf_valid_q && !hold_i && !fence_i;
-  assign take = fill_valid_i && !fence_i && !never_cached(fill_i.start, fill_i.carry_in) && (!buf_valid_q || go_o);
+  assign go_o = buf_valid_q && !hold_i;
+  assign take = fill_valid_i && !drop_i && !never_cached(fill_i.start, fill_i.carry_in) &&
+      (!buf_valid_q || go_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_valid_q <= 1'b0;
     end else if (take) begin
       buf_valid_q <= 1'b1;
-    end else if (go_o || fence_i) begin
+    end else if (go_o || drop_i) begin
       buf_valid_q <= 1'b0;
     end
   end
@@ -205,8 +206,8 @@ module dif_uop_cache_fill
   `DIF_ASSERT(FillKeyKnown_A,
               fill_valid_i |-> !$isunknown({fill_i.start, fill_i.carry_in, fill_i.ppn,
                                             fill_i.end_offset, fill_i.count}), clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(GoWhenHeld_A, go_o && (hold_i || fence_i), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(GoWhenHeld_A, go_o && hold_i, clk_i, rst_ni)
   `DIF_ASSERT(TwoWaysApart_A, go_o && two_lines |-> first_way_o != second_way, clk_i, rst_ni)
-  `DIF_ASSERT(FenceDropsFill_A, fence_i |=> !buf_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(DropEmptiesBuffer_A, drop_i |=> !buf_valid_q, clk_i, rst_ni)
 
 endmodule

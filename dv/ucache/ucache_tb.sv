@@ -309,7 +309,7 @@ module ucache_tb;
     end
     #1;
 
-    go = model.fill_go(fill_hold, fence);
+    go = model.fill_go(fill_hold);
     check(fill_go === go, $sformatf("fill_go_o %b, expected %b", fill_go, go));
 
     // Look up only where no fill writes, as F1 does

@@ -63,6 +63,7 @@ package ucache_tb_pkg;
     bit          buffer_valid_q;
     uc_fill_t    buffer_q;
     bit          held_q;
+    bit          fence_q;
     int unsigned covers   [CoverCount];
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
@@ -97,18 +98,19 @@ package ucache_tb_pkg;
       foreach (pointer_q[set]) pointer_q[set] = 0;
       buffer_valid_q = 1'b0;
       held_q = 1'b0;
+      fence_q = 1'b0;
     endfunction
 
-    function bit fill_go(bit hold, bit fence);
-      return buffer_valid_q && !hold && !fence;
+    function bit fill_go(bit hold);
+      return buffer_valid_q && !hold;
     endfunction
 
-    // Snapshot for a lookup in F1. A lookup in a fence cycle finds nothing.
+    // Snapshot for a lookup in F1. A lookup in a fence cycle or the next finds nothing.
     function lookup_t lookup(logic [VADDR_W-1:0] start, bit fence);
       lookup_t result;
       result.start = start;
       result.lines = lines_q[set_of(start)];
-      if (fence) foreach (result.lines[way]) result.lines[way].valid = 1'b0;
+      if (fence || fence_q) foreach (result.lines[way]) result.lines[way].valid = 1'b0;
       return result;
     endfunction
 
@@ -251,24 +253,27 @@ package ucache_tb_pkg;
       return write;
     endfunction
 
-    // One clock edge: the fill write, the fence and the fill port
+    // One clock edge: the fill write, the fence of the cycle before and the fill port
     function bit clock(bit hold, bit fence, bit fill_valid, uc_fill_t fill, output write_t write);
       bit go;
       bit was_valid;
-      go = fill_go(hold, fence);
+      bit drop;
+      go = fill_go(hold);
       was_valid = buffer_valid_q;
+      drop = fence_q;
+      fence_q = fence;
       if (go) begin
         write = write_fill();
         if (held_q) covers[CoverGoAfterHold]++;
       end
-      if (fence) begin
+      if (drop) begin
         foreach (lines_q[set, way]) lines_q[set][way].valid = 1'b0;
-        if (buffer_valid_q) covers[CoverFenceBuffered]++;
+        if (buffer_valid_q && !go) covers[CoverFenceBuffered]++;
       end
-      held_q = buffer_valid_q && !go && !fence;
-      if (go || fence) buffer_valid_q = 1'b0;
+      held_q = buffer_valid_q && !go && !drop;
+      if (go || drop) buffer_valid_q = 1'b0;
       if (fill_valid) begin
-        if (fence) covers[CoverFillFence]++;
+        if (drop) covers[CoverFillFence]++;
         else if (never_cached(fill)) covers[CoverFillNeverCached]++;
         else if (was_valid && !go) covers[CoverFillBusy]++;
         else begin

@@ -1,0 +1,1 @@
+dv/ucache/ucache_fetch_tb.sv
