@@ -525,7 +525,8 @@ old contents after it. A fill of a block that delivery decoded before
 delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
-pointers to 0. The RAM rows and the signatures are not reset, and they
+pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
+offered in the first cycle after it is taken as in any other cycle. The RAM rows and the signatures are not reset, and they
 are only used together with a set valid bit.
 
 Events
