@@ -483,11 +483,11 @@ crosses a page or for a carry-in block that starts on a page boundary.
 The fill port is always ready and has a one-entry buffer.
 
 #. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
-   when the buffer is empty or is written in ``c``, and no FENCE.I or
-   SFENCE.VMA is accepted in ``c``. Otherwise it is dropped.
-#. A buffered fill writes the arrays in the first cycle that is neither
-   the cycle after a flush nor a cycle in which a FENCE.I or SFENCE.VMA is
-   accepted. A fence drops the buffered fill.
+   when the buffer is empty or is written in ``c``, unless ``c`` follows
+   the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
+   is dropped.
+#. A buffered fill writes the arrays in the first cycle that is not the
+   cycle after a flush.
 #. A block read for F1 in the cycle of a fill write makes no lookup. It
    misses with ``no_fill`` set.
 

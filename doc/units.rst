@@ -182,6 +182,11 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - logic, address
      - Read every way at the set of the block start, in F1. Never high
        together with ``fill_go_o``.
+   * - ``cmp_i``, ``cmp_ok_i``
+     - in
+     - logic
+     - The first F2 cycle of a block, and whether its lookup was made and
+       its first page translated without a fault or a late install.
    * - ``cmp_ppn_i``
      - in
      - ``PPN_W`` bits
@@ -194,8 +199,9 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``hit_o``, ``rec_o``
      - out
      - logic, ``uc_hit_t``
-     - Lookup result in the cycle after ``lookup_i``. ``rec_o.no_fill`` is
-       zero, and ``dif_fetch`` sets it.
+     - Result of the compare while ``cmp_i`` is high, else the result of
+       the last compare. ``rec_o.no_fill`` is zero, and ``dif_fetch`` sets
+       it.
    * - ``fill_valid_i``, ``fill_i``
      - in
      - logic, ``uc_fill_t``
