@@ -584,6 +584,14 @@ the RAM wrapper keeps all sixteen in flops. One 352-bit row per bank would
 fit a macro, but an install would then need a read first, because the
 macros have no write mask.
 
+The micro-op cache's F2 path runs from the way RAMs through the tag and
+page compare, the way select and the covered mask. In a synthesis of
+``dif_fetch`` alone with the project's constraints, by ideal clocks before
+buffering, it reaches the hit bit of ``resp_o`` at 1.54 ns,
+``resp_valid_o`` at 1.66 ns and ``fetch_req_ready_o`` at 1.72 ns, within
+the 2.60 ns clock. The 40 macros of its lines are 64x256 fakeram macros,
+one row of five per way.
+
 A prefetch probe forced after its wait costs demand fetch one cycle. It
 happens only when the prefetch queue runs ahead of a fetch that reads the
 arrays in every cycle for eight cycles.
