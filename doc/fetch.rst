@@ -480,14 +480,20 @@ a page-fault or access-fault micro-op, or a carry-in block that starts on
 a page boundary. ``dif_fetch`` itself ignores a fill for a block that
 crosses a page or for a carry-in block that starts on a page boundary.
 
-The fill port is always ready and has a one-entry buffer.
+The fill port is always ready and has a one-entry buffer, which takes a
+new fill in the cycle its fill writes, so it passes one fill every two
+cycles.
 
 #. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
    when the buffer is empty or is written in ``c``, unless ``c`` follows
    the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
    is dropped.
-#. A buffered fill writes the arrays in the first cycle that is not the
-   cycle after a flush.
+#. The ways of a buffered fill are chosen in the cycle after it enters.
+   It writes the arrays in the first cycle after that which is not the
+   cycle after a flush, so a fill offered in ``c`` writes in ``c+2`` at
+   the earliest. The choice is kept while the fill waits, and it stays
+   exact because only the fill itself or a fence changes the set before
+   the write.
 #. A block read for F1 in the cycle of a fill write makes no lookup. It
    misses with ``no_fill`` set.
 
@@ -590,7 +596,12 @@ page compare, the way select and the covered mask. In a synthesis of
 buffering, it reaches the hit bit of ``resp_o`` at 1.54 ns,
 ``resp_valid_o`` at 1.66 ns and ``fetch_req_ready_o`` at 1.72 ns, within
 the 2.60 ns clock. The 40 macros of its lines are 64x256 fakeram macros,
-one row of five per way.
+one row of five per way. A fill chooses its ways in a cycle of its own and
+keeps the choice in flops, so the RAM controls of the write come from
+flops. In a synthesis of ``dif_uop_cache`` alone that choice misses the
+clock by 100 ps by ideal clocks, on the unbuffered fan-out of the set
+index into the set's valid bits and signatures, and meets it by the
+layout estimate.
 
 A prefetch probe forced after its wait costs demand fetch one cycle. It
 happens only when the prefetch queue runs ahead of a fetch that reads the

@@ -62,10 +62,12 @@ module dif_uop_cache_fill
   // Buffer
 
   logic buf_valid_q;
+  logic prepared_q;
   uc_fill_t buf_q;
   logic take;
 
-  assign go_o = buf_valid_q && !hold_i;
+  // Write from the cycle after the ways were chosen, so that the RAM controls come from flops
+  assign go_o = buf_valid_q && prepared_q && !hold_i;
   assign take = fill_valid_i && !drop_i && !never_cached(fill_i.start, fill_i.carry_in) &&
       (!buf_valid_q || go_o);
 
@@ -79,9 +81,16 @@ module dif_uop_cache_fill
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
+  // Fold the signature on the way in, to keep it off the way choice
+  logic [UC_SIG_W-1:0] buf_sig_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_q <= '0;
+      buf_sig_q <= '0;
+    end else if (take) begin
       buf_q <= fill_i;
+      buf_sig_q <= signature(uc_tag_of(fill_i.start), fill_i.ppn);
     end
   end
 
@@ -89,32 +98,34 @@ module dif_uop_cache_fill
 
   logic [UC_TAG_W-1:0] tag;
   logic two_lines;
+  logic [UC_WAYS-1:0] clear;
   logic [UC_WAYS-1:0] free;
 
   assign set_o = uc_set_of(buf_q.start);
   assign tag = uc_tag_of(buf_q.start);
-  assign sig_o = signature(tag, buf_q.ppn);
   assign two_lines = buf_q.count > UC_COUNT_W'(UC_LINE_UOPS);
 
   for (genvar way = 0; way < UC_WAYS; way++) begin : gen_clear
-    assign clear_o[way] = go_o && set_valid_i[way] && set_sig_i[way] == sig_o;
+    assign clear[way] = set_valid_i[way] && set_sig_i[way] == buf_sig_q;
   end
 
-  assign free = ~set_valid_i | clear_o;
+  assign free = ~set_valid_i | clear;
 
   // Pick the ways, invalid ones first, in order from the set's pointer
+  logic [UC_WAY_W-1:0] first_way;
   logic [UC_WAY_W-1:0] second_way;
+  logic [UC_WAYS-1:0] write;
 
   always_comb begin
     logic found;
     logic [UC_WAY_W-1:0] way;
 
-    first_way_o = set_ptr_i;
+    first_way = set_ptr_i;
     found = 1'b0;
     for (int unsigned step = 0; step < UC_WAYS; step++) begin
       way = set_ptr_i + UC_WAY_W'(step);
       if (!found && free[way]) begin
-        first_way_o = way;
+        first_way = way;
         found = 1'b1;
       end
     end
@@ -123,31 +134,56 @@ module dif_uop_cache_fill
     found = 1'b0;
     for (int unsigned step = 0; step < UC_WAYS; step++) begin
       way = set_ptr_i + UC_WAY_W'(step);
-      if (!found && free[way] && way != first_way_o) begin
+      if (!found && free[way] && way != first_way) begin
         second_way = way;
         found = 1'b1;
       end
     end
     for (int unsigned step = 0; step < UC_WAYS; step++) begin
       way = set_ptr_i + UC_WAY_W'(step);
-      if (!found && way != first_way_o) begin
+      if (!found && way != first_way) begin
         second_way = way;
         found = 1'b1;
       end
     end
+
+    write = '0;
+    write[first_way] = 1'b1;
+    if (two_lines) begin
+      write[second_way] = 1'b1;
+    end
   end
 
-  always_comb begin
-    write_o = '0;
-    if (go_o) begin
-      write_o[first_way_o] = 1'b1;
-      if (two_lines) begin
-        write_o[second_way] = 1'b1;
+  // Keep the choice while the fill waits. Only this fill and a fence change the set before the
+  // write, and a fence drops the fill, so the choice stays exact.
+  logic [UC_WAYS-1:0] clear_q;
+  logic [UC_WAYS-1:0] write_q;
+  logic [UC_WAY_W-1:0] first_way_q;
+  logic [UC_WAY_W-1:0] ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prepared_q <= 1'b0;
+      clear_q <= '0;
+      write_q <= '0;
+      first_way_q <= '0;
+      ptr_q <= '0;
+    end else begin
+      prepared_q <= buf_valid_q && !go_o && !drop_i;
+      if (buf_valid_q && !go_o) begin
+        clear_q <= clear;
+        write_q <= write;
+        first_way_q <= first_way;
+        ptr_q <= set_ptr_i + (two_lines ? UC_WAY_W'(2) : UC_WAY_W'(1));
       end
     end
   end
 
-  assign ptr_o = set_ptr_i + (two_lines ? UC_WAY_W'(2) : UC_WAY_W'(1));
+  assign clear_o = go_o ? clear_q : '0;
+  assign write_o = go_o ? write_q : '0;
+  assign first_way_o = first_way_q;
+  assign sig_o = buf_sig_q;
+  assign ptr_o = ptr_q;
 
   // Build the rows, with the micro-ops past the count zeroed
   always_comb begin
@@ -207,7 +243,8 @@ module dif_uop_cache_fill
               fill_valid_i |-> !$isunknown({fill_i.start, fill_i.carry_in, fill_i.ppn,
                                             fill_i.end_offset, fill_i.count}), clk_i, rst_ni)
   `DIF_ASSERT_NEVER(GoWhenHeld_A, go_o && hold_i, clk_i, rst_ni)
-  `DIF_ASSERT(TwoWaysApart_A, go_o && two_lines |-> first_way_o != second_way, clk_i, rst_ni)
+  `DIF_ASSERT(WaysPerLine_A, go_o |-> $countones(write_o) == (two_lines ? 2 : 1), clk_i, rst_ni)
+  `DIF_ASSERT(FirstWayWritten_A, go_o |-> write_o[first_way_o], clk_i, rst_ni)
   `DIF_ASSERT(DropEmptiesBuffer_A, drop_i |=> !buf_valid_q, clk_i, rst_ni)
 
 endmodule

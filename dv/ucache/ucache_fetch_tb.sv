@@ -369,6 +369,7 @@ module ucache_fetch_tb;
     step();
     uc_fill_valid = 1'b1;
     uc_fill = make_fill(start_b + 48'h40, 1'b0, 2, 1);
+    step();
     access_before = access_events;
     fetch_block(start_a, 1'b0, 0, got, latency);
     check(got.uc.no_fill === 1'b1 && !got.uc.hit, "lost lookup not marked");

@@ -64,6 +64,7 @@ package ucache_tb_pkg;
     uc_fill_t    buffer_q;
     bit          held_q;
     bit          fence_q;
+    bit          prepared_q;
     int unsigned covers   [CoverCount];
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
@@ -99,10 +100,12 @@ package ucache_tb_pkg;
       buffer_valid_q = 1'b0;
       held_q = 1'b0;
       fence_q = 1'b0;
+      prepared_q = 1'b0;
     endfunction
 
+    // A fill writes from the second cycle after it entered the buffer
     function bit fill_go(bit hold);
-      return buffer_valid_q && !hold;
+      return buffer_valid_q && prepared_q && !hold;
     endfunction
 
     // Snapshot for a lookup in F1. A lookup in a fence cycle or the next finds nothing.
@@ -270,7 +273,8 @@ package ucache_tb_pkg;
         foreach (lines_q[set, way]) lines_q[set][way].valid = 1'b0;
         if (buffer_valid_q && !go) covers[CoverFenceBuffered]++;
       end
-      held_q = buffer_valid_q && !go && !drop;
+      held_q = buffer_valid_q && prepared_q && !go && !drop;
+      prepared_q = buffer_valid_q && !go && !drop;
       if (go || drop) buffer_valid_q = 1'b0;
       if (fill_valid) begin
         if (drop) covers[CoverFillFence]++;
