@@ -383,8 +383,8 @@ the same tag apart from ``second``.
 Tags sit in the RAM rows with the micro-ops because a hit needs both in
 F2, and a single read of one row per way gives both. The tags of one way
 would also take 6,144 bits, more than the 4,096 bits that the RAM wrapper
-keeps in flops. A fill needs to see the tags of its set while the RAM
-belongs to it for a write, so the signatures are kept in flops as well.
+keeps in flops. A fill cannot read the tags of its set, because lookups
+hold the RAMs in most cycles, so the signatures are kept in flops.
 
 Lookup
 ~~~~~~
@@ -472,9 +472,32 @@ the rest of the block is fetched as the next block.
 Fills
 ~~~~~
 
-Delivery offers a decoded block on ``uc_fill`` with its key (start,
-carry-in flag, physical page and end offset), its micro-ops in order, its
-predecode information and its carried parcel. It never offers a block
+Delivery offers a decoded block on ``uc_fill`` with these fields. The
+rules in the table are checked by assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``start``, ``carry_in``, ``ppn``
+     - Block start, whether the block took a carried parcel, and
+       ``ppn_lo`` of its response.
+   * - ``end_offset``
+     - Final end offset of the block as decoded.
+   * - ``count``, ``uops``
+     - Micro-ops in order, 0 to 16 of them, with rising ``offset`` of at
+       most ``end_offset``. Entries from ``count`` on are ignored.
+   * - ``pd_info``
+     - Predecode information of the block, with no ``inst_end`` bit past
+       ``end_offset``.
+   * - ``carry_out``
+     - Valid with the first parcel of a 32-bit instruction that starts at
+       ``end_offset``, whatever the direction of the block. No
+       instruction then ends at ``end_offset``.
+
+It never offers a block
 that has ``no_fill`` set, a block whose hit was used, a block that holds
 a page-fault or access-fault micro-op, or a carry-in block that starts on
 a page boundary. ``dif_fetch`` itself ignores a fill for a block that
@@ -532,8 +555,9 @@ delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
 pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
-offered in the first cycle after it is taken as in any other cycle. The RAM rows and the signatures are not reset, and they
-are only used together with a set valid bit.
+offered in the first cycle after it is taken as in any other cycle. The
+RAM rows and the signatures are not reset, and they are only used
+together with a set valid bit.
 
 Events
 ------
