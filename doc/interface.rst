@@ -562,6 +562,15 @@ Collisions
      - Every open buffer discards its line, merges no new miss and is freed
        after its last beat. A new miss to the same line takes a new buffer
        and ID.
+   * - Micro-op cache fill and lookup in one cycle
+     - The fill writes, and the block read for F1 in that cycle makes no
+       lookup. It goes through decode and is not filled, see
+       :doc:`fetch`.
+   * - FENCE.I or SFENCE.VMA while the micro-op cache supplies a block, or
+       with a fill pending
+     - The redirect flushes the block. Every pending fill and every fill
+       offered in the redirect's cycle or the next is dropped, and no
+       lookup after the redirect finds a line written before it.
    * - SFENCE.VMA while a TLB response is in flight
      - The response serves the waiting fetch if that fetch is still
        wanted, and is not installed.
