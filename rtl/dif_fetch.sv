@@ -784,7 +784,8 @@ module dif_fetch
       clk_i, rst_ni)
   `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcFillAfterFlush_A, flush_q && uc_fill_go, clk_i, rst_ni)
-  `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i, rst_ni)
+  `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i,
+              rst_ni)
   `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitAcrossPage_A, resp_valid_o && resp_o.uc.hit && f2_cross_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitWithCarry_A, resp_valid_o && uc_first_q && resp_o.uc.carry_in, clk_i,

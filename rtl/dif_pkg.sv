@@ -568,15 +568,15 @@ package dif_pkg;
 
   // Lookup result of a block in F2
   typedef struct packed {
-    logic                                  hit;
-    logic                                  no_fill;
-    logic                                  carry_in;
-    logic [OFFSET_W-1:0]                   end_offset;
-    logic [PARCELS-1:0]                    covered;
-    logic [UC_COUNT_W-1:0]                 count;
-    uc_uop_t [UC_BLOCK_UOPS-1:0]           uops;
-    pd_info_t                              pd_info;
-    uc_carry_t                             carry_out;
+    logic                        hit;
+    logic                        no_fill;
+    logic                        carry_in;
+    logic [OFFSET_W-1:0]         end_offset;
+    logic [PARCELS-1:0]          covered;
+    logic [UC_COUNT_W-1:0]       count;
+    uc_uop_t [UC_BLOCK_UOPS-1:0] uops;
+    pd_info_t                    pd_info;
+    uc_carry_t                   carry_out;
   } uc_hit_t;
 
   // Decoded block offered to the micro-op cache

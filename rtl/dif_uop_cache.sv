@@ -13,12 +13,12 @@ module dif_uop_cache
     input logic [VADDR_W-1:0] lookup_start_i,
 
     // Hit in the first F2 cycle, held until the next one
-    input  logic             cmp_i,
-    input  logic             cmp_ok_i,
-    input  logic [PPN_W-1:0] cmp_ppn_i,
-    input  logic             cmp_first_i,
-    output logic             hit_o,
-    output uc_hit_t          rec_o,
+    input  logic                cmp_i,
+    input  logic                cmp_ok_i,
+    input  logic    [PPN_W-1:0] cmp_ppn_i,
+    input  logic                cmp_first_i,
+    output logic                hit_o,
+    output uc_hit_t             rec_o,
 
     // Fills from delivery
     input  logic     fill_valid_i,
@@ -142,7 +142,7 @@ module dif_uop_cache
 
   // Sample the set's valid bits and the tag in F1
 
-  logic [UC_WAYS-1:0] look_valid_q;
+  logic [ UC_WAYS-1:0] look_valid_q;
   logic [UC_TAG_W-1:0] look_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,7 +172,7 @@ module dif_uop_cache
       match = look_valid_q[way] && rows[way].tag == look_tag_q && rows[way].ppn == cmp_ppn_i;
       first_hit[way] = match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
       second_hit[way] = match && rows[way].second;
-      first_line  |= {LineBits{first_hit[way]}} & rows[way];
+      first_line |= {LineBits{first_hit[way]}} & rows[way];
       second_line |= {LineBits{second_hit[way]}} & rows[way];
     end
   end
@@ -233,8 +233,7 @@ module dif_uop_cache
   `DIF_ASSERT(CompareAfterLookup_A, cmp_i && cmp_ok_i |-> look_q, clk_i, rst_ni)
   `DIF_ASSERT(FirstHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(first_hit), clk_i, rst_ni)
   `DIF_ASSERT(SecondHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_hit), clk_i, rst_ni)
-  `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i,
-              rst_ni)
+  `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i, rst_ni)
   `DIF_ASSERT(FenceClearsAll_A, fence_q |=> valid_q == '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FillGoKnown_A, fill_go_o, clk_i, rst_ni)

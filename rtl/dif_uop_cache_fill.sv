@@ -15,20 +15,20 @@ module dif_uop_cache_fill
     input logic     drop_i,
 
     // State of the buffered fill's set
-    output logic [UC_SET_W-1:0]                set_o,
-    input  logic [UC_WAYS-1:0]                 set_valid_i,
-    input  logic [UC_WAYS-1:0][UC_SIG_W-1:0]   set_sig_i,
-    input  logic [UC_WAY_W-1:0]                set_ptr_i,
+    output logic [UC_SET_W-1:0]               set_o,
+    input  logic [ UC_WAYS-1:0]               set_valid_i,
+    input  logic [ UC_WAYS-1:0][UC_SIG_W-1:0] set_sig_i,
+    input  logic [UC_WAY_W-1:0]               set_ptr_i,
 
     // Write of the buffered fill
-    output logic                               go_o,
-    output logic [UC_WAYS-1:0]                 clear_o,
-    output logic [UC_WAYS-1:0]                 write_o,
-    output logic [UC_WAY_W-1:0]                first_way_o,
-    output logic [UC_SIG_W-1:0]                sig_o,
-    output logic [UC_WAY_W-1:0]                ptr_o,
-    output uc_line_t                           first_row_o,
-    output uc_line_t                           second_row_o
+    output logic                    go_o,
+    output logic     [ UC_WAYS-1:0] clear_o,
+    output logic     [ UC_WAYS-1:0] write_o,
+    output logic     [UC_WAY_W-1:0] first_way_o,
+    output logic     [UC_SIG_W-1:0] sig_o,
+    output logic     [UC_WAY_W-1:0] ptr_o,
+    output uc_line_t                first_row_o,
+    output uc_line_t                second_row_o
 );
 
   localparam int unsigned SigBytes = (UC_TAG_W + PPN_W + UC_SIG_W - 1) / UC_SIG_W;
@@ -37,8 +37,7 @@ module dif_uop_cache_fill
 
   // Blocks that are never cached
   function automatic logic crosses_page(logic [VADDR_W-1:0] start);
-    return start[LineOffsetW-1] && start[LineOffsetW-2:1] != '0 &&
-        &start[PageIndexMsb:LineOffsetW];
+    return start[LineOffsetW-1] && start[LineOffsetW-2:1] != '0 && &start[PageIndexMsb:LineOffsetW];
   endfunction
 
   function automatic logic never_cached(logic [VADDR_W-1:0] start, logic carry_in);
@@ -68,8 +67,9 @@ module dif_uop_cache_fill
 
   // Write from the cycle after the ways were chosen, so that the RAM controls come from flops
   assign go_o = buf_valid_q && prepared_q && !hold_i;
-  assign take = fill_valid_i && !drop_i && !never_cached(fill_i.start, fill_i.carry_in) &&
-      (!buf_valid_q || go_o);
+  assign take = fill_valid_i && !drop_i && !never_cached(
+      fill_i.start, fill_i.carry_in
+  ) && (!buf_valid_q || go_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,7 +114,7 @@ module dif_uop_cache_fill
   // Pick the ways, invalid ones first, in order from the set's pointer
   logic [UC_WAY_W-1:0] first_way;
   logic [UC_WAY_W-1:0] second_way;
-  logic [UC_WAYS-1:0] write;
+  logic [ UC_WAYS-1:0] write;
 
   always_comb begin
     logic found;
@@ -156,8 +156,8 @@ module dif_uop_cache_fill
 
   // Keep the choice while the fill waits. Only this fill and a fence change the set before the
   // write, and a fence drops the fill, so the choice stays exact.
-  logic [UC_WAYS-1:0] clear_q;
-  logic [UC_WAYS-1:0] write_q;
+  logic [ UC_WAYS-1:0] clear_q;
+  logic [ UC_WAYS-1:0] write_q;
   logic [UC_WAY_W-1:0] first_way_q;
   logic [UC_WAY_W-1:0] ptr_q;
 
@@ -235,13 +235,14 @@ module dif_uop_cache_fill
   `DIF_ASSERT(FillOffsetsInBlock_A, fill_valid_i |-> offsets_in_block, clk_i, rst_ni)
   `DIF_ASSERT(FillEndsPastEnd_A, fill_valid_i |-> (fill_i.pd_info.inst_end & past_end) == '0,
               clk_i, rst_ni)
-  `DIF_ASSERT(FillCarryUnfinished_A,
-              fill_valid_i && fill_i.carry_out.valid |-> !fill_i.pd_info.inst_end[fill_i.end_offset],
-              clk_i, rst_ni)
+  `DIF_ASSERT(
+      FillCarryUnfinished_A,
+      fill_valid_i && fill_i.carry_out.valid |-> !fill_i.pd_info.inst_end[fill_i.end_offset],
+      clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i, clk_i, rst_ni)
-  `DIF_ASSERT(FillKeyKnown_A,
-              fill_valid_i |-> !$isunknown({fill_i.start, fill_i.carry_in, fill_i.ppn,
-                                            fill_i.end_offset, fill_i.count}), clk_i, rst_ni)
+  `DIF_ASSERT(FillKeyKnown_A, fill_valid_i |-> !$isunknown({fill_i.start, fill_i.carry_in,
+                                                            fill_i.ppn, fill_i.end_offset,
+                                                            fill_i.count}), clk_i, rst_ni)
   `DIF_ASSERT_NEVER(GoWhenHeld_A, go_o && hold_i, clk_i, rst_ni)
   `DIF_ASSERT(WaysPerLine_A, go_o |-> $countones(write_o) == (two_lines ? 2 : 1), clk_i, rst_ni)
   `DIF_ASSERT(FirstWayWritten_A, go_o |-> write_o[first_way_o], clk_i, rst_ni)

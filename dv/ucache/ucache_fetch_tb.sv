@@ -13,26 +13,26 @@ module ucache_fetch_tb;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic                 fetch_req_valid;
-  logic                 fetch_req_ready;
-  fetch_req_t           fetch_req;
-  logic                 prefetch_req_ready;
-  flush_t               flush;
-  logic                 redirect_accept;
-  redirect_t            redirect;
-  logic                 resp_valid;
-  logic                 resp_ready;
-  fetch_resp_t          resp;
-  logic                 uc_fill_valid;
-  uc_fill_t             uc_fill;
-  logic                 axi_ar_valid;
-  axi_ar_t              axi_ar;
-  logic                 axi_r_valid;
-  logic                 axi_r_ready;
-  axi_r_t               axi_r;
-  logic                 tlb_req_valid;
-  tlb_req_t             tlb_req;
-  perf_events_t         events;
+  logic         fetch_req_valid;
+  logic         fetch_req_ready;
+  fetch_req_t   fetch_req;
+  logic         prefetch_req_ready;
+  flush_t       flush;
+  logic         redirect_accept;
+  redirect_t    redirect;
+  logic         resp_valid;
+  logic         resp_ready;
+  fetch_resp_t  resp;
+  logic         uc_fill_valid;
+  uc_fill_t     uc_fill;
+  logic         axi_ar_valid;
+  axi_ar_t      axi_ar;
+  logic         axi_r_valid;
+  logic         axi_r_ready;
+  axi_r_t       axi_r;
+  logic         tlb_req_valid;
+  tlb_req_t     tlb_req;
+  perf_events_t events;
 
   dif_fetch dut (
       .clk_i               (clk),
@@ -162,8 +162,8 @@ module ucache_fetch_tb;
     redirect.cause = cause;
   endtask
 
-  function automatic uc_fill_t make_fill(logic [VADDR_W-1:0] start, bit carry_in, int unsigned count,
-                                         logic [OFFSET_W-1:0] end_offset);
+  function automatic uc_fill_t make_fill(logic [VADDR_W-1:0] start, bit carry_in,
+                                         int unsigned count, logic [OFFSET_W-1:0] end_offset);
     uc_fill_t fill;
     fill = '0;
     fill.start = start;
@@ -236,15 +236,17 @@ module ucache_fetch_tb;
 
   task automatic check_parcels(fetch_resp_t got, logic [VADDR_W-1:0] start);
     for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
-      check(got.parcels[parcel] === parcel_at(PADDR_W'(start) + PADDR_W'(2 * parcel)),
-            $sformatf("parcel %0d of %h", parcel, start));
+      check(got.parcels[parcel] === parcel_at(PADDR_W'(start) + PADDR_W'(2 * parcel)), $sformatf(
+            "parcel %0d of %h", parcel, start));
     end
   endtask
 
   task automatic check_hit(fetch_resp_t got, uc_fill_t fill, string what);
     check(got.uc.hit === 1'b1, {what, ": no hit"});
-    check(got.uc.count === fill.count && got.uc.end_offset === fill.end_offset &&
-          got.uc.carry_in === fill.carry_in, {what, ": record key"});
+    check(
+        got.uc.count === fill.count && got.uc.end_offset === fill.end_offset &&
+          got.uc.carry_in === fill.carry_in,
+        {what, ": record key"});
     for (int unsigned slot = 0; slot < UC_BLOCK_UOPS; slot++) begin
       check(got.uc.uops[slot] === (UC_COUNT_W'(slot) < fill.count ? fill.uops[slot] : '0),
             $sformatf("%s: micro-op %0d", what, slot));

@@ -15,19 +15,19 @@ module ucache_tb;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic               lookup;
-  logic [VADDR_W-1:0] lookup_start;
-  logic               cmp;
-  logic               cmp_ok;
-  logic [  PPN_W-1:0] cmp_ppn;
-  logic               cmp_first;
-  logic               hit;
-  uc_hit_t            rec;
-  logic               fill_valid;
-  uc_fill_t           fill;
-  logic               fill_hold;
-  logic               fill_go;
-  logic               fence;
+  logic                   lookup;
+  logic     [VADDR_W-1:0] lookup_start;
+  logic                   cmp;
+  logic                   cmp_ok;
+  logic     [  PPN_W-1:0] cmp_ppn;
+  logic                   cmp_first;
+  logic                   hit;
+  uc_hit_t                rec;
+  logic                   fill_valid;
+  uc_fill_t               fill;
+  logic                   fill_hold;
+  logic                   fill_go;
+  logic                   fence;
 
   dif_uop_cache dut (
       .clk_i         (clk),
@@ -69,14 +69,14 @@ module ucache_tb;
     bit                 carry_in;
   } block_t;
 
-  block_t blocks[HotSets][BlocksPerSet];
+  block_t      blocks            [HotSets][BlocksPerSet];
 
-  ucache_ref model;
-  lookup_t   pending_look;
-  bit        pending;
-  uc_hit_t   held;
+  ucache_ref   model;
+  lookup_t     pending_look;
+  bit          pending;
+  uc_hit_t     held;
 
-  string test_name;
+  string       test_name;
   int unsigned seed;
   int unsigned cycles;
   int unsigned cycle;
@@ -188,7 +188,7 @@ module ucache_tb;
     result.pd_info.first[0] = {$urandom(), $urandom()};
     result.pd_info.more = $urandom_range(1);
     if (!result.pd_info.inst_end[result.end_offset] && $urandom_range(1)) begin
-      result.carry_out.valid = 1'b1;
+      result.carry_out.valid  = 1'b1;
       result.carry_out.parcel = PARCEL_W'($urandom());
     end
     return result;
@@ -197,14 +197,14 @@ module ucache_tb;
   // A fill for a block that is never cached
   function automatic uc_fill_t never_cached_fill();
     uc_fill_t result;
-    block_t block;
+    block_t   block;
     block.start = random_address();
     block.ppn[0] = random_ppn();
     block.ppn[1] = block.ppn[0];
     block.carry_in = 1'b1;
     if ($urandom_range(1)) begin
       block.start[11:5] = 7'h7f;
-      block.start[4:1] = 4'($urandom_range(1, 15));
+      block.start[4:1]  = 4'($urandom_range(1, 15));
     end else begin
       block.start[11:1] = '0;
     end
@@ -232,15 +232,16 @@ module ucache_tb;
     row = ram_data[way];
     check(ram_address[way] === UC_SET_W'(set), $sformatf(
           "way %0d written at set %0d, expected %0d", way, ram_address[way], set));
-    check(row.tag === {line.start[47:11], line.start[4:1]} && row.ppn === line.ppn &&
+    check(
+        row.tag === {line.start[47:11], line.start[4:1]} && row.ppn === line.ppn &&
           row.carry_in === line.carry_in && row.second === line.second &&
           row.end_offset === line.end_offset && row.count === UC_COUNT_W'(line.count),
-          $sformatf("way %0d row key differs", way));
+        $sformatf("way %0d row key differs", way));
     for (int unsigned slot = 0; slot < LineUops; slot++) begin
       check(row.uops[slot] === line.uops[slot], $sformatf("way %0d uop %0d differs", way, slot));
     end
-    check(row.pd_info === line.pd_info && row.carry_out === line.carry_out,
-          $sformatf("way %0d block information differs", way));
+    check(row.pd_info === line.pd_info && row.carry_out === line.carry_out, $sformatf(
+          "way %0d block information differs", way));
     check(ram_pad_zero[way] === 1'b1, $sformatf("way %0d spare row bits not zero", way));
   endfunction
 
@@ -252,9 +253,10 @@ module ucache_tb;
       check(written == expect_write, $sformatf(
             "way %0d written %b, expected %b", way, written, expect_write));
       if (lookup) begin
-        check(ram_enable[way] === 1'b1 && ram_write[way] === 1'b0 &&
-              ram_address[way] === UC_SET_W'(model.set_of(lookup_start)),
-              $sformatf("way %0d not read for the lookup", way));
+        check(
+            ram_enable[way] === 1'b1 && ram_write[way] === 1'b0 &&
+              ram_address[way] === UC_SET_W'(model.set_of(
+            lookup_start)), $sformatf("way %0d not read for the lookup", way));
       end
       if (expect_write && written) begin
         check_row(way, model.lines_q[write.set][way], write.set);
@@ -263,8 +265,8 @@ module ucache_tb;
   endfunction
 
   function automatic void pick_block(output block_t block, output int unsigned hot);
-    hot = $urandom_range(HotSets - 1);
-    block = blocks[hot][$urandom_range(BlocksPerSet - 1)];
+    hot   = $urandom_range(HotSets - 1);
+    block = blocks[hot][$urandom_range(BlocksPerSet-1)];
   endfunction
 
   // One cycle of random traffic
@@ -328,8 +330,13 @@ module ucache_tb;
       expected = held;
     end
     check(hit === expected.hit, $sformatf("hit_o %b, expected %b", hit, expected.hit));
-    check(rec === expected, $sformatf("record differs, hit %b count %0d, expected hit %b count %0d",
-                                      rec.hit, rec.count, expected.hit, expected.count));
+    check(rec === expected, $sformatf(
+          "record differs, hit %b count %0d, expected hit %b count %0d",
+          rec.hit,
+          rec.count,
+          expected.hit,
+          expected.count
+          ));
     if (cmp && expected.hit) hits++;
 
     pending = lookup;
@@ -412,26 +419,29 @@ module ucache_tb;
       traffic_cycle(phase == 2 ? 40 : 2000, phase == 1 ? 3 : 12);
       if (cycle == cycles / 2) reset_in_traffic();
       if (cycle % 10000 == 0) begin
-        $display("ucache_tb: cycle %0d, %0d checks, %0d hits of %0d lookups, %0d writes, %0d errors",
-                 cycle, checks, hits, lookups, writes, errors);
+        $display(
+            "ucache_tb: cycle %0d, %0d checks, %0d hits of %0d lookups, %0d writes, %0d errors",
+            cycle, checks, hits, lookups, writes, errors);
       end
     end
 
-    $display("ucache_tb: %0d checks, %0d hits of %0d lookups, %0d writes, %0d fences", checks, hits,
-             lookups, writes, fences);
-    $display("ucache_tb: hits of one line %0d, of two lines %0d",
-             model.covers[CoverHitOne], model.covers[CoverHitTwo]);
-    $display("ucache_tb: misses without the second line %0d, for a carry-in first block %0d, on the page %0d",
-             model.covers[CoverMissNoSecond], model.covers[CoverMissCarryFirst],
-             model.covers[CoverMissPage]);
+    $display("ucache_tb: %0d checks, %0d hits of %0d lookups, %0d writes, %0d fences", checks,
+             hits, lookups, writes, fences);
+    $display("ucache_tb: hits of one line %0d, of two lines %0d", model.covers[CoverHitOne],
+             model.covers[CoverHitTwo]);
+    $display(
+        "ucache_tb: misses without the second line %0d, for a carry-in first block %0d, on the page %0d",
+        model.covers[CoverMissNoSecond], model.covers[CoverMissCarryFirst],
+        model.covers[CoverMissPage]);
     $display("ucache_tb: copies cleared %0d, other blocks cleared by their signature %0d",
              model.covers[CoverClearSame], model.covers[CoverClearOther]);
     $display("ucache_tb: first lines to an invalid way %0d, to the pointer's way %0d",
              model.covers[CoverWayInvalid], model.covers[CoverWayPointer]);
-    $display("ucache_tb: fills dropped busy %0d, by a fence %0d, never cached %0d, buffered at a fence %0d, written after a hold %0d",
-             model.covers[CoverFillBusy], model.covers[CoverFillFence],
-             model.covers[CoverFillNeverCached], model.covers[CoverFenceBuffered],
-             model.covers[CoverGoAfterHold]);
+    $display(
+        "ucache_tb: fills dropped busy %0d, by a fence %0d, never cached %0d, buffered at a fence %0d, written after a hold %0d",
+        model.covers[CoverFillBusy], model.covers[CoverFillFence],
+        model.covers[CoverFillNeverCached], model.covers[CoverFenceBuffered],
+        model.covers[CoverGoAfterHold]);
 
     // Fail a run that missed a case it is meant to reach
     for (int unsigned kind = 0; kind < CoverCount; kind++) begin

@@ -10,17 +10,17 @@ package ucache_tb_pkg;
 
   // One line as the model keeps it
   typedef struct {
-    bit                      valid;
-    logic [7:0]              sig;
-    logic [VADDR_W-1:0]      start;
-    bit                      carry_in;
-    bit                      second;
-    logic [PPN_W-1:0]        ppn;
-    logic [OFFSET_W-1:0]     end_offset;
-    int unsigned             count;
-    uc_uop_t                 uops[LineUops];
-    pd_info_t                pd_info;
-    uc_carry_t               carry_out;
+    bit                  valid;
+    logic [7:0]          sig;
+    logic [VADDR_W-1:0]  start;
+    bit                  carry_in;
+    bit                  second;
+    logic [PPN_W-1:0]    ppn;
+    logic [OFFSET_W-1:0] end_offset;
+    int unsigned         count;
+    uc_uop_t             uops[LineUops];
+    pd_info_t            pd_info;
+    uc_carry_t           carry_out;
   } line_t;
 
   // Lookup as the cache stood in its F1 cycle
@@ -58,14 +58,14 @@ package ucache_tb_pkg;
   } cover_e;
 
   class ucache_ref;
-    line_t       lines_q  [Sets][Ways];
-    int unsigned pointer_q[Sets];
+    line_t       lines_q        [      Sets] [Ways];
+    int unsigned pointer_q      [      Sets];
     bit          buffer_valid_q;
     uc_fill_t    buffer_q;
     bit          held_q;
     bit          fence_q;
     bit          prepared_q;
-    int unsigned covers   [CoverCount];
+    int unsigned covers         [CoverCount];
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
       return int'(start[10:5]);
@@ -78,7 +78,7 @@ package ucache_tb_pkg;
     // XOR of the eleven bytes of {3'b0, start[47:11], start[4:1], ppn}
     function logic [7:0] signature(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn);
       logic [87:0] key;
-      logic [7:0]  folded;
+      logic [ 7:0] folded;
       key = {3'b0, start[47:11], start[4:1], ppn};
       folded = '0;
       for (int unsigned index = 0; index < 11; index++) folded ^= key[index*8+:8];
@@ -119,12 +119,12 @@ package ucache_tb_pkg;
 
     // Hit record of the first F2 cycle
     function uc_hit_t compare(lookup_t look, bit ok, logic [PPN_W-1:0] ppn, bit first);
-      uc_hit_t     rec;
-      int          first_way;
-      int          second_way;
-      line_t       line;
-      bit          carry_blocked;
-      bit          page_differs;
+      uc_hit_t rec;
+      int      first_way;
+      int      second_way;
+      line_t   line;
+      bit      carry_blocked;
+      bit      page_differs;
 
       rec = '0;
       first_way = -1;
@@ -197,13 +197,13 @@ package ucache_tb_pkg;
 
     // Write the buffered fill
     function write_t write_fill();
-      write_t      write;
-      uc_fill_t    fill;
-      logic [7:0]  sig;
-      bit          free[Ways];
-      int unsigned set;
-      int unsigned pointer;
-      int          chosen;
+      write_t            write;
+      uc_fill_t          fill;
+      logic        [7:0] sig;
+      bit                free    [Ways];
+      int unsigned       set;
+      int unsigned       pointer;
+      int                chosen;
 
       fill = buffer_q;
       set = set_of(fill.start);
@@ -234,7 +234,7 @@ package ucache_tb_pkg;
       end else begin
         covers[CoverWayInvalid]++;
       end
-      write.first_way = chosen;
+      write.first_way  = chosen;
 
       write.second_way = 0;
       if (write.two) begin
