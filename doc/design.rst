@@ -308,9 +308,9 @@ these blocks, which are never cached:
   parcel lies in a page that the tag does not name,
 * a block that holds a page-fault or access-fault micro-op.
 
-A waiting fill takes the arrays from the next lookup, except in the first
-cycle after a redirect, and that block goes through decode without being
-filled again. A fill replaces any copy of its block in the set, so a
+A waiting fill takes the arrays from the next lookup, except from the
+first block after a redirect, and that block goes through decode without
+being filled again. A fill replaces any copy of its block in the set, so a
 block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
 cancel pending fills. The exact rules are in :doc:`fetch`.
 

@@ -512,9 +512,12 @@ cycles.
    the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
    is dropped.
 #. The ways of a buffered fill are chosen in the cycle after it enters.
-   It writes the arrays in the first cycle after that which is not the
-   cycle after a flush, so a fill offered in ``c`` writes in ``c+2`` at
-   the earliest. The choice is kept while the fill waits, and it stays
+   It writes the arrays in the first cycle after that in which it is not
+   held, so a fill offered in ``c`` writes in ``c+2`` at the earliest. A
+   fill is held from the cycle after a flush through the cycle in which
+   fetch next accepts a block in F1 with no flush in that cycle. The
+   first block after a redirect therefore makes its lookup even when P1
+   or F2 delays it. The choice is kept while the fill waits, and it stays
    exact because only the fill itself or a fence changes the set before
    the write.
 #. A block read for F1 in the cycle of a fill write makes no lookup. It

@@ -564,8 +564,9 @@ Collisions
        and ID.
    * - Micro-op cache fill and lookup in one cycle
      - The fill writes, and the block read for F1 in that cycle makes no
-       lookup. It goes through decode and is not filled, see
-       :doc:`fetch`.
+       lookup. It goes through decode and is not filled. The first block
+       after a redirect always makes its lookup, and the fill waits for
+       it, see :doc:`fetch`.
    * - FENCE.I or SFENCE.VMA while the micro-op cache supplies a block, or
        with a fill pending
      - The redirect flushes the block. Every pending fill and every fill

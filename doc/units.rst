@@ -209,8 +209,9 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``fill_hold_i``
      - in
      - logic
-     - The buffered fill may not write in this cycle (the cycle after a
-       flush).
+     - The buffered fill may not write in this cycle. ``dif_fetch``
+       holds it from the cycle after a flush until the next block is
+       accepted in F1.
    * - ``fill_go_o``
      - out
      - logic

@@ -112,6 +112,19 @@ module dif_fetch
     end
   end
 
+  // Track whether a block was read for F1 since the last flush
+  logic first_read_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_read_due_q <= 1'b1;
+    end else if (flush_i.valid) begin
+      first_read_due_q <= 1'b1;
+    end else if (fetch_req_valid_i && fetch_req_ready_o) begin
+      first_read_due_q <= 1'b0;
+    end
+  end
+
   // F2 block state
 
   logic f2_valid_q;
@@ -587,7 +600,8 @@ module dif_fetch
 
   // Micro-op cache
 
-  // A waiting fill takes the arrays from the lookup of this cycle
+  // A waiting fill takes the arrays from the lookup of this cycle. It is held while the first
+  // block after a flush is due, which keeps the redirect cost when P1 or F2 delays that block.
   assign uc_lookup = f1_owner && !uc_fill_go;
   assign uc_cmp = f2_valid_q && f2_fresh_q;
   assign uc_cmp_ok = uc_looked_q && !xlat_now[Lo].miss && !xlat_now[Lo].fault.valid && !late[Lo];
@@ -605,7 +619,7 @@ module dif_fetch
       .rec_o         (uc_rec),
       .fill_valid_i  (uc_fill_valid_i),
       .fill_i        (uc_fill_i),
-      .fill_hold_i   (flush_q),
+      .fill_hold_i   (first_read_due_q),
       .fill_go_o     (uc_fill_go),
       .fence_i       (fence || sfence)
   );
@@ -784,6 +798,7 @@ module dif_fetch
       clk_i, rst_ni)
   `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcFillAfterFlush_A, flush_q && uc_fill_go, clk_i, rst_ni)
+  `DIF_ASSERT(UcFirstReadLooks_A, f1_read && first_read_due_q |-> uc_lookup, clk_i, rst_ni)
   `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i,
               rst_ni)
   `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)

@@ -365,17 +365,36 @@ module ucache_fetch_tb;
     fetch_block(start_c, 1'b1, 0, got, latency);
     check(!got.uc.hit, "carry-in line hit the first block after a redirect");
 
-    // A lookup that meets a fill write is lost
+    // A later block's lookup that meets a fill write is lost
     $display("ucache_fetch_tb: lookup lost to a fill write");
     backend_redirect(CAUSE_MISPREDICT);
-    step();
-    uc_fill_valid = 1'b1;
-    uc_fill = make_fill(start_b + 48'h40, 1'b0, 2, 1);
+    fetch_block(start_b, 1'b1, 0, got, latency);
+    send_fill(make_fill(start_b + 48'h40, 1'b0, 2, 1));
     step();
     access_before = access_events;
     fetch_block(start_a, 1'b0, 0, got, latency);
     check(got.uc.no_fill === 1'b1 && !got.uc.hit, "lost lookup not marked");
     check(access_events == access_before, "lost lookup counted as an access");
+
+    // The first block after a redirect keeps its lookup when P1 delays it past a fill
+    $display("ucache_fetch_tb: fill offered with a redirect whose first block waits in P1");
+    fill_a = make_fill(start_a, 1'b0, 5, 9);
+    send_fill(fill_a);
+    settle(3);
+    fill_b = make_fill(start_b + 48'h80, 1'b0, 3, 6);
+    backend_redirect(CAUSE_MISPREDICT);
+    uc_fill_valid = 1'b1;
+    uc_fill = fill_b;
+    step();
+    access_before = access_events;
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check(got.uc.no_fill === 1'b0, "first block after a redirect lost its lookup to a fill");
+    check_hit(got, fill_a, "first block read two cycles after a redirect");
+    check(latency == 1, $sformatf("delayed first block offered %0d cycles after F1", latency));
+    check(access_events == access_before + 1, "delayed first block not counted as an access");
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_b + 48'h80, 1'b1, 0, got, latency);
+    check_hit(got, fill_b, "fill held for the first lookup");
 
     // A page-crossing block is never filled
     $display("ucache_fetch_tb: page-crossing block");
