@@ -291,7 +291,8 @@ bits are flops.
 Every block looks up the cache in F1 beside the instruction cache. In F2
 the tag, line number and physical page are compared, the hitting ways
 selected, and the end offsets that the lines cover are worked out. A hit
-needs the physical page to match the ITLB and the lines to cover the
+needs the physical page to match the ITLB result, or the block start's
+own page when fetch does not translate, and the lines to cover the
 block's final end, which delivery checks under the final prediction. The
 first block after a back-end redirect is offered on a hit without waiting
 for the instruction cache, so its micro-ops can reach the bus in t+3.

@@ -159,9 +159,9 @@ response to the second request, which is sent in the cycle after the first
 response. For a block over two missing lines, ``d`` is the last beat of
 the line that completes later, and the second line's address follows the
 first one's by one cycle. A TLB response with a fault gives the block at
-``r+2`` with the fault. A translation installed in the cycle in which the
+``r+2`` with the fault. A translation installed in the cycle in which a translated
 block is in F1 counts as a response at that cycle, and the block is offered
-at ``r+2`` as well. A response with a fault in that cycle is installed
+at ``r+2`` as well. An untranslated block ignores such an install. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
@@ -398,17 +398,21 @@ does not look up again.
 In its first F2 cycle the block hits when all of these hold:
 
 * its lookup was made,
-* its first page hits in the ITLB without a fault, and no translation was
-  installed during its F1 cycle,
+* its first page has a physical page without a fault (see below),
 * a valid way of the set holds a first line whose tag matches the block
-  start and whose physical page equals the ITLB result,
+  start and whose physical page equals that of the block,
 * when that line's count is above 8, a valid way of the set holds a second
   line with the same tag and physical page,
 * when the block is the first after reset or after a flush with ``all``
   set, the line's carry-in flag is clear.
 
-A block that crosses a page never hits, because no line is written for
-one. The lookup result is taken in the first F2 cycle and kept unchanged
+When fetch translates, the physical page of the block is the ITLB result
+for its first page, which must hit with no translation installed during
+the block's F1 cycle. In M mode, or with a satp mode other than Sv39 or
+Sv48, the physical page is ``start[47:12]`` zero-extended to 44 bits and
+no ITLB entry is needed, so such blocks hit like any other. This is also
+the ``ppn_lo`` that delivery puts in the block's fill. A block that
+crosses a page never hits, because no line is written for one. The lookup result is taken in the first F2 cycle and kept unchanged
 while the block stays in F2.
 
 A block is offered when every part is final, as on a miss. A block that

@@ -186,7 +186,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - in
      - logic
      - The first F2 cycle of a block, and whether its lookup was made and
-       its first page translated without a fault or a late install.
+       its first page has a physical page without a fault, from the ITLB
+       or from the start when fetch does not translate.
    * - ``cmp_ppn_i``
      - in
      - ``PPN_W`` bits

@@ -168,7 +168,7 @@ module dif_itlb
       end else begin
         hit_q <= !resp_install ? hit : new_match ? ITLB_ENTRIES'(1) << victim
                : hit & ~overlap & ~(ITLB_ENTRIES'(1) << victim);
-        late_q <= new_match || fault_match;
+        late_q <= translate && (new_match || fault_match);
         fault_late_q <= fault_match;
         page_q <= page;
         translate_q <= translate;

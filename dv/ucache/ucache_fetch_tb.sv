@@ -33,6 +33,8 @@ module ucache_fetch_tb;
   logic         tlb_req_valid;
   tlb_req_t     tlb_req;
   perf_events_t events;
+  priv_e        priv;
+  logic [XLEN-1:0] satp;
 
   dif_fetch dut (
       .clk_i               (clk),
@@ -47,8 +49,8 @@ module ucache_fetch_tb;
       .ftq_head_i          ('0),
       .redirect_accept_i   (redirect_accept),
       .redirect_i          (redirect),
-      .priv_i              (PRIV_M),
-      .satp_i              ('0),
+      .priv_i              (priv),
+      .satp_i              (satp),
       .resp_valid_o        (resp_valid),
       .resp_ready_i        (resp_ready),
       .resp_o              (resp),
@@ -278,6 +280,8 @@ module ucache_fetch_tb;
     $display("ucache_fetch_tb: test %s seed %0d", test_name, seed);
 
     cycle = 0;
+    priv = PRIV_M;
+    satp = '0;
     next_idx = '0;
     resp_ready = 1'b0;
     idle_inputs();
@@ -406,6 +410,34 @@ module ucache_fetch_tb;
     backend_redirect(CAUSE_MISPREDICT);
     fetch_block(start_cross, 1'b1, 0, got, latency);
     check(!got.uc.hit, "page-crossing block cached");
+
+    // Fetch without translation uses the start's page as the physical page
+    $display("ucache_fetch_tb: M mode under Sv39 and S mode under Bare");
+    fill_a = make_fill(start_a, 1'b0, 7, 13);
+    send_fill(fill_a);
+    settle(3);
+    priv = PRIV_M;
+    satp = {SATP_SV39, 60'h0};
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check_hit(got, fill_a, "M mode with Sv39 in satp");
+    check(got.ppn_lo === PPN_W'(start_a[VADDR_W-1:PAGE_OFFSET_W]), "M mode physical page");
+    check(!tlb_req_valid, "TLB request in M mode");
+    priv = PRIV_S;
+    satp = {SATP_BARE, 60'h0};
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check_hit(got, fill_a, "S mode with a Bare satp");
+    check(latency == 1, $sformatf("Bare hit offered %0d cycles after F1, expected 1", latency));
+    fill_b = make_fill(start_c, 1'b0, 2, 3);
+    fill_b.ppn = fill_b.ppn ^ PPN_W'(1);
+    send_fill(fill_b);
+    settle(3);
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_c, 1'b1, 0, got, latency);
+    check(!got.uc.hit, "Bare block hit a line of another physical page");
+    priv = PRIV_M;
+    satp = '0;
 
     // SFENCE.VMA clears the cache
     $display("ucache_fetch_tb: SFENCE.VMA");
