@@ -420,8 +420,18 @@ hits and is the first after reset or after a flush with ``all`` set is
 also offered in its first F2 cycle while a part still waits on the
 instruction cache. It then has ``parcels_valid`` clear and keeps that form
 until it is taken or dropped. The parts' fills go on and install their
-lines as usual. A hit is offered on ``resp_o`` with these fields of
-``uc``.
+lines as usual.
+
+A hit is withdrawn when a byte that it covers faults, so that delivery
+decodes the fault as on a miss. This applies to a block offered with
+``parcels_valid`` set whose ``fault_lo`` is set, or whose ``fault_hi`` is
+set and whose hit has an ``end_offset`` of ``split`` or more. Every field
+of ``uc`` apart from ``no_fill`` is then zero. A refill that returns an
+error after its line was decoded into the micro-op cache therefore gives
+an access-fault micro-op. A hit offered early is not withdrawn, because
+its bytes are not known when it is offered, and delivery uses its lines.
+
+A hit is offered on ``resp_o`` with these fields of ``uc``.
 
 .. list-table::
    :header-rows: 1
@@ -430,7 +440,7 @@ lines as usual. A hit is offered on ``resp_o`` with these fields of
    * - Field
      - Value
    * - ``hit``
-     - The block hit.
+     - The block hit, and the hit was not withdrawn.
    * - ``no_fill``
      - Delivery must not fill the micro-op cache from this block. Set when
        the block's lookup was lost to a fill write, or the block crosses a
@@ -592,8 +602,8 @@ Events
    * - ``uop_cache_access``
      - A block accepted in F1 and kept, whose lookup was made.
    * - ``uop_cache_hit``
-     - A block hit in its first F2 cycle, and no flush dropped it in that
-       cycle.
+     - A block's compare hit in its first F2 cycle, and no flush dropped it
+       in that cycle. Hits withdrawn later are counted.
 
 Each event is registered, so it pulses one cycle after its cause. Every
 other bit of ``events_o`` is zero.

@@ -509,11 +509,14 @@ Each bit of ``events_o`` pulses for one cycle per event.
        flush of that cycle, when its micro-op cache lookup was made, that
        is when no micro-op cache fill wrote in that cycle. Once per block.
    * - ``uop_cache_hit``
-     - Pulses in the cycle after the first F2 cycle of a block that hit in
-       the micro-op cache by the rule of :doc:`fetch`, unless a flush
-       dropped the block in that F2 cycle. Once per block, and only for a
-       block counted by ``uop_cache_access``. A hit counts whether or not
-       delivery then uses it.
+     - Pulses in the cycle after the first F2 cycle of a block whose
+       micro-op cache compare hit by the rule of :doc:`fetch`, unless a
+       flush dropped the block in that F2 cycle. Once per block, and only
+       for a block counted by ``uop_cache_access``. It counts tag hits, so
+       it also counts a hit that is withdrawn because its bytes fault and
+       a hit that delivery does not use because the carry-in differs or
+       the final end is not covered. A hit rate taken from it can
+       therefore be higher than the rate of hits that supply micro-ops.
    * - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
    * - ``bus_empty``

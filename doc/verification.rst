@@ -467,7 +467,8 @@ Tests
        block after a redirect, a lookup of a later block lost to a fill
        write, a fill offered with a redirect whose first block is read two
        cycles later, hits in M mode under Sv39 and in S mode under Bare,
-       a page-crossing block and SFENCE.VMA.
+       hits on lines whose refill returns SLVERR in the first or the
+       second part, a page-crossing block and SFENCE.VMA.
      - The response cycle, ``parcels_valid``, the parcels, the hit record,
        ``no_fill``, a response that stays unchanged while it waits, and
        the ``uop_cache_access`` and ``uop_cache_hit`` counts.

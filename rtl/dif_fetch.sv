@@ -488,6 +488,12 @@ module dif_fetch
     end
     resp_o.ppn_lo = resp_o.fault_lo.valid ? '0 : xlat_now[Lo].ppn;
     resp_o.uc = uc_rec;
+
+    // Withdraw a hit whose bytes fault, so that delivery decodes the fault as on a miss
+    if (resp_o.fault_lo.valid ||
+        (resp_o.fault_hi.valid && ParcelBits'(uc_rec.end_offset) >= resp_o.split)) begin
+      resp_o.uc = '0;
+    end
     resp_o.uc.no_fill = uc_lost_q || f2_cross_q;
   end
 
@@ -802,6 +808,9 @@ module dif_fetch
   `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i,
               rst_ni)
   `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(UcHitOnFault_A,
+                    resp_valid_o && resp_o.uc.hit && (resp_o.fault_lo.valid || (resp_o.fault_hi.valid &&
+                    ParcelBits'(resp_o.uc.end_offset) >= resp_o.split)), clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitAcrossPage_A, resp_valid_o && resp_o.uc.hit && f2_cross_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitWithCarry_A, resp_valid_o && uc_first_q && resp_o.uc.carry_in, clk_i,
                     rst_ni)

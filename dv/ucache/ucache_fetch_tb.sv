@@ -103,6 +103,9 @@ module ucache_fetch_tb;
   burst_t bursts[$];
   int unsigned beat;
 
+  // Lines whose bursts answer SLVERR
+  bit error_lines[logic [PADDR_W-7:0]];
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -132,7 +135,8 @@ module ucache_fetch_tb;
       base = bursts[0].ar.addr + PADDR_W'(beat * 32);
       axi_r_valid = 1'b1;
       axi_r.id = bursts[0].ar.id;
-      axi_r.resp = AXI_RESP_OKAY;
+      axi_r.resp = error_lines.exists(bursts[0].ar.addr[PADDR_W-1:6]) ? AXI_RESP_SLVERR
+                                                                       : AXI_RESP_OKAY;
       axi_r.last = beat == 1;
       for (int unsigned parcel = 0; parcel < 16; parcel++) begin
         axi_r.data[parcel*16+:16] = parcel_at(base + PADDR_W'(parcel * 2));
@@ -264,6 +268,12 @@ module ucache_fetch_tb;
     logic [VADDR_W-1:0] start_b;
     logic [VADDR_W-1:0] start_c;
     logic [VADDR_W-1:0] start_cross;
+    logic [VADDR_W-1:0] start_x;
+    logic [VADDR_W-1:0] start_y;
+    logic [VADDR_W-1:0] start_z;
+    uc_fill_t fill_x;
+    uc_fill_t fill_y;
+    uc_fill_t fill_z;
     uc_fill_t fill_a;
     uc_fill_t fill_b;
     uc_fill_t fill_c;
@@ -438,6 +448,38 @@ module ucache_fetch_tb;
     check(!got.uc.hit, "Bare block hit a line of another physical page");
     priv = PRIV_M;
     satp = '0;
+
+    // A later block withdraws its hit when the bytes that the hit covers fault
+    $display("ucache_fetch_tb: hits on lines whose refill returns SLVERR");
+    start_x = (start_a & ~48'hfff) | 48'h904;
+    start_y = (start_a & ~48'hfff) | 48'ha24;
+    start_z = (start_a & ~48'hfff) | 48'hb24;
+    error_lines[PADDR_W'(start_x) >> 6] = 1'b1;
+    error_lines[(PADDR_W'(start_y) >> 6) + 1] = 1'b1;
+    error_lines[(PADDR_W'(start_z) >> 6) + 1] = 1'b1;
+    fill_x = make_fill(start_x, 1'b0, 4, 6);
+    fill_y = make_fill(start_y, 1'b0, 10, 15);
+    fill_z = make_fill(start_z, 1'b0, 6, 9);
+    send_fill(fill_x);
+    settle(2);
+    send_fill(fill_y);
+    settle(2);
+    send_fill(fill_z);
+    settle(3);
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    fetch_block(start_x, 1'b0, 0, got, latency);
+    check(got.parcels_valid && got.fault_lo.valid && got.fault_lo.cause == EXC_FETCH_ACCESS,
+          "first part error not reported");
+    check(got.uc === '0, "hit kept on a faulting first part");
+    fetch_block(start_y, 1'b0, 0, got, latency);
+    check(!got.fault_lo.valid && got.fault_hi.valid && got.fault_hi.cause == EXC_FETCH_ACCESS,
+          "second part error not reported");
+    check(got.split == 14 && got.uc === '0, "hit kept over a faulting second part");
+    fetch_block(start_z, 1'b0, 0, got, latency);
+    check(got.fault_hi.valid, "second part error not reported before the hit's end");
+    check_hit(got, fill_z, "hit that ends before the faulting second part");
+    error_lines.delete();
 
     // SFENCE.VMA clears the cache
     $display("ucache_fetch_tb: SFENCE.VMA");
