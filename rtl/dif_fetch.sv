@@ -779,6 +779,11 @@ module dif_fetch
 
   // Checks
 
+  logic resp_hit_faults;
+
+  assign resp_hit_faults = resp_o.fault_lo.valid ||
+      (resp_o.fault_hi.valid && ParcelBits'(resp_o.uc.end_offset) >= resp_o.split);
+
   `DIF_ASSERT(RespStable_A,
               resp_valid_o && !resp_ready_i && !flush_i.valid |=> resp_valid_o && $stable(resp_o),
               clk_i, rst_ni)
@@ -808,9 +813,7 @@ module dif_fetch
   `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit, clk_i,
               rst_ni)
   `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(UcHitOnFault_A,
-                    resp_valid_o && resp_o.uc.hit && (resp_o.fault_lo.valid || (resp_o.fault_hi.valid &&
-                    ParcelBits'(resp_o.uc.end_offset) >= resp_o.split)), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(UcHitOnFault_A, resp_valid_o && resp_o.uc.hit && resp_hit_faults, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitAcrossPage_A, resp_valid_o && resp_o.uc.hit && f2_cross_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcHitWithCarry_A, resp_valid_o && uc_first_q && resp_o.uc.carry_in, clk_i,
                     rst_ni)

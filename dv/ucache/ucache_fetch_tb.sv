@@ -13,28 +13,28 @@ module ucache_fetch_tb;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic         fetch_req_valid;
-  logic         fetch_req_ready;
-  fetch_req_t   fetch_req;
-  logic         prefetch_req_ready;
-  flush_t       flush;
-  logic         redirect_accept;
-  redirect_t    redirect;
-  logic         resp_valid;
-  logic         resp_ready;
-  fetch_resp_t  resp;
-  logic         uc_fill_valid;
-  uc_fill_t     uc_fill;
-  logic         axi_ar_valid;
-  axi_ar_t      axi_ar;
-  logic         axi_r_valid;
-  logic         axi_r_ready;
-  axi_r_t       axi_r;
-  logic         tlb_req_valid;
-  tlb_req_t     tlb_req;
-  perf_events_t events;
-  priv_e        priv;
-  logic [XLEN-1:0] satp;
+  logic                    fetch_req_valid;
+  logic                    fetch_req_ready;
+  fetch_req_t              fetch_req;
+  logic                    prefetch_req_ready;
+  flush_t                  flush;
+  logic                    redirect_accept;
+  redirect_t               redirect;
+  logic                    resp_valid;
+  logic                    resp_ready;
+  fetch_resp_t             resp;
+  logic                    uc_fill_valid;
+  uc_fill_t                uc_fill;
+  logic                    axi_ar_valid;
+  axi_ar_t                 axi_ar;
+  logic                    axi_r_valid;
+  logic                    axi_r_ready;
+  axi_r_t                  axi_r;
+  logic                    tlb_req_valid;
+  tlb_req_t                tlb_req;
+  perf_events_t            events;
+  priv_e                   priv;
+  logic         [XLEN-1:0] satp;
 
   dif_fetch dut (
       .clk_i               (clk),
@@ -135,8 +135,8 @@ module ucache_fetch_tb;
       base = bursts[0].ar.addr + PADDR_W'(beat * 32);
       axi_r_valid = 1'b1;
       axi_r.id = bursts[0].ar.id;
-      axi_r.resp = error_lines.exists(bursts[0].ar.addr[PADDR_W-1:6]) ? AXI_RESP_SLVERR
-                                                                       : AXI_RESP_OKAY;
+      axi_r.resp = error_lines.exists(bursts[0].ar.addr[PADDR_W-1:6]) ? AXI_RESP_SLVERR :
+          AXI_RESP_OKAY;
       axi_r.last = beat == 1;
       for (int unsigned parcel = 0; parcel < 16; parcel++) begin
         axi_r.data[parcel*16+:16] = parcel_at(base + PADDR_W'(parcel * 2));
@@ -454,9 +454,9 @@ module ucache_fetch_tb;
     start_x = (start_a & ~48'hfff) | 48'h904;
     start_y = (start_a & ~48'hfff) | 48'ha24;
     start_z = (start_a & ~48'hfff) | 48'hb24;
-    error_lines[PADDR_W'(start_x) >> 6] = 1'b1;
-    error_lines[(PADDR_W'(start_y) >> 6) + 1] = 1'b1;
-    error_lines[(PADDR_W'(start_z) >> 6) + 1] = 1'b1;
+    error_lines[PADDR_W'(start_x)>>6] = 1'b1;
+    error_lines[(PADDR_W'(start_y)>>6)+1] = 1'b1;
+    error_lines[(PADDR_W'(start_z)>>6)+1] = 1'b1;
     fill_x = make_fill(start_x, 1'b0, 4, 6);
     fill_y = make_fill(start_y, 1'b0, 10, 15);
     fill_z = make_fill(start_z, 1'b0, 6, 9);
