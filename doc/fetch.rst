@@ -159,9 +159,10 @@ response to the second request, which is sent in the cycle after the first
 response. For a block over two missing lines, ``d`` is the last beat of
 the line that completes later, and the second line's address follows the
 first one's by one cycle. A TLB response with a fault gives the block at
-``r+2`` with the fault. A translation installed in the cycle in which a translated
-block is in F1 counts as a response at that cycle, and the block is offered
-at ``r+2`` as well. An untranslated block ignores such an install. A response with a fault in that cycle is installed
+``r+2`` with the fault. A translation installed in the cycle in which a
+translated block is in F1 counts as a response at that cycle, and the
+block is offered at ``r+2`` as well. An untranslated block ignores such an
+install. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
@@ -412,7 +413,8 @@ the block's F1 cycle. In M mode, or with a satp mode other than Sv39 or
 Sv48, the physical page is ``start[47:12]`` zero-extended to 44 bits and
 no ITLB entry is needed, so such blocks hit like any other. This is also
 the ``ppn_lo`` that delivery puts in the block's fill. A block that
-crosses a page never hits, because no line is written for one. The lookup result is taken in the first F2 cycle and kept unchanged
+crosses a page never hits, because no line is written for one. The
+lookup result is taken in the first F2 cycle and kept unchanged
 while the block stays in F2.
 
 A block is offered when every part is final, as on a miss. A block that
@@ -572,7 +574,8 @@ delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
 pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
-offered in the first cycle after it is taken as in any other cycle. The
+offered in the first cycle after it is taken as in any other cycle. It is
+held as after a flush until fetch accepts its first block. The
 RAM rows and the signatures are not reset, and they are only used
 together with a set valid bit.
 
