@@ -635,11 +635,12 @@ fit a macro, but an install would then need a read first, because the
 macros have no write mask.
 
 The micro-op cache's F2 path runs from the way RAMs through the tag and
-page compare, the way select and the covered mask. In a synthesis of
+page compare, the way select and the covered mask, and the hit bit then
+waits for the faults of the block's parts. In a synthesis of
 ``dif_fetch`` alone with the project's constraints, by ideal clocks before
-buffering, it reaches the hit bit of ``resp_o`` at 1.54 ns,
-``resp_valid_o`` at 1.66 ns and ``fetch_req_ready_o`` at 1.72 ns, within
-the 2.60 ns clock. The 40 macros of its lines are 64x256 fakeram macros,
+buffering, it reaches the hit bit of ``resp_o`` at 1.71 ns and, through
+``resp_valid_o``, ``fetch_req_ready_o`` at 1.66 ns, within the 2.60 ns
+clock. The 40 macros of its lines are 64x256 fakeram macros,
 one row of five per way. A fill chooses its ways in a cycle of its own and
 keeps the choice in flops, so the RAM controls of the write come from
 flops. In a synthesis of ``dif_uop_cache`` alone that choice misses the
