@@ -28,6 +28,8 @@ SC_LISTS     := -f rtl/sc_unit.f -f $(MACRO_LIST) -f dv/sc/sc_tb.f
 L2BTB_LISTS    := -f rtl/l2_unit.f -f $(MACRO_LIST) -f dv/l2btb/l2btb_tb.f
 LOOP_LISTS     := -f rtl/loop_unit.f -f dv/loop/loop_tb.f
 HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
+UCACHE_LISTS   := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache/ucache_tb.f
+UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -80,7 +82,7 @@ check-tools:
 
 LINT_BUILDS    := ifu:dif_ifu_top predict:dif_predict fetch:dif_fetch deliver:dif_deliver \
                   ras_unit:dif_ras sc_unit:dif_sc sc_unit:dif_sc_train loop_unit:dif_loop_pred \
-                  l2_unit:dif_btb_l2
+                  l2_unit:dif_btb_l2 uop_cache_unit:dif_uop_cache
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl lint/verilator.vlt
 SLANG_LINT     := slang -q +incdir+rtl -F lint/slang.f
 
@@ -132,6 +134,8 @@ VERILATOR_SC    := $(BUILD)/verilator/sc/Vsc_tb
 VERILATOR_L2BTB := $(BUILD)/verilator/l2btb/Vl2btb_tb
 VERILATOR_LOOP  := $(BUILD)/verilator/loop/Vloop_tb
 VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
+VERILATOR_UCACHE := $(BUILD)/verilator/ucache/Vucache_tb
+VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -206,10 +210,22 @@ $(VERILATOR_HANDOFF): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(HANDOFF_LISTS) --top-module handoff_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_UCACHE): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: micro-op cache bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(UCACHE_LISTS) --top-module ucache_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+$(VERILATOR_UCFETCH): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: fetch side micro-op cache bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(UCFETCH_LISTS) --top-module ucache_fetch_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
-             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.%
+             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% ucache_unit.% ucache_fetch.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -220,7 +236,9 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter sc_unit.%,$(TEST_RUNS)),$(VERILATOR_SC)) \
   $(if $(filter l2btb_unit.%,$(TEST_RUNS)),$(VERILATOR_L2BTB)) \
   $(if $(filter loop_unit.%,$(TEST_RUNS)),$(VERILATOR_LOOP)) \
-  $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF))
+  $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF)) \
+  $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE)) \
+  $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
@@ -230,7 +248,9 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter itttrain_commit,$(1)),$(VERILATOR_COMMIT), \
   $(if $(filter sc_unit,$(1)),$(VERILATOR_SC), \
   $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
-  $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF),$(VERILATOR_TB))))))))))) \
+  $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF), \
+  $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE), \
+  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -255,7 +275,11 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(L2BTB_LISTS),l2btb_tb,$(2),dif_btb_l2,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter handoff_unit,$(1)), \
   $(call sim_run,$(HANDOFF_LISTS),handoff_tb,$(2),dif_bpu_train,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))
+  $(if $(filter ucache_unit,$(1)), \
+  $(call sim_run,$(UCACHE_LISTS),ucache_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
+  $(if $(filter ucache_fetch,$(1)), \
+  $(call sim_run,$(UCFETCH_LISTS),ucache_fetch_tb,$(2),dif_fetch,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass

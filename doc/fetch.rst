@@ -35,6 +35,10 @@ F2. Only a fault in the first part lets the block go without the second.
      - Ten fill buffers, AXI4 read master, line install requests
    * - ``dif_prefetch``
      - Prefetch queue, tag probe and prefetch misses
+   * - ``dif_uop_cache``
+     - Micro-op cache lines, valid bits, lookup, way select and hit record
+   * - ``dif_uop_cache_fill``
+     - Micro-op cache fill buffer, duplicate check and way choice
 
 Instruction cache
 -----------------
@@ -131,6 +135,9 @@ are ready.
      - Cycle
    * - ITLB and cache hit, block offered
      - ``t+2``
+   * - ITLB hit and micro-op cache hit after a back-end redirect, block
+       offered, whatever the instruction cache holds
+     - ``t+2``
    * - ITLB miss, TLB request accepted (``q``)
      - ``t+2``
    * - ITLB hit, cache miss, fill address accepted (``a``)
@@ -152,9 +159,10 @@ response to the second request, which is sent in the cycle after the first
 response. For a block over two missing lines, ``d`` is the last beat of
 the line that completes later, and the second line's address follows the
 first one's by one cycle. A TLB response with a fault gives the block at
-``r+2`` with the fault. A translation installed in the cycle in which the
-block is in F1 counts as a response at that cycle, and the block is offered
-at ``r+2`` as well. A response with a fault in that cycle is installed
+``r+2`` with the fault. A translation installed in the cycle in which a
+translated block is in F1 counts as a response at that cycle, and the
+block is offered at ``r+2`` as well. An untranslated block ignores such an
+install. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
@@ -322,10 +330,254 @@ Response
      - The second part lies in the next page (set 63 of the first page).
    * - ``ppn_lo``
      - Physical page of the first part, zero when it faults.
+   * - ``parcels_valid``
+     - The parcel and fault fields are present. Clear only for a block
+       offered early on a micro-op cache hit, whose ``parcels``,
+       ``fault_lo`` and ``fault_hi`` are then zero.
+   * - ``uc``
+     - The block's micro-op cache lookup, described under Micro-op cache.
 
 When the first part faults, the block is offered without waiting for the
 second part. ``resp_o`` is stable while valid and not taken, unless a
 flush drops the block.
+
+Micro-op cache
+--------------
+
+The micro-op cache holds decoded blocks, so that a block that hits skips
+predecode, alignment and decode. It has 512 lines of eight micro-ops in 64
+sets of 8 ways. A block of up to eight micro-ops takes one line, and a
+block of nine to sixteen takes two lines of the same set, which are read
+together. Each line is one row of its way's RAM and holds the line's tag,
+its micro-ops in the stored form ``uc_uop_t``, and the block's predecode
+information and carried parcel.
+
+.. list-table:: Arrays
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Array
+     - Size
+     - Organization
+   * - Lines
+     - 8 ways x 64 x 1,280
+     - One single-port RAM per way through ``dif_ram_1rw``, which maps
+       each to five 64x256 macros. A row holds one ``uc_line_t`` (1,236
+       bits), and the rest is zero.
+   * - Valid bits
+     - 64 x 8 flops
+     - Cleared in one cycle by reset, FENCE.I and SFENCE.VMA
+   * - Signatures
+     - 64 x 8 x 8 flops
+     - Hash of each line's tag and physical page, read by a fill
+   * - Replacement pointers
+     - 64 x 3 flops
+     - One per set
+
+The set of a block is ``start[10:5]``. The tag of a line holds the rest of
+the block start (``start[47:11]`` and ``start[4:1]``), the carry-in flag
+of the block, the line number (``second`` is set on the second line), the
+44-bit physical page of the block, the end offset through which the block
+was decoded and the block's micro-op count. Both lines of a block carry
+the same tag apart from ``second``.
+
+Tags sit in the RAM rows with the micro-ops because a hit needs both in
+F2, and a single read of one row per way gives both. The tags of one way
+would also take 6,144 bits, more than the 4,096 bits that the RAM wrapper
+keeps in flops. A fill cannot read the tags of its set, because lookups
+hold the RAMs in most cycles, so the signatures are kept in flops.
+
+Lookup
+~~~~~~
+
+A block is looked up in F1 in the cycle it is read from the instruction
+cache arrays for its F1 read, unless a fill writes the micro-op cache in
+that cycle (see Fills). The RAMs of all eight ways are read at the
+block's set and the valid bits of the set are sampled. A replay in F2
+does not look up again.
+
+In its first F2 cycle the block hits when all of these hold:
+
+* its lookup was made,
+* its first page has a physical page without a fault (see below),
+* a valid way of the set holds a first line whose tag matches the block
+  start and whose physical page equals that of the block,
+* when that line's count is above 8, a valid way of the set holds a second
+  line with the same tag and physical page,
+* when the block is the first after reset or after a flush with ``all``
+  set, the line's carry-in flag is clear.
+
+When fetch translates, the physical page of the block is the ITLB result
+for its first page, which must hit with no translation installed during
+the block's F1 cycle. In M mode, or with a satp mode other than Sv39 or
+Sv48, the physical page is ``start[47:12]`` zero-extended to 44 bits and
+no ITLB entry is needed, so such blocks hit like any other. This is also
+the ``ppn_lo`` that delivery puts in the block's fill. A block that
+crosses a page never hits, because no line is written for one. The
+lookup result is taken in the first F2 cycle and kept unchanged
+while the block stays in F2.
+
+A block is offered when every part is final, as on a miss. A block that
+hits and is the first after reset or after a flush with ``all`` set is
+also offered in its first F2 cycle while a part still waits on the
+instruction cache. It then has ``parcels_valid`` clear and keeps that form
+until it is taken or dropped. The parts' fills go on and install their
+lines as usual.
+
+A hit is withdrawn when a byte that it covers faults, so that delivery
+decodes the fault as on a miss. This applies to a block offered with
+``parcels_valid`` set whose ``fault_lo`` is set, or whose ``fault_hi`` is
+set and whose hit has an ``end_offset`` of ``split`` or more. Every field
+of ``uc`` apart from ``no_fill`` is then zero. A refill that returns an
+error after its line was decoded into the micro-op cache therefore gives
+an access-fault micro-op. A hit offered early is not withdrawn, because
+its bytes are not known when it is offered, and delivery uses its lines.
+
+A hit is offered on ``resp_o`` with these fields of ``uc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``hit``
+     - The block hit, and the hit was not withdrawn.
+   * - ``no_fill``
+     - Delivery must not fill the micro-op cache from this block. Set when
+       the block's lookup was lost to a fill write, or the block crosses a
+       page. Valid with or without ``hit``.
+   * - ``carry_in``
+     - Carry-in flag of the lines.
+   * - ``end_offset``
+     - End offset through which the lines were decoded.
+   * - ``covered``
+     - Bit ``e`` is set when a final end offset of ``e`` is covered (see
+       Use of a hit).
+   * - ``count``
+     - Number of micro-ops, 0 to 16.
+   * - ``uops``
+     - Micro-ops in order, entries from ``count`` on are zero.
+   * - ``pd_info``
+     - Predecode information of the block up to ``end_offset``, as
+       delivery built it when it decoded the block.
+   * - ``carry_out``
+     - First parcel of a 32-bit instruction that starts at ``end_offset``,
+       when there is one.
+
+Every other field of ``uc`` is zero when ``hit`` is clear.
+
+Use of a hit
+~~~~~~~~~~~~
+
+Delivery uses a hit once the block's prediction is final, with end offset
+``E``. The hit is used when the block's own carry-in equals ``carry_in``
+and ``covered[E]`` is set. ``covered[e]`` is set when ``e`` equals
+``end_offset``, or when ``e`` is smaller and an instruction of the block
+ends at parcel ``e`` (``pd_info.inst_end[e]``). A used hit gives the
+micro-ops whose ``offset`` is at most ``E``, and a carry-out of
+``carry_out`` when ``E`` equals ``end_offset`` and the block is final not
+taken.
+
+A hit that is not used goes through predecode and decode from its parcels
+like a miss. If ``parcels_valid`` is clear, the carry-in matches by
+construction, and delivery issues the micro-ops up to ``end_offset`` and
+corrects the block to end there, not taken, by a predecode redirect, so
+the rest of the block is fetched as the next block.
+
+Fills
+~~~~~
+
+Delivery offers a decoded block on ``uc_fill`` with these fields. The
+rules in the table are checked by assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``start``, ``carry_in``, ``ppn``
+     - Block start, whether the block took a carried parcel, and
+       ``ppn_lo`` of its response.
+   * - ``end_offset``
+     - Final end offset of the block as decoded.
+   * - ``count``, ``uops``
+     - Micro-ops in order, 0 to 16 of them, with rising ``offset`` of at
+       most ``end_offset``. Entries from ``count`` on are ignored.
+   * - ``pd_info``
+     - Predecode information of the block, with no ``inst_end`` bit past
+       ``end_offset``.
+   * - ``carry_out``
+     - Valid with the first parcel of a 32-bit instruction that starts at
+       ``end_offset``, whatever the direction of the block. No
+       instruction then ends at ``end_offset``.
+
+It never offers a block
+that has ``no_fill`` set, a block whose hit was used, a block that holds
+a page-fault or access-fault micro-op, or a carry-in block that starts on
+a page boundary. ``dif_fetch`` itself ignores a fill for a block that
+crosses a page or for a carry-in block that starts on a page boundary.
+
+The fill port is always ready and has a one-entry buffer, which takes a
+new fill in the cycle its fill writes, so it passes one fill every two
+cycles.
+
+#. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
+   when the buffer is empty or is written in ``c``, unless ``c`` follows
+   the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
+   is dropped.
+#. The ways of a buffered fill are chosen in the cycle after it enters.
+   It writes the arrays in the first cycle after that in which it is not
+   held, so a fill offered in ``c`` writes in ``c+2`` at the earliest. A
+   fill is held from the cycle after a flush through the cycle in which
+   fetch next accepts a block in F1 with no flush in that cycle. The
+   first block after a redirect therefore makes its lookup even when P1
+   or F2 delays it. The choice is kept while the fill waits, and it stays
+   exact because only the fill itself or a fence changes the set before
+   the write.
+#. A block read for F1 in the cycle of a fill write makes no lookup. It
+   misses with ``no_fill`` set.
+
+A write first clears the valid bit of every line of the set whose
+signature equals the fill's. It then writes the first line (micro-ops 0
+to 7) and, when the count is above 8, the second line (micro-ops 8 to 15)
+into the chosen ways, and sets their valid bits and signatures. A block
+therefore never has two copies in a set, whatever its carry-in flag or
+end offset.
+
+The ways are chosen in the order ``P``, ``P+1``, up to ``P+7`` (modulo 8),
+where ``P`` is the set's pointer. The first line takes the first way in
+that order that is invalid after the clear, or ``P`` if there is none. The
+second line takes the first invalid way in that order other than the
+first line's, or else the first way in that order other than the first
+line's. The pointer then advances by the number of lines written.
+
+The signature is the XOR of the eleven bytes of the 88-bit value
+``{3'b0, tag, ppn}``, where ``tag`` is ``{start[47:11], start[4:1]}``.
+
+Fences and reset
+~~~~~~~~~~~~~~~~
+
+A FENCE.I or SFENCE.VMA accepted in cycle ``t`` clears every valid bit at
+the end of ``t+1``. A fill still buffered at the end of ``t+1`` and a fill
+offered in ``t+1`` are dropped, and a fill written in ``t`` or ``t+1`` is
+lost with the clear. Lookups made in ``t`` and ``t+1`` find no valid
+line. The clear waits one cycle to keep the redirect's cause off the 512
+valid bits in its own cycle. Because ``t+1`` is the cycle after a flush,
+no fill writes in it inside ``dif_fetch``, so the buffered fill and a fill
+offered in ``t`` are dropped there. The blocks looked up before ``t`` are
+dropped by the flush of the same redirect, so no block sees a line of the
+old contents after it. A fill of a block that delivery decoded before
+``t`` cannot arrive after ``t+1``, because the flush drops that block in
+delivery as well.
+
+Reset clears the valid bits, empties the fill buffer and sets the
+pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
+offered in the first cycle after it is taken as in any other cycle. It is
+held as after a flush until fetch accepts its first block. The
+RAM rows and the signatures are not reset, and they are only used
+together with a set valid bit.
 
 Events
 ------
@@ -350,6 +602,11 @@ Events
      - A demand buffer's burst address was accepted.
    * - ``prefetch_issued``
      - A prefetch buffer's burst address was accepted.
+   * - ``uop_cache_access``
+     - A block accepted in F1 and kept, whose lookup was made.
+   * - ``uop_cache_hit``
+     - A block's compare hit in its first F2 cycle, and no flush dropped it
+       in that cycle. Hits withdrawn later are counted.
 
 Each event is registered, so it pulses one cycle after its cause. Every
 other bit of ``events_o`` is zero.
@@ -357,8 +614,8 @@ other bit of ``events_o`` is zero.
 Reset
 -----
 
-While ``rst_ni`` is low, every buffer is free, the ITLB and cache hold no
-valid entry, and ``resp_valid``, ``axi_ar_valid_o`` and ``tlb_req_valid_o``
+While ``rst_ni`` is low, every buffer is free, the ITLB, the instruction
+cache and the micro-op cache hold no valid entry, and ``resp_valid``, ``axi_ar_valid_o`` and ``tlb_req_valid_o``
 are low. ``axi_r_ready_o`` follows ``rst_ni``, so it is high in every cycle
 out of reset. The fetch and prefetch ready signals are not forced low in
 reset, which is safe because the prediction side offers nothing while it is
@@ -376,6 +633,20 @@ Each tag array (32 rows of 44 bits per bank and way) holds 1,408 bits, so
 the RAM wrapper keeps all sixteen in flops. One 352-bit row per bank would
 fit a macro, but an install would then need a read first, because the
 macros have no write mask.
+
+The micro-op cache's F2 path runs from the way RAMs through the tag and
+page compare, the way select and the covered mask, and the hit bit then
+waits for the faults of the block's parts. In a synthesis of
+``dif_fetch`` alone with the project's constraints, by ideal clocks before
+buffering, it reaches the hit bit of ``resp_o`` at 1.71 ns and, through
+``resp_valid_o``, ``fetch_req_ready_o`` at 1.66 ns, within the 2.60 ns
+clock. The 40 macros of its lines are 64x256 fakeram macros,
+one row of five per way. A fill chooses its ways in a cycle of its own and
+keeps the choice in flops, so the RAM controls of the write come from
+flops. In a synthesis of ``dif_uop_cache`` alone that choice misses the
+clock by 100 ps by ideal clocks, on the unbuffered fan-out of the set
+index into the set's valid bits and signatures, and meets it by the
+layout estimate.
 
 A prefetch probe forced after its wait costs demand fetch one cycle. It
 happens only when the prefetch queue runs ahead of a fetch that reads the
