@@ -5,5 +5,7 @@ rtl/dif_predecode.sv
 rtl/dif_aligner.sv
 rtl/dif_ibuf.sv
 rtl/dif_decode.sv
+rtl/dif_uop_issue.sv
+rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
 rtl/dif_deliver.sv

@@ -18,7 +18,9 @@ module dif_aligner
     output logic                           wr_valid_o,
     input  logic                           wr_ready_i,
     output logic        [PARCEL_CNT_W-1:0] wr_count_o,
-    output inst_entry_t [     PARCELS-1:0] wr_entries_o
+    output inst_entry_t [     PARCELS-1:0] wr_entries_o,
+    output logic                           busy_o,
+    output logic        [   FTQ_IDX_W-1:0] busy_idx_o
 );
 
   // F4 register
@@ -29,6 +31,8 @@ module dif_aligner
   assign f4_drop       = flush_drops(flush_i, ftq_head_i, f4_q.ftq_idx);
   assign block_ready_o = !f4_valid_q || wr_ready_i;
   assign wr_valid_o    = f4_valid_q && !f4_drop;
+  assign busy_o        = f4_valid_q;
+  assign busy_idx_o    = f4_q.ftq_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -30,30 +30,69 @@ module dif_deliver
     output logic [BUS_SLOTS-1:0] uop_valid_o,
     output uop_t [BUS_SLOTS-1:0] uop_o,
     input  logic                 uop_ready_i,
+    output logic [BUS_SLOTS-1:0] uop_cached_o,
+
+    // Micro-op cache fills
+    output logic     uc_fill_valid_o,
+    output uc_fill_t uc_fill_o,
 
     output perf_events_t events_o
 );
 
   // Predecode to aligner
-  logic                           block_valid;
-  logic                           block_ready;
-  pd_block_t                      block;
+  logic                             block_valid;
+  logic                             block_ready;
+  pd_block_t                        block;
 
   // Aligner to instruction buffer
-  logic                           ibuf_wr_valid;
-  logic                           ibuf_wr_ready;
-  logic        [PARCEL_CNT_W-1:0] ibuf_wr_count;
-  inst_entry_t [     PARCELS-1:0] ibuf_wr_entries;
+  logic                             ibuf_wr_valid;
+  logic                             ibuf_wr_ready;
+  logic         [ PARCEL_CNT_W-1:0] ibuf_wr_count;
+  inst_entry_t  [      PARCELS-1:0] ibuf_wr_entries;
 
   // Instruction buffer to decode
-  logic        [DECODE_CNT_W-1:0] ibuf_rd_count;
-  inst_entry_t [DECODE_WIDTH-1:0] ibuf_rd_entries;
-  logic        [DECODE_CNT_W-1:0] ibuf_rd_take;
+  logic         [ DECODE_CNT_W-1:0] ibuf_rd_count;
+  inst_entry_t  [ DECODE_WIDTH-1:0] ibuf_rd_entries;
+  logic         [ DECODE_CNT_W-1:0] ibuf_rd_take;
 
   // Decode to micro-op queue
-  logic        [DECODE_WIDTH-1:0] dec_valid;
-  uop_t        [DECODE_WIDTH-1:0] dec_uops;
-  logic                           dec_ready;
+  logic         [ DECODE_WIDTH-1:0] dec_valid;
+  uop_t         [ DECODE_WIDTH-1:0] dec_uops;
+  logic                             dec_ready;
+
+  // Micro-op cache path
+  logic                             f3_valid;
+  fetch_resp_t                      f3;
+  logic                             f3_carry_in;
+  logic                             aligner_busy;
+  logic         [    FTQ_IDX_W-1:0] aligner_idx;
+  logic                             path_empty;
+  logic                             path_older;
+  logic                             wait_valid;
+  logic         [    FTQ_IDX_W-1:0] wait_idx;
+  logic         [ DECODE_CNT_W-1:0] decode_count;
+  logic                             hit;
+  logic                             hit_leave;
+  logic                             hit_carry;
+  logic         [     PARCEL_W-1:0] hit_carry_parcel;
+  logic         [      VADDR_W-1:0] hit_target;
+  logic                             hit_valid;
+  logic                             hit_drop;
+  logic         [UOPQ_IN_LANES-1:0] hit_mask;
+  uop_t         [UOPQ_IN_LANES-1:0] hit_uops;
+  logic                             hit_ready;
+  logic                             hit_info_valid;
+  logic         [    FTQ_IDX_W-1:0] hit_info_idx;
+  pd_info_t                         hit_info;
+  logic                             hit_redirect_valid;
+  pd_redirect_t                     hit_redirect;
+
+  // Predecode outputs before the cache path joins them
+  logic                             pd_info_valid;
+  logic         [    FTQ_IDX_W-1:0] pd_info_idx;
+  pd_info_t                         pd_info;
+  logic                             pd_redirect_valid;
+  pd_redirect_t                     pd_redirect;
 
   dif_predecode u_predecode (
       .clk_i              (clk_i),
@@ -65,15 +104,86 @@ module dif_deliver
       .ftq_head_i         (ftq_head_i),
       .final_rd_idx_o     (final_rd_idx_o),
       .final_rd_i         (final_rd_i),
-      .pd_info_valid_o    (pd_info_valid_o),
-      .pd_info_idx_o      (pd_info_idx_o),
-      .pd_info_o          (pd_info_o),
-      .pd_redirect_valid_o(pd_redirect_valid_o),
-      .pd_redirect_o      (pd_redirect_o),
+      .pd_info_valid_o    (pd_info_valid),
+      .pd_info_idx_o      (pd_info_idx),
+      .pd_info_o          (pd_info),
+      .pd_redirect_valid_o(pd_redirect_valid),
+      .pd_redirect_o      (pd_redirect),
       .block_valid_o      (block_valid),
       .block_ready_i      (block_ready),
-      .block_o            (block)
+      .block_o            (block),
+      .f3_valid_o         (f3_valid),
+      .f3_o               (f3),
+      .f3_carry_in_o      (f3_carry_in),
+      .hit_i              (hit),
+      .hit_leave_i        (hit_leave),
+      .hit_carry_i        (hit_carry),
+      .hit_carry_parcel_i (hit_carry_parcel),
+      .hit_target_i       (hit_target)
   );
+
+  // Find decode-path work older than the waiting cached block
+  assign path_empty = !aligner_busy && ibuf_rd_count == '0;
+  assign path_older = (aligner_busy && ftq_age(
+      aligner_idx, ftq_head_i
+  ) < ftq_age(
+      wait_idx, ftq_head_i
+  )) || (ibuf_rd_count != '0 && ftq_age(
+      ibuf_rd_entries[0].ftq_idx, ftq_head_i
+  ) < ftq_age(
+      wait_idx, ftq_head_i
+  ));
+
+  // Let decode take only the entries older than the waiting cached block
+  always_comb begin
+    logic younger;
+    decode_count = '0;
+    younger      = 1'b0;
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      younger = younger ||
+          ftq_age(ibuf_rd_entries[k].ftq_idx, ftq_head_i) > ftq_age(wait_idx, ftq_head_i);
+      if (DECODE_CNT_W'(k) < ibuf_rd_count && !(wait_valid && younger)) begin
+        decode_count = DECODE_CNT_W'(k + 1);
+      end
+    end
+  end
+
+  dif_uop_issue u_uop_issue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush_i),
+      .ftq_head_i         (ftq_head_i),
+      .f3_valid_i         (f3_valid),
+      .f3_i               (f3),
+      .f3_carry_in_i      (f3_carry_in),
+      .final_rd_i         (final_rd_i),
+      .path_empty_i       (path_empty),
+      .path_older_i       (path_older),
+      .wait_valid_o       (wait_valid),
+      .wait_idx_o         (wait_idx),
+      .hit_o              (hit),
+      .hit_leave_o        (hit_leave),
+      .hit_carry_o        (hit_carry),
+      .hit_carry_parcel_o (hit_carry_parcel),
+      .hit_target_o       (hit_target),
+      .queue_valid_o      (hit_valid),
+      .queue_drop_o       (hit_drop),
+      .queue_mask_o       (hit_mask),
+      .queue_uops_o       (hit_uops),
+      .queue_ready_i      (hit_ready),
+      .pd_info_valid_o    (hit_info_valid),
+      .pd_info_idx_o      (hit_info_idx),
+      .pd_info_o          (hit_info),
+      .pd_redirect_valid_o(hit_redirect_valid),
+      .pd_redirect_o      (hit_redirect)
+  );
+
+  // Merge training data and corrections of both paths, which never meet in one cycle
+  assign pd_info_valid_o     = pd_info_valid || hit_info_valid;
+  assign pd_info_idx_o       = hit_info_valid ? hit_info_idx : pd_info_idx;
+  assign pd_info_o           = hit_info_valid ? hit_info : pd_info;
+  assign pd_redirect_valid_o = pd_redirect_valid || hit_redirect_valid;
+  assign pd_redirect_o       = hit_redirect_valid ? hit_redirect : pd_redirect;
 
   dif_aligner u_aligner (
       .clk_i        (clk_i),
@@ -86,7 +196,9 @@ module dif_deliver
       .wr_valid_o   (ibuf_wr_valid),
       .wr_ready_i   (ibuf_wr_ready),
       .wr_count_o   (ibuf_wr_count),
-      .wr_entries_o (ibuf_wr_entries)
+      .wr_entries_o (ibuf_wr_entries),
+      .busy_o       (aligner_busy),
+      .busy_idx_o   (aligner_idx)
   );
 
   dif_ibuf u_ibuf (
@@ -108,7 +220,7 @@ module dif_deliver
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
       .ftq_head_i    (ftq_head_i),
-      .ibuf_count_i  (ibuf_rd_count),
+      .ibuf_count_i  (decode_count),
       .ibuf_entries_i(ibuf_rd_entries),
       .ibuf_take_o   (ibuf_rd_take),
       .out_valid_o   (dec_valid),
@@ -117,16 +229,40 @@ module dif_deliver
   );
 
   dif_uop_queue u_uop_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .ftq_head_i (ftq_head_i),
-      .in_valid_i (dec_valid),
-      .in_uops_i  (dec_uops),
-      .in_ready_o (dec_ready),
-      .uop_valid_o(uop_valid_o),
-      .uop_o      (uop_o),
-      .uop_ready_i(uop_ready_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .ftq_head_i  (ftq_head_i),
+      .dec_valid_i (dec_valid),
+      .dec_uops_i  (dec_uops),
+      .dec_ready_o (dec_ready),
+      .hit_valid_i (hit_valid),
+      .hit_drop_i  (hit_drop),
+      .hit_mask_i  (hit_mask),
+      .hit_uops_i  (hit_uops),
+      .hit_ready_o (hit_ready),
+      .uop_valid_o (uop_valid_o),
+      .uop_o       (uop_o),
+      .uop_ready_i (uop_ready_i),
+      .uop_cached_o(uop_cached_o)
+  );
+
+  dif_uop_fill u_uop_fill (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .ftq_head_i     (ftq_head_i),
+      .block_valid_i  (block_valid && block_ready),
+      .block_i        (block),
+      .block_no_fill_i(f3.uc.no_fill),
+      .block_ppn_i    (f3.ppn_lo),
+      .pd_info_valid_i(pd_info_valid),
+      .pd_info_idx_i  (pd_info_idx),
+      .pd_info_i      (pd_info),
+      .dec_valid_i    (dec_valid),
+      .dec_uops_i     (dec_uops),
+      .fill_valid_o   (uc_fill_valid_o),
+      .fill_o         (uc_fill_o)
   );
 
   // Report bus events only
@@ -141,5 +277,8 @@ module dif_deliver
   `DIF_ASSERT_KNOWN(PdInfoValidKnown_A, pd_info_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(PdRedirectValidKnown_A, pd_redirect_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(BusValidKnown_A, uop_valid_o, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(FillValidKnown_A, uc_fill_valid_o, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(PdInfoBothPaths_A, pd_info_valid && hit_info_valid, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(PdRedirectBothPaths_A, pd_redirect_valid && hit_redirect_valid, clk_i, rst_ni)
 
 endmodule

@@ -26,7 +26,17 @@ module dif_predecode
 
     output logic      block_valid_o,
     input  logic      block_ready_i,
-    output pd_block_t block_o
+    output pd_block_t block_o,
+
+    // Micro-op cache path
+    output logic                       f3_valid_o,
+    output fetch_resp_t                f3_o,
+    output logic                       f3_carry_in_o,
+    input  logic                       hit_i,
+    input  logic                       hit_leave_i,
+    input  logic                       hit_carry_i,
+    input  logic        [PARCEL_W-1:0] hit_carry_parcel_i,
+    input  logic        [ VADDR_W-1:0] hit_target_i
 );
 
   localparam logic [OFFSET_W-1:0] LAST_PARCEL = OFFSET_W'(PARCELS - 1);
@@ -96,10 +106,7 @@ module dif_predecode
 
   // F3 register and carry state
   logic                        f3_valid_q;
-  // The physical page and page-cross flag serve the micro-op cache, which is not built
-  /* verilator lint_off UNUSEDSIGNAL */
   fetch_resp_t                 f3_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                        carry_valid_q;
   logic        [ PARCEL_W-1:0] carry_parcel_q;
   logic        [  VADDR_W-1:0] carry_start_q;
@@ -114,8 +121,10 @@ module dif_predecode
   assign final_rd_idx_o = f3_q.ftq_idx;
   assign f3_final       = final_rd_i.valid && final_rd_i.final_pred;
   assign f3_drop        = flush_drops(flush_i, ftq_head_i, f3_q.ftq_idx);
-  assign f3_leave       = f3_valid_q && f3_final && block_ready_i;
+  assign f3_leave       = f3_valid_q && f3_final && (hit_i ? hit_leave_i : block_ready_i);
   assign f3_pass        = f3_leave && !f3_drop;
+  assign f3_valid_o     = f3_valid_q;
+  assign f3_o           = f3_q;
   assign resp_ready_o   = running_q && (!f3_valid_q || f3_leave);
 
   // Accept nothing until the first cycle after reset
@@ -159,6 +168,7 @@ module dif_predecode
 
   // A restart block may take the carry, because the successor of an override falls through
   assign carry_in = carry_valid_q && f3_q.start == carry_start_q;
+  assign f3_carry_in_o = carry_in;
 
   // Find instruction starts as a prefix tree. A compressed parcel sets the
   // start flag of its successor and any other parcel inverts it, and these
@@ -486,7 +496,7 @@ module dif_predecode
   logic carry_out;
 
   assign carry_out     = !corr.taken && !inst_end[corr.end_offset];
-  assign block_valid_o = f3_valid_q && f3_final && !f3_drop;
+  assign block_valid_o = f3_valid_q && f3_final && !f3_drop && !hit_i;
 
   always_comb begin
     block_o              = '0;
@@ -521,6 +531,11 @@ module dif_predecode
       carry_parcel_q <= '0;
       carry_start_q  <= '0;
       carry_owner_q  <= '0;
+    end else if (f3_pass && hit_i) begin
+      carry_valid_q  <= hit_carry_i;
+      carry_parcel_q <= hit_carry_parcel_i;
+      carry_start_q  <= hit_target_i;
+      carry_owner_q  <= f3_q.ftq_idx;
     end else if (f3_pass) begin
       carry_valid_q  <= carry_out;
       carry_parcel_q <= parcels[corr.end_offset];
@@ -546,8 +561,8 @@ module dif_predecode
       redirect_valid_q <= 1'b0;
       redirect_q       <= '0;
     end else begin
-      info_valid_q     <= f3_pass;
-      redirect_valid_q <= f3_pass && correct;
+      info_valid_q     <= f3_pass && !hit_i;
+      redirect_valid_q <= f3_pass && !hit_i && correct;
       if (f3_pass) begin
         info_idx_q         <= f3_q.ftq_idx;
         info_q             <= info;
@@ -570,7 +585,7 @@ module dif_predecode
   `DIF_ASSERT(SplitRange_A, f3_valid_q |-> f3_q.split <= (OFFSET_W + 1)'(PARCELS), clk_i, rst_ni)
   `DIF_ASSERT(
       CorrSlotsOrdered_A,
-      f3_pass && correct && corr.slots[1].valid |-> corr.slots[0].valid && corr.slots[0].offset < corr.slots[1].offset,
+      f3_pass && !hit_i && correct && corr.slots[1].valid |-> corr.slots[0].valid && corr.slots[0].offset < corr.slots[1].offset,
       clk_i, rst_ni)
   `DIF_ASSERT(
       FinalStable_A,

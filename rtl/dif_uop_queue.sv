@@ -11,13 +11,22 @@ module dif_uop_queue
     input flush_t                 flush_i,
     input logic   [FTQ_IDX_W-1:0] ftq_head_i,
 
-    input  logic [DECODE_WIDTH-1:0] in_valid_i,
-    input  uop_t [DECODE_WIDTH-1:0] in_uops_i,
-    output logic                    in_ready_o,
+    // Decode group
+    input  logic [DECODE_WIDTH-1:0] dec_valid_i,
+    input  uop_t [DECODE_WIDTH-1:0] dec_uops_i,
+    output logic                    dec_ready_o,
+
+    // Micro-op cache block in F3, two groups
+    input  logic                     hit_valid_i,
+    input  logic                     hit_drop_i,
+    input  logic [UOPQ_IN_LANES-1:0] hit_mask_i,
+    input  uop_t [UOPQ_IN_LANES-1:0] hit_uops_i,
+    output logic                     hit_ready_o,
 
     output logic [BUS_SLOTS-1:0] uop_valid_o,
     output uop_t [BUS_SLOTS-1:0] uop_o,
-    input  logic                 uop_ready_i
+    input  logic                 uop_ready_i,
+    output logic [BUS_SLOTS-1:0] uop_cached_o
 );
 
   function automatic logic [UOPQ_PTR_W-1:0] wrap(logic [UOPQ_PTR_W:0] ptr);
@@ -26,27 +35,26 @@ module dif_uop_queue
   endfunction
 
   uop_t [UOPQ_ENTRIES-1:0] mem_q;
-  logic [UOPQ_PTR_W-1:0]   head_q;
-  logic [UOPQ_CNT_W-1:0]   count_q;
-  logic [BUS_SLOTS-1:0]    out_valid_q;
-  uop_t [BUS_SLOTS-1:0]    out_q;
+  logic [UOPQ_ENTRIES-1:0] mem_cached_q;
+  logic [  UOPQ_PTR_W-1:0] head_q;
+  logic [  UOPQ_CNT_W-1:0] count_q;
+  logic [   BUS_SLOTS-1:0] out_valid_q;
+  uop_t [   BUS_SLOTS-1:0] out_q;
+  logic [   BUS_SLOTS-1:0] out_cached_q;
 
-  // Accept a decode group only while a whole one fits
-  assign in_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
+  // Take a decode group while one fits, and a cached block while two groups fit
+  assign dec_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
+  assign hit_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - UOPQ_IN_LANES);
 
-  // Rank the incoming lanes that survive a flush
-  logic [DECODE_WIDTH-1:0]                   in_keep;
-  logic [DECODE_WIDTH-1:0][DECODE_CNT_W-1:0] in_rank;
-  logic [DECODE_CNT_W-1:0]                   in_count;
+  // Show a cached block on an empty bus in its F3 cycle. Its valid mask comes
+  // from the final prediction of the same cycle, so this is the one path where
+  // the bus is not driven straight from a register.
+  logic direct;
 
-  always_comb begin
-    in_count = '0;
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      in_keep[k] = in_valid_i[k] && !flush_drops(flush_i, ftq_head_i, in_uops_i[k].ftq_idx);
-      in_rank[k] = in_count;
-      in_count   = in_count + DECODE_CNT_W'(in_keep[k]);
-    end
-  end
+  assign direct       = hit_valid_i && hit_ready_o && out_valid_q == '0;
+  assign uop_valid_o  = direct ? hit_mask_i[BUS_SLOTS-1:0] : out_valid_q;
+  assign uop_o        = direct ? hit_uops_i[BUS_SLOTS-1:0] : out_q;
+  assign uop_cached_o = direct ? '1 : out_cached_q;
 
   // Apply a flush to the stored entries and the bus group
   logic [ BUS_SLOTS-1:0] out_keep;
@@ -66,105 +74,142 @@ module dif_uop_queue
     end
   end
 
-  // Refill the bus group from the queue, then from the decode group
+  // Merge both inputs into one contiguous row of lanes
+  logic                               hit_take;
+  logic                               direct_taken;
+  logic [          UOPQ_IN_LANES-1:0] in_keep;
+  uop_t [          UOPQ_IN_LANES-1:0] in_uops;
+  logic                               in_cached;
+  logic [$clog2(UOPQ_IN_LANES+1)-1:0] in_count;
+
+  assign hit_take     = hit_valid_i && hit_ready_o && !hit_drop_i;
+  assign direct_taken = direct && uop_ready_i && !hit_drop_i;
+  assign in_cached    = hit_take;
+
+  always_comb begin
+    in_keep = '0;
+    in_uops = '0;
+    if (hit_take) begin
+      // Drop the group that rename took straight from F3
+      if (direct_taken) begin
+        in_keep[BUS_SLOTS-1:0] = hit_mask_i[UOPQ_IN_LANES-1:BUS_SLOTS];
+        in_uops[BUS_SLOTS-1:0] = hit_uops_i[UOPQ_IN_LANES-1:BUS_SLOTS];
+      end else begin
+        in_keep = hit_mask_i;
+        in_uops = hit_uops_i;
+      end
+    end else begin
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        in_keep[k] = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
+        in_uops[k] = dec_uops_i[k];
+      end
+    end
+    in_count = '0;
+    for (int k = 0; k < UOPQ_IN_LANES; k++) begin
+      in_count = in_count + ($clog2(UOPQ_IN_LANES + 1))'(in_keep[k]);
+    end
+  end
+
+  // Refill the bus group from the queue, then from the incoming lanes
   logic                 load;
   logic [ UOPQ_CNT_W:0] total;
   logic [BUS_CNT_W-1:0] fill;
   logic [BUS_SLOTS-1:0] out_valid_d;
   uop_t [BUS_SLOTS-1:0] out_d;
+  logic [BUS_SLOTS-1:0] out_cached_d;
 
   assign load  = !(|out_keep) || uop_ready_i;
   assign total = (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_count);
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
-  // Select each lane by its rank, so that the decoded fields pass a single
-  // AND-OR level on their way to the bus register and the queue.
-  logic [BUS_SLOTS-1:0][DECODE_WIDTH-1:0] bus_pick;
-  uop_t [BUS_SLOTS-1:0]                   bus_input;
-
   always_comb begin
-    for (int j = 0; j < BUS_SLOTS; j++) begin
-      bus_input[j] = '0;
-      for (int k = 0; k < DECODE_WIDTH; k++) begin
-        bus_pick[j][k] = in_keep[k] &&
-            (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_rank[k]) == (UOPQ_CNT_W + 1)'(j);
-        bus_input[j] = bus_input[j] | (bus_pick[j][k] ? in_uops_i[k] : '0);
-      end
-    end
-  end
-
-  always_comb begin
-    out_valid_d = out_keep;
-    out_d       = out_q;
+    logic [UOPQ_CNT_W:0] lane;
+    out_valid_d  = out_keep;
+    out_d        = out_q;
+    out_cached_d = out_cached_q;
+    lane         = '0;
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
-        out_valid_d[j] = BUS_CNT_W'(j) < fill;
-        out_d[j]       = bus_input[j];
-
-        // Guard the read, which only a head past the last entry could take past the end
+        out_valid_d[j]  = BUS_CNT_W'(j) < fill;
+        lane            = (UOPQ_CNT_W + 1)'(j) - (UOPQ_CNT_W + 1)'(kept);
+        out_d[j]        = '0;
+        out_cached_d[j] = 1'b0;
         if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j] = (wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(j)) < UOPQ_PTR_W'(UOPQ_ENTRIES)) ?
-              mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))] : '0;
+          out_d[j]        = mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
+          out_cached_d[j] = mem_cached_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
+        end else if (lane < (UOPQ_CNT_W + 1)'(BUS_SLOTS)) begin
+          out_d[j]        = in_uops[lane[BUS_CNT_W-2:0]];
+          out_cached_d[j] = in_cached;
         end
       end
     end
   end
 
-  // Place each lane in the queue by its rank
-  logic [UOPQ_ENTRIES-1:0]                 write_en;
-  uop_t [UOPQ_ENTRIES-1:0]                 write_data;
-  logic [DECODE_WIDTH-1:0][UOPQ_PTR_W-1:0] lane_slot;
+  // Write each lane at its distance from the tail
+  logic [UOPQ_ENTRIES-1:0] write_en;
+  uop_t [UOPQ_ENTRIES-1:0] write_data;
 
   always_comb begin
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      lane_slot[k] =
-          wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(count_q) + (UOPQ_PTR_W + 1)'(in_rank[k]));
-    end
+    logic [UOPQ_PTR_W-1:0] tail;
+    logic [UOPQ_PTR_W-1:0] distance;
+    tail = wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(count_q));
     for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-      write_en[m]   = 1'b0;
-      write_data[m] = '0;
-      for (int k = 0; k < DECODE_WIDTH; k++) begin
-        if (in_keep[k] && lane_slot[k] == UOPQ_PTR_W'(m)) begin
-          write_en[m] = 1'b1;
-        end
-        write_data[m] = write_data[m] |
-            ((in_keep[k] && lane_slot[k] == UOPQ_PTR_W'(m)) ? in_uops_i[k] : '0);
-      end
+      distance      = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, tail});
+      write_en[m]   = (UOPQ_CNT_W + 1)'(distance) < (UOPQ_CNT_W + 1)'(in_count);
+      write_data[m] = in_uops[distance[$clog2(UOPQ_IN_LANES)-1:0]];
     end
   end
 
-  // Append the decode group and retire what the bus took
+  // Append the incoming lanes and retire what the bus register took
   logic [BUS_CNT_W-1:0] pop;
 
   assign pop = load ? fill : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_q       <= '0;
-      head_q      <= '0;
-      count_q     <= '0;
-      out_valid_q <= '0;
-      out_q       <= '0;
+      mem_q        <= '0;
+      mem_cached_q <= '0;
+      head_q       <= '0;
+      count_q      <= '0;
+      out_valid_q  <= '0;
+      out_q        <= '0;
+      out_cached_q <= '0;
     end else begin
       for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-        if (write_en[m]) mem_q[m] <= write_data[m];
+        if (write_en[m]) begin
+          mem_q[m]        <= write_data[m];
+          mem_cached_q[m] <= in_cached;
+        end
       end
-      head_q      <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
-      count_q     <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
-      out_valid_q <= out_valid_d;
-      out_q       <= out_d;
+      head_q       <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
+      count_q      <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
+      out_valid_q  <= out_valid_d;
+      out_q        <= out_d;
+      out_cached_q <= out_cached_d;
     end
   end
 
-  assign uop_valid_o = out_valid_q;
-  assign uop_o       = out_q;
-
   // Assertions
+  logic [BUS_SLOTS-1:0] in_order;
+
+  always_comb begin
+    for (int j = 0; j < BUS_SLOTS - 1; j++) begin
+      in_order[j] = !uop_valid_o[j+1] ||
+          (uop_o[j+1].ftq_idx == uop_o[j].ftq_idx ? uop_o[j+1].offset > uop_o[j].offset :
+           ftq_age(uop_o[j+1].ftq_idx, ftq_head_i) > ftq_age(uop_o[j].ftq_idx, ftq_head_i));
+    end
+    in_order[BUS_SLOTS-1] = 1'b1;
+  end
+
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
-  `DIF_ASSERT(QueueInOnlyWhenReady_A, |in_valid_i |-> in_ready_o, clk_i, rst_ni)
+  `DIF_ASSERT(QueueInOnlyWhenReady_A, |dec_valid_i |-> dec_ready_o, clk_i, rst_ni)
+  `DIF_ASSERT(QueueOneSource_A, !(hit_valid_i && |dec_valid_i), clk_i, rst_ni)
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
+  `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)
+  `DIF_ASSERT(InputContiguous_A, ((in_keep + 1'b1) & in_keep) == '0, clk_i, rst_ni)
   `DIF_ASSERT(BusContiguous_A, ((uop_valid_o + 1'b1) & uop_valid_o) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(BusInOrder_A, &in_order, clk_i, rst_ni)
   `DIF_ASSERT(BusHeld_A, |uop_valid_o && !uop_ready_i && !flush_i.valid |=> uop_valid_o == $past
                          (uop_valid_o) && uop_o == $past(uop_o), clk_i, rst_ni)
 

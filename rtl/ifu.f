@@ -35,6 +35,8 @@ rtl/dif_predecode.sv
 rtl/dif_aligner.sv
 rtl/dif_ibuf.sv
 rtl/dif_decode.sv
+rtl/dif_uop_issue.sv
+rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
 rtl/dif_deliver.sv
 rtl/dif_ifu_top.sv

@@ -1,0 +1,317 @@
+// Micro-op cache issue (F3)
+
+`include "dif_assert.svh"
+
+module dif_uop_issue
+  import dif_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input flush_t                 flush_i,
+    input logic   [FTQ_IDX_W-1:0] ftq_head_i,
+
+    // F3 block and its final prediction, of which the bytes serve predecode
+    input logic        f3_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fetch_resp_t f3_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        f3_carry_in_i,
+    input ftq_final_t  final_rd_i,
+
+    // Decode path state: nothing in it, and an entry older than the waiting cached block
+    input  logic                 path_empty_i,
+    input  logic                 path_older_i,
+    output logic                 wait_valid_o,
+    output logic [FTQ_IDX_W-1:0] wait_idx_o,
+
+    // Predecode hand-off
+    output logic                hit_o,
+    output logic                hit_leave_o,
+    output logic                hit_carry_o,
+    output logic [PARCEL_W-1:0] hit_carry_parcel_o,
+    output logic [ VADDR_W-1:0] hit_target_o,
+
+    // Micro-op queue
+    output logic                     queue_valid_o,
+    output logic                     queue_drop_o,
+    output logic [UOPQ_IN_LANES-1:0] queue_mask_o,
+    output uop_t [UOPQ_IN_LANES-1:0] queue_uops_o,
+    input  logic                     queue_ready_i,
+
+    // Training data and correction of a cached block
+    output logic                         pd_info_valid_o,
+    output logic         [FTQ_IDX_W-1:0] pd_info_idx_o,
+    output pd_info_t                     pd_info_o,
+    output logic                         pd_redirect_valid_o,
+    output pd_redirect_t                 pd_redirect_o
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  uc_hit_t     rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  block_pred_t pred;
+  logic        final_pred;
+
+  assign rec        = f3_i.uc;
+  assign pred       = final_rd_i.pred;
+  assign final_pred = f3_valid_i && final_rd_i.valid && final_rd_i.final_pred;
+
+  // Use the hit when it covers the final end with the same carry-in
+  logic used;
+  logic forced;
+
+  assign used   = rec.hit && rec.carry_in == f3_carry_in_i && rec.covered[pred.end_offset];
+  assign hit_o  = rec.hit && (used || !f3_i.parcels_valid);
+  assign forced = hit_o && !used;
+
+  // A hit offered without its bytes ends at the lines' own end, not taken
+  logic [OFFSET_W-1:0] end_offset;
+  logic                taken;
+  logic [ VADDR_W-1:0] target;
+
+  assign end_offset = used ? pred.end_offset : rec.end_offset;
+  assign taken      = used && pred.taken;
+  assign target     = used ? pred.target : fall_through(f3_i.start, rec.end_offset);
+
+  // Leave F3 straight into the queue when the decode path is empty, else
+  // into the waiting register, which lets younger blocks pass into decode
+  logic                        offer;
+  logic                        drop;
+  logic                        to_queue;
+  logic                        to_wait;
+
+  logic                        wait_q;
+  logic    [    FTQ_IDX_W-1:0] wait_idx_q;
+  logic    [      VADDR_W-1:0] wait_start_q;
+  logic    [     OFFSET_W-1:0] wait_end_q;
+  logic                        wait_taken_q;
+  logic    [      VADDR_W-1:0] wait_target_q;
+  logic    [   UC_COUNT_W-1:0] wait_count_q;
+  uc_uop_t [UC_BLOCK_UOPS-1:0] wait_uops_q;
+  logic                        wait_drop;
+  logic                        wait_go;
+
+  assign offer        = final_pred && hit_o && (!wait_q || wait_go);
+  assign drop         = flush_drops(flush_i, ftq_head_i, f3_i.ftq_idx);
+  assign to_queue     = offer && !wait_q && path_empty_i && queue_ready_i;
+  assign to_wait      = offer && (wait_q || !path_empty_i);
+  assign hit_leave_o  = to_queue || to_wait;
+
+  assign wait_drop    = flush_drops(flush_i, ftq_head_i, wait_idx_q);
+  assign wait_go      = wait_q && !path_older_i && queue_ready_i;
+  assign wait_valid_o = wait_q;
+  assign wait_idx_o   = wait_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= 1'b0;
+      wait_idx_q    <= '0;
+      wait_start_q  <= '0;
+      wait_end_q    <= '0;
+      wait_taken_q  <= 1'b0;
+      wait_target_q <= '0;
+      wait_count_q  <= '0;
+      wait_uops_q   <= '0;
+    end else begin
+      if (wait_go || wait_drop) wait_q <= 1'b0;
+      if (to_wait && !drop) begin
+        wait_q        <= 1'b1;
+        wait_idx_q    <= f3_i.ftq_idx;
+        wait_start_q  <= f3_i.start;
+        wait_end_q    <= end_offset;
+        wait_taken_q  <= taken;
+        wait_target_q <= target;
+        wait_count_q  <= rec.count;
+        wait_uops_q   <= rec.uops;
+      end
+    end
+  end
+
+  // Offer the waiting block, or the F3 block
+  logic                        from_wait;
+  logic    [    FTQ_IDX_W-1:0] src_idx;
+  logic    [      VADDR_W-1:0] src_start;
+  logic    [     OFFSET_W-1:0] src_end;
+  logic                        src_taken;
+  logic    [      VADDR_W-1:0] src_target;
+  logic    [   UC_COUNT_W-1:0] src_count;
+  uc_uop_t [UC_BLOCK_UOPS-1:0] src_uops;
+
+  assign from_wait     = wait_q;
+  assign src_idx       = from_wait ? wait_idx_q : f3_i.ftq_idx;
+  assign src_start     = from_wait ? wait_start_q : f3_i.start;
+  assign src_end       = from_wait ? wait_end_q : end_offset;
+  assign src_taken     = from_wait ? wait_taken_q : taken;
+  assign src_target    = from_wait ? wait_target_q : target;
+  assign src_count     = from_wait ? wait_count_q : rec.count;
+  assign src_uops      = from_wait ? wait_uops_q : rec.uops;
+  assign queue_valid_o = from_wait ? !path_older_i : offer && path_empty_i;
+  assign queue_drop_o  = from_wait ? wait_drop : drop;
+
+  // Mask the stored micro-ops at the end and rebuild them
+  logic [UOPQ_IN_LANES-1:0] mask;
+  logic [UOPQ_IN_LANES-1:0] last;
+
+  always_comb begin
+    for (int k = 0; k < UOPQ_IN_LANES; k++) begin
+      mask[k] = UC_COUNT_W'(k) < src_count && src_uops[k].offset <= src_end;
+    end
+    for (int k = 0; k < UOPQ_IN_LANES; k++) begin
+      last[k] = mask[k] && (k == UOPQ_IN_LANES - 1 || !mask[(k+1)%UOPQ_IN_LANES]);
+    end
+  end
+
+  always_comb begin
+    uc_uop_t stored;
+    logic    ends;
+    for (int k = 0; k < UOPQ_IN_LANES; k++) begin
+      stored = src_uops[k];
+      ends = src_taken && stored.offset == src_end;
+      queue_uops_o[k] = '0;
+      queue_uops_o[k].pc          = src_start + VADDR_W'(2 * stored.offset) -
+                                    (stored.rvc ? VADDR_W'(0) : VADDR_W'(2));
+      queue_uops_o[k].ftq_idx = src_idx;
+      queue_uops_o[k].offset = stored.offset;
+      queue_uops_o[k].block_last = last[k];
+      queue_uops_o[k].rvc = stored.rvc;
+      queue_uops_o[k].raw = stored.raw;
+      queue_uops_o[k].pred_taken = ends;
+      queue_uops_o[k].pred_target = ends ? src_target :
+                                    src_start + VADDR_W'(2 * stored.offset) + VADDR_W'(2);
+      if (stored.illegal) begin
+        queue_uops_o[k].op         = OP_EXCEPTION;
+        queue_uops_o[k].fu         = FU_NONE;
+        queue_uops_o[k].br_kind    = BR_NONE;
+        queue_uops_o[k].block_last = 1'b1;
+        queue_uops_o[k].exc_valid  = 1'b1;
+        queue_uops_o[k].exc_cause  = EXC_ILLEGAL;
+        queue_uops_o[k].exc_tval   = XLEN'(stored.raw);
+      end else begin
+        queue_uops_o[k].op       = stored.op;
+        queue_uops_o[k].fu       = stored.fu;
+        queue_uops_o[k].rd_type  = stored.rd_type;
+        queue_uops_o[k].rd       = stored.rd;
+        queue_uops_o[k].rs1_type = stored.rs1_type;
+        queue_uops_o[k].rs1      = stored.rs1;
+        queue_uops_o[k].rs2_type = stored.rs2_type;
+        queue_uops_o[k].rs2      = stored.rs2;
+        queue_uops_o[k].rs3_type = stored.rs3_type;
+        queue_uops_o[k].rs3      = stored.rs3;
+        queue_uops_o[k].imm      = stored.imm;
+        queue_uops_o[k].rm       = stored.rm;
+        queue_uops_o[k].aq       = stored.aq;
+        queue_uops_o[k].rl       = stored.rl;
+        queue_uops_o[k].br_kind  = stored.br_kind;
+      end
+      if (!mask[k]) queue_uops_o[k] = '0;
+    end
+  end
+
+  assign queue_mask_o       = mask;
+
+  // Hand a carried parcel to predecode
+  assign hit_carry_o        = !taken && end_offset == rec.end_offset && rec.carry_out.valid;
+  assign hit_carry_parcel_o = rec.carry_out.parcel;
+  assign hit_target_o       = target;
+
+  // Cut the stored predecode information at the end
+  logic     [PARCELS-1:0] end_mask;
+  logic     [PARCELS-1:0] second_mask;
+  pd_info_t               info;
+
+  always_comb begin
+    for (int e = 0; e < PARCELS; e++) begin
+      end_mask[e]    = OFFSET_W'(e) <= end_offset;
+      second_mask[e] = OFFSET_W'(e) <= rec.pd_info.first[SLOTS-1].offset;
+    end
+    info          = rec.pd_info;
+    info.inst_end = rec.pd_info.inst_end & end_mask;
+    info.br_end   = rec.pd_info.br_end & end_mask;
+    info.call_end = rec.pd_info.call_end & end_mask;
+    info.ret_end  = rec.pd_info.ret_end & end_mask;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rec.pd_info.first[s].offset > end_offset) info.first[s] = '0;
+    end
+    info.more = info.first[SLOTS-1].valid && |(rec.pd_info.br_end & end_mask & ~second_mask);
+  end
+
+  // Write a block that goes straight to the queue at once, because its
+  // micro-ops can reach the bus in this cycle. A waiting block writes one
+  // cycle later, where it cannot meet the data of a decode-path block.
+  logic                     info_valid_q;
+  logic     [FTQ_IDX_W-1:0] info_idx_q;
+  pd_info_t                 info_q;
+  logic                     info_now;
+
+  assign info_now = to_queue && !drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_valid_q <= 1'b0;
+      info_idx_q   <= '0;
+      info_q       <= '0;
+    end else begin
+      info_valid_q <= to_wait && !drop;
+      if (to_wait) begin
+        info_idx_q <= f3_i.ftq_idx;
+        info_q     <= info;
+      end
+    end
+  end
+
+  assign pd_info_valid_o = info_now || (info_valid_q && !flush_drops(
+      flush_i, ftq_head_i, info_idx_q
+  ));
+  assign pd_info_idx_o = info_now ? f3_i.ftq_idx : info_idx_q;
+  assign pd_info_o = info_now ? info : info_q;
+
+  // Correct a forced block to its lines' end, keeping the slots before it that are not taken
+  block_pred_t corr;
+
+  always_comb begin
+    corr            = pred;
+    corr.end_offset = rec.end_offset;
+    corr.taken      = 1'b0;
+    corr.target     = fall_through(f3_i.start, rec.end_offset);
+    corr.btb_src    = SRC_PREDECODE;
+    corr.tgt_src    = TGT_BTB;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!pred.slots[s].valid || pred.slots[s].taken || pred.slots[s].offset > rec.end_offset) begin
+        corr.slots[s]   = '0;
+        corr.dir_src[s] = DIR_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_redirect_valid_o <= 1'b0;
+      pd_redirect_o       <= '0;
+    end else begin
+      pd_redirect_valid_o <= hit_leave_o && !drop && forced;
+      if (hit_leave_o && !drop) begin
+        pd_redirect_o.ftq_idx <= f3_i.ftq_idx;
+        pd_redirect_o.pred    <= corr;
+      end
+    end
+  end
+
+  // Assertions
+  `DIF_ASSERT(HitOnlyWhenFinal_A, hit_leave_o |-> final_rd_i.final_pred, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(HitInfoTwice_A, info_now && info_valid_q, clk_i, rst_ni)
+  `DIF_ASSERT(HitWaitHeld_A, wait_q && !wait_go && !wait_drop |=> wait_q && wait_idx_q == $past
+                             (wait_idx_q), clk_i, rst_ni)
+  `DIF_ASSERT(HitCountRange_A, f3_valid_i && rec.hit |-> rec.count <= UC_COUNT_W'(UC_BLOCK_UOPS),
+              clk_i, rst_ni)
+  `DIF_ASSERT(HitBareCarry_A,
+              f3_valid_i && rec.hit && !f3_i.parcels_valid |-> rec.carry_in == f3_carry_in_i,
+              clk_i, rst_ni)
+  `DIF_ASSERT(HitMaskContiguous_A, ((mask + 1'b1) & mask) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(HitNotEmpty_A, queue_valid_o |-> mask[0], clk_i, rst_ni)
+  `DIF_ASSERT(
+      HitSlotsOrdered_A,
+      pd_redirect_valid_o && pd_redirect_o.pred.slots[1].valid |-> pd_redirect_o.pred.slots[0].valid,
+      clk_i, rst_ni)
+
+endmodule
