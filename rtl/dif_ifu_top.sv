@@ -77,6 +77,14 @@ module dif_ifu_top
   logic         pd_redirect_valid;
   pd_redirect_t pd_redirect;
 
+  // Delivery side to fetch side
+  logic         uc_fill_valid;
+  uc_fill_t     uc_fill;
+
+  // Bus slots served by the micro-op cache, and the trace before they join it
+  logic [BUS_SLOTS-1:0] uop_cached;
+  trace_t       predict_trace;
+
   // Events of each side
   perf_events_t predict_events;
   perf_events_t fetch_events;
@@ -113,7 +121,7 @@ module dif_ifu_top
     .pd_redirect_valid_i (pd_redirect_valid),
     .pd_redirect_i       (pd_redirect),
     .events_o            (predict_events),
-    .trace_o             (trace_o)
+    .trace_o             (predict_trace)
   );
 
   // ITLB, instruction cache, fills and prefetch
@@ -135,6 +143,8 @@ module dif_ifu_top
     .resp_valid_o        (fetch_resp_valid),
     .resp_ready_i        (fetch_resp_ready),
     .resp_o              (fetch_resp),
+    .uc_fill_valid_i     (uc_fill_valid),
+    .uc_fill_i           (uc_fill),
     .axi_ar_valid_o      (axi_ar_valid_o),
     .axi_ar_ready_i      (axi_ar_ready_i),
     .axi_ar_o            (axi_ar_o),
@@ -168,8 +178,17 @@ module dif_ifu_top
     .uop_valid_o         (uop_valid_o),
     .uop_o               (uop_o),
     .uop_ready_i         (uop_ready_i),
+    .uop_cached_o        (uop_cached),
+    .uc_fill_valid_o     (uc_fill_valid),
+    .uc_fill_o           (uc_fill),
     .events_o            (deliver_events)
   );
+
+  // Add the bus source to the trace
+  always_comb begin
+    trace_o            = predict_trace;
+    trace_o.bus_cached = uop_cached;
+  end
 
   // Merge event pulses
   assign events_o = predict_events | fetch_events | deliver_events;

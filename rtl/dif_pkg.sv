@@ -1275,6 +1275,7 @@ package dif_pkg;
     logic                    l2_write;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
+    logic [BUS_SLOTS-1:0]    bus_cached;
   } trace_t;
 
   // What training needs from the prediction of a block
