@@ -483,11 +483,11 @@ crosses a page or for a carry-in block that starts on a page boundary.
 The fill port is always ready and has a one-entry buffer.
 
 #. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
-   when the buffer is empty or is written in ``c``, and no FENCE.I or
-   SFENCE.VMA is accepted in ``c``. Otherwise it is dropped.
-#. A buffered fill writes the arrays in the first cycle that is neither
-   the cycle after a flush nor a cycle in which a FENCE.I or SFENCE.VMA is
-   accepted. A fence drops the buffered fill.
+   when the buffer is empty or is written in ``c``, unless ``c`` follows
+   the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
+   is dropped.
+#. A buffered fill writes the arrays in the first cycle that is not the
+   cycle after a flush.
 #. A block read for F1 in the cycle of a fill write makes no lookup. It
    misses with ``no_fill`` set.
 
@@ -512,14 +512,21 @@ Fences and reset
 ~~~~~~~~~~~~~~~~
 
 A FENCE.I or SFENCE.VMA accepted in cycle ``t`` clears every valid bit at
-the end of ``t`` and drops a buffered fill and a fill offered in ``t``.
-The blocks looked up before ``t`` are dropped by the flush of the same
-redirect, so no block sees a line of the old contents after it. A
-fill of a block that delivery decoded before ``t`` can no longer arrive,
-because the flush drops that block in delivery as well.
+the end of ``t+1``. A fill still buffered at the end of ``t+1`` and a fill
+offered in ``t+1`` are dropped, and a fill written in ``t`` or ``t+1`` is
+lost with the clear. Lookups made in ``t`` and ``t+1`` find no valid
+line. The clear waits one cycle to keep the redirect's cause off the 512
+valid bits in its own cycle. Because ``t+1`` is the cycle after a flush,
+no fill writes in it inside ``dif_fetch``, so the buffered fill and a fill
+offered in ``t`` are dropped there. The blocks looked up before ``t`` are
+dropped by the flush of the same redirect, so no block sees a line of the
+old contents after it. A fill of a block that delivery decoded before
+``t`` cannot arrive after ``t+1``, because the flush drops that block in
+delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
-pointers to 0. The RAM rows and the signatures are not reset, and they
+pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
+offered in the first cycle after it is taken as in any other cycle. The RAM rows and the signatures are not reset, and they
 are only used together with a set valid bit.
 
 Events
