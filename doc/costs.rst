@@ -33,7 +33,7 @@ or the cycle a back-end redirect is accepted.
      - f+2
    * - Back-end redirect, micro-op cache hit
      - First micro-op of the target on the bus
-     - t+3, not built yet
+     - t+3
    * - Back-end redirect, ITLB and instruction cache hit
      - First micro-op of the target on the bus
      - t+6
@@ -41,6 +41,14 @@ or the cycle a back-end redirect is accepted.
 A cycle in which the measured block waits in P1, for FTQ space or because
 every entry of the return stack's in-flight buffer is in flight, adds one
 cycle to its cost. Waits of other blocks do not.
+
+A back-end redirect counts as a micro-op cache hit when the first block
+after it hits in its first F2 cycle by the rule of :doc:`fetch` (Lookup),
+whatever the instruction cache holds. Its micro-ops reach the bus in its
+F3 cycle, ``t+3``, also when the hit does not cover the block's final end,
+because delivery then issues the lines' micro-ops and corrects the block
+to end where they end. The rows below apply to a redirect whose first
+block misses in the micro-op cache.
 
 Misses and faults
 -----------------

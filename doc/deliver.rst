@@ -2,11 +2,15 @@ Delivery side
 =============
 
 The delivery side (``dif_deliver``) turns the blocks of the fetch side into
-micro-ops on the rename bus. It checks each block against its final
-prediction in predecode, splits it into instructions, decodes up to six
-instructions per cycle and issues up to eight micro-ops per cycle. It
-runs from F3 to F6 and meets the prediction side only through the
-``final_rd``, ``pd_info`` and ``pd_redirect`` channels of :doc:`units`.
+micro-ops on the rename bus. A block that hits in the micro-op cache takes
+its micro-ops from the lookup and goes to the bus in its F3 cycle. Every
+other block is checked against its final prediction in predecode, split
+into instructions and decoded, up to six instructions per cycle, and the
+decoded block is offered to the micro-op cache as a fill. The micro-op
+queue merges both paths in FTQ order and issues up to eight micro-ops per
+cycle. The side runs from F3 to F6 and meets the prediction side only
+through the ``final_rd``, ``pd_info`` and ``pd_redirect`` channels of
+:doc:`units`.
 
 Pipeline
 --------
@@ -19,30 +23,34 @@ Pipeline
      - Module
      - Work
    * - F3
-     - ``dif_predecode``
+     - ``dif_predecode``, ``dif_uop_issue``
      - Holds the block taken from ``fetch_resp``. Waits for its final
-       prediction, finds instruction boundaries, decodes branch kinds and
-       direct targets, and raises at most one correction.
+       prediction. A block that uses its micro-op cache hit goes to the
+       queue, or straight to the bus, from here. Any other block has its
+       instruction boundaries found, its branch kinds and direct targets
+       decoded, and at most one correction raised.
    * - F4
      - ``dif_aligner``, ``dif_ibuf``
      - Cuts the block at its final end and at its first fetch fault, and
        writes one entry per instruction into the instruction buffer.
    * - F5
-     - ``dif_decode``
+     - ``dif_decode``, ``dif_uop_fill``
      - Reads up to six instructions, expands compressed ones
        (``dif_rvc_expand``), decodes them (``dif_decoder``) and builds the
-       micro-ops.
+       micro-ops. The fill collectors copy the micro-ops of the blocks they
+       track.
    * - F6
      - ``dif_uop_queue``
      - Its output register drives the rename bus.
 
 Each stage passes a block on in the cycle after it receives it when
-nothing stalls. A block offered on ``fetch_resp`` in cycle ``t+2`` after a
-back-end redirect in ``t`` is therefore predecoded in ``t+3``, aligned in
-``t+4`` and decoded in ``t+5``, and its first micro-op is on the bus in
-``t+6``. This holds only when the block's prediction is final in ``t+3``,
-which the prediction side guarantees for the first block after a back-end
-redirect.
+nothing stalls. On the decode path, a block offered on ``fetch_resp`` in
+cycle ``t+2`` after a back-end redirect in ``t`` is predecoded in ``t+3``,
+aligned in ``t+4`` and decoded in ``t+5``, and its first micro-op is on the
+bus in ``t+6``. A block that hits in the micro-op cache puts its first
+micro-op on the bus in ``t+3``. Both hold only when the block's prediction
+is final in ``t+3``, which the prediction side guarantees for the first
+block after a back-end redirect.
 
 Ports
 -----
@@ -80,6 +88,15 @@ Ports
      - out, out, in
      - ``uop_t``
      - Rename bus, see :doc:`interface`.
+   * - ``uop_cached_o``
+     - out
+     - ``[BUS_SLOTS-1:0]``
+     - Per bus slot, the micro-op came from the micro-op cache. The top
+       level puts it into the trace as ``bus_cached``.
+   * - ``uc_fill_valid_o``, ``uc_fill_o``
+     - out
+     - ``uc_fill_t``
+     - Fills for the micro-op cache, see Fills.
    * - ``events_o``
      - out
      - ``perf_events_t``
@@ -91,20 +108,28 @@ Throughput
 The instruction buffer holds 24 instructions. The aligner writes a whole
 block at once, and it may do so when at most 8 entries remain after the
 read of the same cycle, so a block of 16 compressed instructions always
-fits. Decode takes every available instruction up to six in a cycle where
-the micro-op queue holds at most 6 micro-ops, which leaves room for a full
-decode group in its 12 entries. The bus register is refilled in every
-cycle where it is empty or rename takes it, first from the queue and then
-straight from the decode group, with up to eight micro-ops.
+fits. The micro-op queue holds 24 micro-ops behind the bus register and
+takes one of two inputs in a cycle: a decode group of up to six micro-ops,
+or a cached block of up to 16, which is two groups. Decode takes every
+available instruction up to six in a cycle where the queue holds at most
+18 micro-ops. A cached block enters in a cycle where the queue holds at
+most 8. The bus register is refilled in every cycle where it is empty or
+rename takes it, first from the queue and then straight from the input of
+the same cycle, with up to eight micro-ops, across block boundaries.
 
-On straight-line code of 32-bit instructions, with one block offered per
-cycle and rename always ready, the buffer never runs below six entries
-once it has filled, and the bus carries six micro-ops per cycle. Fetch is
-held off through ``fetch_resp_ready_o`` when the buffer is full.
+On straight-line code of 32-bit instructions from the decode path, with
+one block offered per cycle and rename always ready, the buffer never runs
+below six entries once it has filled, and the bus carries six micro-ops
+per cycle. Fetch is held off through ``fetch_resp_ready_o`` when the
+buffer is full. On a loop whose blocks all hit and average at least eight
+micro-ops, one block enters the queue per cycle, so the queue never runs
+below eight micro-ops and the bus carries eight per cycle.
 
-Both arrays stay in flops because their read and write widths rule out a
-RAM macro, and they stay below 4,096 bits each (24 entries of
-``inst_entry_t`` and 12 of ``uop_t``).
+The instruction buffer stays in flops because its read and write widths
+rule out a RAM macro, and it stays below 4,096 bits (24 entries of
+``inst_entry_t``). The queue's 24 entries of ``uop_t`` take 7,008 bits,
+above the 4,096 bits that the RAM wrapper keeps in flops. They stay in
+flops because a cycle writes up to 16 entries and reads eight.
 
 The instruction buffer is built as six banks of four rows, one bank per
 decode lane, and entry ``e`` sits in bank ``e mod 6``. The six oldest
@@ -205,6 +230,74 @@ set when a third one exists. ``pd_info_valid_o`` is held low in a cycle
 where ``flush_i`` drops the named block, so an entry that the FTQ frees in
 that cycle is never written.
 
+Micro-op cache path
+-------------------
+
+A block that arrives with ``uc.hit`` set is checked in F3 by the rule of
+:doc:`fetch` (Use of a hit) once its prediction is final, with the carry-in
+that predecode works out for the block. A hit that is used, and a hit
+offered with ``parcels_valid`` clear, take the cache path. Every other
+block takes the decode path. A block on the cache path is never seen by
+predecode, the aligner or decode.
+
+The micro-ops are rebuilt from their stored form. ``pc`` is
+``start + 2 * offset`` for a compressed instruction and two bytes less for
+a 32-bit one. ``block_last`` is set on the last micro-op delivered, and
+``pred_taken`` and ``pred_target`` follow the final prediction as on the
+decode path. A stored illegal instruction becomes the ``EXC_ILLEGAL``
+micro-op that decode would have built.
+
+A hit offered with ``parcels_valid`` clear that is not used is delivered up
+to the lines' ``end_offset`` and corrected to end there, not taken, with
+its target at the next parcel. Slots that are taken or lie past that end
+are removed, and the block is marked ``SRC_PREDECODE``. The correction is
+presented on ``pd_redirect`` in the cycle after the block leaves F3, as a
+predecode correction is.
+
+A cached block leaves F3 in one of two ways:
+
+* When F4 and the instruction buffer are empty, so that every older
+  micro-op is in the queue, the block enters the queue in its F3 cycle.
+  When the bus register and the queue are empty as well, its first eight
+  micro-ops are on the bus in that same cycle. This is the one case where
+  the bus is not driven from a register, because the valid mask follows
+  the final prediction of that cycle.
+* Otherwise the block moves into the waiting register, and younger blocks
+  follow it into predecode. Decode takes only the instructions older than
+  the waiting block, and the block enters the queue in the first cycle in
+  which neither F4 nor the head of the instruction buffer holds an older
+  block.
+
+The waiting register holds one block. A cached block in F3 waits there
+while it is taken, unless the waiting block leaves in the same cycle.
+
+The predecode information of a cached block is its stored ``pd_info`` cut
+at the end that is delivered. It is written on ``pd_info`` in the cycle the
+block enters the queue from F3, or in the cycle after it leaves F3 for the
+waiting register. Either way it is written no later than the cycle in
+which the block's first micro-op is on the bus, and never in the same
+cycle as the predecode information of a decode-path block.
+
+A cached block that ends not taken at the lines' ``end_offset`` with a
+``carry_out`` hands that parcel to predecode as the carry for the block at
+its target, so a successor on the decode path is aligned as usual.
+
+Fills
+-----
+
+Two collectors in ``dif_uop_fill`` build fills from the decode path. A
+collector is started when a block passes from F3 to F4 and a collector is
+free, and skips the block when it has ``uc.no_fill`` set, holds no
+instruction, or takes a carry-in and starts on a page boundary. The
+collector keeps the block's start, carry-in flag, ``ppn_lo``, end offset
+and carry-out, takes the block's ``pd_info`` in the next cycle, and copies
+its micro-ops in order as decode produces them. When the block's last
+micro-op leaves decode, the block is offered on ``uc_fill`` in the next
+cycle, unless one of its micro-ops has a fetch fault. When both collectors
+finish in one cycle, the second waits one cycle. A block that the flush
+drops is dropped by its collector, and a flush with ``all`` set empties
+both. A block whose hit was used never reaches a collector.
+
 Exceptions
 ----------
 
@@ -258,10 +351,11 @@ in the same instruction.
 Flushes and reset
 -----------------
 
-Every stage applies ``flush_i`` at the end of the cycle: F3, F4, the
-instruction buffer, decode's drop state, the queue and the bus register
-drop every block that the rule of :doc:`units` selects, and a block
-offered on ``fetch_resp`` in the same cycle is dropped by the same rule.
+Every stage applies ``flush_i`` at the end of the cycle: F3, the waiting
+register, F4, the instruction buffer, decode's drop state, the fill
+collectors, the queue and the bus register drop every block that the rule
+of :doc:`units` selects, and a block offered on ``fetch_resp`` in the same
+cycle is dropped by the same rule.
 A flush with ``all`` set also withdraws the group on the bus. Because
 blocks move through the side in FTQ order and only final blocks pass F3,
 a flush by index never reaches past F3 in normal operation, but every
@@ -305,6 +399,18 @@ Assertions
    * - ``dif_decode``
      - Decode takes entries only while the queue has room, and a dropped
        block's later entries belong to that block.
+   * - ``dif_uop_issue``
+     - A cached block leaves F3 only when final. The waiting register
+       holds its block until it leaves or is dropped. The delivered mask
+       is contiguous and not empty. Predecode information is written once.
+   * - ``dif_uop_fill``
+     - A fill has its predecode information and 1 to 16 micro-ops, and two
+       collectors never track one block.
    * - ``dif_uop_queue``
-     - No overflow, input only while ready, valid slots contiguous from
-       slot 0, the group and its payload held while rename is not ready.
+     - No overflow, decode input only while ready, one input per cycle,
+       contiguous input lanes, an empty queue behind an empty bus register,
+       valid slots contiguous from slot 0 and in FTQ order, and the group
+       and its payload held while rename is not ready.
+   * - ``dif_deliver``
+     - The two paths never write ``pd_info`` or ``pd_redirect`` in the same
+       cycle.

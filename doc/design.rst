@@ -107,8 +107,7 @@ Units
      - Not built yet
    * - Micro-op cache
      - ``dif_uop_cache``, ``dif_uop_cache_fill``
-     - Present on the fetch side. Delivery does not use hits or send
-       fills yet
+     - Present, with the cache path and fills in ``dif_deliver``
 
 Prediction pipeline
 -------------------
@@ -271,11 +270,14 @@ to six instructions per cycle from it, expands compressed instructions and
 decodes all of RV64GC. Illegal encodings and
 fetch faults become exception micro-ops.
 
-The micro-op queue holds 12 micro-ops in FTQ order. Its output register
-drives the bus and is refilled with up to eight micro-ops whenever it is
-empty or rename takes it, first from the queue and then straight from the
-decode group, across block boundaries. Rename takes a whole group at once,
-and a group waits unchanged while ``uop_ready_i`` is low.
+The micro-op queue holds 24 micro-ops in FTQ order and takes either a
+decode group or a cached block of up to 16 micro-ops per cycle. Its output
+register drives the bus and is refilled with up to eight micro-ops
+whenever it is empty or rename takes it, first from the queue and then
+straight from the input, across block boundaries. A cached block that
+finds the queue and the bus empty is shown on the bus in its F3 cycle.
+Rename takes a whole group at once, and a group waits unchanged while
+``uop_ready_i`` is low.
 
 Micro-op cache
 ~~~~~~~~~~~~~~

@@ -533,6 +533,9 @@ the FTQ's oldest entry (``head``) and whether the post-reset sweep is
 running. With them come the block's history checkpoint, each slot's TAGE
 altpred, and the allocations, decays and useful-counter resets of TAGE
 training. The exact cycle of each is given in :doc:`predictors`.
+``bus_cached`` has a bit set for each slot of the rename bus in the same
+cycle whose micro-op came from the micro-op cache, so you can count the
+micro-ops that rename takes from each path.
 
 Collisions
 ----------

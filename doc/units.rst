@@ -26,8 +26,10 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
        cache lookup and fills
    * - ``dif_deliver``
      - ``dif_predecode``, ``dif_aligner``, ``dif_ibuf``, ``dif_decode``,
-       ``dif_rvc_expand``, ``dif_decoder``, ``dif_uop_queue``
-     - F3 to F6: predecode, alignment, decode, rename bus
+       ``dif_rvc_expand``, ``dif_decoder``, ``dif_uop_issue``,
+       ``dif_uop_fill``, ``dif_uop_queue``
+     - F3 to F6: micro-op cache issue, predecode, alignment, decode,
+       micro-op cache fills, rename bus
 
 Timing of one block
 -------------------
@@ -129,10 +131,12 @@ Channels
    * - ``pd_info_valid``, ``pd_info_idx``, ``pd_info`` (``pd_info_t``)
      - deliver, predict
      - Branch positions, kinds and direct targets of a block, written once
-       per block before its first micro-op reaches the bus.
+       per block, from predecode or from the block's micro-op cache lines,
+       no later than the cycle in which its first micro-op is on the bus.
    * - ``pd_redirect_valid``, ``pd_redirect`` (``pd_redirect_t``)
      - deliver, predict
-     - Registered at the end of F3. Carries the block's corrected
+     - Registered at the end of F3, from predecode or from the micro-op
+       cache path (see :doc:`deliver`). Carries the block's corrected
        prediction, whose ``target`` is the next block start. It is taken in
        the following cycle under the oldest-first arbitration, rewrites the
        block's FTQ entry and runs P1 at that target one cycle later.
@@ -239,6 +243,117 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - out
      - ``fetch_resp_t``
      - Gains ``parcels_valid`` and the lookup record ``uc``.
+
+Micro-op cache delivery units
+-----------------------------
+
+``dif_uop_issue``, ``dif_uop_fill`` and ``dif_uop_queue`` sit inside
+``dif_deliver`` and carry the micro-op cache path of :doc:`deliver`.
+``dif_predecode`` keeps the F3 register and the carry for both paths, and
+exports the F3 block and its carry-in to ``dif_uop_issue``.
+
+.. list-table:: ``dif_uop_issue`` ports
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``f3_valid_i``, ``f3_i``, ``f3_carry_in_i``
+     - in
+     - logic, ``fetch_resp_t``, logic
+     - The F3 block and the carry-in that predecode finds for it.
+   * - ``final_rd_i``
+     - in
+     - ``ftq_final_t``
+     - Final prediction of the F3 block, the read that predecode makes.
+   * - ``path_empty_i``
+     - in
+     - logic
+     - F4 and the instruction buffer are empty.
+   * - ``path_older_i``
+     - in
+     - logic
+     - F4 or the head of the instruction buffer holds a block older than
+       the waiting block.
+   * - ``wait_valid_o``, ``wait_idx_o``
+     - out
+     - logic, index
+     - The waiting register holds a block, and its FTQ index. Decode takes
+       only the instructions older than it.
+   * - ``hit_o``, ``hit_leave_o``
+     - out
+     - logic
+     - The F3 block takes the cache path, and leaves F3 in this cycle.
+       Predecode then hands nothing to the aligner and writes no training
+       data or correction for it.
+   * - ``hit_carry_o``, ``hit_carry_parcel_o``, ``hit_target_o``
+     - out
+     - logic, parcel, address
+     - Carry that the block leaves for the block at its target.
+   * - ``queue_valid_o``, ``queue_drop_o``, ``queue_mask_o``,
+       ``queue_uops_o``, ``queue_ready_i``
+     - out, out, out, out, in
+     - logic, logic, ``[15:0]``, ``uop_t [15:0]``, logic
+     - Cached block offered to the queue, from the waiting register or
+       from F3. ``queue_drop_o`` is set when the flush drops it.
+   * - ``pd_info_valid_o``, ``pd_info_idx_o``, ``pd_info_o``,
+       ``pd_redirect_valid_o``, ``pd_redirect_o``
+     - out
+     - see :doc:`deliver`
+     - Training data and correction of a cached block.
+
+.. list-table:: ``dif_uop_fill`` ports
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``block_valid_i``, ``block_i``, ``block_no_fill_i``,
+       ``block_ppn_i``
+     - in
+     - logic, ``pd_block_t``, logic, PPN
+     - Block passing from F3 to F4, with ``uc.no_fill`` and ``ppn_lo`` of
+       its response.
+   * - ``pd_info_valid_i``, ``pd_info_idx_i``, ``pd_info_i``
+     - in
+     - logic, index, ``pd_info_t``
+     - Predecode's training data, one cycle after the block passes.
+   * - ``dec_valid_i``, ``dec_uops_i``
+     - in
+     - ``[5:0]``, ``uop_t [5:0]``
+     - Decode group that the queue takes in this cycle.
+   * - ``fill_valid_o``, ``fill_o``
+     - out
+     - logic, ``uc_fill_t``
+     - Registered fill, see :doc:`deliver`.
+
+.. list-table:: ``dif_uop_queue`` ports
+   :header-rows: 1
+   :widths: 26 6 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``dec_valid_i``, ``dec_uops_i``, ``dec_ready_o``
+     - in, in, out
+     - ``[5:0]``, ``uop_t [5:0]``, logic
+     - Decode group, contiguous from lane 0. Ready while the queue holds
+       at most 18 micro-ops.
+   * - ``hit_valid_i``, ``hit_drop_i``, ``hit_mask_i``, ``hit_uops_i``,
+       ``hit_ready_o``
+     - in, in, in, in, out
+     - see ``dif_uop_issue``
+     - Cached block. Ready while the queue holds at most 8 micro-ops. Never
+       valid together with a decode group.
+   * - ``uop_valid_o``, ``uop_o``, ``uop_ready_i``, ``uop_cached_o``
+     - out, out, in, out
+     - bus
+     - Rename bus, and the slots that came from the micro-op cache.
 
 History and TAGE units
 ----------------------
