@@ -48,10 +48,12 @@ module dif_uop_queue
 
   // Show a cached block on an empty bus in its F3 cycle. Its valid mask comes
   // from the final prediction of the same cycle, so this is the one path where
-  // the bus is not driven straight from a register.
+  // the bus is not driven straight from a register. The flush of the same
+  // cycle must gate it, because an override of an older block can win while
+  // a younger block is already final in F3.
   logic direct;
 
-  assign direct       = hit_valid_i && hit_ready_o && out_valid_q == '0;
+  assign direct       = hit_valid_i && hit_ready_o && !hit_drop_i && out_valid_q == '0;
   assign uop_valid_o  = direct ? hit_mask_i[BUS_SLOTS-1:0] : out_valid_q;
   assign uop_o        = direct ? hit_uops_i[BUS_SLOTS-1:0] : out_q;
   assign uop_cached_o = direct ? '1 : out_cached_q;
@@ -83,12 +85,16 @@ module dif_uop_queue
   logic [$clog2(UOPQ_IN_LANES+1)-1:0] in_count;
 
   assign hit_take     = hit_valid_i && hit_ready_o && !hit_drop_i;
-  assign direct_taken = direct && uop_ready_i && !hit_drop_i;
+  assign direct_taken = direct && uop_ready_i;
   assign in_cached    = hit_take;
 
   always_comb begin
-    in_keep = '0;
-    in_uops = '0;
+    logic [DECODE_CNT_W-1:0] rank;
+    logic                    dec_keep;
+    in_keep  = '0;
+    in_uops  = '0;
+    rank     = '0;
+    dec_keep = 1'b0;
     if (hit_take) begin
       // Drop the group that rename took straight from F3
       if (direct_taken) begin
@@ -99,9 +105,17 @@ module dif_uop_queue
         in_uops = hit_uops_i;
       end
     end else begin
+      // Close the gaps that decode leaves where it drops the rest of an illegal block
+      rank = '0;
       for (int k = 0; k < DECODE_WIDTH; k++) begin
-        in_keep[k] = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
-        in_uops[k] = dec_uops_i[k];
+        dec_keep = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
+        for (int j = 0; j < DECODE_WIDTH; j++) begin
+          if (dec_keep && rank == DECODE_CNT_W'(j)) begin
+            in_keep[j] = 1'b1;
+            in_uops[j] = in_uops[j] | dec_uops_i[k];
+          end
+        end
+        rank = rank + DECODE_CNT_W'(dec_keep);
       end
     end
     in_count = '0;
