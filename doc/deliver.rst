@@ -259,9 +259,10 @@ A cached block leaves F3 in one of two ways:
 * When F4 and the instruction buffer are empty, so that every older
   micro-op is in the queue, the block enters the queue in its F3 cycle.
   When the bus register and the queue are empty as well, its first eight
-  micro-ops are on the bus in that same cycle. This is the one case where
-  the bus is not driven from a register, because the valid mask follows
-  the final prediction of that cycle.
+  micro-ops are on the bus in that same cycle, unless the flush of that
+  cycle drops the block. This is the one case where the bus is not driven
+  from a register, because the valid mask follows the final prediction and
+  the flush of that cycle.
 * Otherwise the block moves into the waiting register, and younger blocks
   follow it into predecode. Decode takes only the instructions older than
   the waiting block, and the block enters the queue in the first cycle in
