@@ -238,7 +238,8 @@ A block that arrives with ``uc.hit`` set is checked in F3 by the rule of
 that predecode works out for the block. A hit that is used, and a hit
 offered with ``parcels_valid`` clear, take the cache path. Every other
 block takes the decode path. A block on the cache path is never seen by
-predecode, the aligner or decode.
+predecode, the aligner or decode, so predecode's corrections do not apply
+to it and an error in its final prediction is left to the back end.
 
 The micro-ops are rebuilt from their stored form. ``pc`` is
 ``start + 2 * offset`` for a compressed instruction and two bytes less for
@@ -269,8 +270,9 @@ A cached block leaves F3 in one of two ways:
   which neither F4 nor the head of the instruction buffer holds an older
   block.
 
-The waiting register holds one block. A cached block in F3 waits there
-while it is taken, unless the waiting block leaves in the same cycle.
+The waiting register holds one block. A cached block in F3 stays in F3
+while the waiting register is occupied, unless the waiting block leaves in
+the same cycle.
 
 The predecode information of a cached block is its stored ``pd_info`` cut
 at the end that is delivered. It is written on ``pd_info`` in the cycle the
