@@ -293,7 +293,8 @@ bits are flops.
 Every block looks up the cache in F1 beside the instruction cache. In F2
 the tag, line number and physical page are compared, the hitting ways
 selected, and the end offsets that the lines cover are worked out. A hit
-needs the physical page to match the ITLB and the lines to cover the
+needs the physical page to match the ITLB result, or the block start's
+own page when fetch does not translate, and the lines to cover the
 block's final end, which delivery checks under the final prediction. The
 first block after a back-end redirect is offered on a hit without waiting
 for the instruction cache, so its micro-ops can reach the bus in t+3.
@@ -310,9 +311,9 @@ these blocks, which are never cached:
   parcel lies in a page that the tag does not name,
 * a block that holds a page-fault or access-fault micro-op.
 
-A waiting fill takes the arrays from the next lookup, except in the first
-cycle after a redirect, and that block goes through decode without being
-filled again. A fill replaces any copy of its block in the set, so a
+A waiting fill takes the arrays from the next lookup, except from the
+first block after a redirect, and that block goes through decode without
+being filled again. A fill replaces any copy of its block in the set, so a
 block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
 cancel pending fills. The exact rules are in :doc:`fetch`.
 

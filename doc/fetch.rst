@@ -159,9 +159,10 @@ response to the second request, which is sent in the cycle after the first
 response. For a block over two missing lines, ``d`` is the last beat of
 the line that completes later, and the second line's address follows the
 first one's by one cycle. A TLB response with a fault gives the block at
-``r+2`` with the fault. A translation installed in the cycle in which the
-block is in F1 counts as a response at that cycle, and the block is offered
-at ``r+2`` as well. A response with a fault in that cycle is installed
+``r+2`` with the fault. A translation installed in the cycle in which a
+translated block is in F1 counts as a response at that cycle, and the
+block is offered at ``r+2`` as well. An untranslated block ignores such an
+install. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
@@ -383,8 +384,8 @@ the same tag apart from ``second``.
 Tags sit in the RAM rows with the micro-ops because a hit needs both in
 F2, and a single read of one row per way gives both. The tags of one way
 would also take 6,144 bits, more than the 4,096 bits that the RAM wrapper
-keeps in flops. A fill needs to see the tags of its set while the RAM
-belongs to it for a write, so the signatures are kept in flops as well.
+keeps in flops. A fill cannot read the tags of its set, because lookups
+hold the RAMs in most cycles, so the signatures are kept in flops.
 
 Lookup
 ~~~~~~
@@ -398,17 +399,22 @@ does not look up again.
 In its first F2 cycle the block hits when all of these hold:
 
 * its lookup was made,
-* its first page hits in the ITLB without a fault, and no translation was
-  installed during its F1 cycle,
+* its first page has a physical page without a fault (see below),
 * a valid way of the set holds a first line whose tag matches the block
-  start and whose physical page equals the ITLB result,
+  start and whose physical page equals that of the block,
 * when that line's count is above 8, a valid way of the set holds a second
   line with the same tag and physical page,
 * when the block is the first after reset or after a flush with ``all``
   set, the line's carry-in flag is clear.
 
-A block that crosses a page never hits, because no line is written for
-one. The lookup result is taken in the first F2 cycle and kept unchanged
+When fetch translates, the physical page of the block is the ITLB result
+for its first page, which must hit with no translation installed during
+the block's F1 cycle. In M mode, or with a satp mode other than Sv39 or
+Sv48, the physical page is ``start[47:12]`` zero-extended to 44 bits and
+no ITLB entry is needed, so such blocks hit like any other. This is also
+the ``ppn_lo`` that delivery puts in the block's fill. A block that
+crosses a page never hits, because no line is written for one. The
+lookup result is taken in the first F2 cycle and kept unchanged
 while the block stays in F2.
 
 A block is offered when every part is final, as on a miss. A block that
@@ -416,8 +422,18 @@ hits and is the first after reset or after a flush with ``all`` set is
 also offered in its first F2 cycle while a part still waits on the
 instruction cache. It then has ``parcels_valid`` clear and keeps that form
 until it is taken or dropped. The parts' fills go on and install their
-lines as usual. A hit is offered on ``resp_o`` with these fields of
-``uc``.
+lines as usual.
+
+A hit is withdrawn when a byte that it covers faults, so that delivery
+decodes the fault as on a miss. This applies to a block offered with
+``parcels_valid`` set whose ``fault_lo`` is set, or whose ``fault_hi`` is
+set and whose hit has an ``end_offset`` of ``split`` or more. Every field
+of ``uc`` apart from ``no_fill`` is then zero. A refill that returns an
+error after its line was decoded into the micro-op cache therefore gives
+an access-fault micro-op. A hit offered early is not withdrawn, because
+its bytes are not known when it is offered, and delivery uses its lines.
+
+A hit is offered on ``resp_o`` with these fields of ``uc``.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +442,7 @@ lines as usual. A hit is offered on ``resp_o`` with these fields of
    * - Field
      - Value
    * - ``hit``
-     - The block hit.
+     - The block hit, and the hit was not withdrawn.
    * - ``no_fill``
      - Delivery must not fill the micro-op cache from this block. Set when
        the block's lookup was lost to a fill write, or the block crosses a
@@ -472,22 +488,54 @@ the rest of the block is fetched as the next block.
 Fills
 ~~~~~
 
-Delivery offers a decoded block on ``uc_fill`` with its key (start,
-carry-in flag, physical page and end offset), its micro-ops in order, its
-predecode information and its carried parcel. It never offers a block
+Delivery offers a decoded block on ``uc_fill`` with these fields. The
+rules in the table are checked by assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``start``, ``carry_in``, ``ppn``
+     - Block start, whether the block took a carried parcel, and
+       ``ppn_lo`` of its response.
+   * - ``end_offset``
+     - Final end offset of the block as decoded.
+   * - ``count``, ``uops``
+     - Micro-ops in order, 0 to 16 of them, with rising ``offset`` of at
+       most ``end_offset``. Entries from ``count`` on are ignored.
+   * - ``pd_info``
+     - Predecode information of the block, with no ``inst_end`` bit past
+       ``end_offset``.
+   * - ``carry_out``
+     - Valid with the first parcel of a 32-bit instruction that starts at
+       ``end_offset``, whatever the direction of the block. No
+       instruction then ends at ``end_offset``.
+
+It never offers a block
 that has ``no_fill`` set, a block whose hit was used, a block that holds
 a page-fault or access-fault micro-op, or a carry-in block that starts on
 a page boundary. ``dif_fetch`` itself ignores a fill for a block that
 crosses a page or for a carry-in block that starts on a page boundary.
 
-The fill port is always ready and has a one-entry buffer.
+The fill port is always ready and has a one-entry buffer, which takes a
+new fill in the cycle its fill writes, so it passes one fill every two
+cycles.
 
 #. A fill offered in cycle ``c`` enters the buffer at the end of ``c``
    when the buffer is empty or is written in ``c``, unless ``c`` follows
    the cycle in which a FENCE.I or SFENCE.VMA was accepted. Otherwise it
    is dropped.
-#. A buffered fill writes the arrays in the first cycle that is not the
-   cycle after a flush.
+#. The ways of a buffered fill are chosen in the cycle after it enters.
+   It writes the arrays in the first cycle after that in which it is not
+   held, so a fill offered in ``c`` writes in ``c+2`` at the earliest. A
+   fill is held from the cycle after a flush through the cycle in which
+   fetch next accepts a block in F1 with no flush in that cycle. The
+   first block after a redirect therefore makes its lookup even when P1
+   or F2 delays it. The choice is kept while the fill waits, and it stays
+   exact because only the fill itself or a fence changes the set before
+   the write.
 #. A block read for F1 in the cycle of a fill write makes no lookup. It
    misses with ``no_fill`` set.
 
@@ -526,8 +574,10 @@ delivery as well.
 
 Reset clears the valid bits, empties the fill buffer and sets the
 pointers to 0. No fill is taken while ``rst_ni`` is low, and a fill
-offered in the first cycle after it is taken as in any other cycle. The RAM rows and the signatures are not reset, and they
-are only used together with a set valid bit.
+offered in the first cycle after it is taken as in any other cycle. It is
+held as after a flush until fetch accepts its first block. The
+RAM rows and the signatures are not reset, and they are only used
+together with a set valid bit.
 
 Events
 ------
@@ -555,8 +605,8 @@ Events
    * - ``uop_cache_access``
      - A block accepted in F1 and kept, whose lookup was made.
    * - ``uop_cache_hit``
-     - A block hit in its first F2 cycle, and no flush dropped it in that
-       cycle.
+     - A block's compare hit in its first F2 cycle, and no flush dropped it
+       in that cycle. Hits withdrawn later are counted.
 
 Each event is registered, so it pulses one cycle after its cause. Every
 other bit of ``events_o`` is zero.
@@ -583,6 +633,20 @@ Each tag array (32 rows of 44 bits per bank and way) holds 1,408 bits, so
 the RAM wrapper keeps all sixteen in flops. One 352-bit row per bank would
 fit a macro, but an install would then need a read first, because the
 macros have no write mask.
+
+The micro-op cache's F2 path runs from the way RAMs through the tag and
+page compare, the way select and the covered mask, and the hit bit then
+waits for the faults of the block's parts. In a synthesis of
+``dif_fetch`` alone with the project's constraints, by ideal clocks before
+buffering, it reaches the hit bit of ``resp_o`` at 1.71 ns and, through
+``resp_valid_o``, ``fetch_req_ready_o`` at 1.66 ns, within the 2.60 ns
+clock. The 40 macros of its lines are 64x256 fakeram macros,
+one row of five per way. A fill chooses its ways in a cycle of its own and
+keeps the choice in flops, so the RAM controls of the write come from
+flops. In a synthesis of ``dif_uop_cache`` alone that choice misses the
+clock by 100 ps by ideal clocks, on the unbuffered fan-out of the set
+index into the set's valid bits and signatures, and meets it by the
+layout estimate.
 
 A prefetch probe forced after its wait costs demand fetch one cycle. It
 happens only when the prefetch queue runs ahead of a fetch that reads the

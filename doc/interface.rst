@@ -509,11 +509,14 @@ Each bit of ``events_o`` pulses for one cycle per event.
        flush of that cycle, when its micro-op cache lookup was made, that
        is when no micro-op cache fill wrote in that cycle. Once per block.
    * - ``uop_cache_hit``
-     - Pulses in the cycle after the first F2 cycle of a block that hit in
-       the micro-op cache by the rule of :doc:`fetch`, unless a flush
-       dropped the block in that F2 cycle. Once per block, and only for a
-       block counted by ``uop_cache_access``. A hit counts whether or not
-       delivery then uses it.
+     - Pulses in the cycle after the first F2 cycle of a block whose
+       micro-op cache compare hit by the rule of :doc:`fetch`, unless a
+       flush dropped the block in that F2 cycle. Once per block, and only
+       for a block counted by ``uop_cache_access``. It counts tag hits, so
+       it also counts a hit that is withdrawn because its bytes fault and
+       a hit that delivery does not use because the carry-in differs or
+       the final end is not covered. A hit rate taken from it can
+       therefore be higher than the rate of hits that supply micro-ops.
    * - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
    * - ``bus_empty``
@@ -565,6 +568,16 @@ Collisions
      - Every open buffer discards its line, merges no new miss and is freed
        after its last beat. A new miss to the same line takes a new buffer
        and ID.
+   * - Micro-op cache fill and lookup in one cycle
+     - The fill writes, and the block read for F1 in that cycle makes no
+       lookup. It goes through decode and is not filled. The first block
+       after a redirect always makes its lookup, and the fill waits for
+       it, see :doc:`fetch`.
+   * - FENCE.I or SFENCE.VMA while the micro-op cache supplies a block, or
+       with a fill pending
+     - The redirect flushes the block. Every pending fill and every fill
+       offered in the redirect's cycle or the next is dropped, and no
+       lookup after the redirect finds a line written before it.
    * - SFENCE.VMA while a TLB response is in flight
      - The response serves the waiting fetch if that fetch is still
        wanted, and is not installed.

@@ -190,7 +190,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - in
      - logic
      - The first F2 cycle of a block, and whether its lookup was made and
-       its first page translated without a fault or a late install.
+       its first page has a physical page without a fault, from the ITLB
+       or from the start when fetch does not translate.
    * - ``cmp_ppn_i``
      - in
      - ``PPN_W`` bits
@@ -213,8 +214,9 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``fill_hold_i``
      - in
      - logic
-     - The buffered fill may not write in this cycle (the cycle after a
-       flush).
+     - The buffered fill may not write in this cycle. ``dif_fetch``
+       holds it from the cycle after a flush until the next block is
+       accepted in F1.
    * - ``fill_go_o``
      - out
      - logic

@@ -13,26 +13,28 @@ module ucache_fetch_tb;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic                 fetch_req_valid;
-  logic                 fetch_req_ready;
-  fetch_req_t           fetch_req;
-  logic                 prefetch_req_ready;
-  flush_t               flush;
-  logic                 redirect_accept;
-  redirect_t            redirect;
-  logic                 resp_valid;
-  logic                 resp_ready;
-  fetch_resp_t          resp;
-  logic                 uc_fill_valid;
-  uc_fill_t             uc_fill;
-  logic                 axi_ar_valid;
-  axi_ar_t              axi_ar;
-  logic                 axi_r_valid;
-  logic                 axi_r_ready;
-  axi_r_t               axi_r;
-  logic                 tlb_req_valid;
-  tlb_req_t             tlb_req;
-  perf_events_t         events;
+  logic                    fetch_req_valid;
+  logic                    fetch_req_ready;
+  fetch_req_t              fetch_req;
+  logic                    prefetch_req_ready;
+  flush_t                  flush;
+  logic                    redirect_accept;
+  redirect_t               redirect;
+  logic                    resp_valid;
+  logic                    resp_ready;
+  fetch_resp_t             resp;
+  logic                    uc_fill_valid;
+  uc_fill_t                uc_fill;
+  logic                    axi_ar_valid;
+  axi_ar_t                 axi_ar;
+  logic                    axi_r_valid;
+  logic                    axi_r_ready;
+  axi_r_t                  axi_r;
+  logic                    tlb_req_valid;
+  tlb_req_t                tlb_req;
+  perf_events_t            events;
+  priv_e                   priv;
+  logic         [XLEN-1:0] satp;
 
   dif_fetch dut (
       .clk_i               (clk),
@@ -47,8 +49,8 @@ module ucache_fetch_tb;
       .ftq_head_i          ('0),
       .redirect_accept_i   (redirect_accept),
       .redirect_i          (redirect),
-      .priv_i              (PRIV_M),
-      .satp_i              ('0),
+      .priv_i              (priv),
+      .satp_i              (satp),
       .resp_valid_o        (resp_valid),
       .resp_ready_i        (resp_ready),
       .resp_o              (resp),
@@ -101,6 +103,9 @@ module ucache_fetch_tb;
   burst_t bursts[$];
   int unsigned beat;
 
+  // Lines whose bursts answer SLVERR
+  bit error_lines[logic [PADDR_W-7:0]];
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -130,7 +135,8 @@ module ucache_fetch_tb;
       base = bursts[0].ar.addr + PADDR_W'(beat * 32);
       axi_r_valid = 1'b1;
       axi_r.id = bursts[0].ar.id;
-      axi_r.resp = AXI_RESP_OKAY;
+      axi_r.resp = error_lines.exists(bursts[0].ar.addr[PADDR_W-1:6]) ? AXI_RESP_SLVERR :
+          AXI_RESP_OKAY;
       axi_r.last = beat == 1;
       for (int unsigned parcel = 0; parcel < 16; parcel++) begin
         axi_r.data[parcel*16+:16] = parcel_at(base + PADDR_W'(parcel * 2));
@@ -162,8 +168,8 @@ module ucache_fetch_tb;
     redirect.cause = cause;
   endtask
 
-  function automatic uc_fill_t make_fill(logic [VADDR_W-1:0] start, bit carry_in, int unsigned count,
-                                         logic [OFFSET_W-1:0] end_offset);
+  function automatic uc_fill_t make_fill(logic [VADDR_W-1:0] start, bit carry_in,
+                                         int unsigned count, logic [OFFSET_W-1:0] end_offset);
     uc_fill_t fill;
     fill = '0;
     fill.start = start;
@@ -236,15 +242,17 @@ module ucache_fetch_tb;
 
   task automatic check_parcels(fetch_resp_t got, logic [VADDR_W-1:0] start);
     for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
-      check(got.parcels[parcel] === parcel_at(PADDR_W'(start) + PADDR_W'(2 * parcel)),
-            $sformatf("parcel %0d of %h", parcel, start));
+      check(got.parcels[parcel] === parcel_at(PADDR_W'(start) + PADDR_W'(2 * parcel)), $sformatf(
+            "parcel %0d of %h", parcel, start));
     end
   endtask
 
   task automatic check_hit(fetch_resp_t got, uc_fill_t fill, string what);
     check(got.uc.hit === 1'b1, {what, ": no hit"});
-    check(got.uc.count === fill.count && got.uc.end_offset === fill.end_offset &&
-          got.uc.carry_in === fill.carry_in, {what, ": record key"});
+    check(
+        got.uc.count === fill.count && got.uc.end_offset === fill.end_offset &&
+          got.uc.carry_in === fill.carry_in,
+        {what, ": record key"});
     for (int unsigned slot = 0; slot < UC_BLOCK_UOPS; slot++) begin
       check(got.uc.uops[slot] === (UC_COUNT_W'(slot) < fill.count ? fill.uops[slot] : '0),
             $sformatf("%s: micro-op %0d", what, slot));
@@ -260,6 +268,12 @@ module ucache_fetch_tb;
     logic [VADDR_W-1:0] start_b;
     logic [VADDR_W-1:0] start_c;
     logic [VADDR_W-1:0] start_cross;
+    logic [VADDR_W-1:0] start_x;
+    logic [VADDR_W-1:0] start_y;
+    logic [VADDR_W-1:0] start_z;
+    uc_fill_t fill_x;
+    uc_fill_t fill_y;
+    uc_fill_t fill_z;
     uc_fill_t fill_a;
     uc_fill_t fill_b;
     uc_fill_t fill_c;
@@ -276,6 +290,8 @@ module ucache_fetch_tb;
     $display("ucache_fetch_tb: test %s seed %0d", test_name, seed);
 
     cycle = 0;
+    priv = PRIV_M;
+    satp = '0;
     next_idx = '0;
     resp_ready = 1'b0;
     idle_inputs();
@@ -363,16 +379,36 @@ module ucache_fetch_tb;
     fetch_block(start_c, 1'b1, 0, got, latency);
     check(!got.uc.hit, "carry-in line hit the first block after a redirect");
 
-    // A lookup that meets a fill write is lost
+    // A later block's lookup that meets a fill write is lost
     $display("ucache_fetch_tb: lookup lost to a fill write");
     backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_b, 1'b1, 0, got, latency);
+    send_fill(make_fill(start_b + 48'h40, 1'b0, 2, 1));
     step();
-    uc_fill_valid = 1'b1;
-    uc_fill = make_fill(start_b + 48'h40, 1'b0, 2, 1);
     access_before = access_events;
     fetch_block(start_a, 1'b0, 0, got, latency);
     check(got.uc.no_fill === 1'b1 && !got.uc.hit, "lost lookup not marked");
     check(access_events == access_before, "lost lookup counted as an access");
+
+    // The first block after a redirect keeps its lookup when P1 delays it past a fill
+    $display("ucache_fetch_tb: fill offered with a redirect whose first block waits in P1");
+    fill_a = make_fill(start_a, 1'b0, 5, 9);
+    send_fill(fill_a);
+    settle(3);
+    fill_b = make_fill(start_b + 48'h80, 1'b0, 3, 6);
+    backend_redirect(CAUSE_MISPREDICT);
+    uc_fill_valid = 1'b1;
+    uc_fill = fill_b;
+    step();
+    access_before = access_events;
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check(got.uc.no_fill === 1'b0, "first block after a redirect lost its lookup to a fill");
+    check_hit(got, fill_a, "first block read two cycles after a redirect");
+    check(latency == 1, $sformatf("delayed first block offered %0d cycles after F1", latency));
+    check(access_events == access_before + 1, "delayed first block not counted as an access");
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_b + 48'h80, 1'b1, 0, got, latency);
+    check_hit(got, fill_b, "fill held for the first lookup");
 
     // A page-crossing block is never filled
     $display("ucache_fetch_tb: page-crossing block");
@@ -384,6 +420,66 @@ module ucache_fetch_tb;
     backend_redirect(CAUSE_MISPREDICT);
     fetch_block(start_cross, 1'b1, 0, got, latency);
     check(!got.uc.hit, "page-crossing block cached");
+
+    // Fetch without translation uses the start's page as the physical page
+    $display("ucache_fetch_tb: M mode under Sv39 and S mode under Bare");
+    fill_a = make_fill(start_a, 1'b0, 7, 13);
+    send_fill(fill_a);
+    settle(3);
+    priv = PRIV_M;
+    satp = {SATP_SV39, 60'h0};
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check_hit(got, fill_a, "M mode with Sv39 in satp");
+    check(got.ppn_lo === PPN_W'(start_a[VADDR_W-1:PAGE_OFFSET_W]), "M mode physical page");
+    check(!tlb_req_valid, "TLB request in M mode");
+    priv = PRIV_S;
+    satp = {SATP_BARE, 60'h0};
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    check_hit(got, fill_a, "S mode with a Bare satp");
+    check(latency == 1, $sformatf("Bare hit offered %0d cycles after F1, expected 1", latency));
+    fill_b = make_fill(start_c, 1'b0, 2, 3);
+    fill_b.ppn = fill_b.ppn ^ PPN_W'(1);
+    send_fill(fill_b);
+    settle(3);
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_c, 1'b1, 0, got, latency);
+    check(!got.uc.hit, "Bare block hit a line of another physical page");
+    priv = PRIV_M;
+    satp = '0;
+
+    // A later block withdraws its hit when the bytes that the hit covers fault
+    $display("ucache_fetch_tb: hits on lines whose refill returns SLVERR");
+    start_x = (start_a & ~48'hfff) | 48'h904;
+    start_y = (start_a & ~48'hfff) | 48'ha24;
+    start_z = (start_a & ~48'hfff) | 48'hb24;
+    error_lines[PADDR_W'(start_x)>>6] = 1'b1;
+    error_lines[(PADDR_W'(start_y)>>6)+1] = 1'b1;
+    error_lines[(PADDR_W'(start_z)>>6)+1] = 1'b1;
+    fill_x = make_fill(start_x, 1'b0, 4, 6);
+    fill_y = make_fill(start_y, 1'b0, 10, 15);
+    fill_z = make_fill(start_z, 1'b0, 6, 9);
+    send_fill(fill_x);
+    settle(2);
+    send_fill(fill_y);
+    settle(2);
+    send_fill(fill_z);
+    settle(3);
+    backend_redirect(CAUSE_MISPREDICT);
+    fetch_block(start_a, 1'b1, 0, got, latency);
+    fetch_block(start_x, 1'b0, 0, got, latency);
+    check(got.parcels_valid && got.fault_lo.valid && got.fault_lo.cause == EXC_FETCH_ACCESS,
+          "first part error not reported");
+    check(got.uc === '0, "hit kept on a faulting first part");
+    fetch_block(start_y, 1'b0, 0, got, latency);
+    check(!got.fault_lo.valid && got.fault_hi.valid && got.fault_hi.cause == EXC_FETCH_ACCESS,
+          "second part error not reported");
+    check(got.split == 14 && got.uc === '0, "hit kept over a faulting second part");
+    fetch_block(start_z, 1'b0, 0, got, latency);
+    check(got.fault_hi.valid, "second part error not reported before the hit's end");
+    check_hit(got, fill_z, "hit that ends before the faulting second part");
+    error_lines.delete();
 
     // SFENCE.VMA clears the cache
     $display("ucache_fetch_tb: SFENCE.VMA");
