@@ -202,6 +202,7 @@ class dif_cost_checker;
       p1_waits.push_back('{COST_P4, cycle - 4, cycle, tr.redirect_target, 0});
     check_p1_waits(cycle, tr);
     if (backend_active && cycle == backend.start + 1) setup_backend(cycle, tr);
+    watch_uop_cache(cycle);
     watch_memory(cycle);
     if (backend_active) check_backend(cycle);
 
@@ -738,6 +739,11 @@ class dif_cost_checker;
       return;
     end
 
+    if (uc_lookup_seen && uc_hit && cycle == uc_lookup_cycle + 1) begin
+      check_backend_hit(cycle);
+      return;
+    end
+
     // Every line and page of the 32 bytes is needed unless the first part faults
     expected = backend.start + 6;
     needed = backend.two_parts ? 2 : 1;
@@ -846,6 +852,53 @@ class dif_cost_checker;
     end
     $display("cost_checker: %0d back-end redirects to a fault, %0d joined an earlier fill",
              fault_count, joined_count);
+    $display("cost_checker: %0d back-end redirects to a micro-op cache hit, %0d bubbles",
+             uc_hit_count, uc_hit_bubbles);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Back-end redirect to a micro-op cache hit
+
+  // First lookup after the open redirect. The first block enters F1 in t+1, its lookup is the
+  // first uop_cache_access from t+2 on, and a hit is reported in the cycle after the lookup.
+  bit              uc_lookup_seen;
+  bit              uc_hit;
+  longint unsigned uc_lookup_cycle;
+  longint unsigned uc_redirect_start;
+  longint unsigned uc_hit_count;
+  longint unsigned uc_hit_bubbles;
+
+  function void watch_uop_cache(longint unsigned cycle);
+    if (!backend_active) return;
+    if (uc_redirect_start != backend.start) begin
+      uc_redirect_start = backend.start;
+      uc_lookup_seen = 0;
+      uc_hit = 0;
+    end
+    if (uc_lookup_seen && cycle == uc_lookup_cycle + 1 && vif.events.uop_cache_hit) uc_hit = 1;
+    if (uc_lookup_seen || cycle < backend.start + 2 || !vif.events.uop_cache_access) return;
+    uc_lookup_seen = 1;
+    uc_lookup_cycle = cycle;
+  endfunction
+
+  // A hit needs the first page to hit in the ITLB, so the lookup falls in t+2 and the first
+  // micro-op in t+3. A hit that is not used goes through decode and meets the rules above.
+  function void check_backend_hit(longint unsigned cycle);
+    if (!translate_part(cycle, 0)) return;
+    if (backend.parts[0].served || backend.parts[0].fault) begin
+      fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: micro-op cache hit on a block whose first page %s",
+                            backend.start, backend.target,
+                            backend.parts[0].fault ? backend.parts[0].note : "missed the ITLB"));
+      return;
+    end
+    if (uc_lookup_cycle != backend.start + 2) begin
+      fail(cycle, $sformatf("micro-op cache hit: redirect at cycle %0d to %h, lookup at cycle %0d, first micro-op at cycle %0d, expected %0d and %0d",
+                            backend.start, backend.target, uc_lookup_cycle, cycle,
+                            backend.start + 2, backend.start + 3));
+      return;
+    end
+    uc_hit_count++;
+    uc_hit_bubbles += cycle - backend.start - 1;
   endfunction
 
 endclass
