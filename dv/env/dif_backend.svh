@@ -17,6 +17,7 @@ class dif_backend;
   dif_mem_image mem;
   dif_axi_model axi;
   dif_tlb_model tlb;
+  dif_uop_cache_monitor uc;
 
   int errors;
   longint unsigned checked;
@@ -205,6 +206,7 @@ class dif_backend;
     vif.satp <= {regime.mode, regime.asid, 44'h0_0000_8000};
     mem.priv = regime.priv;
     mem.satp_mode = regime.mode;
+    oracle.uc_map_regime(index);
     oracle.invalidate();
   endtask
 
@@ -653,8 +655,12 @@ class dif_backend;
       ask(cause, uop, expected.pc, 1'b0);
       return;
     end
+    if (replay_fence(uop, expected)) return;
 
     check_block_end(uop);
+    if (uc != null)
+      uc.correct_path(uop, expected, sign_extend(uop.pred_target),
+                      oracle.uc_return_sites.exists(expected.pc));
     if (expected.kind == K_RET) check_return(uop, expected);
     if (expected.kind == K_COND) begin
       watch_loop_branch(uop, expected);
@@ -1398,6 +1404,26 @@ class dif_backend;
                  bubble_count[i] ? real'(bubble_sum[i]) / bubble_count[i] : 0.0,
                  bubble_count[i] ? bubble_min[i] : 0, bubble_count[i] ? bubble_max[i] : 0);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Micro-op cache tests
+
+  int fence_attempts;
+
+  // Replay a fence of a micro-op cache site until its block comes from the cache, so that the
+  // fence meets the cache supplying its own line. The restart block starts at the fence and is
+  // filled by the first replay.
+  function bit replay_fence(uop_t uop, path_entry_t expected);
+    if (uc == null || !oracle.uc_fence_sites.exists(expected.pc)) return 1'b0;
+    if (uc.from_cache(uop.ftq_idx) || fence_attempts >= cfg.uc_fence_replays) begin
+      fence_attempts = 0;
+      return 1'b0;
+    end
+    fence_attempts++;
+    uc.fence_replays++;
+    ask(CAUSE_REPLAY, uop, expected.pc, 1'b0);
+    return 1'b1;
   endfunction
 
 endclass

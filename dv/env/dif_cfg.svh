@@ -162,6 +162,31 @@ class dif_cfg;
   bit measure_rate = 1'b0;
   real rate_target = 6.0;
 
+  // Micro-op cache tests: share of segments drawn from the kinds below and their weights, kernel
+  // shape, and the checks at the end of a run
+  int uc_percent = 0;
+  int w_uc_kernel = 0;
+  int w_uc_called_loop = 0;
+  int w_uc_end = 0;
+  int w_uc_fence = 0;
+  int w_uc_page_carry = 0;
+  int uc_kernel_blocks_min = 1;
+  int uc_kernel_blocks_max = 4;
+  int uc_trip_min = 4;
+  int uc_trip_max = 40;
+  int uc_sfence_percent = 0;
+  int uc_jump_patch_percent = 0;
+  int uc_fence_replays = 2;
+  bit uc_asid_copies = 1'b0;
+  bit uc_page_loops = 1'b1;
+  int uc_min_hits = 0;
+  bit uc_check_returns = 1'b0;
+  bit uc_check_fences = 1'b0;
+  bit uc_check_end = 1'b0;
+  bit uc_measure_rate = 1'b0;
+  real uc_rate_target = 8.0;
+  int uc_hit_target = 85;
+
   // Replay of a committed path
   string trace_file = "";
   string image_file = "";
@@ -542,6 +567,143 @@ class dif_cfg;
         check_final_timing = 1'b1;
         check_corrector = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "uop_cache_rate": begin
+        instructions = 12000;
+        segments = 1;
+        rvc_percent = 0;
+        uc_percent = 100;
+        w_uc_kernel = 1;
+        uc_kernel_blocks_min = 3;
+        uc_kernel_blocks_max = 3;
+        uc_trip_min = 100000;
+        uc_trip_max = 100000;
+        uc_min_hits = 1000;
+        uc_measure_rate = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "uop_cache_loop": begin
+        instructions = 20000;
+        segments = 24;
+        w_straight = 2;
+        w_cond = 1;
+        w_call = 1;
+        uc_percent = 60;
+        w_uc_called_loop = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 20;
+        uc_min_hits = 200;
+        uc_check_returns = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "uop_cache_end": begin
+        instructions = 20000;
+        segments = 16;
+        w_straight = 1;
+        w_cond = 1;
+        uc_percent = 70;
+        w_uc_end = 3;
+        w_uc_kernel = 1;
+        uc_min_hits = 200;
+        uc_check_end = 1'b1;
+        add_regime(PRIV_S, SATP_SV39, 16'h71);
+      end
+      "uop_cache_fence_i": begin
+        instructions = 12000;
+        segments = 20;
+        w_straight = 2;
+        w_loop = 1;
+        uc_percent = 60;
+        w_uc_fence = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 12;
+        uc_sfence_percent = 30;
+        axi_latency_min = 10;
+        axi_latency_max = 60;
+        uc_min_hits = 100;
+        uc_check_fences = 1'b1;
+        add_regime(PRIV_S, SATP_SV39, 16'h72);
+      end
+      "uop_cache_fence_jumps": begin
+        instructions = 12000;
+        segments = 20;
+        w_straight = 2;
+        uc_percent = 70;
+        w_uc_fence = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 12;
+        uc_jump_patch_percent = 100;
+        uc_min_hits = 100;
+        uc_check_fences = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "uop_cache_pages": begin
+        instructions = 16000;
+        segments = 40;
+        w_straight = 2;
+        w_split = 3;
+        w_fault = 2;
+        w_sfence = 2;
+        w_satp = 2;
+        w_loop = 1;
+        axi_error_lines = 8;
+        uc_percent = 40;
+        w_uc_page_carry = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 12;
+        uc_asid_copies = 1'b1;
+        uc_min_hits = 100;
+        add_regime(PRIV_S, SATP_SV39, 16'h73);
+        add_regime(PRIV_S, SATP_SV39, 16'h74);
+      end
+      "uop_cache_fault_cost": begin
+        instructions = 16000;
+        segments = 40;
+        w_straight = 2;
+        w_split = 3;
+        w_fault = 2;
+        w_sfence = 2;
+        w_satp = 2;
+        w_loop = 1;
+        axi_error_lines = 8;
+        uc_percent = 40;
+        w_uc_page_carry = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 12;
+        uc_asid_copies = 1'b1;
+        uc_page_loops = 1'b0;
+        add_regime(PRIV_S, SATP_SV39, 16'h73);
+        add_regime(PRIV_S, SATP_SV39, 16'h74);
+      end
+      "uop_cache_random": begin
+        instructions = 24000;
+        w_straight = 3;
+        w_cond = 2;
+        w_loop = 2;
+        w_call = 2;
+        w_indirect = 1;
+        w_split = 1;
+        w_fence_i = 1;
+        w_sfence = 1;
+        uc_percent = 40;
+        w_uc_kernel = 2;
+        w_uc_called_loop = 1;
+        w_uc_end = 1;
+        w_uc_fence = 1;
+        uc_trip_min = 2;
+        uc_trip_max = 16;
+        inject_percent = 3;
+        inject_mispredict_percent = 2;
+        same_cycle_commit = 1'b1;
+        redirect_delay_max = 2;
+        ready_mode = READY_MIXED;
+        uc_min_hits = 200;
+        add_regime(PRIV_S, SATP_SV48, 16'h75);
       end
       "replay": begin
         instructions = 0;

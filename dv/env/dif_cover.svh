@@ -24,6 +24,9 @@ class dif_cover;
   // Predictor model, for the P2 prediction of a block that a winner flushes
   dif_pred_model pred;
 
+  // Micro-op cache monitor, which places each lookup on its block
+  dif_uop_cache_monitor uc;
+
   // FTQ contents as the trace shows them
   bit                 held_any;
   bit [FTQ_IDX_W-1:0] youngest;
@@ -1249,6 +1252,31 @@ class dif_cover;
       $display("stats: %0d back-end redirects to a split 32-bit target, first micro-op after %0d to %0d cycles",
                redirect_last_parcel, last_parcel_bubble_min, last_parcel_bubble_max);
     else $display("stats: no back-end redirect to a split 32-bit target");
+    if (uc != null) report_uop_cache();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Micro-op cache points
+
+  function void report_uop_cache();
+    int forms;
+    forms = 0;
+    foreach (uc.sfence_form_after_hit[i]) if (uc.sfence_form_after_hit[i]) forms++;
+    $display("cover: uc_hit %0d", uc.hit_blocks);
+    $display("cover: uc_miss %0d", uc.lookups - uc.hits);
+    $display("cover: uc_two_line_hit %0d", uc.two_line_hits);
+    $display("cover: uc_end_grows %0d", uc.end_grows);
+    $display("cover: uc_lookup_lost %0d", uc.lookups_lost);
+    $display("cover: uc_fence_after_miss %0d", uc.fence_after_miss);
+    $display("cover: uc_backend_hit_3 %0d", uc.backend_hits);
+    $display("cover: uc_hit_behind_decode %0d", uc.hit_behind_decode);
+    $display("cover: uc_carry_to_miss %0d", uc.carry_to_miss);
+    $display("cover: uc_hit_after_wrong_path %0d", uc.hit_after_wrong_path);
+    $display("cover: uc_carry_page_asid %0d", uc.carry_page_asid);
+    $display("cover: uc_page_cross_again %0d", uc.page_cross_again);
+    $display("cover: uc_fault_again %0d", uc.fault_again);
+    $display("cover: uc_fence_from_cache %0d", uc.fence_from_cache);
+    $display("cover: uc_sfence_forms %0d", forms == 4 ? forms : 0);
   endfunction
 
 endclass

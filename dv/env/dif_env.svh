@@ -12,6 +12,7 @@ class dif_env;
   dif_pred_model pred;
   dif_cost_checker cost;
   dif_cover cover_monitor;
+  dif_uop_cache_monitor uc;
 
   int errors;
   int reset_cycles_left;
@@ -96,6 +97,10 @@ class dif_env;
     cost.pred = pred;
     cover_monitor = new(vif);
     cover_monitor.pred = pred;
+    uc = new(vif, cfg);
+    uc.backend = backend;
+    backend.uc = uc;
+    cover_monitor.uc = uc;
     return 1'b1;
   endfunction
 
@@ -222,6 +227,7 @@ class dif_env;
              count_of("override_p3"), count_of("ras_full"));
     $display("stats: %0d P4 overrides, %0d lost L2 reads", count_of("override_p4"),
              count_of("l2_read_lost"));
+    uc.print_statistics(backend.checked, backend.commits);
   endfunction
 
   task run();
@@ -254,6 +260,7 @@ class dif_env;
       else count_events();
       active = next_active();
       if (active != vif.rst_n) drive_reset(active);
+      uc.sample();
       axi.step(active);
       tlb.step(active);
       backend.step(active);
@@ -301,6 +308,7 @@ class dif_env;
     if (pred != null) total += pred.errors;
     if (cost != null) total += cost.errors;
     if (cover_monitor != null) total += cover_monitor.errors;
+    if (uc != null) total += uc.errors;
     return total;
   endfunction
 
@@ -312,6 +320,7 @@ class dif_env;
       backend.report();
       pred.report();
       cost.report();
+      uc.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       if (count_of("prefetch_issued") < cfg.min_prefetches)

@@ -94,6 +94,7 @@ package dif_env_pkg;
   `include "dif_program.svh"
   `include "dif_axi_model.svh"
   `include "dif_tlb_model.svh"
+  `include "dif_uop_cache.svh"
   `include "dif_backend.svh"
   `include "dif_cover.svh"
   `include "dif_env.svh"

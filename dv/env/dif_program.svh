@@ -1446,6 +1446,10 @@ class dif_program;
     cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
     start_pc = cursor;
     for (int i = 0; i < cfg.segments; i++) begin
+      if (emit_uop_cache_segment()) begin
+        if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
+        continue;
+      end
       case (pick_segment())
         0: seg_straight();
         1: seg_cond();
@@ -1798,6 +1802,216 @@ class dif_program;
     patch.current ^= 1;
     put32(patch.pc, patch.variants[patch.current]);
     patches[index] = patch;
+    have_peek = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Micro-op cache segments
+
+  // Page before a carry-in block at a page start, with one copy of it for each of two ASIDs. The
+  // copies differ only in the first half of the carried instruction.
+  typedef struct {
+    bit [63:0]        page;
+    bit [63:0]        half_pc;
+    bit [15:0]        second_half;
+    bit               copied;
+    bit               retired;
+    bit [PADDR_W-1:0] copies[2];
+  } asid_page_t;
+
+  // Fence sites that the back end replays until their block comes from the micro-op cache, and
+  // returns that end the exit block of a called loop
+  bit uc_fence_sites[bit [63:0]];
+  bit uc_return_sites[bit [63:0]];
+  asid_page_t uc_asid_pages[$];
+
+  // Draw a micro-op cache segment for the given share of segments
+  function bit emit_uop_cache_segment();
+    int weights[5];
+    int total;
+    int draw;
+    if (cfg.uc_percent == 0) return 1'b0;
+    if ($urandom_range(0, 99) >= cfg.uc_percent) return 1'b0;
+    weights = '{cfg.w_uc_kernel, cfg.w_uc_called_loop, cfg.w_uc_end, cfg.w_uc_fence,
+                cfg.w_uc_page_carry};
+    total = 0;
+    foreach (weights[i]) total += weights[i];
+    draw = $urandom_range(0, total - 1);
+    foreach (weights[i]) begin
+      if (draw < weights[i]) begin
+        case (i)
+          0: seg_uc_kernel();
+          1: seg_uc_called_loop();
+          2: seg_uc_end();
+          3: seg_uc_fence();
+          default: seg_uc_page_carry();
+        endcase
+        return 1'b1;
+      end
+      draw -= weights[i];
+    end
+    return 1'b0;
+  endfunction
+
+  function void emit_back_edge(bit [63:0] top, int trip);
+    bit [63:0] offset;
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, trip);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Loop whose body fills whole 32-byte blocks, so that every block of a trip after the first
+  // holds eight micro-ops or more
+  function void seg_uc_kernel();
+    bit [63:0] top;
+    int blocks;
+    blocks = $urandom_range(cfg.uc_kernel_blocks_min, cfg.uc_kernel_blocks_max);
+    top = cursor;
+    fill_to(top + 32 * blocks - 4);
+    emit_back_edge(top, $urandom_range(cfg.uc_trip_min, cfg.uc_trip_max));
+  endfunction
+
+  // Called loop of one 32-byte block whose back edge ends in parcel 15, and an exit block that
+  // returns. The first trip falls through on the wrong path into the exit block, which is thus
+  // decoded before the correct path first reaches it at the loop exit.
+  function void seg_uc_called_loop();
+    int over;
+    int entry;
+    bit [63:0] top;
+    over = new_label();
+    entry = new_label();
+    emit_jump(over, 1'b0);
+    place(entry);
+    top = cursor;
+    fill_to(top + 28);
+    emit_back_edge(top, $urandom_range(2, 8));
+    emit_plains($urandom_range(0, 2));
+    uc_return_sites[cursor] = 1'b1;
+    emit_return(1'b0);
+    place(over);
+    repeat ($urandom_range(1, 3)) begin
+      emit_plains($urandom_range(0, 3));
+      emit_ref(entry, FIX_JAL, dif_isa::enc_jal(5'd1, 21'd0));
+    end
+  endfunction
+
+  // Loop whose first block holds an early branch that is taken and not taken in long stretches,
+  // so that the block is filled while it ends early and later runs to parcel 15
+  function void seg_uc_end();
+    cond_rule_t rule;
+    int skip;
+    int stretch;
+    bit [63:0] top;
+    skip = new_label();
+    stretch = $urandom_range(3, 16);
+    rule = fixed_rule(DIR_PATTERN, 1);
+    rule.period = 2 * stretch;
+    rule.pattern = (32'd1 << stretch) - 1;
+    top = cursor;
+    emit_plains($urandom_range(0, 3));
+    emit_cond_forward(skip, rule, 1'b1);
+    fill_to(top + 32);
+    emit_plains($urandom_range(0, 3));
+    place(skip);
+    emit_plains($urandom_range(1, 3));
+    emit_back_edge(top, $urandom_range(4 * stretch, 8 * stretch));
+  endfunction
+
+  // Loop around a FENCE.I or SFENCE.VMA and the code that it patches
+  function void seg_uc_fence();
+    bit [63:0] top;
+    bit [63:0] fence_pc;
+    bit [4:0] rs1;
+    bit [4:0] rs2;
+    top = cursor;
+    emit_plains($urandom_range(0, 8));
+    fence_pc = cursor;
+    if ($urandom_range(0, 99) < cfg.uc_sfence_percent) begin
+      rs1 = $urandom_range(0, 1) ? 5'd10 : 5'd0;
+      rs2 = $urandom_range(0, 1) ? 5'd11 : 5'd0;
+      emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, rs1, rs2));
+    end else begin
+      emit32(32'h0000_100f);
+    end
+    uc_fence_sites[fence_pc] = 1'b1;
+    if ($urandom_range(0, 99) < cfg.uc_jump_patch_percent) add_jump_patch(fence_pc, 1'b1);
+    else add_patch(fence_pc);
+    emit_plains($urandom_range(0, 8));
+    emit_back_edge(top, $urandom_range(cfg.uc_trip_min, cfg.uc_trip_max));
+  endfunction
+
+  // Short loops at a page boundary, each of which the cache must never supply: a block that takes
+  // a 32-bit instruction carried from the last parcel of the page before, a block that crosses
+  // the boundary, and a jump to a faulting address
+  function void seg_uc_page_carry();
+    bit [63:0] boundary;
+    bit [63:0] top;
+    bit [31:0] carried;
+    asid_page_t page;
+    if (!cfg.uc_page_loops) begin
+      boundary = approach_boundary(4096, 2);
+      carried = dif_isa::enc_i(7'b0010011, 3'b000, 5'd6, 5'($urandom_range(8, 31)),
+                               12'($urandom));
+      page = '{default: 0};
+      page.page = boundary - 64'h1000;
+      page.half_pc = cursor;
+      page.second_half = carried[15:0] ^ 16'h0080;
+      uc_asid_pages.push_back(page);
+      emit32(carried);
+      emit_plains($urandom_range(1, 6));
+      return;
+    end
+    case ($urandom_range(0, 3))
+      0, 1: begin
+        boundary = approach_boundary(4096, 2, 1);
+        top = boundary - 32;
+        carried = dif_isa::enc_i(7'b0010011, 3'b000, 5'd6, 5'($urandom_range(8, 31)),
+                                 12'($urandom));
+        page = '{default: 0};
+        page.page = boundary - 64'h1000;
+        page.half_pc = cursor;
+        page.second_half = carried[15:0] ^ 16'h0080;
+        uc_asid_pages.push_back(page);
+        emit32(carried);
+        emit_plains($urandom_range(1, 6));
+      end
+      2: begin
+        boundary = approach_boundary(4096, 2 * $urandom_range(2, 12), 1);
+        top = cursor;
+        fill_to(boundary + 2 * $urandom_range(4, 12));
+      end
+      default: begin
+        top = cursor;
+        seg_fault();
+      end
+    endcase
+    emit_back_edge(top, $urandom_range(2, 4));
+  endfunction
+
+  // Map the page before each carry-in block to the copy of the regime. A page that something else
+  // has remapped keeps that mapping from then on.
+  function void uc_map_regime(int index);
+    leaf_t leaf;
+    if (!cfg.uc_asid_copies || !mem.translating()) return;
+    foreach (uc_asid_pages[i]) begin
+      asid_page_t page;
+      page = uc_asid_pages[i];
+      if (page.retired || !mem.find_leaf(page.page, 1'b1, leaf) || leaf.level != 0) continue;
+      if (!page.copied) begin
+        page.copies[0] = leaf.pbase;
+        page.copies[1] = alloc_page();
+        for (int b = 0; b < 4096; b++)
+          mem.write_byte_pa(page.copies[1] + b, mem.read_byte_pa(page.copies[0] + b));
+        mem.write_parcel_pa(page.copies[1] + page.half_pc[11:0], page.second_half);
+        page.copied = 1'b1;
+      end else if (leaf.pbase != page.copies[0] && leaf.pbase != page.copies[1]) begin
+        page.retired = 1'b1;
+        uc_asid_pages[i] = page;
+        continue;
+      end
+      mem.map_page(page.page, page.copies[index % 2], 0, leaf.x, leaf.u, leaf.g, leaf.status);
+      uc_asid_pages[i] = page;
+    end
     have_peek = 1'b0;
   endfunction
 
