@@ -52,7 +52,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth run mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -62,6 +62,7 @@ help:
 	@echo "make formal                    FTQ, history, return stack and loop tracker proofs"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
+	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
 
@@ -407,6 +408,41 @@ run: $(RUN_DIR)/trace.txt $(RUN_DEPS)
 	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(RUN_DIR)/sim.log; then \
 	  echo "run: the replay of $(PROG) did not pass"; exit 1; \
 	fi
+
+# Loop kernels against the micro-op cache targets. The rate target holds for kernels whose
+# committed blocks average eight micro-ops or more, because commit takes one block per cycle.
+KERNELS       ?= $(sort $(wildcard sw/loop_*.c sw/loop_*.S))
+KERNEL_HIT    := 85
+KERNEL_RATE   := 8
+
+kernels:
+	@failed=0; \
+	for prog in $(KERNELS); do \
+	  name=$$(basename $${prog%.*}); log=$(BUILD)/run/$$name/sim.log; \
+	  echo "kernels: running $$prog"; \
+	  if ! $(MAKE) --no-print-directory run PROG=$$prog SIM=$(SIM) > $(BUILD)/kernels.$$name.log 2>&1; then \
+	    echo "kernels: $$name FAILED, see $(BUILD)/kernels.$$name.log"; failed=1; continue; \
+	  fi; \
+	  hit=$$(sed -n 's/^stats: micro-op cache .* hits (\([0-9.]*\)%.*/\1/p' $$log); \
+	  rate=$$(sed -n 's/^stats: micro-ops per cycle from the micro-op cache \([0-9.]*\) .*/\1/p' $$log); \
+	  decode=$$(sed -n 's/^stats: micro-ops per cycle from decode \([0-9.]*\) .*/\1/p' $$log); \
+	  block=$$(sed -n 's/^stats: \([0-9.]*\) correct-path micro-ops per committed block.*/\1/p' $$log); \
+	  if [ -z "$$hit" ] || [ -z "$$rate" ] || [ -z "$$decode" ] || [ -z "$$block" ]; then \
+	    echo "kernels: $$name printed no micro-op cache figures"; failed=1; continue; \
+	  fi; \
+	  verdict=met; \
+	  awk -v h=$$hit 'BEGIN { exit !(h >= $(KERNEL_HIT)) }' || verdict=missed; \
+	  if awk -v b=$$block 'BEGIN { exit !(b >= $(KERNEL_RATE)) }'; then \
+	    awk -v r=$$rate 'BEGIN { exit !(r >= $(KERNEL_RATE)) }' || verdict=missed; \
+	    scope="target $(KERNEL_RATE)"; \
+	  else \
+	    scope="no target, blocks average below $(KERNEL_RATE)"; \
+	  fi; \
+	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% (target $(KERNEL_HIT)%),"\
+	    "$$rate per cycle from the micro-op cache ($$scope), $$decode from decode: $$verdict"; \
+	  [ $$verdict = met ] || failed=1; \
+	done; \
+	exit $$failed
 
 # One short program goes through make run with the test list
 TEST_PROGRAMS := sw/rvc_split.S
