@@ -60,6 +60,11 @@ Testbench
    * - Cover monitor
      - Counts the cover points of the table below from the ports and the
        trace, and prints them at the end of each run.
+   * - Micro-op cache monitor
+     - Places each ``uop_cache_access`` and ``uop_cache_hit`` on its block,
+       counts the micro-ops of each path on the bus, and checks the rules
+       of the cache that the ports show, as described under Micro-op cache
+       tests.
    * - Watchdog
      - Fails a test that makes no progress for 8,000 cycles (the
        default of the test configuration).
@@ -115,6 +120,11 @@ Running tests
    * - ``make run PROG=sw/rvc_split.S DUMP=ftq``
      - As above, and also logs each fetch block with its provider,
        altpred and allocation.
+   * - ``make kernels``
+     - ``make run`` on every ``sw/loop_*`` program, then one line per
+       kernel with its micro-ops per block, hit rate and micro-ops per
+       cycle from each path against the targets. It fails when a kernel
+       misses a target or prints no figures.
 
 Test builds set the ``U_RESET_PERIOD`` parameter of ``dif_ifu_top`` to
 1,024 with the define ``DIF_U_RESET_PERIOD``, so that a run of a few
@@ -142,7 +152,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now.
+These runs are listed now.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +167,24 @@ One run is listed now.
        at offset 8 (target ``0x5807be``) that the predictor model does not
        hold. It follows self-modifying code and has not yet been traced to
        the model or the RTL.
+   * - ``uop_cache_rate``, ``uop_cache_loop``, ``uop_cache_end``,
+       ``uop_cache_fence_i``, ``uop_cache_pages``, ``uop_cache_random``
+     - all listed
+     - The micro-op cache does not deliver yet, so no block hits and the
+       checks that need hits fail.
+   * - ``uop_cache_fence_jumps``
+     - 1
+     - The predictor model scans each block at its P1 from memory. The back
+       end patches memory when it checks a fence, before the FENCE.I is
+       accepted, so a jump that the front end fetches from the old line in
+       between gets another predecode target in the model (cycle 4272,
+       block ``0x580018``). The same happens without the fence replays.
+   * - ``uop_cache_fault_cost``
+     - 1, 17
+     - A back-end redirect to a non-canonical target gives its fault
+       micro-op in ``t+7``, where :doc:`costs` states ``t+6``, when the TLB
+       response of a flushed block for the same low page number arrives in
+       ``t+1`` (cycles 6274 and 7685).
 
 Common checks
 -------------
@@ -600,24 +628,102 @@ reported no error in either.
 No ITTAGE target fell in a region written 0 to 2 cycles before the block's
 P1.
 
-These tests are planned for units that are not built yet.
+Micro-op cache tests
+~~~~~~~~~~~~~~~~~~~~
+
+The micro-op cache tests draw a share of their segments (``uc_percent``)
+from five kinds of their own: loop kernels whose body fills whole 32-byte
+blocks, a called loop of one block with an exit block that returns, a loop
+whose first block holds an early branch that runs in long taken and
+not-taken stretches, a loop around a FENCE.I or SFENCE.VMA and the code it
+patches, and short loops at a page boundary.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 44 34
 
    * - Test
-     - Stimulus and check
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``uop_cache_rate``
+     - One loop of three blocks of eight 32-bit instructions, run without
+       an exit.
+     - From the first third of the run to its end, at least 8 micro-ops
+       per cycle from the micro-op cache and a hit rate of at least 85%.
    * - ``uop_cache_loop``
-     - Loop kernels that fit. Eight micro-ops per cycle and branch
-       information written to the FTQ on each hit.
+     - Called loops whose back edge ends in parcel 15, so that the first
+       trip decodes the exit block on the wrong path before the loop exit
+       reaches it, with kernels and calls.
+     - A block first met on the correct path hits. Every exit-block return
+       after its second run is predicted right, which needs the branch
+       information of a hit in the FTQ, and at least 20 are counted.
    * - ``uop_cache_end``
-     - A block that grows past the lines that it was decoded through.
-   * - ``uop_cache_pages``
-     - Carry-in blocks at a page start and blocks with fetch faults, which
-       must not be cached.
+     - Loops whose first block ends at an early branch or runs to parcel
+       15, in stretches of 3 to 16 passes, under Sv39.
+     - A block with a hit grows past the end that its start was last
+       delivered with from the cache.
    * - ``uop_cache_fence_i``
-     - FENCE.I and SFENCE.VMA while the micro-op cache supplies the line.
+     - Loops around a FENCE.I, or an SFENCE.VMA of a random form in 30% of
+       them, each followed by a patched instruction, under Sv39, with
+       fills of 10 to 60 cycles.
+     - A fence comes from the micro-op cache, and the patched code is
+       delivered after it.
+   * - ``uop_cache_fence_jumps``
+     - As ``uop_cache_fence_i`` in M mode, with a patched jump after every
+       fence.
+     - As ``uop_cache_fence_i``.
+   * - ``uop_cache_pages``
+     - Short loops at page boundaries: a carry-in block at a page start,
+       whose page before is mapped to another copy for each of two ASIDs,
+       a block across the boundary, and a jump to a faulting address.
+       Split instructions, faults, L2 errors, SFENCE.VMA of every form and
+       satp writes that switch the ASID.
+     - The carried instruction of each ASID is delivered, and no fault
+       micro-op comes from the cache.
+   * - ``uop_cache_fault_cost``
+     - As ``uop_cache_pages`` without the loops, and with no hit needed.
+     - None beyond the common ones.
+   * - ``uop_cache_random``
+     - Kernels, called loops, growing blocks and fences mixed with loops,
+       calls, indirect jumps, split instructions, fences, injected
+       redirects of every cause, same-cycle commits and mixed rename
+       backpressure, under Sv48.
+     - Hits, and every micro-op against the golden path.
+
+Each of these tests needs a number of hits (``uc_min_hits``), 100 to
+1,000, so it fails on a design whose cache never hits.
+
+The monitor places the events by the rules of :doc:`interface`. A
+``uop_cache_access`` belongs to the next block in FTQ order that has not
+been looked up, and a ``uop_cache_hit`` to the block whose lookup was in
+the cycle before. A back-end redirect empties the fetch side, so the first
+lookup from ``t+2`` on is that of the first block after it, and its hit
+is used when its first micro-op is on the bus in ``t+3``. These first
+blocks are placed exactly. A lookup lost to a fill write gives no event,
+so later blocks of the same interval can be placed on the wrong lookup.
+The monitor counts such an interval when a block reaches the bus ahead of
+the lookups counted since the redirect (cover point ``uc_lookup_lost``).
+A hit that delivery does not use still counts as a hit, so the
+micro-ops per cycle from each path take a block with a hit as coming from
+the cache.
+
+The checks that rest on placement use only the exactly placed blocks: a
+first block after a back-end redirect that crosses a page must not hit, a
+used hit must not deliver a fetch-fault micro-op, and a hit that is not
+used must not reach the bus faster than decode. The cost checker takes a
+first block whose hit is reported in ``t+3`` and whose first micro-op is
+on the bus in ``t+3`` as a micro-op cache hit. Its page must then hit in
+the ITLB without a fault. Any other first block must meet the costs of the
+instruction cache path.
+
+In ``uop_cache_fence_i``, the back end replays a fence at its own address
+when its block did not come from the cache, at most twice. The replay
+restarts fetch at the fence, the block that starts there is filled, and
+the next replay finds it in the cache. In ``uop_cache_pages``, the page
+before each carry-in block is copied when the test first enters S mode,
+and every satp write maps the copy of the new ASID. The copies differ in
+the first half of the carried instruction. A page that something else
+remaps keeps that mapping from then on.
 
 Later predictor checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -730,7 +836,7 @@ Corner cases
        an ITLB miss on the second page
      - ``rvc_split`` (cover point ``split_branch_itlb_miss``)
    * - FENCE.I while the micro-op cache supplies that line
-     - ``uop_cache_fence_i``, not built yet
+     - ``uop_cache_fence_i`` (cover point ``uc_fence_from_cache``)
    * - Allocation in the same cycle as the periodic useful reset
      - ``tage_useful_reset`` (cover points ``alloc_on_u_reset`` and
        ``tage_alloc_on_reset``)
@@ -977,6 +1083,53 @@ coverage``.
        inside a run (``begun`` set, count above 0), reported only when all
        ten occur
      - ``loop_repair``
+
+   * - ``uc_hit``, ``uc_miss``
+     - A block with a hit, and a lookup without one
+     - ``uop_cache_rate``, ``uop_cache_random``
+   * - ``uc_two_line_hit``
+     - A block with a hit and more than eight micro-ops
+     - ``uop_cache_random``
+   * - ``uc_end_grows``
+     - A block with a hit whose end lies past the end that its start was
+       last delivered with, from the cache and since the last fence
+     - ``uop_cache_end``
+   * - ``uc_lookup_lost``
+     - An interval after a back-end redirect in which a block reaches the
+       bus ahead of the lookups, so a fill write took one
+     - ``uop_cache_random``
+   * - ``uc_fence_after_miss``
+     - FENCE.I or SFENCE.VMA accepted within 4 cycles after a block without
+       a hit left the bus, while its fill can still wait
+     - ``uop_cache_fence_i``
+   * - ``uc_backend_hit_3``
+     - First block after a back-end redirect with a hit, on the bus in
+       ``t+3``
+     - ``uop_cache_loop``
+   * - ``uc_hit_behind_decode``
+     - A block with a hit that waits for the block before it, which had none
+     - ``uop_cache_random``
+   * - ``uc_carry_to_miss``
+     - A carry-in block without a hit behind a block with one
+     - ``uop_cache_random``
+   * - ``uc_hit_after_wrong_path``
+     - A block with a hit whose start was never on the correct path before
+     - ``uop_cache_loop``
+   * - ``uc_carry_page_asid``
+     - A carry-in block at a page start delivered under another ASID than
+       the last time
+     - ``uop_cache_pages``
+   * - ``uc_page_cross_again``, ``uc_fault_again``
+     - A block across a page, and one with a fetch fault, delivered again
+       with no fence since the last time
+     - ``uop_cache_pages``
+   * - ``uc_fence_from_cache``
+     - A FENCE.I in a block with a hit
+     - ``uop_cache_fence_i``
+   * - ``uc_sfence_forms``
+     - All four SFENCE.VMA operand forms, each after a hit since the last
+       fence
+     - ``uop_cache_fence_i``, ``uop_cache_pages``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the
@@ -1918,8 +2071,10 @@ Targets
      - Value
      - Measured by
    * - Micro-ops per cycle from the micro-op cache on loop kernels that fit
+       and whose blocks average eight micro-ops or more
      - 8
-     - ``make run`` on ``sw/loop_*.c``, not built yet
+     - ``make kernels`` (``sw/loop_fir.c``, ``sw/loop_wide.S``) and
+       ``uop_cache_rate``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
      - ``straight_line_rate``
@@ -1928,7 +2083,7 @@ Targets
      - Cost checker, all events of all tests
    * - Micro-op cache hit rate on the loop kernels
      - at least 85%
-     - ``make run``, not built yet
+     - ``make kernels``
    * - Training absorbs one committed block per cycle without stalling
        prediction
      - 1 per cycle
