@@ -26,6 +26,8 @@ rtl/dif_itlb.sv
 rtl/dif_icache.sv
 rtl/dif_icache_fill.sv
 rtl/dif_prefetch.sv
+rtl/dif_uop_cache_fill.sv
+rtl/dif_uop_cache.sv
 rtl/dif_fetch.sv
 rtl/dif_rvc_expand.sv
 rtl/dif_decoder.sv
@@ -33,6 +35,8 @@ rtl/dif_predecode.sv
 rtl/dif_aligner.sv
 rtl/dif_ibuf.sv
 rtl/dif_decode.sv
+rtl/dif_uop_issue.sv
+rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
 rtl/dif_deliver.sv
 rtl/dif_ifu_top.sv
