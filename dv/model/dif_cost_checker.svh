@@ -739,10 +739,11 @@ class dif_cost_checker;
       return;
     end
 
-    if (uc_lookup_seen && uc_hit && cycle == uc_lookup_cycle + 1) begin
+    if (vif.trace.bus_cached[0]) begin
       check_backend_hit(cycle);
       return;
     end
+    if (uc_lookup_seen && uc_hit) uc_hit_decoded++;
 
     // Every line and page of the 32 bytes is needed unless the first part faults
     expected = backend.start + 6;
@@ -852,8 +853,8 @@ class dif_cost_checker;
     end
     $display("cost_checker: %0d back-end redirects to a fault, %0d joined an earlier fill",
              fault_count, joined_count);
-    $display("cost_checker: %0d back-end redirects to a micro-op cache hit, %0d bubbles",
-             uc_hit_count, uc_hit_bubbles);
+    $display("cost_checker: %0d back-end redirects to a micro-op cache hit, %0d bubbles, and %0d hits that went through decode",
+             uc_hit_count, uc_hit_bubbles, uc_hit_decoded);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -867,6 +868,7 @@ class dif_cost_checker;
   longint unsigned uc_redirect_start;
   longint unsigned uc_hit_count;
   longint unsigned uc_hit_bubbles;
+  longint unsigned uc_hit_decoded;
 
   function void watch_uop_cache(longint unsigned cycle);
     if (!backend_active) return;
@@ -881,9 +883,16 @@ class dif_cost_checker;
     uc_lookup_cycle = cycle;
   endfunction
 
-  // A hit needs the first page to hit in the ITLB, so the lookup falls in t+2 and the first
-  // micro-op in t+3. A hit that is not used goes through decode and meets the rules above.
+  // First micro-op from the micro-op cache. A hit needs the first page to hit in the ITLB, so the
+  // lookup falls in t+2, the hit is reported in t+3 and the micro-op is on the bus in t+3. A hit
+  // whose lines do not cover the block's final end goes through decode and meets the rules of the
+  // instruction cache path.
   function void check_backend_hit(longint unsigned cycle);
+    if (!uc_lookup_seen || !uc_hit) begin
+      fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: first micro-op from the micro-op cache at cycle %0d without a reported hit",
+                            backend.start, backend.target, cycle));
+      return;
+    end
     if (!translate_part(cycle, 0)) return;
     if (backend.parts[0].served || backend.parts[0].fault) begin
       fail(cycle, $sformatf("back-end redirect at cycle %0d to %h: micro-op cache hit on a block whose first page %s",
@@ -891,7 +900,7 @@ class dif_cost_checker;
                             backend.parts[0].fault ? backend.parts[0].note : "missed the ITLB"));
       return;
     end
-    if (uc_lookup_cycle != backend.start + 2) begin
+    if (uc_lookup_cycle != backend.start + 2 || cycle != backend.start + 3) begin
       fail(cycle, $sformatf("micro-op cache hit: redirect at cycle %0d to %h, lookup at cycle %0d, first micro-op at cycle %0d, expected %0d and %0d",
                             backend.start, backend.target, uc_lookup_cycle, cycle,
                             backend.start + 2, backend.start + 3));
