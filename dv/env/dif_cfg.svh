@@ -619,7 +619,7 @@ class dif_cfg;
         w_uc_kernel = 1;
         uc_trip_min = 3;
         uc_trip_max = 12;
-        uc_sfence_percent = 30;
+        uc_sfence_percent = 50;
         axi_latency_min = 10;
         axi_latency_max = 60;
         uc_min_hits = 100;

@@ -1824,6 +1824,7 @@ class dif_program;
   bit uc_fence_sites[bit [63:0]];
   bit uc_return_sites[bit [63:0]];
   asid_page_t uc_asid_pages[$];
+  bit [1:0] uc_sfence_sites;
 
   // Draw a micro-op cache segment for the given share of segments
   function bit emit_uop_cache_segment();
@@ -1927,8 +1928,12 @@ class dif_program;
     emit_plains($urandom_range(0, 8));
     fence_pc = cursor;
     if ($urandom_range(0, 99) < cfg.uc_sfence_percent) begin
-      rs1 = $urandom_range(0, 1) ? 5'd10 : 5'd0;
-      rs2 = $urandom_range(0, 1) ? 5'd11 : 5'd0;
+      // Take the operand forms in turn, so that a few sites give all four
+      void'($urandom_range(0, 1));
+      void'($urandom_range(0, 1));
+      rs1 = uc_sfence_sites[0] ? 5'd10 : 5'd0;
+      rs2 = uc_sfence_sites[1] ? 5'd11 : 5'd0;
+      uc_sfence_sites++;
       emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, rs1, rs2));
     end else begin
       emit32(32'h0000_100f);

@@ -9,7 +9,6 @@ class dif_uop_cache_monitor;
 
   // Cycles from a block's lookup to its first micro-op on the bus, at the least
   localparam int CACHE_TO_BUS = 1;
-  localparam int DECODE_TO_BUS = 4;
 
   // Cycles after a decode-path block leaves the bus in which its fill may still wait
   localparam int FILL_WINDOW = 4;
@@ -32,6 +31,8 @@ class dif_uop_cache_monitor;
     bit               after_backend;
     longint unsigned  backend_cycle;
     bit               on_correct_path;
+    bit               on_bus;
+    int               cached_uops;
     longint unsigned  interval;
     bit               exact;
   } block_t;
@@ -49,6 +50,7 @@ class dif_uop_cache_monitor;
   dif_cfg cfg;
   dif_backend backend;
   int errors;
+  bit verbose;
   int max_messages = 20;
 
   // Lookups in FTQ order
@@ -63,6 +65,7 @@ class dif_uop_cache_monitor;
   longint unsigned    hits;
   bit [FTQ_IDX_W-1:0] last_access_idx;
   longint unsigned    last_access_cycle;
+  bit                 last_access_placed;
   longint unsigned    accesses_since_winner;
   longint unsigned    blocks_since_winner;
   bit                 lost_seen;
@@ -91,6 +94,9 @@ class dif_uop_cache_monitor;
   longint unsigned two_line_hits;
   longint unsigned end_grows;
   longint unsigned lookups_lost;
+  longint unsigned placement_misses;
+  longint unsigned first_hits_decoded;
+  longint unsigned first_hits_decoded_covered;
   longint unsigned fence_after_miss;
   longint unsigned backend_hits;
   longint unsigned hit_behind_decode;
@@ -118,6 +124,7 @@ class dif_uop_cache_monitor;
   function new(virtual dif_ifu_if vif, dif_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
+    verbose = $test$plusargs("UC_TRACE");
     clear_state();
   endfunction
 
@@ -135,8 +142,9 @@ class dif_uop_cache_monitor;
     last_delivery.delete();
   endfunction
 
+  // Some micro-op of the block came from the micro-op cache, as bus_cached shows
   function bit from_cache(bit [FTQ_IDX_W-1:0] idx);
-    return blocks[idx].looked_up && blocks[idx].hit;
+    return blocks[idx].cached_uops > 0;
   endfunction
 
   // Key of a block start together with its carry-in
@@ -158,6 +166,12 @@ class dif_uop_cache_monitor;
 
     // Take the hit of the last lookup, then this cycle's lookup, because both belong to blocks
     // allocated before this cycle
+    if (verbose && (events.uop_cache_hit || events.uop_cache_access || tr.alloc_valid ||
+                    tr.redirect_valid))
+      $display("uc_trace %0d access %0d hit %0d alloc %0d idx %0d start %h winner %0d %s idx %0d",
+               vif.cycle, events.uop_cache_access, events.uop_cache_hit, tr.alloc_valid,
+               tr.alloc_idx, tr.alloc_pred.start, tr.redirect_valid, tr.redirect_src.name(),
+               tr.redirect_idx);
     if (events.uop_cache_hit) place_hit();
     if (events.uop_cache_access) place_lookup();
     if (tr.alloc_valid) allocate(tr);
@@ -174,6 +188,8 @@ class dif_uop_cache_monitor;
     lookups++;
     accesses_since_winner++;
     if (window_open && !window_closed) window_lookups++;
+    last_access_cycle = vif.cycle;
+    last_access_placed = 1'b0;
     if (!lookup_known || !blocks[lookup_next].start_known || blocks[lookup_next].looked_up) begin
       unplaced_lookups++;
       return;
@@ -181,7 +197,7 @@ class dif_uop_cache_monitor;
     blocks[lookup_next].looked_up = 1'b1;
     blocks[lookup_next].lookup_cycle = vif.cycle;
     last_access_idx = lookup_next;
-    last_access_cycle = vif.cycle;
+    last_access_placed = 1'b1;
     lookup_next = ftq_next(lookup_next);
   endfunction
 
@@ -189,11 +205,11 @@ class dif_uop_cache_monitor;
   function void place_hit();
     hits++;
     if (window_open && !window_closed) window_hits++;
-    if (last_access_cycle + 1 != vif.cycle || !blocks[last_access_idx].looked_up) begin
+    if (last_access_cycle + 1 != vif.cycle) begin
       fail("uop_cache_hit not in the cycle after a uop_cache_access");
       return;
     end
-    blocks[last_access_idx].hit = 1'b1;
+    if (last_access_placed) blocks[last_access_idx].hit = 1'b1;
   endfunction
 
   function void allocate(trace_t tr);
@@ -249,16 +265,19 @@ class dif_uop_cache_monitor;
 
   function void watch_bus();
     int count[2];
+    trace_t tr;
+    tr = vif.trace;
     count = '{0, 0};
     for (int slot = 0; slot < BUS_SLOTS; slot++) begin
       uop_t uop;
       int path;
       if (!vif.uop_valid[slot]) continue;
       uop = vif.uop[slot];
-      path = from_cache(uop.ftq_idx) ? PATH_CACHE : PATH_DECODE;
+      if (!blocks[uop.ftq_idx].on_bus) first_uop(uop, blocks[uop.ftq_idx]);
+      path = tr.bus_cached[slot] ? PATH_CACHE : PATH_DECODE;
       if (vif.uop_ready) begin
         count[path]++;
-        note_uop(uop);
+        note_uop(uop, tr.bus_cached[slot]);
       end
     end
     for (int path = 0; path < 2; path++) begin
@@ -273,12 +292,17 @@ class dif_uop_cache_monitor;
   endfunction
 
   // One micro-op taken by rename, on either path
-  function void note_uop(uop_t uop);
+  function void note_uop(uop_t uop, bit cached);
     block_t b;
     b = blocks[uop.ftq_idx];
     if (b.complete) return;
-    if (b.uops == 0) first_uop(uop, b);
     b.uops++;
+    b.cached_uops += cached;
+    if (cached) hit_since_fence = 1'b1;
+    if (cached && uop.exc_valid && uop.exc_cause inside {EXC_FETCH_PAGE, EXC_FETCH_ACCESS})
+      fail($sformatf("fetch-fault micro-op at %h of block %0d came from the micro-op cache", uop.pc,
+                     uop.ftq_idx));
+    if (cached && uop.op == OP_FENCE_I) fence_from_cache++;
     b.last_bus = vif.cycle;
     if (uop.exc_valid && uop.exc_cause inside {EXC_FETCH_PAGE, EXC_FETCH_ACCESS}) b.fault = 1'b1;
     if (uop.op == OP_FENCE_I) b.fence_i = 1'b1;
@@ -294,7 +318,11 @@ class dif_uop_cache_monitor;
   // t+2, its hit is reported in t+3, and a used hit puts it on the bus in t+3. Later blocks of the
   // same interval are counted until one reaches the bus ahead of the lookups.
   function void first_uop(uop_t uop, ref block_t b);
+    b.on_bus = 1'b1;
     b.first_bus = vif.cycle;
+    if (verbose)
+      $display("uc_trace %0d block %0d at %h first on the bus, lookup %0d in %0d, hit %0d", vif.cycle,
+               uop.ftq_idx, b.start, b.looked_up, b.lookup_cycle, b.hit);
     b.carried_in = b.start_known && uop.offset == 0 && uop.pc == b.start - VADDR_W'(2);
     b.exact = b.after_backend && b.looked_up && b.lookup_cycle == b.backend_cycle + 2;
     if (b.after_backend && b.looked_up && b.hit && vif.cycle == b.backend_cycle + 3) backend_hits++;
@@ -313,7 +341,7 @@ class dif_uop_cache_monitor;
     block_t previous;
     bit [VADDR_W-1:0] last_byte;
     bit hit;
-    bit used;
+    bit cached;
     bit page_cross;
     bit page_carry;
     bit [VADDR_W:0] block_key;
@@ -322,7 +350,7 @@ class dif_uop_cache_monitor;
     b = blocks[idx];
     if (!b.start_known) return;
     hit = b.looked_up && b.hit;
-    used = b.exact && hit && b.first_bus == b.backend_cycle + 3;
+    cached = b.cached_uops > 0;
     last_byte = b.start + VADDR_W'(2 * b.end_offset + 1);
     page_cross = last_byte[VADDR_W-1:PAGE_OFFSET_W] != b.start[VADDR_W-1:PAGE_OFFSET_W];
     page_carry = b.carried_in && b.start[PAGE_OFFSET_W-1:0] == '0;
@@ -330,42 +358,65 @@ class dif_uop_cache_monitor;
     page_carry_blocks += page_carry;
     fault_blocks += b.fault;
 
-    // Check what a placed block may show
-    if (b.exact && hit && page_cross)
-      fail($sformatf("block %0d at %h crosses a page to offset %0d but hit", idx, b.start,
-                     b.end_offset));
-    if (used && b.fault)
-      fail($sformatf("block %0d at %h delivered a fetch-fault micro-op from the cache in t+3", idx,
+    // Check the blocks that are never cached
+    if (cached && page_cross)
+      fail($sformatf("block %0d at %h crosses a page to offset %0d but came from the micro-op cache",
+                     idx, b.start, b.end_offset));
+    if (cached && page_carry)
+      fail($sformatf("carry-in block %0d at page start %h came from the micro-op cache", idx,
                      b.start));
-    if (b.exact && hit && !used && b.first_bus < b.lookup_cycle + DECODE_TO_BUS)
-      fail($sformatf("block %0d at %h hit in cycle %0d, was not on the bus in t+3, and reached it in %0d, faster than decode",
-                     idx, b.start, b.lookup_cycle, b.first_bus));
+    if (cached && b.cached_uops != b.uops)
+      fail($sformatf("block %0d at %h took %0d of its %0d micro-ops from the micro-op cache", idx,
+                     b.start, b.cached_uops, b.uops));
+
+    // Check the first block after a back-end redirect, whose lookup is placed exactly. A hit may
+    // go through decode when its lines end before the block's final end, which the ports do not
+    // show, so such blocks are counted with the end of the last decode of their start.
+    if (b.exact && cached && !hit)
+      fail($sformatf("first block %0d at %h after the back-end redirect of cycle %0d came from the micro-op cache without a hit",
+                     idx, b.start, b.backend_cycle));
+    if (b.exact && hit && !cached) begin
+      first_hits_decoded++;
+      if (seen_before_key(b) && last_delivery[key(b.start, b.carried_in)].path == PATH_DECODE &&
+          last_delivery[key(b.start, b.carried_in)].epoch == epoch &&
+          last_delivery[key(b.start, b.carried_in)].end_offset >= b.end_offset) begin
+        first_hits_decoded_covered++;
+        if (first_hits_decoded_covered <= 5)
+          $display("uop_cache: first block %0d at %h after the back-end redirect of cycle %0d hit, went through decode to end %0d, and its start was last decoded to end %0d",
+                   idx, b.start, b.backend_cycle, b.end_offset,
+                   last_delivery[key(b.start, b.carried_in)].end_offset);
+      end
+    end
+    if (b.looked_up && cached && !hit && !lost_seen && b.interval == interval)
+      placement_misses++;
 
     // Count the cases around this block
     block_key = key(b.start, b.carried_in);
     seen_before = last_delivery.exists(block_key);
     if (seen_before) earlier = last_delivery[block_key];
     previous = blocks[ftq_prev(idx)];
-    if (hit) begin
+    if (cached) begin
       hit_blocks++;
-      hit_since_fence = 1'b1;
       if (b.uops > UC_LINE_UOPS) two_line_hits++;
-      if (b.fence_i) fence_from_cache++;
-      if (previous.looked_up && !previous.hit && previous.complete &&
+      if (previous.on_bus && previous.cached_uops == 0 && previous.complete &&
           previous.last_bus + 1 >= b.first_bus && b.first_bus > b.lookup_cycle + CACHE_TO_BUS)
         hit_behind_decode++;
-      if (seen_before && earlier.epoch == epoch && earlier.path == PATH_CACHE &&
-          earlier.end_offset < b.end_offset)
-        end_grows++;
     end else begin
       last_decode_bus = vif.cycle;
-      if (b.carried_in && previous.looked_up && previous.hit) carry_to_miss++;
+      if (b.carried_in && previous.cached_uops > 0) carry_to_miss++;
+      if (hit && seen_before && earlier.epoch == epoch && earlier.path == PATH_CACHE &&
+          earlier.end_offset < b.end_offset)
+        end_grows++;
     end
     if (seen_before && page_carry && earlier.asid != b.asid) carry_page_asid++;
     if (seen_before && page_cross && earlier.epoch == epoch) page_cross_again++;
     if (seen_before && b.fault && earlier.fault && earlier.epoch == epoch) fault_again++;
-    last_delivery[block_key] = '{hit ? PATH_CACHE : PATH_DECODE, b.end_offset, epoch, b.asid,
+    last_delivery[block_key] = '{cached ? PATH_CACHE : PATH_DECODE, b.end_offset, epoch, b.asid,
                                  b.fault};
+  endfunction
+
+  function bit seen_before_key(block_t b);
+    return last_delivery.exists(key(b.start, b.carried_in));
   endfunction
 
   static function bit [FTQ_IDX_W-1:0] ftq_prev(bit [FTQ_IDX_W-1:0] idx);
@@ -412,6 +463,13 @@ class dif_uop_cache_monitor;
   function void print_statistics(longint unsigned checked, longint unsigned commits);
     $display("stats: micro-op cache %0d lookups, %0d hits (%0.1f%%, target 85%% on loop kernels), %0d not placed in fetch order",
              lookups, hits, lookups == 0 ? 0.0 : 100.0 * hits / lookups, unplaced_lookups);
+    $display("stats: %0d intervals after a back-end redirect lost a lookup to a fill, %0d blocks from the cache placed on a lookup without a hit",
+             lookups_lost, placement_misses);
+    $display("stats: SFENCE.VMA forms after a hit (address, ASID, both, neither): %0d %0d %0d %0d",
+             sfence_form_after_hit[1], sfence_form_after_hit[2], sfence_form_after_hit[3],
+             sfence_form_after_hit[0]);
+    $display("stats: %0d first blocks after a back-end redirect hit and went through decode, %0d of them with a start last decoded to their end or beyond",
+             first_hits_decoded, first_hits_decoded_covered);
     $display("stats: micro-ops per cycle from the micro-op cache %0.2f (%0d in %0d cycles, target 8 on loop kernels that fit)",
              ratio(path_uops[PATH_CACHE], path_cycles[PATH_CACHE]), path_uops[PATH_CACHE],
              path_cycles[PATH_CACHE]);
