@@ -167,11 +167,12 @@ These runs are listed now.
        at offset 8 (target ``0x5807be``) that the predictor model does not
        hold. It follows self-modifying code and has not yet been traced to
        the model or the RTL.
-   * - ``uop_cache_rate``, ``uop_cache_loop``, ``uop_cache_end``,
-       ``uop_cache_fence_i``, ``uop_cache_pages``, ``uop_cache_random``
-     - all listed
-     - The micro-op cache does not deliver yet, so no block hits and the
-       checks that need hits fail.
+   * - ``uop_cache_loop``
+     - 17
+     - The first block after a back-end redirect hits in the micro-op
+       cache but goes through decode, although its start was last decoded
+       to the same end, so no exit block first decoded on a wrong path is
+       delivered from the cache (cycle 4217, block ``0x580044``).
    * - ``uop_cache_fence_jumps``
      - 1
      - The predictor model scans each block at its P1 from memory. The back
@@ -179,12 +180,12 @@ These runs are listed now.
        accepted, so a jump that the front end fetches from the old line in
        between gets another predecode target in the model (cycle 4272,
        block ``0x580018``). The same happens without the fence replays.
-   * - ``uop_cache_fault_cost``
-     - 1, 17
+   * - ``uop_cache_pages``, ``uop_cache_fault_cost``
+     - 1; 1, 17
      - A back-end redirect to a non-canonical target gives its fault
        micro-op in ``t+7``, where :doc:`costs` states ``t+6``, when the TLB
        response of a flushed block for the same low page number arrives in
-       ``t+1`` (cycles 6274 and 7685).
+       ``t+1`` (cycles 9620; 6581 and 14330).
 
 Common checks
 -------------
@@ -716,28 +717,41 @@ patches, and short loops at a page boundary.
 Each of these tests needs a number of hits (``uc_min_hits``), 100 to
 1,000, so it fails on a design whose cache never hits.
 
-The monitor places the events by the rules of :doc:`interface`. A
-``uop_cache_access`` belongs to the next block in FTQ order that has not
-been looked up, and a ``uop_cache_hit`` to the block whose lookup was in
-the cycle before. A back-end redirect empties the fetch side, so the first
-lookup from ``t+2`` on is that of the first block after it, and its hit
-is used when its first micro-op is on the bus in ``t+3``. These first
-blocks are placed exactly. A lookup lost to a fill write gives no event,
-so later blocks of the same interval can be placed on the wrong lookup.
-The monitor counts such an interval when a block reaches the bus ahead of
-the lookups counted since the redirect (cover point ``uc_lookup_lost``).
-A hit that delivery does not use still counts as a hit, so the
-micro-ops per cycle from each path take a block with a hit as coming from
-the cache.
+The monitor takes the source of every micro-op from ``bus_cached`` on
+``trace_o``, so the micro-ops per cycle of each path, and every check of
+what came from the cache, hold exactly. It places the events by the rules
+of :doc:`interface`. A ``uop_cache_access`` belongs to the next block in
+FTQ order that has not been looked up, and a ``uop_cache_hit`` to the
+block whose lookup was in the cycle before. A back-end redirect empties
+the fetch side, so the first lookup from ``t+2`` on is that of the first
+block after it, and these first blocks are placed exactly. A lookup lost
+to a fill write gives no event, so later blocks of the same interval can
+be placed on the wrong lookup. The monitor counts such an interval when a
+block reaches the bus ahead of the lookups counted since the redirect
+(cover point ``uc_lookup_lost``).
 
-The checks that rest on placement use only the exactly placed blocks: a
-first block after a back-end redirect that crosses a page must not hit, a
-used hit must not deliver a fetch-fault micro-op, and a hit that is not
-used must not reach the bus faster than decode. The cost checker takes a
-first block whose hit is reported in ``t+3`` and whose first micro-op is
-on the bus in ``t+3`` as a micro-op cache hit. Its page must then hit in
-the ITLB without a fault. Any other first block must meet the costs of the
-instruction cache path.
+These rules are checked in every run:
+
+* no block whose bytes cross a page, and no carry-in block that starts on
+  a page boundary, comes from the cache;
+* no fetch-fault micro-op comes from the cache;
+* a block takes all of its micro-ops from one path;
+* a first block after a back-end redirect that comes from the cache has
+  a reported hit.
+
+The cost checker takes a first block after a back-end redirect whose
+first micro-op has ``bus_cached`` set as a micro-op cache hit. Its lookup
+must fall in ``t+2``, its hit must be reported, its page must hit in the
+ITLB without a fault, and the micro-op must be on the bus in ``t+3``. Any
+other first block must meet the costs of the instruction cache path. Note
+that :doc:`costs` states ``t+3`` for every first block that hits, also
+when its lines do not cover its final end, while :doc:`deliver` sends
+such a block through decode when its parcels are valid. The checker
+follows the architecture, in which only a hit that covers the block
+comes from the cache. The monitor counts the first blocks that hit and
+went through decode, and those among them whose start was last decoded,
+since the last fence, to the same end or beyond, which suggests that the
+lines covered them.
 
 In ``uop_cache_fence_i``, the back end replays a fence at its own address
 when its block did not come from the cache, at most twice. The replay
@@ -747,6 +761,51 @@ before each carry-in block is copied when the test first enters S mode,
 and every satp write maps the copy of the new ASID. The copies differ in
 the first half of the carried instruction. A page that something else
 remaps keeps that mapping from then on.
+
+With the micro-op cache in place, ``make kernels`` in the simulator gave
+these figures. The rate target applies to the kernels whose committed
+blocks average eight micro-ops or more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 16 22 22
+
+   * - Kernel
+     - Micro-ops per block
+     - Hit rate
+     - Micro-ops per cycle from the cache
+     - Outcome
+   * - ``loop_crc32.c``
+     - 7.47
+     - 74.2%
+     - 6.12
+     - Hit rate missed, and an assertion of the micro-op queue fails
+   * - ``loop_dot.c``
+     - 6.86
+     - 88.1%
+     - 6.73
+     - Met
+   * - ``loop_fir.c``
+     - 10.17
+     - 98.3%
+     - 7.92
+     - Rate missed, and an assertion of the micro-op queue fails
+   * - ``loop_sort.c``
+     - 5.69
+     - 80.5%
+     - 5.33
+     - Hit rate missed
+   * - ``loop_wide.S``
+     - 9.00
+     - 99.0%
+     - 8.00
+     - Met
+
+The rate of ``loop_fir.c`` is taken over the whole program, whose short
+blocks between the calls of the filter bring it below 8. The assertion
+that fails in both runs is ``InputContiguous_A`` of ``dif_uop_queue``. In
+the test list, ``uop_cache_rate`` measured 8.00 micro-ops per cycle from
+the cache with a hit rate of 100% over its window.
 
 Later predictor checks
 ~~~~~~~~~~~~~~~~~~~~~~
