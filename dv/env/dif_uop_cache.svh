@@ -24,7 +24,6 @@ class dif_uop_cache_monitor;
     longint unsigned  last_bus;
     bit               carried_in;
     bit               fault;
-    bit               fence_i;
     bit               complete;
     int               end_offset;
     bit [ASID_W-1:0]  asid;
@@ -305,7 +304,6 @@ class dif_uop_cache_monitor;
     if (cached && uop.op == OP_FENCE_I) fence_from_cache++;
     b.last_bus = vif.cycle;
     if (uop.exc_valid && uop.exc_cause inside {EXC_FETCH_PAGE, EXC_FETCH_ACCESS}) b.fault = 1'b1;
-    if (uop.op == OP_FENCE_I) b.fence_i = 1'b1;
     if (uop.block_last) begin
       b.complete = 1'b1;
       b.end_offset = int'(uop.offset);
@@ -478,7 +476,7 @@ class dif_uop_cache_monitor;
              path_cycles[PATH_DECODE]);
     $display("stats: %0.2f correct-path micro-ops per committed block (%0d in %0d)",
              ratio(checked, commits), checked, commits);
-    $display("stats: %0d blocks across a page, %0d carry-in blocks at a page start, %0d with a fetch fault, none of them a hit",
+    $display("stats: %0d blocks across a page, %0d carry-in blocks at a page start, %0d with a fetch fault, none of them from the cache",
              page_cross_blocks, page_carry_blocks, fault_blocks);
   endfunction
 
