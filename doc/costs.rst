@@ -45,10 +45,10 @@ cycle to its cost. Waits of other blocks do not.
 A back-end redirect counts as a micro-op cache hit when the first block
 after it hits in its first F2 cycle by the rule of :doc:`fetch` (Lookup),
 whatever the instruction cache holds. Its micro-ops reach the bus in its
-F3 cycle, ``t+3``, also when the hit does not cover the block's final end,
-because delivery then issues the lines' micro-ops and corrects the block
-to end where they end. The rows below apply to a redirect whose first
-block misses in the micro-op cache.
+F3 cycle, ``t+3``, also when the hit does not cover the block's final end
+or its prediction needs a correction, because delivery then corrects the
+block from its lines (see :doc:`deliver`, Early hits). The rows below apply
+to a redirect whose first block misses in the micro-op cache.
 
 Misses and faults
 -----------------

@@ -23,7 +23,7 @@ Pipeline
      - Module
      - Work
    * - F3
-     - ``dif_predecode``, ``dif_uop_issue``
+     - ``dif_predecode``, ``dif_uop_issue``, ``dif_pd_correct``
      - Holds the block taken from ``fetch_resp``. Waits for its final
        prediction. A block that uses its micro-op cache hit goes to the
        queue, or straight to the bus, from here. Any other block has its
@@ -187,6 +187,8 @@ Predecode checks the final prediction only up to its end offset ``E``
 and only before the first instruction that takes a fetch fault. It looks
 for three errors and corrects the first in parcel order. Where a missed
 jump and a wrong slot fall on the same parcel, the missed jump is taken.
+The rule sits in ``dif_pd_correct``, which the micro-op cache path uses
+as well.
 
 .. list-table::
    :header-rows: 1
@@ -233,27 +235,33 @@ that cycle is never written.
 Micro-op cache path
 -------------------
 
-A block that arrives with ``uc.hit`` set is checked in F3 by the rule of
-:doc:`fetch` (Use of a hit) once its prediction is final, with the carry-in
-that predecode works out for the block. A hit that is used, and a hit
-offered with ``parcels_valid`` clear, take the cache path. Every other
-block takes the decode path. A block on the cache path is never seen by
-predecode, the aligner or decode, so predecode's corrections do not apply
-to it and an error in its final prediction is left to the back end.
+A block that arrives with ``uc.hit`` set is checked in F3 once its
+prediction is final, with the carry-in that predecode works out for the
+block. The hit is used when the lines cover the final end by the rule of
+:doc:`fetch` (Use of a hit) and the final prediction shows none of the
+three errors of Corrections. A used hit and every hit offered with
+``parcels_valid`` clear take the cache path. Every other block takes the
+decode path, so a hit that has its bytes and needs a correction is
+corrected by predecode as usual.
+
+The errors are found from the lines alone. Every stored micro-op carries
+its offset, branch kind and immediate, so the kind and the direct target
+(``pc`` plus the immediate) of the instruction that ends at each parcel
+are known, and only parcels up to the lines' ``end_offset`` are checked.
+These values are worked out from the lookup result in F2 and registered
+with the block, so F3 only compares them with the final prediction, as
+predecode does with its own decoded values. A block on the cache path is
+never seen by predecode, the aligner or decode.
 
 The micro-ops are rebuilt from their stored form. ``pc`` is
 ``start + 2 * offset`` for a compressed instruction and two bytes less for
 a 32-bit one. ``block_last`` is set on the last micro-op delivered, and
 ``pred_taken`` and ``pred_target`` follow the final prediction as on the
-decode path. A stored illegal instruction becomes the ``EXC_ILLEGAL``
+decode path, or the corrected prediction of an early hit. A stored illegal instruction becomes the ``EXC_ILLEGAL``
 micro-op that decode would have built.
 
-A hit offered with ``parcels_valid`` clear that is not used is delivered up
-to the lines' ``end_offset`` and corrected to end there, not taken, with
-its target at the next parcel. Slots that are taken or lie past that end
-are removed, and the block is marked ``SRC_PREDECODE``. The correction is
-presented on ``pd_redirect`` in the cycle after the block leaves F3, as a
-predecode correction is.
+Leaving F3
+~~~~~~~~~~
 
 A cached block leaves F3 in one of two ways:
 
@@ -284,6 +292,36 @@ cycle as the predecode information of a decode-path block.
 A cached block that ends not taken at the lines' ``end_offset`` with a
 ``carry_out`` hands that parcel to predecode as the carry for the block at
 its target, so a successor on the decode path is aligned as usual.
+
+Early hits
+~~~~~~~~~~
+
+The first block after a back-end redirect can be offered with its lookup
+and without its bytes (an early hit), so it cannot go through predecode.
+When its lines do not cover its final end, or its final prediction shows
+one of the three errors, delivery corrects it from the lines by
+predecode's rule, limited to the parcels up to the lines' ``end_offset``:
+
+* A direct jump or call at or before both ends that is not the predicted
+  taken slot with the same kind ends the block there, taken, with its
+  stored target.
+* A predicted taken slot whose stored direct target differs gets the
+  stored target.
+* A slot whose kind differs from the stored instruction that ends at its
+  offset is removed as the Corrections table says.
+
+When the block then still ends past the lines, or at a parcel where no
+stored instruction ends, it is cut at ``end_offset``, not taken, with its
+target at the next parcel, and every slot that is taken or lies past that
+end is removed. A corrected early hit is marked ``SRC_PREDECODE``.
+
+The micro-ops of an early hit carry the corrected prediction in
+``pred_taken``, ``pred_target`` and ``block_last``, so no micro-op's
+prediction changes after it is on the bus. The correction is presented on
+``pd_redirect`` in the cycle after the block leaves F3. Note that this is
+one cycle after the block's first micro-ops are on the bus when the block
+goes straight to the bus, while a correction made by predecode always comes
+before the block's micro-ops.
 
 Fills
 -----
@@ -402,10 +440,16 @@ Assertions
    * - ``dif_decode``
      - Decode takes entries only while the queue has room, and a dropped
        block's later entries belong to that block.
+   * - ``dif_pd_correct``
+     - Corrected slots stay ordered, and a corrected taken block ends at
+       its taken slot.
    * - ``dif_uop_issue``
      - A cached block leaves F3 only when final. The waiting register
        holds its block until it leaves or is dropped. The delivered mask
        is contiguous and not empty. Predecode information is written once.
+       A delivered block ends where its lines cover it, a taken one at a
+       stored transfer, and a block without a correction keeps its final
+       prediction.
    * - ``dif_uop_fill``
      - A fill has its predecode information and 1 to 16 micro-ops, and two
        collectors never track one block.

@@ -480,10 +480,10 @@ micro-ops whose ``offset`` is at most ``E``, and a carry-out of
 taken.
 
 A hit that is not used goes through predecode and decode from its parcels
-like a miss. If ``parcels_valid`` is clear, the carry-in matches by
-construction, and delivery issues the micro-ops up to ``end_offset`` and
-corrects the block to end there, not taken, by a predecode redirect, so
-the rest of the block is fetched as the next block.
+like a miss. Delivery also declines a hit whose final prediction needs a
+predecode correction. If ``parcels_valid`` is clear, the carry-in matches
+by construction, and delivery issues the micro-ops and corrects the block
+from its lines by a predecode redirect (see :doc:`deliver`, Early hits).
 
 Fills
 ~~~~~

@@ -196,6 +196,16 @@ micro-op.
    * - ``exc_valid``, ``exc_cause``, ``exc_tval``
      - Exception micro-op, see below.
 
+The prediction fields and ``block_last`` of a micro-op are those of its
+block after predecode has corrected it, so they never change once the
+micro-op is on the bus. Predecode's correction of a block on the decode
+path is taken as a redirect (``redirect_predecode``) before the block's
+first micro-op is on the bus. The first block after a back-end redirect
+can be served from the micro-op cache before its bytes arrive, and its
+correction is then taken in the cycle after its first micro-ops are on the
+bus. A checker must accept that order and compare those micro-ops with
+the corrected prediction, not with the final prediction that preceded it.
+
 Decode rules
 ~~~~~~~~~~~~
 

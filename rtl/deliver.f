@@ -1,6 +1,7 @@
 rtl/dif_pkg.sv
 rtl/dif_rvc_expand.sv
 rtl/dif_decoder.sv
+rtl/dif_pd_correct.sv
 rtl/dif_predecode.sv
 rtl/dif_aligner.sv
 rtl/dif_ibuf.sv

@@ -153,6 +153,8 @@ module dif_deliver
       .rst_ni             (rst_ni),
       .flush_i            (flush_i),
       .ftq_head_i         (ftq_head_i),
+      .resp_load_i        (fetch_resp_valid_i && fetch_resp_ready_o),
+      .resp_i             (fetch_resp_i),
       .f3_valid_i         (f3_valid),
       .f3_i               (f3),
       .f3_carry_in_i      (f3_carry_in),

@@ -39,8 +39,6 @@ module dif_predecode
     input  logic        [ VADDR_W-1:0] hit_target_i
 );
 
-  localparam logic [OFFSET_W-1:0] LAST_PARCEL = OFFSET_W'(PARCELS - 1);
-
   // Branch kind of a compressed parcel
   function automatic br_kind_e rvc_kind(logic [PARCEL_W-1:0] p);
     br_kind_e kind;
@@ -98,10 +96,6 @@ module dif_predecode
 
   function automatic logic is_direct(br_kind_e kind);
     return kind == BR_COND || kind == BR_JUMP || kind == BR_CALL;
-  endfunction
-
-  function automatic logic is_jump(br_kind_e kind);
-    return kind == BR_JUMP || kind == BR_CALL;
   endfunction
 
   // F3 register and carry state
@@ -244,181 +238,22 @@ module dif_predecode
   end
 
   // Check the final prediction
-  block_pred_t                pred;
-  logic        [OFFSET_W-1:0] pred_end;
-  logic                       taken_slot_valid;
-  logic                       taken_slot;
-  logic        [ PARCELS-1:0] r1_hit;
-  logic        [ PARCELS-1:0] r1_first;
-  logic                       r1_valid;
-  logic        [ VADDR_W-1:0] r1_target;
-  logic        [         2:0] r1_kind;
-  logic                       r1_rvc;
-  logic        [OFFSET_W-1:0] r1_offset;
-  logic                       r2_valid;
-  logic        [   SLOTS-1:0] r3_slot;
-  logic                       r3_valid;
-  logic                       r3_index;
-  logic        [OFFSET_W-1:0] r3_offset;
-  logic                       pick_r1;
-  logic                       pick_r3;
-  logic                       correct;
+  block_pred_t corr;
+  logic        correct;
 
-  assign pred     = final_rd_i.pred;
-  assign pred_end = pred.end_offset;
-
-  always_comb begin
-    taken_slot_valid = 1'b0;
-    taken_slot       = 1'b0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (pred.taken && pred.slots[s].valid && pred.slots[s].taken && pred.slots[s].offset == pred_end) begin
-        taken_slot_valid = 1'b1;
-        taken_slot       = 1'(s);
-      end
-    end
-
-    // Missed direct jump or call
-    for (int e = 0; e < PARCELS; e++) begin
-      r1_hit[e] = checked[e] && OFFSET_W'(e) <= pred_end && is_jump(end_kind[e]) &&
-          !(taken_slot_valid && OFFSET_W'(e) == pred_end &&
-            pred.slots[taken_slot].kind == end_kind[e]);
-    end
-    r1_first  = r1_hit & (~r1_hit + PARCELS'(1));
-    r1_valid  = |r1_hit;
-    r1_offset = '0;
-    r1_target = '0;
-    r1_kind   = '0;
-    r1_rvc    = 1'b0;
-    for (int e = 0; e < PARCELS; e++) begin
-      if (r1_first[e]) r1_offset = r1_offset | OFFSET_W'(e);
-      r1_target = r1_target | (r1_first[e] ? end_target[e] : '0);
-      r1_kind   = r1_kind | (r1_first[e] ? end_kind[e] : '0);
-      r1_rvc    = r1_rvc | (r1_first[e] && inst_rvc[e]);
-    end
-
-    // Wrong direct target of the taken slot
-    r2_valid = taken_slot_valid && checked[pred_end] &&
-               pred.slots[taken_slot].kind == end_kind[pred_end] &&
-               is_direct(end_kind[pred_end]) && end_target[pred_end] != pred.target;
-
-    // Slot where no instruction of its kind ends
-    for (int s = 0; s < SLOTS; s++) begin
-      r3_slot[s] = pred.slots[s].valid && pred.slots[s].offset <= pred_end &&
-                   checked[pred.slots[s].offset] &&
-                   end_kind[pred.slots[s].offset] != pred.slots[s].kind;
-    end
-    r3_valid  = |r3_slot;
-    r3_index  = !r3_slot[0];
-    r3_offset = pred.slots[r3_index].offset;
-
-    pick_r1   = r1_valid && (!r3_valid || r1_offset <= r3_offset);
-    pick_r3   = r3_valid && !pick_r1;
-    correct   = r1_valid || r2_valid || r3_valid;
-  end
-
-  // Build the corrected prediction
-  block_pred_t                corr;
-  slot_pred_t                 other;
-  logic                       other_valid;
-  logic                       other_ends;
-  logic        [ PARCELS-1:0] next_hit;
-  logic        [ PARCELS-1:0] next_first;
-  logic                       next_valid;
-  logic        [ VADDR_W-1:0] next_target;
-  logic        [         2:0] next_kind;
-  logic                       next_rvc;
-  logic        [OFFSET_W-1:0] next_offset;
-
-  always_comb begin
-    corr        = pred;
-    other       = pred.slots[!r3_index];
-    other_valid = 1'b0;
-    other_ends  = 1'b0;
-    next_valid  = 1'b0;
-    next_offset = LAST_PARCEL;
-
-    // Next direct jump after a removed slot
-    for (int e = 0; e < PARCELS; e++) begin
-      next_hit[e] = OFFSET_W'(e) > r3_offset && is_jump(end_kind[e]);
-    end
-    next_first = next_hit & (~next_hit + PARCELS'(1));
-    next_valid = |next_hit;
-    next_target = '0;
-    next_kind   = '0;
-    next_rvc    = 1'b0;
-    for (int e = 0; e < PARCELS; e++) begin
-      if (next_first[e]) next_offset = next_offset & OFFSET_W'(e);
-      next_target = next_target | (next_first[e] ? end_target[e] : '0);
-      next_kind   = next_kind | (next_first[e] ? end_kind[e] : '0);
-      next_rvc    = next_rvc | (next_first[e] && inst_rvc[e]);
-    end
-
-    if (pick_r1) begin
-      corr.end_offset = r1_offset;
-      corr.taken      = 1'b1;
-      corr.target     = r1_target;
-      corr.tgt_src    = TGT_BTB;
-      if (pred.slots[0].valid && pred.slots[0].offset < r1_offset) begin
-        corr.slots[1] = '{
-            valid: 1'b1,
-            kind: br_kind_e'(r1_kind),
-            offset: r1_offset,
-            rvc: r1_rvc,
-            taken: 1'b1
-        };
-        corr.dir_src[1] = DIR_NONE;
-      end else begin
-        corr.slots[0] = '{
-            valid: 1'b1,
-            kind: br_kind_e'(r1_kind),
-            offset: r1_offset,
-            rvc: r1_rvc,
-            taken: 1'b1
-        };
-        corr.slots[1] = '0;
-        corr.dir_src[0] = DIR_NONE;
-        corr.dir_src[1] = DIR_NONE;
-      end
-    end else if (pick_r3) begin
-      // The remaining slot is kept as predicted, a conditional one beyond the old end as not taken
-      other_ends  = r3_index == 1'b0 && other.valid && other.taken && taken_slot_valid &&
-                    taken_slot == 1'b1;
-      other_valid = other.valid && (other_ends || other.kind == BR_COND);
-      if (other_valid && !other_ends) other.taken = 1'b0;
-      if (next_valid && other_valid && other.offset >= next_offset) other_ends = 1'b0;
-      if (next_valid && other_valid && other.offset >= next_offset) other_valid = 1'b0;
-
-      corr.slots[0]   = other_valid ? other : '0;
-      corr.slots[1]   = '0;
-      corr.dir_src[0] = other_valid ? pred.dir_src[!r3_index] : DIR_NONE;
-      corr.dir_src[1] = DIR_NONE;
-      if (other_ends) begin
-        corr.end_offset = other.offset;
-        corr.taken      = 1'b1;
-        corr.target     = pred.target;
-      end else if (next_valid) begin
-        corr.end_offset = next_offset;
-        corr.taken = 1'b1;
-        corr.target = next_target;
-        corr.tgt_src = TGT_BTB;
-        corr.slots[other_valid] = '{
-            valid: 1'b1,
-            kind: br_kind_e'(next_kind),
-            offset: next_offset,
-            rvc: next_rvc,
-            taken: 1'b1
-        };
-      end else begin
-        corr.end_offset = LAST_PARCEL;
-        corr.taken      = 1'b0;
-        corr.target     = f3_q.start + VADDR_W'(BLOCK_BYTES);
-      end
-    end else if (r2_valid) begin
-      corr.target  = end_target[pred_end];
-      corr.tgt_src = TGT_BTB;
-    end
-    if (correct) corr.btb_src = SRC_PREDECODE;
-  end
+  dif_pd_correct u_correct (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (f3_valid_q && f3_final),
+      .start_i     (f3_q.start),
+      .pred_i      (final_rd_i.pred),
+      .end_kind_i  (end_kind),
+      .end_target_i(end_target),
+      .end_rvc_i   (inst_rvc),
+      .checked_i   (checked),
+      .correct_o   (correct),
+      .corr_o      (corr)
+  );
 
   // Find the first three transfers of the whole block
   logic [PARCELS-1:0]               branch_any;

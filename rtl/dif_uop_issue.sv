@@ -11,6 +11,12 @@ module dif_uop_issue
     input flush_t                 flush_i,
     input logic   [FTQ_IDX_W-1:0] ftq_head_i,
 
+    // F2 block as F3 loads it
+    input logic        resp_load_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fetch_resp_t resp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // F3 block and its final prediction, of which the bytes serve predecode
     input logic        f3_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -57,22 +63,116 @@ module dif_uop_issue
   assign pred       = final_rd_i.pred;
   assign final_pred = f3_valid_i && final_rd_i.valid && final_rd_i.final_pred;
 
-  // Use the hit when it covers the final end with the same carry-in
-  logic used;
-  logic forced;
+  // Decode the stored transfers in F2, which leaves F3 only the compares
+  logic     [UC_BLOCK_UOPS-1:0][VADDR_W-1:0] lane_target;
+  logic     [      PARCELS-1:0][        2:0] stored_kind_d;
+  logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target_d;
+  logic     [      PARCELS-1:0]              stored_rvc_d;
+  br_kind_e [      PARCELS-1:0]              stored_kind_q;
+  logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target_q;
+  logic     [      PARCELS-1:0]              stored_rvc_q;
 
-  assign used   = rec.hit && rec.carry_in == f3_carry_in_i && rec.covered[pred.end_offset];
-  assign hit_o  = rec.hit && (used || !f3_i.parcels_valid);
-  assign forced = hit_o && !used;
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    uc_uop_t stored;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    here;
+    for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
+      stored = resp_i.uc.uops[k];
+      lane_target[k] = resp_i.start + VADDR_W'(2 * stored.offset) -
+          (stored.rvc ? VADDR_W'(0) : VADDR_W'(2)) +
+          {{(VADDR_W - 32) {stored.imm[31]}}, stored.imm};
+    end
+    for (int e = 0; e < PARCELS; e++) begin
+      stored_kind_d[e]   = '0;
+      stored_target_d[e] = '0;
+      stored_rvc_d[e]    = 1'b0;
+      for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
+        stored = resp_i.uc.uops[k];
+        here = UC_COUNT_W'(k) < resp_i.uc.count && stored.offset == OFFSET_W'(e) && !stored.illegal;
+        stored_kind_d[e] = stored_kind_d[e] | (here ? stored.br_kind : '0);
+        stored_target_d[e] = stored_target_d[e] | (here ? lane_target[k] : '0);
+        stored_rvc_d[e] = stored_rvc_d[e] | (here && stored.rvc);
+      end
+    end
+  end
 
-  // A hit offered without its bytes ends at the lines' own end, not taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_kind_q   <= {PARCELS{BR_NONE}};
+      stored_target_q <= '0;
+      stored_rvc_q    <= '0;
+    end else if (resp_load_i) begin
+      for (int e = 0; e < PARCELS; e++) stored_kind_q[e] <= br_kind_e'(stored_kind_d[e]);
+      stored_target_q <= stored_target_d;
+      stored_rvc_q    <= stored_rvc_d;
+    end
+  end
+
+  // Check the final prediction against the lines by the predecode rule
+  logic        [PARCELS-1:0] in_lines;
+  logic                      stored_error;
+  block_pred_t               stored_corr;
+
+  always_comb begin
+    for (int e = 0; e < PARCELS; e++) in_lines[e] = OFFSET_W'(e) <= rec.end_offset;
+  end
+
+  dif_pd_correct u_correct (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (final_pred && rec.hit),
+      .start_i     (f3_i.start),
+      .pred_i      (pred),
+      .end_kind_i  (stored_kind_q),
+      .end_target_i(stored_target_q),
+      .end_rvc_i   (stored_rvc_q),
+      .checked_i   (in_lines),
+      .correct_o   (stored_error),
+      .corr_o      (stored_corr)
+  );
+
+  // Send a hit that has its bytes and needs a correction through predecode, so that the
+  // correction reaches the prediction side before its micro-ops reach the bus
+  block_pred_t checked_pred;
+  logic        fits;
+  logic        used;
+  logic        forced;
+
+  assign checked_pred = stored_error ? stored_corr : pred;
+  assign fits = rec.covered[checked_pred.end_offset];
+  assign used = rec.hit && rec.carry_in == f3_carry_in_i && fits &&
+                !(stored_error && f3_i.parcels_valid);
+  assign hit_o = rec.hit && (used || !f3_i.parcels_valid);
+  assign forced = hit_o && (stored_error || !used);
+
+  // Cut a hit without its bytes at the lines' end when it runs past them
+  block_pred_t corr;
+
+  always_comb begin
+    corr = checked_pred;
+    if (!fits) begin
+      corr.end_offset = rec.end_offset;
+      corr.taken      = 1'b0;
+      corr.target     = fall_through(f3_i.start, rec.end_offset);
+      corr.btb_src    = SRC_PREDECODE;
+      corr.tgt_src    = TGT_BTB;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!corr.slots[s].valid || corr.slots[s].taken || corr.slots[s].offset > rec.end_offset) begin
+          corr.slots[s]   = '0;
+          corr.dir_src[s] = DIR_NONE;
+        end
+      end
+    end
+  end
+
   logic [OFFSET_W-1:0] end_offset;
   logic                taken;
   logic [ VADDR_W-1:0] target;
 
-  assign end_offset = used ? pred.end_offset : rec.end_offset;
-  assign taken      = used && pred.taken;
-  assign target     = used ? pred.target : fall_through(f3_i.start, rec.end_offset);
+  assign end_offset = corr.end_offset;
+  assign taken      = corr.taken;
+  assign target     = corr.target;
 
   // Leave F3 straight into the queue when the decode path is empty, else
   // into the waiting register, which lets younger blocks pass into decode
@@ -266,24 +366,7 @@ module dif_uop_issue
   assign pd_info_idx_o = info_now ? f3_i.ftq_idx : info_idx_q;
   assign pd_info_o = info_now ? info : info_q;
 
-  // Correct a forced block to its lines' end, keeping the slots before it that are not taken
-  block_pred_t corr;
-
-  always_comb begin
-    corr            = pred;
-    corr.end_offset = rec.end_offset;
-    corr.taken      = 1'b0;
-    corr.target     = fall_through(f3_i.start, rec.end_offset);
-    corr.btb_src    = SRC_PREDECODE;
-    corr.tgt_src    = TGT_BTB;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (!pred.slots[s].valid || pred.slots[s].taken || pred.slots[s].offset > rec.end_offset) begin
-        corr.slots[s]   = '0;
-        corr.dir_src[s] = DIR_NONE;
-      end
-    end
-  end
-
+  // Register the correction of a hit without its bytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_redirect_valid_o <= 1'b0;
@@ -309,6 +392,10 @@ module dif_uop_issue
               clk_i, rst_ni)
   `DIF_ASSERT(HitMaskContiguous_A, ((mask + 1'b1) & mask) == '0, clk_i, rst_ni)
   `DIF_ASSERT(HitNotEmpty_A, queue_valid_o |-> mask[0], clk_i, rst_ni)
+  `DIF_ASSERT(HitEndCovered_A, hit_leave_o |-> rec.covered[end_offset], clk_i, rst_ni)
+  `DIF_ASSERT(HitTakenAtTransfer_A, hit_leave_o && taken |-> stored_kind_q[end_offset] != BR_NONE,
+              clk_i, rst_ni)
+  `DIF_ASSERT(HitUsedAsPredicted_A, hit_leave_o && !forced |-> corr == pred, clk_i, rst_ni)
   `DIF_ASSERT(
       HitSlotsOrdered_A,
       pd_redirect_valid_o && pd_redirect_o.pred.slots[1].valid |-> pd_redirect_o.pred.slots[0].valid,
