@@ -262,6 +262,11 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - Dir
      - Type
      - Meaning
+   * - ``resp_load_i``, ``resp_i``
+     - in
+     - logic, ``fetch_resp_t``
+     - The block that F3 takes in this cycle. Its stored transfers are
+       decoded here and registered with it.
    * - ``f3_valid_i``, ``f3_i``, ``f3_carry_in_i``
      - in
      - logic, ``fetch_resp_t``, logic
