@@ -112,18 +112,43 @@ fits. The micro-op queue holds 24 micro-ops behind the bus register and
 takes one of two inputs in a cycle: a decode group of up to six micro-ops,
 or a cached block of up to 16, which is two groups. Decode takes every
 available instruction up to six in a cycle where the queue holds at most
-18 micro-ops. A cached block enters in a cycle where the queue holds at
-most 8. The bus register is refilled in every cycle where it is empty or
-rename takes it, first from the queue and then straight from the input of
-the same cycle, with up to eight micro-ops, across block boundaries.
+18 micro-ops. A cached block enters in a cycle where the queue's
+micro-ops and the block's ``count`` together fit in 24. The bus register
+is refilled in every cycle where it is empty or rename takes it, first
+from the queue and then straight from the input of the same cycle, with up
+to eight micro-ops, across block boundaries.
 
 On straight-line code of 32-bit instructions from the decode path, with
 one block offered per cycle and rename always ready, the buffer never runs
 below six entries once it has filled, and the bus carries six micro-ops
 per cycle. Fetch is held off through ``fetch_resp_ready_o`` when the
-buffer is full. On a loop whose blocks all hit and average at least eight
-micro-ops, one block enters the queue per cycle, so the queue never runs
-below eight micro-ops and the bus carries eight per cycle.
+buffer is full.
+
+On a loop whose blocks all hit and average at least eight micro-ops, the
+bus carries eight micro-ops per cycle after the first few blocks. A block
+waits only when the queue holds more than 24 micro-ops less its
+``count``. Because no block holds more than 16, the queue then holds at
+least nine, so the bus is still filled in that cycle and the block enters
+in the next one. The micro-op queue testbench offers two block sizes in
+turn, one block per cycle with rename always ready, and requires exactly
+eight micro-ops per cycle over 600 cycles after a warm-up of 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Block sizes (micro-ops)
+     - Average per block
+     - Measured per cycle
+   * - 16 and 1
+     - 8.5
+     - 8.00
+   * - 12 and 5
+     - 8.5
+     - 8.00
+   * - 8 and 8
+     - 8.0
+     - 8.00
 
 The instruction buffer stays in flops because its read and write widths
 rule out a RAM macro, and it stays below 4,096 bits (24 entries of
@@ -454,7 +479,8 @@ Assertions
      - A fill has its predecode information and 1 to 16 micro-ops, and two
        collectors never track one block.
    * - ``dif_uop_queue``
-     - No overflow, decode input only while ready, one input per cycle,
+     - No overflow, decode input only while ready, a cached block's lanes
+       within its ``count``, one input per cycle,
        contiguous input lanes, an empty queue behind an empty bus register,
        valid slots contiguous from slot 0 and in FTQ order, and the group
        and its payload held while rename is not ready.

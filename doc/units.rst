@@ -300,11 +300,12 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - logic, parcel, address
      - Carry that the block leaves for the block at its target.
    * - ``queue_valid_o``, ``queue_drop_o``, ``queue_mask_o``,
-       ``queue_uops_o``, ``queue_ready_i``
-     - out, out, out, out, in
-     - logic, logic, ``[15:0]``, ``uop_t [15:0]``, logic
+       ``queue_uops_o``, ``queue_count_o``, ``queue_ready_i``
+     - out, out, out, out, out, in
+     - logic, logic, ``[15:0]``, ``uop_t [15:0]``, count, logic
      - Cached block offered to the queue, from the waiting register or
-       from F3. ``queue_drop_o`` is set when the flush drops it.
+       from F3, with the micro-op count of its lines. ``queue_drop_o`` is
+       set when the flush drops it.
    * - ``pd_info_valid_o``, ``pd_info_idx_o``, ``pd_info_o``,
        ``pd_redirect_valid_o``, ``pd_redirect_o``
      - out
@@ -352,11 +353,12 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - Decode group, contiguous from lane 0. Ready while the queue holds
        at most 18 micro-ops.
    * - ``hit_valid_i``, ``hit_drop_i``, ``hit_mask_i``, ``hit_uops_i``,
-       ``hit_ready_o``
-     - in, in, in, in, out
+       ``hit_count_i``, ``hit_ready_o``
+     - in, in, in, in, in, out
      - see ``dif_uop_issue``
-     - Cached block. Ready while the queue holds at most 8 micro-ops. Never
-       valid together with a decode group.
+     - Cached block, with the micro-op count of its lines, which is at
+       least the number of lanes set. Ready while the queue's micro-ops
+       and that count fit in 24. Never valid together with a decode group.
    * - ``uop_valid_o``, ``uop_o``, ``uop_ready_i``, ``uop_cached_o``
      - out, out, in, out
      - bus

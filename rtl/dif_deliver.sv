@@ -80,6 +80,7 @@ module dif_deliver
   logic                             hit_drop;
   logic         [UOPQ_IN_LANES-1:0] hit_mask;
   uop_t         [UOPQ_IN_LANES-1:0] hit_uops;
+  logic         [   UC_COUNT_W-1:0] hit_count;
   logic                             hit_ready;
   logic                             hit_info_valid;
   logic         [    FTQ_IDX_W-1:0] hit_info_idx;
@@ -172,6 +173,7 @@ module dif_deliver
       .queue_drop_o       (hit_drop),
       .queue_mask_o       (hit_mask),
       .queue_uops_o       (hit_uops),
+      .queue_count_o      (hit_count),
       .queue_ready_i      (hit_ready),
       .pd_info_valid_o    (hit_info_valid),
       .pd_info_idx_o      (hit_info_idx),
@@ -242,6 +244,7 @@ module dif_deliver
       .hit_drop_i  (hit_drop),
       .hit_mask_i  (hit_mask),
       .hit_uops_i  (hit_uops),
+      .hit_count_i (hit_count),
       .hit_ready_o (hit_ready),
       .uop_valid_o (uop_valid_o),
       .uop_o       (uop_o),

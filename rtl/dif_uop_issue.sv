@@ -43,6 +43,7 @@ module dif_uop_issue
     output logic                     queue_drop_o,
     output logic [UOPQ_IN_LANES-1:0] queue_mask_o,
     output uop_t [UOPQ_IN_LANES-1:0] queue_uops_o,
+    output logic [   UC_COUNT_W-1:0] queue_count_o,
     input  logic                     queue_ready_i,
 
     // Training data and correction of a cached block
@@ -309,6 +310,7 @@ module dif_uop_issue
   end
 
   assign queue_mask_o       = mask;
+  assign queue_count_o      = src_count;
 
   // Hand a carried parcel to predecode
   assign hit_carry_o        = !taken && end_offset == rec.end_offset && rec.carry_out.valid;

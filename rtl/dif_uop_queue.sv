@@ -21,6 +21,7 @@ module dif_uop_queue
     input  logic                     hit_drop_i,
     input  logic [UOPQ_IN_LANES-1:0] hit_mask_i,
     input  uop_t [UOPQ_IN_LANES-1:0] hit_uops_i,
+    input  logic [   UC_COUNT_W-1:0] hit_count_i,
     output logic                     hit_ready_o,
 
     output logic [BUS_SLOTS-1:0] uop_valid_o,
@@ -42,9 +43,12 @@ module dif_uop_queue
   uop_t [   BUS_SLOTS-1:0] out_q;
   logic [   BUS_SLOTS-1:0] out_cached_q;
 
-  // Take a decode group while one fits, and a cached block while two groups fit
+  // Take a decode group while one fits, and a cached block while its own micro-ops fit.
+  // The block's count comes from its record, not from the masked lanes, which keeps the
+  // final prediction out of this path.
   assign dec_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
-  assign hit_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - UOPQ_IN_LANES);
+  assign hit_ready_o = (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
+                       (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES);
 
   // Show a cached block on an empty bus in its F3 cycle. Its valid mask comes
   // from the final prediction of the same cycle, so this is the one path where
@@ -218,6 +222,8 @@ module dif_uop_queue
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueInOnlyWhenReady_A, |dec_valid_i |-> dec_ready_o, clk_i, rst_ni)
+  `DIF_ASSERT(QueueHitCount_A, hit_valid_i |-> $countones(hit_mask_i) <= int'(hit_count_i), clk_i,
+              rst_ni)
   `DIF_ASSERT(QueueOneSource_A, !(hit_valid_i && |dec_valid_i), clk_i, rst_ni)
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
   `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)

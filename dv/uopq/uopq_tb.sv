@@ -9,6 +9,8 @@ module uopq_tb;
   localparam int PROGRESS_STEP = 10_000;
   localparam int REPORT_LIMIT = 20;
   localparam int DRAIN_LIMIT = 200;
+  localparam int MIX_WARMUP = 40;
+  localparam int MIX_CYCLES = 600;
 
   logic                             clk;
   logic                             rst_n;
@@ -21,6 +23,7 @@ module uopq_tb;
   logic                             hit_drop;
   logic         [UOPQ_IN_LANES-1:0] hit_mask;
   uop_t         [UOPQ_IN_LANES-1:0] hit_uops;
+  logic         [   UC_COUNT_W-1:0] hit_count;
   logic                             hit_ready;
   logic         [    BUS_SLOTS-1:0] uop_valid;
   uop_t         [    BUS_SLOTS-1:0] uop;
@@ -42,6 +45,7 @@ module uopq_tb;
       .hit_drop_i  (hit_drop),
       .hit_mask_i  (hit_mask),
       .hit_uops_i  (hit_uops),
+      .hit_count_i (hit_count),
       .hit_ready_o (hit_ready),
       .uop_valid_o (uop_valid),
       .uop_o       (uop),
@@ -81,6 +85,10 @@ module uopq_tb;
   int unsigned            offered_drops;
   int                     ready_percent;
   int                     hit_percent;
+  bit                     mix_mode;
+  int                     mix_sizes      [2];
+  int unsigned            mix_blocks;
+  int unsigned            taken_now;
 
   function automatic void report(string text);
     errors++;
@@ -108,6 +116,11 @@ module uopq_tb;
     current.size   = $urandom_range(1, UC_BLOCK_UOPS);
     current.sent   = 0;
     current.cached = $urandom_range(0, 99) < hit_percent;
+    if (mix_mode) begin
+      current.size   = mix_sizes[mix_blocks%2];
+      current.cached = 1'b1;
+      mix_blocks++;
+    end
     current_valid  = 1'b1;
     flight.push_back(next_idx);
     next_idx = ftq_next(next_idx);
@@ -122,13 +135,14 @@ module uopq_tb;
     hit_drop  = 1'b0;
     hit_mask  = '0;
     hit_uops  = '0;
+    hit_count = '0;
     flush     = '0;
-    uop_ready = $urandom_range(0, 99) < ready_percent;
+    uop_ready = mix_mode || $urandom_range(0, 99) < ready_percent;
     head      = flight.size() > 0 ? flight[0] : next_idx;
     open_block();
 
     // Flush now and then, by index or all
-    if ($urandom_range(0, 199) == 0 && flight.size() > 0) begin
+    if (!mix_mode && $urandom_range(0, 199) == 0 && flight.size() > 0) begin
       flush.valid   = 1'b1;
       flush.all     = $urandom_range(0, 3) == 0;
       flush.ftq_idx = flight[$urandom_range(0, flight.size() - 1)];
@@ -136,11 +150,12 @@ module uopq_tb;
 
     if (!current_valid) return;
     if (current.cached) begin
-      if (current.sent == 0 && $urandom_range(0, 3) != 0) begin
+      if (current.sent == 0 && (mix_mode || $urandom_range(0, 3) != 0)) begin
         hit_valid = 1'b1;
+        hit_count = UC_COUNT_W'(current.size);
 
         // Flush an offered block more often, since that is where the bus may show it early
-        if (!flush.valid && $urandom_range(0, 19) == 0) begin
+        if (!mix_mode && !flush.valid && $urandom_range(0, 19) == 0) begin
           flush.valid   = 1'b1;
           flush.all     = $urandom_range(0, 1) == 0;
           flush.ftq_idx = flight[$urandom_range(0, flight.size() - 1)];
@@ -172,6 +187,7 @@ module uopq_tb;
   // Follow the inputs into the reference, check what rename takes, then apply the flush
   task automatic sample();
     int taken;
+    taken_now = 0;
 
     // Append what the queue takes, which rename may take straight from the input
     if (hit_valid && hit_ready) begin
@@ -210,6 +226,7 @@ module uopq_tb;
         cached_uops += uop_cached[j];
         void'(model.pop_front());
         checked++;
+        taken_now++;
       end
       if (hit_valid && hit_ready && !hit_drop && uop_cached[0] && uop_valid[0]) direct_groups++;
     end else if (|uop_valid) begin
@@ -231,6 +248,44 @@ module uopq_tb;
       void'(flight.pop_front());
   endtask
 
+  // Drain with rename ready and no input
+  task automatic drain();
+    for (int cycle = 0; cycle < DRAIN_LIMIT && model.size() > 0; cycle++) begin
+      @(negedge clk);
+      dec_valid = '0;
+      hit_valid = 1'b0;
+      hit_count = '0;
+      flush     = '0;
+      uop_ready = 1'b1;
+      head      = flight.size() > 0 ? flight[0] : next_idx;
+      #4 sample();
+    end
+    if (model.size() != 0) report($sformatf("%0d micro-ops never reached the bus", model.size()));
+  endtask
+
+  // Offer two block sizes in turn with rename always ready, and require a full bus once warm
+  task automatic run_mix(int first, int second);
+    int unsigned window_uops;
+    mix_mode     = 1'b1;
+    mix_sizes[0] = first;
+    mix_sizes[1] = second;
+    mix_blocks   = 0;
+    window_uops  = 0;
+    for (int cycle = 0; cycle < MIX_WARMUP + MIX_CYCLES; cycle++) begin
+      @(negedge clk);
+      drive();
+      #4 sample();
+      if (cycle >= MIX_WARMUP) window_uops += taken_now;
+    end
+    mix_mode = 1'b0;
+    drain();
+    $display("uopq: blocks of %0d and %0d micro-ops, %0d micro-ops in %0d cycles (%0.2f per cycle)",
+             first, second, window_uops, MIX_CYCLES, real'(window_uops) / MIX_CYCLES);
+    if (window_uops != BUS_SLOTS * MIX_CYCLES)
+      report($sformatf("blocks of %0d and %0d micro-ops gave %0d micro-ops in %0d cycles, expected %0d",
+                       first, second, window_uops, MIX_CYCLES, BUS_SLOTS * MIX_CYCLES));
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -247,8 +302,10 @@ module uopq_tb;
     hit_drop  = 1'b0;
     hit_mask  = '0;
     hit_uops  = '0;
+    hit_count = '0;
     uop_ready = 1'b0;
     next_idx  = '0;
+    mix_mode  = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
 
@@ -260,17 +317,12 @@ module uopq_tb;
         $display("uopq: cycle %0d, %0d micro-ops checked, %0d errors", cycle, checked, errors);
     end
 
-    // Drain with rename ready and no input
-    for (int cycle = 0; cycle < DRAIN_LIMIT && model.size() > 0; cycle++) begin
-      @(negedge clk);
-      dec_valid = '0;
-      hit_valid = 1'b0;
-      flush     = '0;
-      uop_ready = 1'b1;
-      head      = flight.size() > 0 ? flight[0] : next_idx;
-      #4 sample();
-    end
-    if (model.size() != 0) report($sformatf("%0d micro-ops never reached the bus", model.size()));
+    drain();
+
+    // Loop kernels of cached blocks whose sizes average eight or more
+    run_mix(16, 1);
+    run_mix(12, 5);
+    run_mix(8, 8);
     if (checked == 0 || direct_groups == 0 || cached_uops == 0 || holes == 0 || flushes == 0 ||
         offered_drops == 0)
       report($sformatf("traffic missed a case: %0d checked, %0d direct groups, %0d cached, %0d holes, %0d flushes, %0d offered blocks dropped",
