@@ -336,9 +336,12 @@ predecode's rule, limited to the parcels up to the lines' ``end_offset``:
   offset is removed as the Corrections table says.
 
 When the block then still ends past the lines, or at a parcel where no
-stored instruction ends, it is cut at ``end_offset``, not taken, with its
-target at the next parcel, and every slot that is taken or lies past that
-end is removed. A corrected early hit is marked ``SRC_PREDECODE``.
+stored instruction ends, it ends at the first stored direct jump or call
+after that parcel, taken with its stored target. When there is none, it
+is cut at ``end_offset``, not taken, with its target at the next parcel.
+Either way every slot that is taken or lies past ``end_offset`` is
+removed, and the jump takes the next free slot (slot 1 when both are
+held). A corrected early hit is marked ``SRC_PREDECODE``.
 
 The micro-ops of an early hit carry the corrected prediction in
 ``pred_taken``, ``pred_target`` and ``block_last``, so no micro-op's

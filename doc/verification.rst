@@ -501,6 +501,24 @@ Tests
      - The response cycle, ``parcels_valid``, the parcels, the hit record,
        ``no_fill``, a response that stays unchanged while it waits, and
        the ``uop_cache_access`` and ``uop_cache_hit`` counts.
+   * - ``uopq_unit``
+     - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
+       cached blocks of 1 to 16 micro-ops, random rename backpressure and
+       flushes, then loops of cached blocks of 16 and 1, 12 and 5, and 8
+       and 8 micro-ops with rename always ready.
+     - Every micro-op that rename takes, in order and with its source,
+       against a list model, and exactly eight micro-ops per cycle over
+       600 cycles of each loop.
+   * - ``uissue_unit``
+     - ``dif_uop_issue`` driven through directed cases on two stored
+       blocks, with and without their bytes: an aliased slot on an ADDI,
+       a jump missed by a block predicted past the lines, stale jump and
+       branch targets, an end inside an instruction, a block that runs
+       past its lines, and correct predictions.
+     - The path taken, the delivered micro-ops with ``block_last``,
+       ``pred_taken`` and ``pred_target``, and the correction on
+       ``pd_redirect``, against outcomes worked out by hand from the rule
+       in :doc:`deliver`.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its

@@ -147,7 +147,36 @@ module dif_uop_issue
   assign hit_o = rec.hit && (used || !f3_i.parcels_valid);
   assign forced = hit_o && (stored_error || !used);
 
-  // Cut a hit without its bytes at the lines' end when it runs past them
+  // Find the first stored jump past the corrected end
+  logic       [PARCELS-1:0] jump_past;
+  logic       [PARCELS-1:0] jump_first;
+  logic                     jump_valid;
+  slot_pred_t               jump_slot;
+  logic       [VADDR_W-1:0] jump_target;
+
+  always_comb begin
+    for (int e = 0; e < PARCELS; e++) begin
+      jump_past[e] = OFFSET_W'(e) > checked_pred.end_offset &&
+          (stored_kind_q[e] == BR_JUMP || stored_kind_q[e] == BR_CALL);
+    end
+    jump_first  = jump_past & (~jump_past + PARCELS'(1));
+    jump_valid  = |jump_past;
+    jump_slot   = '0;
+    jump_target = '0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (jump_first[e]) begin
+        jump_slot.offset = jump_slot.offset | OFFSET_W'(e);
+        jump_slot.kind   = stored_kind_q[e];
+        jump_slot.rvc    = jump_slot.rvc | stored_rvc_q[e];
+        jump_target      = jump_target | stored_target_q[e];
+      end
+    end
+    jump_slot.valid = jump_valid;
+    jump_slot.taken = jump_valid;
+  end
+
+  // Cut a hit without its bytes at the lines' end, or at the first jump within them,
+  // when it does not end where a stored instruction ends
   block_pred_t corr;
 
   always_comb begin
@@ -163,6 +192,19 @@ module dif_uop_issue
           corr.slots[s]   = '0;
           corr.dir_src[s] = DIR_NONE;
         end
+      end
+      if (!corr.slots[0].valid) begin
+        corr.slots[0]   = corr.slots[1];
+        corr.dir_src[0] = corr.dir_src[1];
+        corr.slots[1]   = '0;
+        corr.dir_src[1] = DIR_NONE;
+      end
+      if (jump_valid) begin
+        corr.end_offset                   = jump_slot.offset;
+        corr.taken                        = 1'b1;
+        corr.target                       = jump_target;
+        corr.slots[corr.slots[0].valid]   = jump_slot;
+        corr.dir_src[corr.slots[0].valid] = DIR_NONE;
       end
     end
   end
