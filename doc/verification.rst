@@ -186,6 +186,14 @@ These runs are listed now.
        micro-op in ``t+7``, where :doc:`costs` states ``t+6``, when the TLB
        response of a flushed block for the same low page number arrives in
        ``t+1`` (cycles 9620; 6581 and 14330).
+   * - ``uop_cache_end``
+     - 1, 17
+     - No block with a hit grows past the end that its start was last
+       delivered with from the micro-op cache, so ``uc_end_grows`` stays
+       at zero. The loops give at most one such block per run, and
+       pipeline timing decides whether it occurs. Seed 17 had one until a
+       cached block entered the micro-op queue whenever its own micro-ops
+       fit.
 
 Common checks
 -------------
