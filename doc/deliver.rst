@@ -282,8 +282,9 @@ The micro-ops are rebuilt from their stored form. ``pc`` is
 ``start + 2 * offset`` for a compressed instruction and two bytes less for
 a 32-bit one. ``block_last`` is set on the last micro-op delivered, and
 ``pred_taken`` and ``pred_target`` follow the final prediction as on the
-decode path, or the corrected prediction of an early hit. A stored illegal instruction becomes the ``EXC_ILLEGAL``
-micro-op that decode would have built.
+decode path, or the corrected prediction of an early hit. A stored illegal
+instruction becomes the ``EXC_ILLEGAL`` micro-op that decode would have
+built.
 
 Leaving F3
 ~~~~~~~~~~
