@@ -197,7 +197,7 @@ micro-op.
      - Exception micro-op, see below.
 
 The prediction fields and ``block_last`` of a micro-op are those of its
-block after predecode has corrected it, so they never change once the
+block after any predecode correction, so they never change once the
 micro-op is on the bus. Predecode's correction of a block on the decode
 path is taken as a redirect (``redirect_predecode``) before the block's
 first micro-op is on the bus. The first block after a back-end redirect
