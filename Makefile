@@ -27,6 +27,8 @@ COMMIT_LISTS   := -f dv/itttrain/commit_tb.f
 SC_LISTS     := -f rtl/sc_unit.f -f $(MACRO_LIST) -f dv/sc/sc_tb.f
 L2BTB_LISTS    := -f rtl/l2_unit.f -f $(MACRO_LIST) -f dv/l2btb/l2btb_tb.f
 LOOP_LISTS     := -f rtl/loop_unit.f -f dv/loop/loop_tb.f
+UOPQ_LISTS     := -f dv/uopq/uopq_tb.f
+UISSUE_LISTS   := -f dv/uissue/uissue_tb.f
 HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
 UCACHE_LISTS   := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache/ucache_tb.f
 UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
@@ -54,7 +56,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth run mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -64,6 +66,7 @@ help:
 	@echo "make formal                    FTQ, history, return stack and loop tracker proofs"
 	@echo "make run PROG=sw/prog [DUMP=ftq]"
 	@echo "make run-tools                 check for the programs' compiler and ISA simulator"
+	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
 
@@ -133,6 +136,8 @@ VERILATOR_COMMIT := $(BUILD)/verilator/commit/Vitttrain_commit_tb
 VERILATOR_SC    := $(BUILD)/verilator/sc/Vsc_tb
 VERILATOR_L2BTB := $(BUILD)/verilator/l2btb/Vl2btb_tb
 VERILATOR_LOOP  := $(BUILD)/verilator/loop/Vloop_tb
+VERILATOR_UOPQ  := $(BUILD)/verilator/uopq/Vuopq_tb
+VERILATOR_UISSUE := $(BUILD)/verilator/uissue/Vuissue_tb
 VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
 VERILATOR_UCACHE := $(BUILD)/verilator/ucache/Vucache_tb
 VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
@@ -204,6 +209,18 @@ $(VERILATOR_LOOP): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(LOOP_LISTS) --top-module loop_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_UOPQ): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: micro-op queue bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(UOPQ_LISTS) --top-module uopq_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
+$(VERILATOR_UISSUE): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: micro-op cache issue bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(UISSUE_LISTS) --top-module uissue_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 $(VERILATOR_HANDOFF): $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "build: training hand-off bench in Verilator"
@@ -225,7 +242,8 @@ $(VERILATOR_UCFETCH): $(SOURCES)
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
-             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% ucache_unit.% ucache_fetch.%
+             sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% uopq_unit.% uissue_unit.% ucache_unit.% \
+             ucache_fetch.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -236,10 +254,14 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter sc_unit.%,$(TEST_RUNS)),$(VERILATOR_SC)) \
   $(if $(filter l2btb_unit.%,$(TEST_RUNS)),$(VERILATOR_L2BTB)) \
   $(if $(filter loop_unit.%,$(TEST_RUNS)),$(VERILATOR_LOOP)) \
+  $(if $(filter uopq_unit.%,$(TEST_RUNS)),$(VERILATOR_UOPQ)) \
+  $(if $(filter uissue_unit.%,$(TEST_RUNS)),$(VERILATOR_UISSUE)) \
   $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF)) \
   $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE)) \
   $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
+  $(if $(filter uopq_unit,$(1)),$(VERILATOR_UOPQ), \
+  $(if $(filter uissue_unit,$(1)),$(VERILATOR_UISSUE), \
   $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
   $(if $(filter ras_unit,$(1)),$(VERILATOR_RAS), \
@@ -250,13 +272,17 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
   $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF), \
   $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE), \
-  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB))))))))))))) \
+  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB))))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
 TEST_DEPS :=
 test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(LOOP_LISTS),loop_tb,$(2),dif_loop_pred,+TEST=$(1) +SEED=$(2)), \
+  $(if $(filter uopq_unit,$(1)), \
+  $(call sim_run,$(UOPQ_LISTS),uopq_tb,$(2),dif_uop_queue,+TEST=$(1) +SEED=$(2)), \
+  $(if $(filter uissue_unit,$(1)), \
+  $(call sim_run,$(UISSUE_LISTS),uissue_tb,$(2),dif_uop_issue,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
@@ -279,7 +305,7 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(UCACHE_LISTS),ucache_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ucache_fetch,$(1)), \
   $(call sim_run,$(UCFETCH_LISTS),ucache_fetch_tb,$(2),dif_fetch,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass
@@ -431,6 +457,41 @@ run: $(RUN_DIR)/trace.txt $(RUN_DEPS)
 	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(RUN_DIR)/sim.log; then \
 	  echo "run: the replay of $(PROG) did not pass"; exit 1; \
 	fi
+
+# Loop kernels against the micro-op cache targets. The rate target holds for kernels whose
+# committed blocks average eight micro-ops or more, because commit takes one block per cycle.
+KERNELS       ?= $(sort $(wildcard sw/loop_*.c sw/loop_*.S))
+KERNEL_HIT    := 85
+KERNEL_RATE   := 8
+
+kernels:
+	@failed=0; \
+	for prog in $(KERNELS); do \
+	  name=$$(basename $${prog%.*}); log=$(BUILD)/run/$$name/sim.log; \
+	  echo "kernels: running $$prog"; \
+	  if ! $(MAKE) --no-print-directory run PROG=$$prog SIM=$(SIM) > $(BUILD)/kernels.$$name.log 2>&1; then \
+	    echo "kernels: $$name FAILED, see $(BUILD)/kernels.$$name.log"; failed=1; continue; \
+	  fi; \
+	  hit=$$(sed -n 's/^stats: micro-op cache .* hits (\([0-9.]*\)%.*/\1/p' $$log); \
+	  rate=$$(sed -n 's/^stats: micro-ops per cycle from the micro-op cache \([0-9.]*\) .*/\1/p' $$log); \
+	  decode=$$(sed -n 's/^stats: micro-ops per cycle from decode \([0-9.]*\) .*/\1/p' $$log); \
+	  block=$$(sed -n 's/^stats: \([0-9.]*\) correct-path micro-ops per committed block.*/\1/p' $$log); \
+	  if [ -z "$$hit" ] || [ -z "$$rate" ] || [ -z "$$decode" ] || [ -z "$$block" ]; then \
+	    echo "kernels: $$name printed no micro-op cache figures"; failed=1; continue; \
+	  fi; \
+	  verdict=met; \
+	  awk -v h=$$hit 'BEGIN { exit !(h >= $(KERNEL_HIT)) }' || verdict=missed; \
+	  if awk -v b=$$block 'BEGIN { exit !(b >= $(KERNEL_RATE)) }'; then \
+	    awk -v r=$$rate 'BEGIN { exit !(r >= $(KERNEL_RATE)) }' || verdict=missed; \
+	    scope="target $(KERNEL_RATE)"; \
+	  else \
+	    scope="no target, blocks average below $(KERNEL_RATE)"; \
+	  fi; \
+	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% (target $(KERNEL_HIT)%),"\
+	    "$$rate per cycle from the micro-op cache ($$scope), $$decode from decode: $$verdict"; \
+	  [ $$verdict = met ] || failed=1; \
+	done; \
+	exit $$failed
 
 # One short program goes through make run with the test list
 TEST_PROGRAMS := sw/rvc_split.S

@@ -1302,6 +1302,7 @@ package dif_pkg;
     logic                    l2_busy;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
+    logic [BUS_SLOTS-1:0]    bus_cached;
   } trace_t;
 
   // What training needs from the prediction of a block
@@ -1357,7 +1358,8 @@ package dif_pkg;
   localparam int unsigned IBUF_ENTRIES = 24;
   localparam int unsigned IBUF_PTR_W = $clog2(IBUF_ENTRIES);
   localparam int unsigned IBUF_CNT_W = $clog2(IBUF_ENTRIES + 1);
-  localparam int unsigned UOPQ_ENTRIES = 12;
+  localparam int unsigned UOPQ_ENTRIES = 24;
+  localparam int unsigned UOPQ_IN_LANES = 2 * UC_LINE_UOPS;
   localparam int unsigned UOPQ_PTR_W = $clog2(UOPQ_ENTRIES);
   localparam int unsigned UOPQ_CNT_W = $clog2(UOPQ_ENTRIES + 1);
   localparam int unsigned PARCEL_CNT_W = $clog2(PARCELS + 1);

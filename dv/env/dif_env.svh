@@ -13,6 +13,7 @@ class dif_env;
   dif_cost_checker cost;
   dif_cover cover_monitor;
   dif_rule_monitor rules;
+  dif_uop_cache_monitor uc;
 
   int errors;
   int reset_cycles_left;
@@ -99,6 +100,10 @@ class dif_env;
     cover_monitor.pred = pred;
     rules = new(vif, cfg, oracle, backend);
     backend.rules = rules;
+    uc = new(vif, cfg);
+    uc.backend = backend;
+    backend.uc = uc;
+    cover_monitor.uc = uc;
     return 1'b1;
   endfunction
 
@@ -225,6 +230,7 @@ class dif_env;
              count_of("override_p3"), count_of("ras_full"));
     $display("stats: %0d P4 overrides, %0d lost L2 reads", count_of("override_p4"),
              count_of("l2_read_lost"));
+    uc.print_statistics(backend.checked, backend.commits);
   endfunction
 
   task run();
@@ -258,6 +264,7 @@ class dif_env;
       else count_events();
       active = next_active();
       if (active != vif.rst_n) drive_reset(active);
+      uc.sample();
       axi.step(active);
       tlb.step(active);
       backend.step(active);
@@ -306,6 +313,7 @@ class dif_env;
     if (cost != null) total += cost.errors;
     if (cover_monitor != null) total += cover_monitor.errors;
     if (rules != null) total += rules.errors;
+    if (uc != null) total += uc.errors;
     return total;
   endfunction
 
@@ -318,6 +326,7 @@ class dif_env;
       pred.report();
       cost.report();
       rules.report();
+      uc.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       if (count_of("prefetch_issued") < cfg.min_prefetches)
