@@ -160,7 +160,9 @@ for the first of these, in parcel order:
   ends, or a slot whose kind differs from the decoded one. The slot is
   removed, and the block continues to its next direct jump or call, which
   takes a slot and ends the block taken, or to parcel 15, with the
-  remaining conditional slots kept as predicted.
+  remaining conditional slots kept as predicted. Every slot that shows
+  this error is removed, so an aliased entry with two wrong slots leaves
+  neither of them.
 
 Conditional branches that the BTB missed, returns and indirect jumps are
 left to the back end. A corrected block is marked ``SRC_PREDECODE``.

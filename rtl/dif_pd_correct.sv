@@ -169,10 +169,12 @@ module dif_pd_correct
         corr.dir_src[1] = DIR_NONE;
       end
     end else if (pick_r3) begin
-      // The remaining slot is kept as predicted, a conditional one beyond the old end as not taken
+      // The remaining slot is kept as predicted, a conditional one beyond the old end as not taken.
+      // Keep it only when it passes its own check, because an aliased entry can have both slots
+      // wrong and a wrong taken slot would cut the block inside an instruction.
       other_ends  = r3_index == 1'b0 && other.valid && other.taken && taken_slot_valid &&
-                    taken_slot == 1'b1;
-      other_valid = other.valid && (other_ends || other.kind == BR_COND);
+                    taken_slot == 1'b1 && !r3_slot[1];
+      other_valid = other.valid && !r3_slot[!r3_index] && (other_ends || other.kind == BR_COND);
       if (other_valid && !other_ends) other.taken = 1'b0;
       if (next_valid && other_valid && other.offset >= next_offset) other_ends = 1'b0;
       if (next_valid && other_valid && other.offset >= next_offset) other_valid = 1'b0;
