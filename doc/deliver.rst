@@ -239,7 +239,8 @@ as well.
        ``E`` is kept as not taken. When both slots are wrong, both are
        removed, because a kept taken slot would cut the block inside an
        instruction. When the kept taken slot comes before any such jump,
-       the block keeps its end, direction and target.
+       the block keeps its end and direction, and its target is replaced
+       as in the row above when the decoded target differs.
 
 A corrected block is marked ``SRC_PREDECODE`` in ``btb_src``. Its
 correction is registered and presented on ``pd_redirect`` in the cycle

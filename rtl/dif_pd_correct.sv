@@ -186,7 +186,8 @@ module dif_pd_correct
       if (other_ends) begin
         corr.end_offset = other.offset;
         corr.taken      = 1'b1;
-        corr.target     = pred.target;
+        corr.target     = r2_valid ? end_target_i[pred_end] : pred.target;
+        if (r2_valid) corr.tgt_src = TGT_BTB;
       end else if (next_valid) begin
         corr.end_offset = next_offset;
         corr.taken = 1'b1;
