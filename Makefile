@@ -29,6 +29,7 @@ L2BTB_LISTS    := -f rtl/l2_unit.f -f $(MACRO_LIST) -f dv/l2btb/l2btb_tb.f
 LOOP_LISTS     := -f rtl/loop_unit.f -f dv/loop/loop_tb.f
 UOPQ_LISTS     := -f dv/uopq/uopq_tb.f
 UISSUE_LISTS   := -f dv/uissue/uissue_tb.f
+PDCORRECT_LISTS := -f dv/pdcorrect/pdcorrect_tb.f
 HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
 UCACHE_LISTS   := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache/ucache_tb.f
 UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
@@ -138,6 +139,7 @@ VERILATOR_L2BTB := $(BUILD)/verilator/l2btb/Vl2btb_tb
 VERILATOR_LOOP  := $(BUILD)/verilator/loop/Vloop_tb
 VERILATOR_UOPQ  := $(BUILD)/verilator/uopq/Vuopq_tb
 VERILATOR_UISSUE := $(BUILD)/verilator/uissue/Vuissue_tb
+VERILATOR_PDCORRECT := $(BUILD)/verilator/pdcorrect/Vpdcorrect_tb
 VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
 VERILATOR_UCACHE := $(BUILD)/verilator/ucache/Vucache_tb
 VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
@@ -221,6 +223,12 @@ $(VERILATOR_UISSUE): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(UISSUE_LISTS) --top-module uissue_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_PDCORRECT): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: predecode correction bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(PDCORRECT_LISTS) --top-module pdcorrect_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 $(VERILATOR_HANDOFF): $(SOURCES)
 	@mkdir -p $(@D)
 	@echo "build: training hand-off bench in Verilator"
@@ -243,7 +251,7 @@ $(VERILATOR_UCFETCH): $(SOURCES)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
              sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% uopq_unit.% uissue_unit.% ucache_unit.% \
-             ucache_fetch.%
+             ucache_fetch.% pdcorrect_unit.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -256,12 +264,14 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter loop_unit.%,$(TEST_RUNS)),$(VERILATOR_LOOP)) \
   $(if $(filter uopq_unit.%,$(TEST_RUNS)),$(VERILATOR_UOPQ)) \
   $(if $(filter uissue_unit.%,$(TEST_RUNS)),$(VERILATOR_UISSUE)) \
+  $(if $(filter pdcorrect_unit.%,$(TEST_RUNS)),$(VERILATOR_PDCORRECT)) \
   $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF)) \
   $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE)) \
   $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter uopq_unit,$(1)),$(VERILATOR_UOPQ), \
   $(if $(filter uissue_unit,$(1)),$(VERILATOR_UISSUE), \
+  $(if $(filter pdcorrect_unit,$(1)),$(VERILATOR_PDCORRECT), \
   $(if $(filter ftq_unit,$(1)),$(VERILATOR_FTQ), \
   $(if $(filter decode_unit,$(1)),$(VERILATOR_DECODE), \
   $(if $(filter ras_unit,$(1)),$(VERILATOR_RAS), \
@@ -272,7 +282,7 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
   $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF), \
   $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE), \
-  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB))))))))))))))) \
+  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB)))))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -283,6 +293,8 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(UOPQ_LISTS),uopq_tb,$(2),dif_uop_queue,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter uissue_unit,$(1)), \
   $(call sim_run,$(UISSUE_LISTS),uissue_tb,$(2),dif_uop_issue,+TEST=$(1) +SEED=$(2)), \
+  $(if $(filter pdcorrect_unit,$(1)), \
+  $(call sim_run,$(PDCORRECT_LISTS),pdcorrect_tb,$(2),dif_pd_correct,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ftq_unit,$(1)), \
   $(call sim_run,$(FTQ_LISTS),ftq_tb,$(2),dif_ftq,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter decode_unit,$(1)), \
@@ -305,7 +317,7 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(UCACHE_LISTS),ucache_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ucache_fetch,$(1)), \
   $(call sim_run,$(UCFETCH_LISTS),ucache_fetch_tb,$(2),dif_fetch,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))))
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass

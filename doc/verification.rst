@@ -527,6 +527,19 @@ Tests
        ``pred_taken`` and ``pred_target``, and the correction on
        ``pd_redirect``, against outcomes worked out by hand from the rule
        in :doc:`deliver`.
+   * - ``pdcorrect_unit``
+     - ``dif_pd_correct`` driven through directed cases, among them
+       aliased entries with both slots wrong, a conditional slot on a
+       carried-in instruction and a kept taken branch with a stale target,
+       then 20,000 random blocks with carry-ins, faults and well-formed
+       predictions that often come from another block.
+     - Whether a correction is raised, against a check written from the
+       Corrections table of :doc:`deliver`. A corrected block must be
+       marked, keep no slot that disagrees with its instruction, end taken
+       only where a transfer of its slot's kind ends and with the decoded
+       direct target, and end not taken only at parcel 15. Directed cases
+       are also compared with outcomes worked out by hand. A run must
+       reach blocks with both slots wrong.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
