@@ -683,7 +683,8 @@ patches, and short loops at a page boundary.
        information of a hit in the FTQ, and at least 20 are counted.
    * - ``uop_cache_end``
      - Loops whose first block ends at an early branch or runs to parcel
-       15, in stretches of 3 to 16 passes, under Sv39.
+       15, in stretches of 3 to 16 passes, under Sv39, with FENCE.I
+       segments that clear the lines once a pass.
      - A block with a hit grows past the end that its start was last
        delivered with from the cache.
    * - ``uop_cache_fence_i``

@@ -598,13 +598,13 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "uop_cache_end": begin
-        instructions = 20000;
-        segments = 16;
+        instructions = 30000;
+        segments = 24;
         w_straight = 1;
         w_cond = 1;
+        w_fence_i = 2;
         uc_percent = 70;
         w_uc_end = 3;
-        w_uc_kernel = 1;
         uc_min_hits = 200;
         uc_check_end = 1'b1;
         add_regime(PRIV_S, SATP_SV39, 16'h71);
