@@ -582,3 +582,85 @@ history and return stack repair after a P4 override, the visibility of the
 corrector's writes, ``theta`` and the loop entries, and the widths of the
 corrector's sums. The reviewer's estimate for P3 was about 2.2 ns, with the
 path through the final-read bypass into predecode not budgeted.
+
+Review of the micro-op cache and the predictor fixes
+----------------------------------------------------
+
+The micro-op cache with its early issue after a back-end redirect, and the
+fixes to the BTB, L2 BTB, ITTAGE, return stack and loop predictor rules,
+changed the architecture. Their specifications went to a reviewer with the
+requirements and the project's documents alone, before the RTL was
+finished, and the reviewer worked cases through them without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - The first block after a back-end redirect in cycle ``t`` waits one
+       cycle in P1 because every entry of the return stack's in-flight
+       buffer is in flight, so its F1 cycle is ``t+2``. A fill offered in
+       ``t`` by a block decoded before the redirect is buffered, and it
+       writes the micro-op cache in ``t+2``, because only the cycle after a
+       flush is held. The block's lookup is lost, it misses although its
+       line is cached, and its first micro-op reaches the bus in ``t+7``
+       instead of ``t+4``. A forced install or probe of the instruction
+       cache in that cycle delays the F1 of the same block by one more
+       cycle on the decode path.
+     - medium
+     - Open
+     - Open
+   * - 51
+     - A hit that delivery uses skips predecode, so none of its three
+       corrections is made. A block whose L1 BTB entry is an alias (the
+       tag is a 16-bit fold) is predicted taken at offset 5, where its
+       line holds an ADDI. The ADDI ends at 5, so the hit covers the end
+       and is used, and the ADDI reaches rename with ``pred_taken`` set
+       and another block's target. Through decode, predecode removes the
+       slot in two cycles. The interface does not require the back end to
+       check ``pred_target`` of an instruction that is not a branch, so a
+       back end that resolves only branches runs the wrong path. A stale
+       direct target or an unknown jump at the final end is likewise left
+       to the back end.
+     - medium
+     - Open
+     - Open
+   * - 52
+     - Block X ends with a JAL at offset 9, and its line was filled after
+       predecode cut X at that jump, so the line is decoded through 9.
+       X's BTB entry is now in the L2 only. A back-end redirect returns
+       to X, which as the first block after it does not use the L2, so
+       its prediction runs to offset 15. The hit is offered early with
+       ``parcels_valid`` clear, does not cover 15, and delivery ends X at
+       offset 9 not taken. The JAL goes to rename predicted not taken,
+       the block at X+20 is fetched, and the back end must redirect at
+       the jump, where predecode would have predicted it taken with its
+       decoded target.
+     - medium
+     - Open
+     - Open
+   * - 53
+     - In M mode, or with a Bare satp, fetch does not translate, but a hit
+       needs the block's first page to hit in the ITLB and its physical
+       page to equal the ITLB result. Read as written, no block hits in
+       Bare fetch, which is where bare-metal loop kernels run.
+     - low
+     - Open
+     - Open
+   * - 54
+     - Block X's line is in the micro-op cache, but its instruction cache
+       line was replaced, and the refill returns SLVERR. X is not the
+       first block after a back-end redirect, so it waits for the fill and
+       is offered with ``fault_lo`` set and a hit that covers its end.
+       The rules do not say whether delivery issues the cached micro-ops
+       or the access fault that the decode path would give, so the
+       scoreboard has no expected result, and random tests with error
+       injection reach this case.
+     - low
+     - Open
+     - Open
