@@ -664,3 +664,43 @@ finished, and the reviewer worked cases through them without the RTL.
      - low
      - Open
      - Open
+   * - 55
+     - The indirect jump that ends block X goes to T0 in a program's first
+       phase, so X's BTB slot holds T0, and to T1 in every later pass.
+       ITTAGE learns T1 within a few commits and from then on has a
+       target for X at every prediction, so training keeps ``O``'s target
+       T0 in the new entry. The rule applies to the L0 and L1 BTBs as well
+       as the L2, so P1 and P2 keep predicting T0 and ITTAGE changes the
+       target in P3. Every later execution of X costs a P3 override of 2
+       bubbles, where the old rule moved the BTB to T1 after one commit
+       and an L0 hit cost none. Only the L2 write needed to be avoided.
+     - medium
+     - Open
+     - Open
+   * - 56
+     - A loop whose blocks do not fit the L1 BTB is predicted from the L2.
+       An accepted L2 update holds the port in ``c+2`` and ``c+3``, so
+       blocks A and B, in P1 in those cycles, lose their reads. Neither
+       hit the L1 or is among the last 8 accepted updates, so each
+       requests an update at its commit, although the L2 holds its entry.
+       A's request is accepted (B's too when B does not commit in the next
+       cycle), and A's update, which writes nothing, makes two more blocks
+       lose their reads on the same pass. Each accepted update so starts
+       at least one more for as long as the loop runs, every genuine
+       update starts such a chain, and each link costs two blocks their
+       L2 prediction. The first block after a back-end redirect that
+       misses the L1 and hits the L2 also requests an update each time,
+       because ``U`` is then empty and ``l2_same`` is clear.
+     - medium
+     - Open
+     - Open
+   * - 57
+     - The ITTAGE rules say that a stored target whose region has been
+       replaced never equals ``T``. An entry stored with pointer 3 while
+       region 3 held R, whose region entry another update then replaced
+       by ``T``'s region, does equal ``T`` at training when its offset
+       matches. Its ``ctr`` is incremented and its ``u`` set, while the
+       prediction that it gave with R was wrong and allocates.
+     - low
+     - Open
+     - Open
