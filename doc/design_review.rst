@@ -675,7 +675,9 @@ finished, and the reviewer worked cases through them without the RTL.
        bubbles, where the old rule moved the BTB to T1 after one commit
        and an L0 hit cost none. Only the L2 write needed to be avoided.
      - medium
-     - Open
+     - The L0 and L1 entries take the commit's target again, and only the
+       L2's request and update compares mask the taken indirect target
+       while ITTAGE has one.
      - Open
    * - 56
      - A loop whose blocks do not fit the L1 BTB is predicted from the L2.
@@ -702,5 +704,19 @@ finished, and the reviewer worked cases through them without the RTL.
        matches. Its ``ctr`` is incremented and its ``u`` set, while the
        prediction that it gave with R was wrong and allocates.
      - low
+     - Open
+     - Open
+   * - 58
+     - A threaded interpreter has 12 handlers, each ending in its own
+       indirect jump whose target changes from pass to pass. Each
+       dispatch block hits the L1, whose entry follows the last target,
+       and the L2, whose entry keeps an older target because the L2
+       compares mask it. ``l2_same`` compares the two entries in full, so
+       it is clear on every pass, and the block requests an update
+       whenever its own last update has left the window of 8, which the
+       other 11 handlers' updates ensure. Every dispatch then starts an
+       update that writes nothing and costs two blocks their L2 read, as
+       many lost reads as the old write policy gave.
+     - medium
      - Open
      - Open
