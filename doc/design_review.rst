@@ -609,9 +609,11 @@ finished, and the reviewer worked cases through them without the RTL.
        writes the micro-op cache in ``t+2``, because only the cycle after a
        flush is held. The block's lookup is lost, it misses although its
        line is cached, and its first micro-op reaches the bus in ``t+7``
-       instead of ``t+4``. A forced install or probe of the instruction
-       cache in that cycle delays the F1 of the same block by one more
-       cycle on the decode path.
+       instead of ``t+4``. The redirect costs are classed by the block's
+       F2 hit, so the cost checker counts the event as a miss and does
+       not report it. A forced install or probe of the instruction cache
+       in that cycle delays the F1 of the same block by one more cycle on
+       the decode path.
      - medium
      - Open
      - Open
@@ -622,7 +624,8 @@ finished, and the reviewer worked cases through them without the RTL.
        line holds an ADDI. The ADDI ends at 5, so the hit covers the end
        and is used, and the ADDI reaches rename with ``pred_taken`` set
        and another block's target. Through decode, predecode removes the
-       slot in two cycles. The interface does not require the back end to
+       slot in two cycles. A block on the cache path is never seen by
+       predecode. The interface does not require the back end to
        check ``pred_target`` of an instruction that is not a branch, so a
        back end that resolves only branches runs the wrong path. A stale
        direct target or an unknown jump at the final end is likewise left
@@ -657,9 +660,11 @@ finished, and the reviewer worked cases through them without the RTL.
        line was replaced, and the refill returns SLVERR. X is not the
        first block after a back-end redirect, so it waits for the fill and
        is offered with ``fault_lo`` set and a hit that covers its end.
-       The rules do not say whether delivery issues the cached micro-ops
-       or the access fault that the decode path would give, so the
-       scoreboard has no expected result, and random tests with error
+       Delivery takes the cache path for a used hit and drops the fault,
+       but the architecture's error table gives a demand fetch whose fill
+       returns an error an access-fault micro-op, and the fetch side makes
+       the block wait for a fill whose bytes are not used. The testbench
+       has no single expected result, and random tests with error
        injection reach this case.
      - low
      - Open
@@ -717,6 +722,19 @@ finished, and the reviewer worked cases through them without the RTL.
        other 11 handlers' updates ensure. Every dispatch then starts an
        update that writes nothing and costs two blocks their L2 read, as
        many lost reads as the old write policy gave.
+     - medium
+     - Open
+     - Open
+   * - 59
+     - A loop body of 17 compressed instructions gives blocks of 16 and 1
+       micro-ops, 8.5 on average, and every block hits. A cached block
+       enters the queue only while it holds at most 8 micro-ops, so the
+       16-micro-op block that finds 9 waits a cycle, and the 1-micro-op
+       block that follows finds 1 and fills the bus register with only 2.
+       The loop settles at 34 micro-ops in 5 cycles, 6.8 per cycle, where
+       the delivery rules claim eight per cycle for every loop whose
+       blocks average at least eight. Blocks of 12 and 5 lose a cycle in
+       the same way about every 12 cycles.
      - medium
      - Open
      - Open
