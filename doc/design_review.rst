@@ -733,8 +733,8 @@ finished, and the reviewer worked cases through them without the RTL.
        block that follows finds 1 and fills the bus register with only 2.
        The loop settles at 34 micro-ops in 5 cycles, 6.8 per cycle, where
        the delivery rules claim eight per cycle for every loop whose
-       blocks average at least eight. Blocks of 12 and 5 lose a cycle in
-       the same way about every 12 cycles.
+       blocks average at least eight. Blocks of 12 and 5 settle in the
+       same way at 102 micro-ops in 13 cycles.
      - medium
      - Open
      - Open
