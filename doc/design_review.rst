@@ -738,3 +738,17 @@ finished, and the reviewer worked cases through them without the RTL.
      - medium
      - Open
      - Open
+   * - 60
+     - Block X has conditional branches at offsets 3 and 12, and its second
+       line returns an access fault from offset 10. The branch at 3 is
+       mispredicted, and the back end redirects before rename takes the
+       exception micro-op at 10, which the redirect then withdraws. The
+       predictor model learns a block's fault only from an exception
+       micro-op that rename takes, so it builds slot 1 from the branch at
+       12, which the new training rule keeps past the committed end. The
+       RTL's predecode information stops at 10 and has no second branch,
+       so the model and the RTL train different entries and the test
+       fails without a design error.
+     - medium
+     - Open
+     - Open
