@@ -696,8 +696,9 @@ finished, and the reviewer worked cases through them without the RTL.
        at least one more for as long as the loop runs, every genuine
        update starts such a chain, and each link costs two blocks their
        L2 prediction. The first block after a back-end redirect that
-       misses the L1 and hits the L2 also requests an update each time,
-       because ``U`` is then empty and ``l2_same`` is clear.
+       misses the L1 and hits the L2 also requests an update whenever its
+       own last update has left the window of 8, because ``U`` is then
+       empty and ``l2_same`` is clear.
      - medium
      - Open
      - Open
@@ -752,3 +753,27 @@ finished, and the reviewer worked cases through them without the RTL.
      - medium
      - Open
      - Open
+
+The reviewer also worked through, and found sound, a fill that waits while
+every cycle has a lookup, which now takes the arrays at once, FENCE.I and
+SFENCE.VMA in the cycle of a fill write or while the cache supplies the
+line with fills pending, under the clear one cycle later, and a hit whose
+final end grows in P3 or P4, which delivery checks in F3 with the parcels
+kept. The hit behind a decode-path block waits in its own register without
+a deadlock against the queue, and a two-line hit with a carry-out hands
+the parcel to a decoded successor. The back-end redirect to a hit reaches
+the bus in ``t+3`` under the final prediction, also with a P2 or P3
+override of that block and with rename not ready. The duplicate check by
+signature, the way choice a cycle ahead, a redirect in the first cycle
+after reset, the 40 line macros for rows of 1,236 bits, the 6,144 tag
+bits of a way and the queue's 7,008 bits were also checked. On the
+predictor side the reviewer found sound the hashed sets on straight code
+at all 16 alignments, where 256 consecutive blocks use every L1 set once,
+the stable end of a block whose third branch a pass does not see, the
+merged slot past the committed end, the L2's read before write with no
+second way for a tag and no overwrite of a replaced way, the round-bit
+pointer, the L2 following the commit's target once ITTAGE stops
+providing, the valid bits of TAGE and ITTAGE against the sweep, the
+coroutine swap against redirects, overrides and commit, loop training on
+the slots that the FTQ holds at commit against the tracker repairs, the
+lookup of both slots, and the aging of a loop that is still being learned.
