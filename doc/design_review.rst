@@ -729,9 +729,9 @@ finished, and the reviewer worked cases through them without the RTL.
    * - 59
      - A loop body of 17 compressed instructions gives blocks of 16 and 1
        micro-ops, 8.5 on average, and every block hits. A cached block
-       enters the queue only while it holds at most 8 micro-ops, so the
-       16-micro-op block that finds 9 waits a cycle, and the 1-micro-op
-       block that follows finds 1 and fills the bus register with only 2.
+       enters the queue only while it holds at most 8 micro-ops. After
+       two passes the 1-micro-op block finds 9 and waits a cycle, then
+       enters with 1 left, and the bus register takes only 2 micro-ops.
        The loop settles at 34 micro-ops in 5 cycles, 6.8 per cycle, where
        the delivery rules claim eight per cycle for every loop whose
        blocks average at least eight. Blocks of 12 and 5 settle in the
