@@ -729,8 +729,8 @@ finished, and the reviewer worked cases through them without the RTL.
    * - 59
      - A loop body of 17 compressed instructions gives blocks of 16 and 1
        micro-ops, 8.5 on average, and every block hits. A cached block
-       enters the queue only while it holds at most 8 micro-ops. After
-       two passes the 1-micro-op block finds 9 and waits a cycle, then
+       enters the queue only while it holds at most 8 micro-ops. On the
+       second pass the 1-micro-op block finds 9 and waits a cycle, then
        enters with 1 left, and the bus register takes only 2 micro-ops.
        The loop settles at 34 micro-ops in 5 cycles, 6.8 per cycle, where
        the delivery rules claim eight per cycle for every loop whose
