@@ -650,8 +650,9 @@ finished, and the reviewer worked cases through them without the RTL.
    * - 53
      - In M mode, or with a Bare satp, fetch does not translate, but a hit
        needs the block's first page to hit in the ITLB and its physical
-       page to equal the ITLB result. Read as written, no block hits in
-       Bare fetch, which is where bare-metal loop kernels run.
+       page to equal the ITLB result. Read as written, no block of a
+       program that runs in M mode ever hits. The port table of the unit
+       says "translated", so the fault may lie in the wording only.
      - low
      - Open
      - Open
