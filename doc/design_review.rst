@@ -582,3 +582,199 @@ history and return stack repair after a P4 override, the visibility of the
 corrector's writes, ``theta`` and the loop entries, and the widths of the
 corrector's sums. The reviewer's estimate for P3 was about 2.2 ns, with the
 path through the final-read bypass into predecode not budgeted.
+
+Review of the micro-op cache and the predictor fixes
+----------------------------------------------------
+
+The micro-op cache with its early issue after a back-end redirect, and the
+fixes to the BTB, L2 BTB, ITTAGE, return stack and loop predictor rules,
+changed the architecture. Their specifications went to a reviewer with the
+requirements and the project's documents alone, before the RTL was
+finished, and the reviewer worked cases through them without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - The first block after a back-end redirect in cycle ``t`` waits one
+       cycle in P1 because every entry of the return stack's in-flight
+       buffer is in flight, so its F1 cycle is ``t+2``. A fill offered in
+       ``t`` by a block decoded before the redirect is buffered, and it
+       writes the micro-op cache in ``t+2``, because only the cycle after a
+       flush is held. The block's lookup is lost, it misses although its
+       line is cached, and its first micro-op reaches the bus in ``t+7``
+       instead of ``t+4``. The redirect costs are classed by the block's
+       F2 hit, so the cost checker counts the event as a miss and does
+       not report it. A forced install or probe of the instruction cache
+       in that cycle delays the F1 of the same block by one more cycle on
+       the decode path.
+     - medium
+     - Open
+     - Open
+   * - 51
+     - A hit that delivery uses skips predecode, so none of its three
+       corrections is made. A block whose L1 BTB entry is an alias (the
+       tag is a 16-bit fold) is predicted taken at offset 5, where its
+       line holds an ADDI. The ADDI ends at 5, so the hit covers the end
+       and is used, and the ADDI reaches rename with ``pred_taken`` set
+       and another block's target. Through decode, predecode removes the
+       slot in two cycles. A block on the cache path is never seen by
+       predecode. The interface does not require the back end to
+       check ``pred_target`` of an instruction that is not a branch, so a
+       back end that resolves only branches runs the wrong path. A stale
+       direct target or an unknown jump at the final end is likewise left
+       to the back end.
+     - medium
+     - Open
+     - Open
+   * - 52
+     - Block X ends with a JAL at offset 9, and its line was filled after
+       predecode cut X at that jump, so the line is decoded through 9.
+       X's BTB entry is now in the L2 only. A back-end redirect returns
+       to X, which as the first block after it does not use the L2, so
+       its prediction runs to offset 15. The hit is offered early with
+       ``parcels_valid`` clear, does not cover 15, and delivery ends X at
+       offset 9 not taken. The JAL goes to rename predicted not taken,
+       the block at X+20 is fetched, and the back end must redirect at
+       the jump, where predecode would have predicted it taken with its
+       decoded target.
+     - medium
+     - Open
+     - Open
+   * - 53
+     - In M mode, or with a Bare satp, fetch does not translate, but a hit
+       needs the block's first page to hit in the ITLB and its physical
+       page to equal the ITLB result. Read as written, no block of a
+       program that runs in M mode ever hits. The port table of the unit
+       says "translated", so the fault may lie in the wording only.
+     - low
+     - Open
+     - Open
+   * - 54
+     - Block X's line is in the micro-op cache, but its instruction cache
+       line was replaced, and the refill returns SLVERR. X is not the
+       first block after a back-end redirect, so it waits for the fill and
+       is offered with ``fault_lo`` set and a hit that covers its end.
+       Delivery takes the cache path for a used hit and drops the fault,
+       but the architecture's error table gives a demand fetch whose fill
+       returns an error an access-fault micro-op, and the fetch side makes
+       the block wait for a fill whose bytes are not used. The testbench
+       has no single expected result, and random tests with error
+       injection reach this case.
+     - low
+     - Open
+     - Open
+   * - 55
+     - The indirect jump that ends block X goes to T0 in a program's first
+       phase, so X's BTB slot holds T0, and to T1 in every later pass.
+       ITTAGE learns T1 within a few commits and from then on has a
+       target for X at every prediction, so training keeps ``O``'s target
+       T0 in the new entry. The rule applies to the L0 and L1 BTBs as well
+       as the L2, so P1 and P2 keep predicting T0 and ITTAGE changes the
+       target in P3. Every later execution of X costs a P3 override of 2
+       bubbles, where the old rule moved the BTB to T1 after one commit
+       and an L0 hit cost none. Only the L2 write needed to be avoided.
+     - medium
+     - The L0 and L1 entries take the commit's target again, and only the
+       L2's request and update compares mask the taken indirect target
+       while ITTAGE has one.
+     - Open
+   * - 56
+     - A loop whose blocks do not fit the L1 BTB is predicted from the L2.
+       An accepted L2 update holds the port in ``c+2`` and ``c+3``, so
+       blocks A and B, in P1 in those cycles, lose their reads. Neither
+       hit the L1 or is among the last 8 accepted updates, so each
+       requests an update at its commit, although the L2 holds its entry.
+       A's request is accepted (B's too when B does not commit in the next
+       cycle), and A's update, which writes nothing, makes two more blocks
+       lose their reads on the same pass. Each accepted update so starts
+       at least one more for as long as the loop runs, every genuine
+       update starts such a chain, and each link costs two blocks their
+       L2 prediction. The first block after a back-end redirect that
+       misses the L1 and hits the L2 also requests an update whenever its
+       own last update has left the window of 8, because ``U`` is then
+       empty and ``l2_same`` is clear.
+     - medium
+     - Open
+     - Open
+   * - 57
+     - The ITTAGE rules say that a stored target whose region has been
+       replaced never equals ``T``. An entry stored with pointer 3 while
+       region 3 held R, whose region entry another update then replaced
+       by ``T``'s region, does equal ``T`` at training when its offset
+       matches. Its ``ctr`` is incremented and its ``u`` set, while the
+       prediction that it gave with R was wrong and allocates.
+     - low
+     - Open
+     - Open
+   * - 58
+     - A threaded interpreter has 12 handlers, each ending in its own
+       indirect jump whose target changes from pass to pass. Each
+       dispatch block hits the L1, whose entry follows the last target,
+       and the L2, whose entry keeps an older target because the L2
+       compares mask it. ``l2_same`` compares the two entries in full, so
+       it is clear on every pass, and the block requests an update
+       whenever its own last update has left the window of 8, which the
+       other 11 handlers' updates ensure. Every dispatch then starts an
+       update that writes nothing and costs two blocks their L2 read, as
+       many lost reads as the old write policy gave.
+     - medium
+     - Open
+     - Open
+   * - 59
+     - A loop body of 17 compressed instructions gives blocks of 16 and 1
+       micro-ops, 8.5 on average, and every block hits. A cached block
+       enters the queue only while it holds at most 8 micro-ops. On the
+       second pass the 1-micro-op block finds 9 and waits a cycle, then
+       enters with 1 left, and the bus register takes only 2 micro-ops.
+       The loop settles at 34 micro-ops in 5 cycles, 6.8 per cycle, where
+       the delivery rules claim eight per cycle for every loop whose
+       blocks average at least eight. Blocks of 12 and 5 settle in the
+       same way at 102 micro-ops in 13 cycles.
+     - medium
+     - Open
+     - Open
+   * - 60
+     - Block X has conditional branches at offsets 3 and 12, and its second
+       line returns an access fault from offset 10. The branch at 3 is
+       mispredicted, and the back end redirects before rename takes the
+       exception micro-op at 10, which the redirect then withdraws. The
+       predictor model learns a block's fault only from an exception
+       micro-op that rename takes, so it builds slot 1 from the branch at
+       12, which the new training rule keeps past the committed end. The
+       RTL's predecode information stops at 10 and has no second branch,
+       so the model and the RTL train different entries and the test
+       fails without a design error.
+     - medium
+     - Open
+     - Open
+
+The reviewer also worked through, and found sound, a fill that waits while
+every cycle has a lookup, which now takes the arrays at once, FENCE.I and
+SFENCE.VMA in the cycle of a fill write or while the cache supplies the
+line with fills pending, under the clear one cycle later, and a hit whose
+final end grows in P3 or P4, which delivery checks in F3 with the parcels
+kept. The hit behind a decode-path block waits in its own register without
+a deadlock against the queue, and a two-line hit with a carry-out hands
+the parcel to a decoded successor. The back-end redirect to a hit reaches
+the bus in ``t+3`` under the final prediction, also with a P2 or P3
+override of that block and with rename not ready. The duplicate check by
+signature, the way choice a cycle ahead, a redirect in the first cycle
+after reset, the 40 line macros for rows of 1,236 bits, the 6,144 tag
+bits of a way and the queue's 7,008 bits were also checked. On the
+predictor side the reviewer found sound the hashed sets on straight code
+at all 16 alignments, where 256 consecutive blocks use every L1 set once,
+the stable end of a block whose third branch a pass does not see, the
+merged slot past the committed end, the L2's read before write with no
+second way for a tag and no overwrite of a replaced way, the round-bit
+pointer, the L2 following the commit's target once ITTAGE stops
+providing, the valid bits of TAGE and ITTAGE against the sweep, the
+coroutine swap against redirects, overrides and commit, loop training on
+the slots that the FTQ holds at commit against the tracker repairs, the
+lookup of both slots, and the aging of a loop that is still being learned.
