@@ -30,7 +30,7 @@ First review
      - The tag records the end offset that the line was decoded through. A
        hit needs the lines to cover the block's final end, and a block
        that grows past them goes through decode. Lines carry no prediction.
-     - Not built yet (micro-op cache). Planned test ``uop_cache_end``.
+     - ``uop_cache_end`` (cover point ``uc_end_grows``)
    * - 2
      - Fill buffer 3 is reading line L when FENCE.I clears the caches. The
        patched code misses and merges into buffer 3, so it receives the
@@ -44,8 +44,8 @@ First review
        A prefetch that a demand joins takes demand status, so its error
        raises the access fault.
      - ``fence_i`` (cover point ``fence_i_open_fill``) and ``faults``.
-       The micro-op cache part is not built yet. Planned test
-       ``uop_cache_fence_i``.
+       ``uop_cache_fence_i`` for the micro-op cache (cover points
+       ``uc_fence_after_miss`` and ``uc_fence_from_cache``).
    * - 3
      - All 64 entries are in flight and the back end redirects at the
        youngest block. No entry is freed, so the target waits for a commit
@@ -66,8 +66,8 @@ First review
        most 4 cycles and prefetch probes at most 8. Neither takes the first
        cycle after a redirect.
      - ``loops`` and ``fence_i`` for cache fills, ``prefetch_ahead`` for
-       probes. The micro-op cache part is not built yet. Planned test
-       ``uop_cache_loop``.
+       probes. ``uop_cache_rate`` and ``make run`` of the loop kernels for
+       micro-op cache fills (cover point ``uc_lookup_lost``).
    * - 5
      - A loop of twelve 32-bit instructions gives blocks of 8 and 4, so 6
        micro-ops per cycle. A 16-instruction body that starts 16 bytes
@@ -78,8 +78,8 @@ First review
        bounds all sustained rates to micro-ops per block. The rate is
        measured on loop kernels whose blocks average at least eight
        micro-ops, and the rate of each kernel is reported.
-     - Not built yet (micro-op cache). ``make run`` on the loop kernels
-       will report the rate. ``straight_line_rate`` covers the decode path.
+     - ``uop_cache_rate`` and ``make kernels``, which report the rate of
+       each loop kernel. ``straight_line_rate`` covers the decode path.
    * - 6
      - A loop block's micro-ops are masked at P2 to the taken back edge.
        The loop predictor predicts the exit in P3, the block now runs to
@@ -95,7 +95,8 @@ First review
      - ``late_predictors`` (due P4 overrides meeting predecode, back-end,
        P3 and P2 requests), ``loops`` (cover point ``p2_override``),
        ``ftq_flush_storm``, the cover point ``arb_three_sources`` and the
-       predictor model. The micro-op cache's issue in P3 is not built yet.
+       predictor model. ``uop_cache_loop`` and the cost checker cover the
+       micro-op cache's issue in P3 (cover point ``uc_backend_hit_3``).
    * - 7
      - Block A hits in the micro-op cache and ends with the first half of a
        32-bit load. Block B misses and goes to predecode without the
@@ -103,7 +104,7 @@ First review
      - high
      - A line keeps the first parcel of an instruction that it leaves
        unfinished and hands it to the aligner when the next block misses.
-     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+     - ``uop_cache_random`` (cover point ``uc_carry_to_miss``).
        ``rvc_split`` covers the carry-in on the decode path (cover points
        ``carry_in_block``, ``carry_in_line`` and ``carry_in_page``).
    * - 8
@@ -124,7 +125,7 @@ First review
      - The committed stack has 16 spare slots for the in-flight buffer.
        Entries lost to deeper recursion read as empty, and a return on an
        empty stack uses its BTB target.
-     - Not built yet (return stack). Planned test ``ras_overflow``.
+     - ``ras_overflow`` and the return-stack proof
    * - 10
      - The wrong path after a mispredict in block B passes an inner loop's
        branch twice. The redirect restores only the entry that B used, so
@@ -173,8 +174,7 @@ First review
        because an L0 hit on a return waited for P2 for its target.
      - low
      - An L0 hit on a return takes its target from the return stack in P1.
-     - Not built yet (return stack). Planned test ``ras_overflow``, with
-       the cost checker.
+     - ``calls_returns`` and ``ras_overflow``, with the cost checker
 
 Second review
 -------------
@@ -195,7 +195,7 @@ Second review
        process, a hit returns an instruction built from the old bytes.
      - high
      - A carry-in block that starts on a page boundary is not cached.
-     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+     - ``uop_cache_pages`` (cover point ``uc_carry_page_asid``)
    * - 16
      - A block that took a page fault or access fault is cached with its
        exception micro-op. After the mapping or the line is repaired, a
@@ -203,7 +203,7 @@ Second review
      - high
      - The micro-op cache is not filled from a block that holds a
        page-fault or access-fault micro-op.
-     - Not built yet (micro-op cache). Planned test ``uop_cache_pages``.
+     - ``uop_cache_pages`` (cover point ``uc_fault_again``)
    * - 17
      - The redirect target has 48 bits. A jump to a non-canonical address
        arrives with its upper bits dropped, so fetch runs from a legal
@@ -231,7 +231,7 @@ Second review
      - medium
      - Each micro-op cache line keeps the branch positions and kinds of its
        block and writes them to the FTQ on each hit.
-     - Not built yet (micro-op cache). Planned test ``uop_cache_loop``.
+     - ``uop_cache_loop`` (cover point ``uc_hit_after_wrong_path``)
    * - 20
      - After the periodic reset, a training write to one slot bank clears
        the row flag, and the other bank's old useful counter reads again.
@@ -615,8 +615,12 @@ finished, and the reviewer worked cases through them without the RTL.
        in that cycle delays the F1 of the same block by one more cycle on
        the decode path.
      - medium
-     - Open
-     - Open
+     - A fill is held off the arrays from any flush until the first block
+       after it has been read by F1, also when P1 waits, so that block
+       always makes its lookup.
+     - ``ucache_fetch`` (a fill offered in the redirect cycle with the
+       first block read in ``t+2``) and the assertion
+       ``UcFirstReadLooks_A``
    * - 51
      - A hit that delivery uses skips predecode, so none of its three
        corrections is made. A block whose L1 BTB entry is an alias (the
@@ -631,8 +635,12 @@ finished, and the reviewer worked cases through them without the RTL.
        direct target or an unknown jump at the final end is likewise left
        to the back end.
      - medium
-     - Open
-     - Open
+     - A hit that has its bytes and shows any of predecode's three errors
+       under the final prediction is not used, so the block goes through
+       predecode. The rule is shared by predecode and the cache path
+       (``dif_pd_correct``), with each parcel's kind and direct target
+       worked out in F2 from the stored micro-ops.
+     - ``uissue_unit`` and ``pdcorrect_unit``
    * - 52
      - Block X ends with a JAL at offset 9, and its line was filled after
        predecode cut X at that jump, so the line is decoded through 9.
@@ -645,8 +653,12 @@ finished, and the reviewer worked cases through them without the RTL.
        the jump, where predecode would have predicted it taken with its
        decoded target.
      - medium
-     - Open
-     - Open
+     - An early hit is corrected from its lines by predecode's rule,
+       limited to the parcels that they cover, so a direct jump or call at
+       or before the covered end ends the block taken with its stored
+       target. The micro-ops carry the corrected prediction, and the
+       correction reaches ``pd_redirect`` one cycle after them.
+     - ``uissue_unit``
    * - 53
      - In M mode, or with a Bare satp, fetch does not translate, but a hit
        needs the block's first page to hit in the ITLB and its physical
@@ -654,8 +666,10 @@ finished, and the reviewer worked cases through them without the RTL.
        program that runs in M mode ever hits. The port table of the unit
        says "translated", so the fault may lie in the wording only.
      - low
-     - Open
-     - Open
+     - In M mode, or with a satp mode other than Sv39 or Sv48, a block's
+       physical page is ``start[47:12]``, and such blocks hit.
+     - ``ucache_fetch`` (hits in M mode and under a Bare satp) and ``make
+       run`` of the loop kernels, which run in M mode
    * - 54
      - Block X's line is in the micro-op cache, but its instruction cache
        line was replaced, and the refill returns SLVERR. X is not the
@@ -668,8 +682,12 @@ finished, and the reviewer worked cases through them without the RTL.
        has no single expected result, and random tests with error
        injection reach this case.
      - low
-     - Open
-     - Open
+     - A hit over faulting bytes is withdrawn (``fault_lo``, or
+       ``fault_hi`` when the lines reach the split), so the block gives
+       the access fault of the decode path. An early hit, offered before
+       its bytes arrive, is not withdrawn, which the fetch rules state.
+     - ``ucache_fetch`` (first-part and second-part SLVERR refills) and
+       the assertion ``UcHitOnFault_A``
    * - 55
      - The indirect jump that ends block X goes to T0 in a program's first
        phase, so X's BTB slot holds T0, and to T1 in every later pass.
@@ -684,7 +702,8 @@ finished, and the reviewer worked cases through them without the RTL.
      - The L0 and L1 entries take the commit's target again, and only the
        L2's request and update compares mask the taken indirect target
        while ITTAGE has one.
-     - Open
+     - ``l2_write_policy`` and ``ras_coroutine``, and ``make run`` of
+       ``interp_dispatch.c``
    * - 56
      - A loop whose blocks do not fit the L1 BTB is predicted from the L2.
        An accepted L2 update holds the port in ``c+2`` and ``c+3``, so
@@ -701,8 +720,13 @@ finished, and the reviewer worked cases through them without the RTL.
        own last update has left the window of 8, because ``U`` is then
        empty and ``l2_same`` is clear.
      - medium
-     - Open
-     - Open
+     - Not fixed. An accepted update holds the port for its read and its
+       write cycle whether or not it writes, and a block that lost its
+       read requests an update unless the L1 holds its entry, so such
+       chains remain possible. The README lists this with the lost reads
+       measured.
+     - ``l2_coherence`` counts the lost reads (17,547 at seed 1), and
+       ``make run`` gives them for the six programs
    * - 57
      - The ITTAGE rules say that a stored target whose region has been
        replaced never equals ``T``. An entry stored with pointer 3 while
@@ -711,8 +735,11 @@ finished, and the reviewer worked cases through them without the RTL.
        matches. Its ``ctr`` is incremented and its ``u`` set, while the
        prediction that it gave with R was wrong and allocates.
      - low
-     - Open
-     - Open
+     - Not fixed in the rule. The ITTAGE text now states the case, and the
+       README lists it. A prediction's right or wrong for allocation uses
+       the full address formed in P2, so only the provider's counter and
+       useful bit are affected.
+     - The predictor model, which follows the same rule
    * - 58
      - A threaded interpreter has 12 handlers, each ending in its own
        indirect jump whose target changes from pass to pass. Each
@@ -725,8 +752,11 @@ finished, and the reviewer worked cases through them without the RTL.
        update that writes nothing and costs two blocks their L2 read, as
        many lost reads as the old write policy gave.
      - medium
-     - Open
-     - Open
+     - The request compares the L2 entry that hit with ``U`` outside the
+       masked slot's target (``l2_same_but``).
+     - ``l2_write_policy`` (no ITTAGE-predicted block writes the L2 after
+       warm-up) and ``make run`` of ``interp_dispatch.c`` (22 L2 writes in
+       4,704 commits)
    * - 59
      - A loop body of 17 compressed instructions gives blocks of 16 and 1
        micro-ops, 8.5 on average, and every block hits. A cached block
@@ -738,8 +768,11 @@ finished, and the reviewer worked cases through them without the RTL.
        blocks average at least eight. Blocks of 12 and 5 settle in the
        same way at 102 micro-ops in 13 cycles.
      - medium
-     - Open
-     - Open
+     - A cached block enters the queue when the queue's count plus the
+       block's own count fits in its 24 entries, which sustains eight per
+       cycle for every mix that averages eight or more.
+     - ``uopq_unit`` (mixes of 16 and 1, 12 and 5, and 8 and 8 micro-ops
+       must give 8.00 per cycle) and ``uop_cache_rate``
    * - 60
      - Block X has conditional branches at offsets 3 and 12, and its second
        line returns an access fault from offset 10. The branch at 3 is
@@ -752,8 +785,9 @@ finished, and the reviewer worked cases through them without the RTL.
        so the model and the RTL train different entries and the test
        fails without a design error.
      - medium
-     - Open
-     - Open
+     - Not fixed. The model still learns a fetch fault only from an
+       exception micro-op that rename takes. The README lists it.
+     - No test places a branch after a fetch fault in one block
 
 The reviewer also worked through, and found sound, a fill that waits while
 every cycle has a lookup, which now takes the arrays at once, FENCE.I and

@@ -915,9 +915,11 @@ Two stored targets are equal when their pointers and offsets are equal.
 A stored target equals the committed target ``T`` when its offset equals
 ``T[19:1]`` and the region entry that its pointer names is valid and holds
 ``T[47:20]``. The region table used is the one that every earlier update
-left, before this update's own region write. Because region entries are
-unique, a stored target whose region has been replaced never equals ``T``,
-even when this update writes ``T``'s region into the same entry. ITTAGE's
+left, before this update's own region write, so this update's own
+region write never makes a stored target equal ``T``. An earlier update
+can, however, have given the entry that a stored pointer names ``T``'s
+region, and the stored target then equals ``T`` although the address that
+it predicted was another. ITTAGE's
 prediction was right when it gave the block a target and that target, the
 full address formed in P2, equals ``T``.
 
