@@ -791,17 +791,25 @@ is in P3 in the repair cycle of a back-end or predecode redirect.
 Loop training
 ~~~~~~~~~~~~~
 
-Loop training counts the same instances of a branch as the trackers. At
-commit it takes the conditional slots of the prediction that the block's
-FTQ entry holds then (the final prediction, as a later predecode or
-back-end redirect rewrote it) that end at or before ``L``, slot 0 first.
-These are the slots that add the block's bits to the repaired history.
-Loop training needs no predecode information, so it also takes a block
-whose predecode information never arrived, but a block with an empty
-committed mask trains nothing. Each slot looks up the entry of its key
-with outcome ``t``, taken when the commit's taken mask has the slot's
-offset. The slot's direction was wrong when its predicted direction
-differs from ``t``.
+At commit, loop training takes the conditional slots of the prediction
+that the block's FTQ entry holds then (the final prediction, as a later
+predecode or back-end redirect rewrote it) that end at or before ``L``,
+slot 0 first. These are the slots that add the block's bits to the
+repaired history, and the trackers count the same instances. Loop
+training needs no predecode information, so it also takes a block whose
+predecode information never arrived, but a block with an empty committed
+mask trains nothing. Each slot looks up the entry of its key with outcome
+``t``, taken when the commit's taken mask has the slot's offset. The
+slot's direction was wrong when its predicted direction differs from
+``t``.
+
+A taken transfer at ``L`` that no valid slot of the held prediction ends
+at (a branch that the BTB missed) is also trained, as a last slot with
+key ``S + 2 * L``, outcome taken and a direction that was not wrong, when
+slot 1 is not trained. It updates a hit like any slot and allocates
+nothing on a miss. Without it, a loop whose iterations keep losing one
+instance to a BTB miss confirms a short ``trip``, and the first run that
+the trackers then count whole exits early.
 
 * On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then

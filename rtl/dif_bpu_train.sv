@@ -357,10 +357,15 @@ module dif_bpu_train
   logic [SLOTS-1:0]                 loop_wrong;
   logic [SLOTS-1:0][LOOP_KEY_W-1:0] loop_keys;
 
+  logic                             unlisted_taken;
+  logic                             unlisted_free;
+  logic                             unlisted_train;
+
   // Count the slots that the trackers count: the conditional slots of the held
   // prediction up to the last committed parcel. These need no predecode
   // information.
   always_comb begin
+    unlisted_taken = t2_valid_q && (t2_committed_q != '0) && t2_taken_q[last];
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       loop_train[slot] = t2_valid_q && (t2_committed_q != '0) && retire_i.slots[slot].valid &&
                          (retire_i.slots[slot].kind == BR_COND) &&
@@ -368,6 +373,21 @@ module dif_bpu_train
       loop_outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
       loop_wrong[slot] = retire_i.slots[slot].taken != loop_outcome[slot];
       loop_keys[slot] = loop_key(retire_i.start, retire_i.slots[slot].offset);
+      if (retire_i.slots[slot].valid && (retire_i.slots[slot].offset == last)) begin
+        unlisted_taken = 1'b0;
+      end
+    end
+
+    // Count a taken branch that no slot holds in the last lane, so that an
+    // entry does not confirm a trip from a run that lost an iteration. It
+    // allocates nothing on a miss.
+    unlisted_free  = !loop_train[SLOTS-1];
+    unlisted_train = unlisted_taken && unlisted_free;
+    if (unlisted_train) begin
+      loop_train[SLOTS-1]   = 1'b1;
+      loop_outcome[SLOTS-1] = 1'b1;
+      loop_wrong[SLOTS-1]   = 1'b0;
+      loop_keys[SLOTS-1]    = loop_key(retire_i.start, last);
     end
   end
 
@@ -529,8 +549,8 @@ module dif_bpu_train
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
-  `DIF_ASSERT(HeldSlotOrder_A, &loop_train |-> retire_i.slots[1].offset > retire_i.slots[0].offset,
-              clk_i, rst_ni)
+  `DIF_ASSERT(HeldSlotOrder_A, &loop_train && !unlisted_train |->
+              retire_i.slots[1].offset > retire_i.slots[0].offset, clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
   `DIF_ASSERT(OneOwnedTarget_A, $onehot0(itt_owned), clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(RasCommitKnown_A, {t3_ras_commit_q, t3_ras_op_q}, clk_i, rst_ni)

@@ -429,6 +429,20 @@ module handoff_tb;
       result.key[slot] = 18'((record.start + 2 * held.offset) >> 1);
     end
 
+    // Count a taken transfer that no slot ends at in the last lane, when that lane is free
+    begin
+      bit unlisted;
+      unlisted = last >= 0 && block_commit.taken[last];
+      for (int unsigned slot = 0; slot < SLOTS; slot++)
+        if (record.slots[slot].valid && int'(record.slots[slot].offset) == last) unlisted = 0;
+      if (unlisted && !result.loop_train[SLOTS-1]) begin
+        result.loop_train[SLOTS-1] = 1'b1;
+        result.loop_outcome[SLOTS-1] = 1'b1;
+        result.loop_wrong[SLOTS-1] = 1'b0;
+        result.key[SLOTS-1] = 18'((record.start + 2 * last) >> 1);
+      end
+    end
+
     // Record this block's L1 write for later blocks
     if (branch[0]) begin
       recent.push_front('{set: set, tag: tag, entry: result.entry});

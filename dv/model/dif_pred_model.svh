@@ -2726,24 +2726,39 @@ class dif_pred_model;
   endfunction
 
   // Loop entry update of the conditional slots that the FTQ entry holds up to the last committed
-  // parcel, slot 0 first. These are the slots behind the block's repaired history bits.
+  // parcel, slot 0 first. These are the slots behind the block's repaired history bits. A taken
+  // transfer that no slot holds is counted in the last lane when that lane is free, and
+  // allocates nothing.
   function void loop_train(longint unsigned cycle, block_record_t b, commit_t c,
                            int last_parcel);
     loop_update_t update;
     block_pred_t p;
+    bit unlisted;
     update.cycle = cycle;
     update.count = 0;
     p = b.ftq_pred;
+    unlisted = c.taken[last_parcel];
+    for (int s = 0; s < SLOTS; s++)
+      if (p.slots[s].valid && int'(p.slots[s].offset) == last_parcel) unlisted = 0;
     for (int s = 0; s < SLOTS; s++) begin
       bit [LOOP_KEY_W-1:0] key;
       int set, way;
       bit t;
-      if (!(p.slots[s].valid && p.slots[s].kind == BR_COND)) continue;
-      if (int'(p.slots[s].offset) > last_parcel) continue;
-      key = loop_key(b.start, p.slots[s].offset);
+      bit wrong;
+      if (p.slots[s].valid && p.slots[s].kind == BR_COND &&
+          int'(p.slots[s].offset) <= last_parcel) begin
+        key = loop_key(b.start, p.slots[s].offset);
+        t = c.taken[p.slots[s].offset];
+        wrong = p.slots[s].taken != t;
+      end else if (s == SLOTS - 1 && unlisted) begin
+        key = loop_key(b.start, OFFSET_W'(last_parcel));
+        t = 1;
+        wrong = 0;
+      end else begin
+        continue;
+      end
       set = int'(loop_set(key));
       way = loop_way_of(key, 1);
-      t = c.taken[p.slots[s].offset];
       if (way >= 0) begin
         loop_entry_t e;
         e = loop_table[set][way];
@@ -2777,7 +2792,7 @@ class dif_pred_model;
         if (verbose)
           $display("pred_loop_train %0d idx %0d start %h slot %0d key %h outcome %0d: count %0d trip %0d conf %0d age %0d valid %0d",
                    cycle, b.idx, b.start, s, key, t, e.count, e.trip, e.conf, e.age, e.valid);
-      end else if (p.slots[s].taken != t) begin
+      end else if (wrong) begin
         int victim;
         victim = -1;
         for (int w = 0; w < LOOP_WAYS; w++) begin
