@@ -1461,11 +1461,13 @@ class dif_pred_model;
 
       // Wrong slot, removed
       if (slot >= 0 && p.slots[slot].kind != decoded) begin
+        bit keeps_taken;
+        keeps_taken = p.taken && final_end > e && taken_slot_passes(b, p);
         for (int n = e + 1; n < PARCELS; n++) begin
-          if (p.taken && n > final_end && final_end > e) return final_end;
+          if (keeps_taken && n > final_end) return final_end;
           if (b.inst_end[n] && b.br_kind[n] inside {BR_JUMP, BR_CALL}) return n;
         end
-        if (p.taken && final_end > e) return final_end;
+        if (keeps_taken) return final_end;
         return PARCELS - 1;
       end
     end
@@ -1474,6 +1476,21 @@ class dif_pred_model;
     return final_end;
   endfunction
 
+
+  // Check a slot against the instruction that ends at its offset, up to the final end
+  static function automatic bit slot_passes(block_record_t b, block_pred_t p, int i);
+    int o;
+    o = int'(p.slots[i].offset);
+    if (o > int'(p.end_offset)) return 1;
+    return p.slots[i].kind == (b.inst_end[o] ? b.br_kind[o] : BR_NONE);
+  endfunction
+
+  static function automatic bit taken_slot_passes(block_record_t b, block_pred_t p);
+    for (int i = 0; i < SLOTS; i++)
+      if (p.slots[i].valid && p.slots[i].taken && int'(p.slots[i].offset) == int'(p.end_offset))
+        return slot_passes(b, p, i);
+    return 0;
+  endfunction
 
   // Correction that predecode raises for a block, against its final prediction
   function automatic bit predecode_correct(block_record_t b, output block_pred_t fixed);
@@ -1549,15 +1566,19 @@ class dif_pred_model;
     bit ends_taken;
     bit [VADDR_W-1:0] target;
     int n;
+    bit keeps_taken;
     final_end = int'(p.end_offset);
     new_end = PARCELS - 1;
     ends_taken = 0;
     target = p.start + VADDR_W'(BLOCK_BYTES);
+
+    // Keep the taken slot only when it passes its own check
+    keeps_taken = p.taken && final_end > e && taken_slot_passes(b, p);
     for (int k = e + 1; k < PARCELS; k++) begin
-      if (p.taken && k > final_end && final_end > e) begin
+      if (keeps_taken && k > final_end) begin
         new_end = final_end;
         ends_taken = 1;
-        target = p.target;
+        target = kept_target(b, p);
         break;
       end
       if (b.inst_end[k] && b.br_kind[k] inside {BR_JUMP, BR_CALL}) begin
@@ -1567,10 +1588,10 @@ class dif_pred_model;
         break;
       end
     end
-    if (!ends_taken && p.taken && final_end > e) begin
+    if (!ends_taken && keeps_taken) begin
       new_end = final_end;
       ends_taken = 1;
-      target = p.target;
+      target = kept_target(b, p);
     end
 
     // Keep the other slot up to the new end when it is conditional or the predicted taken slot
@@ -1581,6 +1602,7 @@ class dif_pred_model;
       if (i == slot || !p.slots[i].valid || int'(p.slots[i].offset) > new_end) continue;
       if (p.slots[i].kind != BR_COND && !(p.taken && int'(p.slots[i].offset) == final_end))
         continue;
+      if (!slot_passes(b, p, i)) continue;
       fixed.slots[n] = p.slots[i];
       fixed.slots[n].taken = ends_taken && int'(p.slots[i].offset) == new_end &&
                              p.slots[i].taken;
@@ -1600,6 +1622,14 @@ class dif_pred_model;
     fixed.end_offset = OFFSET_W'(new_end);
     fixed.taken = ends_taken;
     fixed.target = target;
+  endfunction
+
+  // A kept taken slot with a direct kind takes its decoded target
+  static function automatic bit [VADDR_W-1:0] kept_target(block_record_t b, block_pred_t p);
+    int o;
+    o = int'(p.end_offset);
+    if (b.inst_end[o] && b.br_kind[o] inside {BR_COND, BR_JUMP, BR_CALL}) return b.br_target[o];
+    return p.target;
   endfunction
 
   // Writes become visible to P1 three cycles after their commit
