@@ -36,6 +36,8 @@ class dif_backend;
   bit [VADDR_W-1:0] block_start[1 << FTQ_IDX_W];
   bit start_known[1 << FTQ_IDX_W];
   block_pred_t final_pred[1 << FTQ_IDX_W];
+  bit uop_cached;
+  longint unsigned early_cuts;
   bit final_known[1 << FTQ_IDX_W];
   bit [FTQ_IDX_W-1:0] youngest;
   bit ftq_used;
@@ -526,7 +528,7 @@ class dif_backend;
   endfunction
 
   // Block end and predicted target against the final prediction on the trace
-  function void check_block_end(uop_t uop);
+  function void check_block_end(uop_t uop, path_entry_t expected);
     block_pred_t prediction;
     bit [VADDR_W-1:0] end_parcel;
     bit carried;
@@ -536,6 +538,17 @@ class dif_backend;
     end_parcel = prediction.start + VADDR_W'(2 * prediction.end_offset);
     carried = uop.offset + 1 == prediction.end_offset && !prediction.taken &&
               !dif_isa::is_rvc(mem.read_parcel(sign_extend(end_parcel)));
+
+    // An early hit cut at its lines carries its correction before pd_redirect shows it
+    if (uop.block_last && uop.offset < prediction.end_offset && !carried && uop_cached &&
+        early_cut(uop, expected, prediction)) begin
+      early_cuts++;
+      final_pred[uop.ftq_idx].end_offset = uop.offset;
+      final_pred[uop.ftq_idx].taken = uop.pred_taken;
+      final_pred[uop.ftq_idx].target = uop.pred_target;
+      return;
+    end
+
     if (uop.block_last && uop.offset != prediction.end_offset && !carried)
       fail($sformatf("pc %h block_last at offset %0d, block %0d ends at %0d", uop.pc, uop.offset,
                      uop.ftq_idx, prediction.end_offset));
@@ -548,6 +561,15 @@ class dif_backend;
       fail($sformatf("pc %h pred_taken %0d target %h, final prediction of block %0d taken %0d target %h",
                      uop.pc, uop.pred_taken, uop.pred_target, uop.ftq_idx, prediction.taken,
                      prediction.target));
+  endfunction
+
+  // Check a cut early hit: taken at a direct jump or call to its target, else on to the next parcel
+  function bit early_cut(uop_t uop, path_entry_t expected, block_pred_t prediction);
+    bit direct;
+    direct = expected.kind inside {K_JUMP, K_CALL};
+    if (uop.pred_taken != direct) return 1'b0;
+    if (direct) return sign_extend(uop.pred_target) == expected.next_pc;
+    return uop.pred_target == prediction.start + VADDR_W'(2 * (int'(uop.offset) + 1));
   endfunction
 
   // A return that the stack can serve must come from it with the right target, and one that
@@ -660,7 +682,7 @@ class dif_backend;
     end
     if (replay_fence(uop, expected)) return;
 
-    check_block_end(uop);
+    check_block_end(uop, expected);
     if (uc != null)
       uc.correct_path(uop, expected, sign_extend(uop.pred_target),
                       oracle.uc_return_sites.exists(expected.pc));
@@ -1161,7 +1183,11 @@ class dif_backend;
         measuring_bubble = 1'b0;
       end
       if (vif.uop_ready && |vif.uop_valid) begin
-        for (int i = 0; i < BUS_SLOTS; i++) if (vif.uop_valid[i]) take_uop(vif.uop[i]);
+        for (int i = 0; i < BUS_SLOTS; i++) begin
+          if (!vif.uop_valid[i]) continue;
+          uop_cached = vif.trace.bus_cached[i];
+          take_uop(vif.uop[i]);
+        end
       end
       bus_stalled = |vif.uop_valid && !vif.uop_ready && !accepted;
       stalled_valid = vif.uop_valid;
@@ -1403,7 +1429,8 @@ class dif_backend;
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);
-    $display("backend: %0d block ends checked against the final prediction", block_ends_checked);
+    $display("backend: %0d block ends checked against the final prediction, %0d early hits cut at their lines",
+             block_ends_checked, early_cuts);
     for (int i = 0; i < 6; i++) begin
       if (redirects_by_cause[i] > 0)
         $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",

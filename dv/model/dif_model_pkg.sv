@@ -333,6 +333,9 @@ package dif_model_pkg;
     int                 p4_it_provider;
     bit                 from_l2;
     cost_class_e        p3_cause;
+    int                 early_end;
+    bit                 early_taken;
+    logic [VADDR_W-1:0] early_target;
   } block_record_t;
 
   // Predictor indexes. The BTB hashes fold the block alignment into set and tag, so straight code

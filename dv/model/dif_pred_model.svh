@@ -153,6 +153,7 @@ class dif_pred_model;
   longint unsigned ras_empty_pops;
   longint unsigned ras_swaps;
   longint unsigned fetch_faults;
+  longint unsigned early_corrections;
   longint unsigned faulted_branches;
   longint unsigned itt_updates;
   longint unsigned itt_allocs[ITT_TABLES];
@@ -1428,6 +1429,9 @@ class dif_pred_model;
     b.l2_way = 0;
     b.l2_entry = '0;
     b.fault_end = PARCELS;
+    b.early_end = -1;
+    b.early_taken = 0;
+    b.early_target = '0;
     b.to_p4 = 0;
     b.p4 = '0;
     b.p4_it_provider = ITT_NONE;
@@ -1530,6 +1534,52 @@ class dif_pred_model;
       end
     end
     return 0;
+  endfunction
+
+  // An early hit whose micro-ops ended before the final end on the bus is cut at the last parcel
+  // of its lines. It ends taken at a direct jump or call there, else not taken at the next parcel.
+  function automatic bit early_correct(block_record_t b, output block_pred_t fixed);
+    block_pred_t p;
+    int e;
+    int n;
+    p = b.final_seen;
+    fixed = p;
+    fixed.btb_src = SRC_PREDECODE;
+    e = b.early_end;
+    if (e < 0 || e >= int'(p.end_offset) || !b.inst_end[e]) return 0;
+
+    // Take a correction that predecode would make there anyway, and none that ends before the cut
+    if (predecode_correct(b, fixed)) begin
+      if (int'(fixed.end_offset) == e && fixed.taken == b.early_taken &&
+          fixed.target == b.early_target)
+        return 1;
+      if (int'(fixed.end_offset) < e) return 0;
+    end
+    fixed = p;
+    fixed.btb_src = SRC_PREDECODE;
+
+    // End taken at a direct jump or call
+    if (b.br_kind[e] inside {BR_JUMP, BR_CALL}) begin
+      cut_taken(fixed, b, p, e);
+      return b.early_taken && b.early_target == fixed.target;
+    end
+
+    // Run on to the next parcel, keeping the checked conditional slots up to the cut
+    for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
+    fixed.dir_src = '0;
+    n = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!p.slots[i].valid || p.slots[i].kind != BR_COND || int'(p.slots[i].offset) > e) continue;
+      if (!slot_passes(b, p, i)) continue;
+      fixed.slots[n] = p.slots[i];
+      fixed.slots[n].taken = 0;
+      fixed.dir_src[n] = p.dir_src[i];
+      n++;
+    end
+    fixed.end_offset = OFFSET_W'(e);
+    fixed.taken = 0;
+    fixed.target = p.start + VADDR_W'(2 * (e + 1));
+    return !b.early_taken && b.early_target == fixed.target;
   endfunction
 
   // End taken at the jump in offset e, which takes the slot after the conditional slots before
@@ -2237,6 +2287,12 @@ class dif_pred_model;
         if (!blocks[idx].final_got) begin
           fail(cycle, $sformatf("predecode redirect of idx %0d start %h before its final prediction",
                                 idx, blocks[idx].start));
+        end else if (early_correct(blocks[idx], fixed)) begin
+          early_corrections++;
+          if (fixed.target != tr.redirect_target)
+            fail(cycle, $sformatf("predecode redirect of early hit idx %0d start %h to %h, expected %h (end %0d taken %0d)",
+                                  idx, blocks[idx].start, tr.redirect_target, fixed.target,
+                                  fixed.end_offset, fixed.taken));
         end else if (!predecode_correct(blocks[idx], fixed)) begin
           fail(cycle, $sformatf("predecode redirect of idx %0d start %h to %h, where the model finds no correction",
                                 idx, blocks[idx].start, tr.redirect_target));
@@ -3406,6 +3462,7 @@ class dif_pred_model;
 
     // Fetch faults on the bus limit the predecode information of their blocks
     note_fetch_faults();
+    note_cached_ends(tr);
 
     // Training sees the commit in the cycle it is taken
     if (tr.train_valid != vif.commit_valid)
@@ -3434,6 +3491,23 @@ class dif_pred_model;
       for (int n = int'(uop.offset); n < blocks[idx].fault_end; n++)
         if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
       blocks[idx].fault_end = int'(uop.offset);
+    end
+  endfunction
+
+  // Record where a block from the micro-op cache ends on the bus
+  function void note_cached_ends(trace_t tr);
+    if (!vif.uop_ready) return;
+    for (int i = 0; i < BUS_SLOTS; i++) begin
+      uop_t uop;
+      int idx;
+      if (!vif.uop_valid[i] || !tr.bus_cached[i]) continue;
+      uop = vif.uop[i];
+      if (!uop.block_last || uop.exc_valid) continue;
+      idx = int'(uop.ftq_idx);
+      if (!blocks[idx].valid) continue;
+      blocks[idx].early_end = int'(uop.offset);
+      blocks[idx].early_taken = uop.pred_taken;
+      blocks[idx].early_target = uop.pred_target;
     end
   endfunction
 
@@ -3588,6 +3662,7 @@ class dif_pred_model;
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
+    $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
     $display("pred_model: %0d fetch faults on the bus, %0d branches dropped behind them",
              fetch_faults, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
