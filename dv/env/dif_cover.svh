@@ -163,6 +163,9 @@ class dif_cover;
   bit                  region_valid[REGIONS];
   bit [REGION_W-1:0]   region_high[REGIONS];
   longint unsigned     region_write_cycle[REGIONS];
+  bit                  region_old_valid[REGIONS];
+  bit [REGION_W-1:0]   region_old_high[REGIONS];
+  longint unsigned     region_older_entries;
   int                  region_pointer;
   bit                  regions_seen[bit [REGION_W-1:0]];
   longint unsigned     region_writes;
@@ -269,6 +272,7 @@ class dif_cover;
     train_alloc_cycle.delete();
     region_trains.delete();
     foreach (region_valid[i]) region_valid[i] = 1'b0;
+    foreach (region_old_valid[i]) region_old_valid[i] = 1'b0;
     region_pointer = 0;
   endfunction
 
@@ -328,6 +332,8 @@ class dif_cover;
       found = 1'b0;
       foreach (region_valid[i]) if (region_valid[i] && region_high[i] == high) found = 1'b1;
       if (!found) begin
+        region_old_valid[region_pointer] = region_valid[region_pointer];
+        region_old_high[region_pointer] = region_high[region_pointer];
         region_valid[region_pointer] = 1'b1;
         region_high[region_pointer] = high;
         region_write_cycle[region_pointer] = train.cycle;
@@ -360,8 +366,24 @@ class dif_cover;
             alloc_cycle[tr.final_idx] <= region_write_cycle[i] + 4) begin
           fresh_distance[alloc_cycle[tr.final_idx] - region_write_cycle[i]]++;
           if (alloc_cycle[tr.final_idx] >= region_write_cycle[i] + 3) itt_fresh_regions++;
+          else if (region_visible(tr.final_pred.target[VADDR_W-1:REGION_LOW],
+                                  alloc_cycle[tr.final_idx])) region_older_entries++;
           else itt_early_regions++;
         end
+  endfunction
+
+  // Find a region in the table as a block with its P1 in the given cycle sees it. An entry is
+  // written at most once in 3 cycles, so its content before the last write is enough. A region
+  // written again after another entry lost it is still seen there by the blocks in between.
+  function bit region_visible(bit [REGION_W-1:0] high, longint unsigned p1_cycle);
+    foreach (region_valid[i]) begin
+      if (region_write_cycle[i] + 3 <= p1_cycle) begin
+        if (region_valid[i] && region_high[i] == high) return 1'b1;
+      end else if (region_old_valid[i] && region_old_high[i] == high) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // History and path bits that a prediction adds, as P2 compares them
@@ -1182,6 +1204,8 @@ class dif_cover;
              itt_regions_trained > REGIONS ? itt_regions_trained : 0);
     $display("cover: ittage_stale_region %0d", itt_stale_regions);
     $display("cover: ittage_region_fresh %0d", itt_fresh_regions);
+    $display("stats: %0d ITTAGE targets in a rewritten region that an older entry still held at P1",
+             region_older_entries);
     $display("stats: %0d target regions trained, %0d region table writes, ITTAGE targets in a region written 0 to 4 cycles before P1: %0d %0d %0d %0d %0d",
              itt_regions_trained, region_writes, fresh_distance[0], fresh_distance[1],
              fresh_distance[2], fresh_distance[3], fresh_distance[4]);
