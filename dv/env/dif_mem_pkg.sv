@@ -152,9 +152,26 @@ package dif_mem_pkg;
       if (to_pa(vaddr, pa)) write_parcel_pa(pa, parcel);
     endfunction
 
+    // Parcels as they were before the last code patch, until the fetch side is redirected
+    bit [15:0] held[bit [63:0]];
+
+    function void hold_parcel(bit [63:0] vaddr);
+      if (!held.exists(vaddr)) held[vaddr] = read_parcel(vaddr);
+    endfunction
+
+    function bit [15:0] read_parcel_held(bit [63:0] vaddr);
+      if (held.exists(vaddr)) return held[vaddr];
+      return read_parcel(vaddr);
+    endfunction
+
+    function void release_held();
+      held.delete();
+    endfunction
+
     function void clear();
       bytes.delete();
       leaves.delete();
+      held.delete();
     endfunction
 
     // Load lines of "@address" followed by one hex byte per line

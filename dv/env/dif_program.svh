@@ -1815,6 +1815,8 @@ class dif_program;
       end
     end
     patch.current ^= 1;
+    mem.hold_parcel(patch.pc);
+    mem.hold_parcel(patch.pc + 2);
     put32(patch.pc, patch.variants[patch.current]);
     patches[index] = patch;
     have_peek = 1'b0;

@@ -1270,7 +1270,7 @@ class dif_pred_model;
     bit [PARCEL_W-1:0] parcel[PARCELS];
     int i;
     for (int n = 0; n < PARCELS; n++)
-      parcel[n] = mem.read_parcel(full_address(b.start + VADDR_W'(2 * n)));
+      parcel[n] = mem.read_parcel_held(full_address(b.start + VADDR_W'(2 * n)));
     b.inst_end = '0;
     b.inst_start = '0;
     b.wide_start = '0;
@@ -1285,7 +1285,7 @@ class dif_pred_model;
     i = 0;
     if (b.carry_in) begin
       bit [15:0] low;
-      low = mem.read_parcel(full_address(b.start - VADDR_W'(2)));
+      low = mem.read_parcel_held(full_address(b.start - VADDR_W'(2)));
       record_inst(b, 0, {parcel[0], low}, 0, b.start - VADDR_W'(2));
       i = 1;
     end
@@ -2235,6 +2235,9 @@ class dif_pred_model;
     next_start = tr.redirect_target;
     next_known = 1;
     backend_first = tr.redirect_src == RSRC_BACKEND;
+
+    // Blocks after a back-end redirect are fetched from the patched code
+    if (tr.redirect_src inside {RSRC_BACKEND, RSRC_RESET}) mem.release_held();
     if (tr.redirect_src == RSRC_BACKEND) begin
       if (!(vif.redirect_valid && vif.redirect_ready))
         fail(cycle, "back-end redirect won without an accepted redirect");
