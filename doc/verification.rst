@@ -183,11 +183,10 @@ These runs are listed now.
        delivered from the cache (cycle 4217, block ``0x580044``).
    * - ``uop_cache_fence_jumps``
      - 1
-     - The predictor model scans each block at its P1 from memory. The back
-       end patches memory when it checks a fence, before the FENCE.I is
-       accepted, so a jump that the front end fetches from the old line in
-       between gets another predecode target in the model (cycle 4272,
-       block ``0x580018``). The same happens without the fence replays.
+     - No FENCE.I is delivered from the micro-op cache (0 of 246 fences
+       after 492 replays, reported at cycle 19660). The fence block is the
+       first block after the replay, and 190 such blocks hit but still go
+       through decode, as in ``uop_cache_loop`` seed 17.
    * - ``uop_cache_pages``, ``uop_cache_fault_cost``
      - 1; 1, 17
      - A back-end redirect to a non-canonical target gives its fault
@@ -397,9 +396,11 @@ Tests
        to the right bits 19 to 1 in another region (a stale pointer). At
        least one ITTAGE target lies in a region written by the commit of
        cycle ``c`` for a block whose P1 is in ``c + 3`` or ``c + 4``, and
-       none for a block whose P1 is earlier. The accuracy of the jumps is
-       not bounded, because the replaced regions make them mispredict by
-       design.
+       none for a block whose P1 is earlier. The exception is a region
+       that an entry rewritten less than 3 cycles before the block's P1
+       still held, because the block reads that entry's old contents. The
+       accuracy of the jumps is not bounded, because the replaced regions
+       make them mispredict by design.
    * - ``loop_repair``
      - Loops nested two or three deep with fixed trip counts, 3 to 40 in
        the innermost loop, in M mode, for 80,000 instructions. FENCE.I and
