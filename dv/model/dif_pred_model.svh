@@ -153,6 +153,7 @@ class dif_pred_model;
   longint unsigned ras_empty_pops;
   longint unsigned ras_swaps;
   longint unsigned fetch_faults;
+  longint unsigned early_corrections;
   longint unsigned faulted_branches;
   longint unsigned itt_updates;
   longint unsigned itt_allocs[ITT_TABLES];
@@ -1269,7 +1270,7 @@ class dif_pred_model;
     bit [PARCEL_W-1:0] parcel[PARCELS];
     int i;
     for (int n = 0; n < PARCELS; n++)
-      parcel[n] = mem.read_parcel(full_address(b.start + VADDR_W'(2 * n)));
+      parcel[n] = mem.read_parcel_held(full_address(b.start + VADDR_W'(2 * n)));
     b.inst_end = '0;
     b.inst_start = '0;
     b.wide_start = '0;
@@ -1284,7 +1285,7 @@ class dif_pred_model;
     i = 0;
     if (b.carry_in) begin
       bit [15:0] low;
-      low = mem.read_parcel(full_address(b.start - VADDR_W'(2)));
+      low = mem.read_parcel_held(full_address(b.start - VADDR_W'(2)));
       record_inst(b, 0, {parcel[0], low}, 0, b.start - VADDR_W'(2));
       i = 1;
     end
@@ -1428,6 +1429,9 @@ class dif_pred_model;
     b.l2_way = 0;
     b.l2_entry = '0;
     b.fault_end = PARCELS;
+    b.early_end = -1;
+    b.early_taken = 0;
+    b.early_target = '0;
     b.to_p4 = 0;
     b.p4 = '0;
     b.p4_it_provider = ITT_NONE;
@@ -1461,11 +1465,13 @@ class dif_pred_model;
 
       // Wrong slot, removed
       if (slot >= 0 && p.slots[slot].kind != decoded) begin
+        bit keeps_taken;
+        keeps_taken = p.taken && final_end > e && taken_slot_passes(b, p);
         for (int n = e + 1; n < PARCELS; n++) begin
-          if (p.taken && n > final_end && final_end > e) return final_end;
+          if (keeps_taken && n > final_end) return final_end;
           if (b.inst_end[n] && b.br_kind[n] inside {BR_JUMP, BR_CALL}) return n;
         end
-        if (p.taken && final_end > e) return final_end;
+        if (keeps_taken) return final_end;
         return PARCELS - 1;
       end
     end
@@ -1474,6 +1480,21 @@ class dif_pred_model;
     return final_end;
   endfunction
 
+
+  // Check a slot against the instruction that ends at its offset, up to the final end
+  static function automatic bit slot_passes(block_record_t b, block_pred_t p, int i);
+    int o;
+    o = int'(p.slots[i].offset);
+    if (o > int'(p.end_offset)) return 1;
+    return p.slots[i].kind == (b.inst_end[o] ? b.br_kind[o] : BR_NONE);
+  endfunction
+
+  static function automatic bit taken_slot_passes(block_record_t b, block_pred_t p);
+    for (int i = 0; i < SLOTS; i++)
+      if (p.slots[i].valid && p.slots[i].taken && int'(p.slots[i].offset) == int'(p.end_offset))
+        return slot_passes(b, p, i);
+    return 0;
+  endfunction
 
   // Correction that predecode raises for a block, against its final prediction
   function automatic bit predecode_correct(block_record_t b, output block_pred_t fixed);
@@ -1515,6 +1536,52 @@ class dif_pred_model;
     return 0;
   endfunction
 
+  // An early hit whose micro-ops ended before the final end on the bus is cut at the last parcel
+  // of its lines. It ends taken at a direct jump or call there, else not taken at the next parcel.
+  function automatic bit early_correct(block_record_t b, output block_pred_t fixed);
+    block_pred_t p;
+    int e;
+    int n;
+    p = b.final_seen;
+    fixed = p;
+    fixed.btb_src = SRC_PREDECODE;
+    e = b.early_end;
+    if (e < 0 || e >= int'(p.end_offset) || !b.inst_end[e]) return 0;
+
+    // Take a correction that predecode would make there anyway, and none that ends before the cut
+    if (predecode_correct(b, fixed)) begin
+      if (int'(fixed.end_offset) == e && fixed.taken == b.early_taken &&
+          fixed.target == b.early_target)
+        return 1;
+      if (int'(fixed.end_offset) < e) return 0;
+    end
+    fixed = p;
+    fixed.btb_src = SRC_PREDECODE;
+
+    // End taken at a direct jump or call
+    if (b.br_kind[e] inside {BR_JUMP, BR_CALL}) begin
+      cut_taken(fixed, b, p, e);
+      return b.early_taken && b.early_target == fixed.target;
+    end
+
+    // Run on to the next parcel, keeping the checked conditional slots up to the cut
+    for (int i = 0; i < SLOTS; i++) fixed.slots[i] = '0;
+    fixed.dir_src = '0;
+    n = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (!p.slots[i].valid || p.slots[i].kind != BR_COND || int'(p.slots[i].offset) > e) continue;
+      if (!slot_passes(b, p, i)) continue;
+      fixed.slots[n] = p.slots[i];
+      fixed.slots[n].taken = 0;
+      fixed.dir_src[n] = p.dir_src[i];
+      n++;
+    end
+    fixed.end_offset = OFFSET_W'(e);
+    fixed.taken = 0;
+    fixed.target = p.start + VADDR_W'(2 * (e + 1));
+    return !b.early_taken && b.early_target == fixed.target;
+  endfunction
+
   // End taken at the jump in offset e, which takes the slot after the conditional slots before
   // it. With two of those, the second has no slot left and adds no history.
   static function automatic void cut_taken(ref block_pred_t fixed, input block_record_t b,
@@ -1549,15 +1616,19 @@ class dif_pred_model;
     bit ends_taken;
     bit [VADDR_W-1:0] target;
     int n;
+    bit keeps_taken;
     final_end = int'(p.end_offset);
     new_end = PARCELS - 1;
     ends_taken = 0;
     target = p.start + VADDR_W'(BLOCK_BYTES);
+
+    // Keep the taken slot only when it passes its own check
+    keeps_taken = p.taken && final_end > e && taken_slot_passes(b, p);
     for (int k = e + 1; k < PARCELS; k++) begin
-      if (p.taken && k > final_end && final_end > e) begin
+      if (keeps_taken && k > final_end) begin
         new_end = final_end;
         ends_taken = 1;
-        target = p.target;
+        target = kept_target(b, p);
         break;
       end
       if (b.inst_end[k] && b.br_kind[k] inside {BR_JUMP, BR_CALL}) begin
@@ -1567,10 +1638,10 @@ class dif_pred_model;
         break;
       end
     end
-    if (!ends_taken && p.taken && final_end > e) begin
+    if (!ends_taken && keeps_taken) begin
       new_end = final_end;
       ends_taken = 1;
-      target = p.target;
+      target = kept_target(b, p);
     end
 
     // Keep the other slot up to the new end when it is conditional or the predicted taken slot
@@ -1581,6 +1652,7 @@ class dif_pred_model;
       if (i == slot || !p.slots[i].valid || int'(p.slots[i].offset) > new_end) continue;
       if (p.slots[i].kind != BR_COND && !(p.taken && int'(p.slots[i].offset) == final_end))
         continue;
+      if (!slot_passes(b, p, i)) continue;
       fixed.slots[n] = p.slots[i];
       fixed.slots[n].taken = ends_taken && int'(p.slots[i].offset) == new_end &&
                              p.slots[i].taken;
@@ -1600,6 +1672,14 @@ class dif_pred_model;
     fixed.end_offset = OFFSET_W'(new_end);
     fixed.taken = ends_taken;
     fixed.target = target;
+  endfunction
+
+  // A kept taken slot with a direct kind takes its decoded target
+  static function automatic bit [VADDR_W-1:0] kept_target(block_record_t b, block_pred_t p);
+    int o;
+    o = int'(p.end_offset);
+    if (b.inst_end[o] && b.br_kind[o] inside {BR_COND, BR_JUMP, BR_CALL}) return b.br_target[o];
+    return p.target;
   endfunction
 
   // Writes become visible to P1 three cycles after their commit
@@ -2155,6 +2235,9 @@ class dif_pred_model;
     next_start = tr.redirect_target;
     next_known = 1;
     backend_first = tr.redirect_src == RSRC_BACKEND;
+
+    // Blocks after a back-end redirect are fetched from the patched code
+    if (tr.redirect_src inside {RSRC_BACKEND, RSRC_RESET}) mem.release_held();
     if (tr.redirect_src == RSRC_BACKEND) begin
       if (!(vif.redirect_valid && vif.redirect_ready))
         fail(cycle, "back-end redirect won without an accepted redirect");
@@ -2207,6 +2290,12 @@ class dif_pred_model;
         if (!blocks[idx].final_got) begin
           fail(cycle, $sformatf("predecode redirect of idx %0d start %h before its final prediction",
                                 idx, blocks[idx].start));
+        end else if (early_correct(blocks[idx], fixed)) begin
+          early_corrections++;
+          if (fixed.target != tr.redirect_target)
+            fail(cycle, $sformatf("predecode redirect of early hit idx %0d start %h to %h, expected %h (end %0d taken %0d)",
+                                  idx, blocks[idx].start, tr.redirect_target, fixed.target,
+                                  fixed.end_offset, fixed.taken));
         end else if (!predecode_correct(blocks[idx], fixed)) begin
           fail(cycle, $sformatf("predecode redirect of idx %0d start %h to %h, where the model finds no correction",
                                 idx, blocks[idx].start, tr.redirect_target));
@@ -3391,6 +3480,7 @@ class dif_pred_model;
 
     // Fetch faults on the bus limit the predecode information of their blocks
     note_fetch_faults();
+    note_cached_ends(tr);
 
     // Training sees the commit in the cycle it is taken
     if (tr.train_valid != vif.commit_valid)
@@ -3419,6 +3509,23 @@ class dif_pred_model;
       for (int n = int'(uop.offset); n < blocks[idx].fault_end; n++)
         if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
       blocks[idx].fault_end = int'(uop.offset);
+    end
+  endfunction
+
+  // Record where a block from the micro-op cache ends on the bus
+  function void note_cached_ends(trace_t tr);
+    if (!vif.uop_ready) return;
+    for (int i = 0; i < BUS_SLOTS; i++) begin
+      uop_t uop;
+      int idx;
+      if (!vif.uop_valid[i] || !tr.bus_cached[i]) continue;
+      uop = vif.uop[i];
+      if (!uop.block_last || uop.exc_valid) continue;
+      idx = int'(uop.ftq_idx);
+      if (!blocks[idx].valid) continue;
+      blocks[idx].early_end = int'(uop.offset);
+      blocks[idx].early_taken = uop.pred_taken;
+      blocks[idx].early_target = uop.pred_target;
     end
   endfunction
 
@@ -3573,6 +3680,7 @@ class dif_pred_model;
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
+    $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
     $display("pred_model: %0d fetch faults on the bus, %0d branches dropped behind them",
              fetch_faults, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
