@@ -213,9 +213,12 @@ round-robin pointer that advances on each such install.
 
 The miss port sends one request at a time. The request for the first part
 is sent before the one for the second. A response is not installed if an
-SFENCE.VMA was accepted in the cycle of its request, while it was
-outstanding, or in its own cycle. Such a response serves no block, because
-the SFENCE.VMA redirect flushed the block that waited for it.
+SFENCE.VMA was accepted in the cycle in which the TLB port accepted its
+request, while it was outstanding, or in its own cycle. Such a response
+serves no block, because the SFENCE.VMA redirect flushed the block that
+waited for it. A request that the port has not yet accepted when the
+SFENCE.VMA is accepted is walked after it, so its response is installed
+as usual.
 
 An SFENCE.VMA is applied in the cycle its redirect is accepted, with the
 operand rules of :doc:`interface`. The next block sees the result.

@@ -272,6 +272,8 @@ module dif_itlb
     endcase
   end
 
+  // Taint only a request that the walker has taken. One still offered when the SFENCE.VMA
+  // arrives is walked after it, so its response is current and is installed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_state_q <= MissIdle;
@@ -282,7 +284,8 @@ module dif_itlb
       if (miss_state_q == MissIdle) begin
         req_q <= tlb_req_o;
       end
-      tainted_q <= sfence_i || (tainted_q && miss_state_q != MissIdle);
+      tainted_q <= (sfence_i && (miss_state_q == MissWait || (tlb_req_valid_o && tlb_req_ready_i)))
+          || (tainted_q && miss_state_q != MissIdle);
     end
   end
 
