@@ -31,6 +31,10 @@ Testbench
        It sends a mispredict redirect when a correct-path micro-op's
        ``pred_target`` is wrong, injects redirects of the other causes,
        commits one block per cycle at most and drives rename backpressure.
+       A micro-op from the micro-op cache whose end disagrees with the
+       final prediction is checked in the next cycle against the predecode
+       redirect of its block, because a corrected early hit sends that
+       redirect one cycle after its micro-ops.
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
        interleaved beats and injected SLVERR and DECERR. It checks the

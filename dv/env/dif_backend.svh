@@ -40,6 +40,13 @@ class dif_backend;
   bit [FTQ_IDX_W-1:0] youngest;
   bit ftq_used;
 
+  // Cached micro-ops whose block end waits for a correction in the next cycle
+  bit uop_cached;
+  uop_t end_deferred[$];
+  block_pred_t end_deferred_pred[$];
+  bit end_deferred_carried[$];
+  int corrected_ends;
+
   // Redirect request
   bit pending;
   bit driving;
@@ -536,6 +543,20 @@ class dif_backend;
     end_parcel = prediction.start + VADDR_W'(2 * prediction.end_offset);
     carried = uop.offset + 1 == prediction.end_offset && !prediction.taken &&
               !dif_isa::is_rvc(mem.read_parcel(sign_extend(end_parcel)));
+
+    // Wait one cycle for the predecode redirect of a corrected cached block
+    if (uop_cached && ((uop.block_last && uop.offset != prediction.end_offset && !carried) ||
+                       (!uop.block_last && uop.offset >= prediction.end_offset))) begin
+      end_deferred.push_back(uop);
+      end_deferred_pred.push_back(prediction);
+      end_deferred_carried.push_back(carried);
+      return;
+    end
+    check_end_against(uop, prediction, carried);
+  endfunction
+
+  // Block end and target of one micro-op against a final prediction
+  function void check_end_against(uop_t uop, block_pred_t prediction, bit carried);
     if (uop.block_last && uop.offset != prediction.end_offset && !carried)
       fail($sformatf("pc %h block_last at offset %0d, block %0d ends at %0d", uop.pc, uop.offset,
                      uop.ftq_idx, prediction.end_offset));
@@ -548,6 +569,29 @@ class dif_backend;
       fail($sformatf("pc %h pred_taken %0d target %h, final prediction of block %0d taken %0d target %h",
                      uop.pc, uop.pred_taken, uop.pred_target, uop.ftq_idx, prediction.taken,
                      prediction.target));
+  endfunction
+
+  // Check the deferred micro-ops against a predecode redirect of their block in this cycle,
+  // else against the final prediction that they met
+  function void check_deferred_ends();
+    trace_t trace;
+    trace = vif.trace;
+    foreach (end_deferred[n]) begin
+      uop_t uop;
+      uop = end_deferred[n];
+      if (trace.redirect_valid && trace.redirect_src == RSRC_PREDECODE &&
+          trace.redirect_idx == uop.ftq_idx) begin
+        corrected_ends++;
+        if (uop.block_last && uop.pred_target != trace.redirect_target)
+          fail($sformatf("pc %h block_last with target %h, predecode redirect of block %0d to %h",
+                         uop.pc, uop.pred_target, uop.ftq_idx, trace.redirect_target));
+      end else begin
+        check_end_against(uop, end_deferred_pred[n], end_deferred_carried[n]);
+      end
+    end
+    end_deferred.delete();
+    end_deferred_pred.delete();
+    end_deferred_carried.delete();
   endfunction
 
   // A return that the stack can serve must come from it with the right target, and one that
@@ -1141,6 +1185,7 @@ class dif_backend;
     // Sample the cycle that ended
     if (was_active) begin
       watch_trace();
+      check_deferred_ends();
       if (driving && vif.redirect_valid) begin
         if (vif.redirect_ready) begin
           accepted = 1'b1;
@@ -1161,7 +1206,12 @@ class dif_backend;
         measuring_bubble = 1'b0;
       end
       if (vif.uop_ready && |vif.uop_valid) begin
-        for (int i = 0; i < BUS_SLOTS; i++) if (vif.uop_valid[i]) take_uop(vif.uop[i]);
+        for (int i = 0; i < BUS_SLOTS; i++) begin
+          if (vif.uop_valid[i]) begin
+            uop_cached = vif.trace.bus_cached[i];
+            take_uop(vif.uop[i]);
+          end
+        end
       end
       bus_stalled = |vif.uop_valid && !vif.uop_ready && !accepted;
       stalled_valid = vif.uop_valid;
@@ -1403,7 +1453,8 @@ class dif_backend;
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);
-    $display("backend: %0d block ends checked against the final prediction", block_ends_checked);
+    $display("backend: %0d block ends checked against the final prediction, %0d cached micro-ops against the correction that followed them",
+             block_ends_checked, corrected_ends);
     for (int i = 0; i < 6; i++) begin
       if (redirects_by_cause[i] > 0)
         $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",
