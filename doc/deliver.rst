@@ -382,6 +382,14 @@ Either way every slot that is taken or lies past ``end_offset`` is
 removed, and the jump takes the next free slot (slot 1 when both are
 held). A corrected early hit is marked ``SRC_PREDECODE``.
 
+The same correction applies to that block when it hits with its bytes,
+its final prediction shows one of the three errors, and the lines cover
+the corrected end. Its micro-ops then reach the bus in F3 as those of an
+early hit do. Delivery marks the block as the first one it takes after
+reset or after a flush with ``all`` set, and a flush without ``all`` that
+comes before the block clears the mark. Any other hit with its bytes that
+needs a correction goes through predecode.
+
 The micro-ops of an early hit carry the corrected prediction in
 ``pred_taken``, ``pred_target`` and ``block_last``, so no micro-op's
 prediction changes after it is on the bus. The correction is presented on

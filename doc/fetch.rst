@@ -484,9 +484,12 @@ taken.
 
 A hit that is not used goes through predecode and decode from its parcels
 like a miss. Delivery also declines a hit whose final prediction needs a
-predecode correction. If ``parcels_valid`` is clear, the carry-in matches
-by construction, and delivery issues the micro-ops and corrects the block
-from its lines by a predecode redirect (see :doc:`deliver`, Early hits).
+predecode correction, with two exceptions. A hit with ``parcels_valid``
+clear is always used, and its carry-in matches by construction. A hit of
+the first block that delivery takes after reset or after a flush with
+``all`` set is used when its carry-in matches and the corrected end is
+covered. Delivery issues the micro-ops of both and corrects the block from
+its lines by a predecode redirect (see :doc:`deliver`, Early hits).
 
 Fills
 ~~~~~

@@ -179,12 +179,6 @@ These runs are listed now.
        at offset 8 (target ``0x5807be``) that the predictor model does not
        hold. It follows self-modifying code and has not yet been traced to
        the model or the RTL.
-   * - ``uop_cache_loop``
-     - 17
-     - The first block after a back-end redirect hits in the micro-op
-       cache but goes through decode, although its start was last decoded
-       to the same end, so no exit block first decoded on a wrong path is
-       delivered from the cache (cycle 4217, block ``0x580044``).
    * - ``uop_cache_fence_jumps``
      - 1
      - The predictor model scans each block at its P1 from memory. The back

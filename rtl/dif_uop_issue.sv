@@ -133,18 +133,43 @@ module dif_uop_issue
       .corr_o      (stored_corr)
   );
 
+  // Mark the first block loaded after a flush with all set
+  logic first_due_q;
+  logic first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_due_q <= 1'b1;
+      first_q     <= 1'b0;
+    end else begin
+      if (flush_i.valid) begin
+        first_due_q <= flush_i.all;
+      end else if (resp_load_i) begin
+        first_due_q <= 1'b0;
+      end
+      if (resp_load_i) begin
+        first_q <= first_due_q && !flush_i.valid;
+      end
+    end
+  end
+
   // Send a hit that has its bytes and needs a correction through predecode, so that the
-  // correction reaches the prediction side before its micro-ops reach the bus
+  // correction reaches the prediction side before its micro-ops reach the bus. The first block
+  // after a back-end redirect is corrected from its lines instead, as an early hit is, when the
+  // lines cover the corrected end, because the redirect cost counts its micro-ops from F3.
   block_pred_t checked_pred;
   logic        fits;
   logic        used;
   logic        forced;
+  logic        early_form;
 
   assign checked_pred = stored_error ? stored_corr : pred;
   assign fits = rec.covered[checked_pred.end_offset];
+  assign early_form = !f3_i.parcels_valid ||
+      (first_q && rec.carry_in == f3_carry_in_i && stored_error && fits);
   assign used = rec.hit && rec.carry_in == f3_carry_in_i && fits &&
-                !(stored_error && f3_i.parcels_valid);
-  assign hit_o = rec.hit && (used || !f3_i.parcels_valid);
+                !(stored_error && !early_form);
+  assign hit_o = rec.hit && (used || early_form);
   assign forced = hit_o && (stored_error || !used);
 
   // Find the first stored jump past the corrected end

@@ -11,6 +11,7 @@ module uissue_tb;
   logic                                  clk;
   logic                                  rst_n;
   logic                                  resp_load;
+  flush_t                                flush;
   fetch_resp_t                           resp;
   logic                                  f3_valid;
   fetch_resp_t                           f3;
@@ -39,7 +40,7 @@ module uissue_tb;
   dif_uop_issue dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .flush_i            ('0),
+      .flush_i            (flush),
       .ftq_head_i         ('0),
       .resp_load_i        (resp_load),
       .resp_i             (resp),
@@ -157,6 +158,18 @@ module uissue_tb;
     return value;
   endfunction
 
+  // Flush for one cycle while F3 is empty
+  task automatic pulse_flush(bit all);
+    @(negedge clk);
+    f3_valid      = 1'b0;
+    flush         = '0;
+    flush.valid   = 1'b1;
+    flush.all     = all;
+    flush.ftq_idx = BLOCK_IDX;
+    @(negedge clk);
+    flush = '0;
+  endtask
+
   // Offer the block in F2, hold it final in F3, and check what leaves and what is corrected
   task automatic run_case(string name, bit bytes, block_pred_t pred, outcome_t expected);
     int         last;
@@ -250,6 +263,7 @@ module uissue_tb;
     none      = '0;
     rst_n     = 1'b0;
     resp_load = 1'b0;
+    flush     = '0;
     resp      = '0;
     f3_valid  = 1'b0;
     f3        = '0;
@@ -273,9 +287,19 @@ module uissue_tb;
     cond_slot = slot(BR_COND, 7, 1'b0, 1'b1);
     jump_slot = slot(BR_JUMP, 9, 1'b0, 1'b1);
 
-    // Alias of another block's entry, taken at the ADDI
+    // Alias of another block's entry, taken at the ADDI. The first block after reset takes the
+    // cache path with its bytes, the later ones go through predecode.
     pred = prediction(5, 1'b1, wrong, slot(BR_COND, 5, 1'b1, 1'b1), none);
+    run_case("alias with bytes after reset", 1'b1, pred,
+             outcome(1'b1, 1'b1, 9, 1'b1, inst_target(jump)));
     run_case("alias with bytes", 1'b1, pred, outcome(1'b0, 1'b0, 0, 1'b0, '0));
+    pulse_flush(1'b1);
+    run_case("alias with bytes after a flush of all", 1'b1, pred,
+             outcome(1'b1, 1'b1, 9, 1'b1, inst_target(jump)));
+    pulse_flush(1'b1);
+    pulse_flush(1'b0);
+    run_case("alias with bytes after a partial flush", 1'b1, pred,
+             outcome(1'b0, 1'b0, 0, 1'b0, '0));
     run_case("alias early", 1'b0, pred, outcome(1'b1, 1'b1, 9, 1'b1, inst_target(jump)));
 
     // Not taken to 15 past the JAL that ends the lines
