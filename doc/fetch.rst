@@ -162,7 +162,8 @@ first one's by one cycle. A TLB response with a fault gives the block at
 ``r+2`` with the fault. A translation installed in the cycle in which a
 translated block is in F1 counts as a response at that cycle, and the
 block is offered at ``r+2`` as well. An untranslated block ignores such an
-install. A response with a fault in that cycle is installed
+install, and so does a block whose first page is not canonical, because
+its fault does not depend on the translation. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the

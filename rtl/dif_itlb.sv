@@ -206,7 +206,8 @@ module dif_itlb
       end
     end
 
-    assign lookup_late_o[port] = late_q;
+    // Leave an address that faults on its upper bits to the fault, since no translation serves it
+    assign lookup_late_o[port] = late_q && canonical_q;
 
     `DIF_ASSERT(HitOneHot_A, $onehot0(hit), clk_i, rst_ni)
   end
