@@ -184,22 +184,8 @@ These runs are listed now.
      - The predictor model scans each block at its P1 from memory. The back
        end patches memory when it checks a fence, before the FENCE.I is
        accepted, so a jump that the front end fetches from the old line in
-       between gets another predecode target in the model (cycle 4272,
-       block ``0x580018``). The same happens without the fence replays.
-   * - ``uop_cache_pages``, ``uop_cache_fault_cost``
-     - 1; 1, 17
-     - A back-end redirect to a non-canonical target gives its fault
-       micro-op in ``t+7``, where :doc:`costs` states ``t+6``, when the TLB
-       response of a flushed block for the same low page number arrives in
-       ``t+1`` (cycles 9620; 6581 and 14330).
-   * - ``uop_cache_end``
-     - 1, 17
-     - No block with a hit grows past the end that its start was last
-       delivered with from the micro-op cache, so ``uc_end_grows`` stays
-       at zero. The loops give at most one such block per run, and
-       pipeline timing decides whether it occurs. Seed 17 had one until a
-       cached block entered the micro-op queue whenever its own micro-ops
-       fit.
+       between gets another predecode target in the model (cycle 8651,
+       block ``0x580474``). The same happens without the fence replays.
 
 Common checks
 -------------
