@@ -162,7 +162,8 @@ first one's by one cycle. A TLB response with a fault gives the block at
 ``r+2`` with the fault. A translation installed in the cycle in which a
 translated block is in F1 counts as a response at that cycle, and the
 block is offered at ``r+2`` as well. An untranslated block ignores such an
-install. A response with a fault in that cycle is installed
+install, and so does a block whose first page is not canonical, because
+its fault does not depend on the translation. A response with a fault in that cycle is installed
 nowhere, but it serves the block in the same way when it is for the
 block's page. If a TLB request of a flushed block is still
 outstanding, the new request waits for its response and is sent in the
@@ -213,9 +214,12 @@ round-robin pointer that advances on each such install.
 
 The miss port sends one request at a time. The request for the first part
 is sent before the one for the second. A response is not installed if an
-SFENCE.VMA was accepted in the cycle of its request, while it was
-outstanding, or in its own cycle. Such a response serves no block, because
-the SFENCE.VMA redirect flushed the block that waited for it.
+SFENCE.VMA was accepted in the cycle in which the TLB port accepted its
+request, while it was outstanding, or in its own cycle. Such a response
+serves no block, because the SFENCE.VMA redirect flushed the block that
+waited for it. A request that the port has not yet accepted when the
+SFENCE.VMA is accepted is walked after it, so its response is installed
+as usual.
 
 An SFENCE.VMA is applied in the cycle its redirect is accepted, with the
 operand rules of :doc:`interface`. The next block sees the result.
@@ -481,9 +485,12 @@ taken.
 
 A hit that is not used goes through predecode and decode from its parcels
 like a miss. Delivery also declines a hit whose final prediction needs a
-predecode correction. If ``parcels_valid`` is clear, the carry-in matches
-by construction, and delivery issues the micro-ops and corrects the block
-from its lines by a predecode redirect (see :doc:`deliver`, Early hits).
+predecode correction, with two exceptions. A hit with ``parcels_valid``
+clear is always used, and its carry-in matches by construction. A hit of
+the first block that delivery takes after reset or after a flush with
+``all`` set is used when its carry-in matches and the corrected end is
+covered. Delivery issues the micro-ops of both and corrects the block from
+its lines by a predecode redirect (see :doc:`deliver`, Early hits).
 
 Fills
 ~~~~~

@@ -31,6 +31,10 @@ Testbench
        It sends a mispredict redirect when a correct-path micro-op's
        ``pred_target`` is wrong, injects redirects of the other causes,
        commits one block per cycle at most and drives rename backpressure.
+       A micro-op from the micro-op cache whose end disagrees with the
+       final prediction is checked in the next cycle against the predecode
+       redirect of its block, because a corrected early hit sends that
+       redirect one cycle after its micro-ops.
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
        interleaved beats and injected SLVERR and DECERR. It checks the
@@ -175,32 +179,12 @@ These runs are listed now.
        at offset 8 (target ``0x5807be``) that the predictor model does not
        hold. It follows self-modifying code and has not yet been traced to
        the model or the RTL.
-   * - ``uop_cache_loop``
-     - 17
-     - The first block after a back-end redirect hits in the micro-op
-       cache but goes through decode, although its start was last decoded
-       to the same end, so no exit block first decoded on a wrong path is
-       delivered from the cache (cycle 4217, block ``0x580044``).
    * - ``uop_cache_fence_jumps``
      - 1
-     - No FENCE.I is delivered from the micro-op cache (0 of 246 fences
-       after 492 replays, reported at cycle 19660). The fence block is the
-       first block after the replay, and 190 such blocks hit but still go
-       through decode, as in ``uop_cache_loop`` seed 17.
-   * - ``uop_cache_pages``, ``uop_cache_fault_cost``
-     - 1; 1, 17
-     - A back-end redirect to a non-canonical target gives its fault
-       micro-op in ``t+7``, where :doc:`costs` states ``t+6``, when the TLB
-       response of a flushed block for the same low page number arrives in
-       ``t+1`` (cycles 9620; 6581 and 14330).
-   * - ``uop_cache_end``
-     - 1, 17
-     - No block with a hit grows past the end that its start was last
-       delivered with from the micro-op cache, so ``uc_end_grows`` stays
-       at zero. The loops give at most one such block per run, and
-       pipeline timing decides whether it occurs. Seed 17 had one until a
-       cached block entered the micro-op queue whenever its own micro-ops
-       fit.
+     - No FENCE.I comes from the micro-op cache (0 of 246 fences after 492
+       replays, reported at cycle 19660), so the end check of the test
+       fails. The predictor model reads the code as it was before a fence
+       patch until the next back-end redirect, and no longer disagrees.
 
 Common checks
 -------------

@@ -206,7 +206,8 @@ module dif_itlb
       end
     end
 
-    assign lookup_late_o[port] = late_q;
+    // Leave an address that faults on its upper bits to the fault, since no translation serves it
+    assign lookup_late_o[port] = late_q && canonical_q;
 
     `DIF_ASSERT(HitOneHot_A, $onehot0(hit), clk_i, rst_ni)
   end
@@ -272,6 +273,8 @@ module dif_itlb
     endcase
   end
 
+  // Taint only a request that the walker has taken. One still offered when the SFENCE.VMA
+  // arrives is walked after it, so its response is current and is installed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_state_q <= MissIdle;
@@ -282,7 +285,8 @@ module dif_itlb
       if (miss_state_q == MissIdle) begin
         req_q <= tlb_req_o;
       end
-      tainted_q <= sfence_i || (tainted_q && miss_state_q != MissIdle);
+      tainted_q <= (sfence_i && (miss_state_q == MissWait || (tlb_req_valid_o && tlb_req_ready_i)))
+          || (tainted_q && miss_state_q != MissIdle);
     end
   end
 
