@@ -173,12 +173,6 @@ These runs are listed now.
    * - Test
      - Seed
      - Reason
-   * - ``ftq_flush_storm``
-     - 17
-     - A P2 override of block ``0x5807ac`` in cycle 8508 gives a taken end
-       at offset 8 (target ``0x5807be``) that the predictor model does not
-       hold. It follows self-modifying code and has not yet been traced to
-       the model or the RTL.
    * - ``uop_cache_fence_jumps``
      - 1
      - No FENCE.I comes from the micro-op cache (0 of 246 fences after 492

@@ -20,9 +20,10 @@ vector differ between instances.
          v                             | branch info  | redirect
   +------+-------------------+   +-----+--------------+-------+
   | Fetch                    |   | Delivery                   |
-  |  ITLB (48, Sv39/Sv48)    |-->|  predecode, aligner        |
-  |  I-cache 32 KiB, 8-way   |   |  decode, 6 per cycle       |
-  |  10 fills, prefetch      |   |  micro-op queue            |
+  |  ITLB (48, Sv39/Sv48)    |-->|  cached blocks to the bus  |
+  |  I-cache 32 KiB, 8-way   |   |  predecode, aligner        |
+  |  10 fills, prefetch      |   |  decode, 6 per cycle       |
+  |  uop cache 4,096         |<--|  fills, micro-op queue     |
   +------+-------------^-----+   +-------------+--------------+
          | AXI4 256-bit| TLB miss              | 8 micro-ops
          v             |                       v
@@ -39,7 +40,12 @@ vector differ between instances.
 - 32-entry fully associative L0 BTB with a zero-bubble taken branch, and a
   1,024-entry 4-way L1 BTB with TAGE that override in P2 at one bubble.
   The P2 override is registered, so no predictor RAM output reaches the
-  redirect arbitration or the flush in the cycle it is read.
+  redirect arbitration or the flush in the cycle it is read. The L1 and
+  L2 BTB sets are hashed from the block start with its alignment bits, so
+  straight code uses every set at any alignment.
+- BTB entries with a stable end: a block whose third branch was seen once
+  keeps its end after the second slot, and slots past the committed end
+  are merged from the old entry rather than dropped.
 - Global and path history updated at prediction time in a 2,048-bit
   circular buffer, with folded histories for every table, a checkpoint of
   each block in the FTQ and exact repair in one cycle on every redirect
@@ -47,21 +53,31 @@ vector differ between instances.
 - TAGE with an 8,192-counter bimodal table and eight tagged tables of
   2,048 entries, history lengths 6 to 1,000, allocation by a 16-bit LFSR
   seeded from the hart ID, and a periodic useful-counter reset by row
-  flags that training never waits for.
+  flags that training never waits for. Tagged entries of TAGE and ITTAGE
+  have a valid bit, so an entry cleared by the sweep never provides.
 - A 32-entry return stack with an in-flight buffer of 16 pushes and a
   committed stack with 16 spare slots, restored exactly from each block's
   checkpoint on every redirect and override, whose top gives a return's
-  target in P1 at no bubble.
+  target in P1 at no bubble. JALR follows the hint table of the RISC-V
+  unprivileged specification, so a coroutine swap between two link
+  registers pops and then pushes.
 - ITTAGE with a base table and six tagged tables of 512 entries, targets
   stored through a 16-entry region table, overriding the indirect target
-  in P3 at two bubbles.
+  in P3 at two bubbles. Training compares full targets, with
+  `alt_differs` taken from its own forwarded writes.
 - A statistical corrector of four 512-row tables of 6-bit counters with an
   adaptive threshold, and a 64-entry loop predictor whose four speculative
   trackers are part of every checkpoint, both overriding TAGE in P3 at two
-  bubbles.
-- An 8,192-entry 8-way L2 BTB in single-port RAMs, read for every block
-  and used in P4 for blocks that missed the L1 BTB, overriding at three
-  bubbles. The first block after a back-end redirect does not wait for it.
+  bubbles. Both slots of a block are looked up, training counts the
+  instances that the trackers count, and an entry that keeps failing
+  before it is confident ages out.
+- An 8,192-entry 8-way L2 BTB in single-port RAMs that also hold its
+  valid bits and replacement state, read for every block and used in P4
+  for blocks that missed the L1 BTB, overriding at three bubbles. The first
+  block after a back-end redirect does not wait for it. Training asks for
+  an L2 update only where the L2 could predict differently, leaves
+  indirect targets that ITTAGE predicts to ITTAGE, and reads the set
+  before it writes, so a tag never takes a second way.
 - Training of one committed block per cycle that never stalls prediction,
   with forwarding of its own recent writes, and a post-reset sweep of the
   predictor tables.
@@ -72,24 +88,30 @@ vector differ between instances.
   and wrong direct targets, joins 32-bit instructions split across blocks,
   lines and pages, and decode of six RV64GC instructions per cycle with
   compressed expansion.
+- A micro-op cache of 4,096 micro-ops (64 sets of 8 ways, eight micro-ops
+  a line) keyed by fetch block, with the physical page, carry-in and
+  decoded end in its tags. It is looked up beside the instruction cache,
+  filled from decode, cleared by FENCE.I and SFENCE.VMA, and never holds a
+  page-crossing block, a carry-in block at a page start or a fault. A
+  micro-op queue takes a whole cached block or a decode group per cycle
+  and issues eight micro-ops per cycle to rename.
 - Fixed redirect costs, measured by the testbench on every event: 0
   bubbles for an L0 hit and for a return from the stack, 1 for a P2
-  override, 2 for a P3 override, 3 for a P4 override, and 6 cycles from a
-  back-end redirect to the first micro-op from the instruction cache.
-
-The micro-op cache is specified in `doc/design.rst` but not built yet.
+  override, 2 for a P3 override, 3 for a P4 override, and 3 cycles from a
+  back-end redirect to the first micro-op from the micro-op cache or 6
+  from the instruction cache.
 
 ## Using it
 
 | Command | Does |
 |---|---|
-| `make lint elab test mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, and the mutant table |
-| `make coverage formal` | Coverage with the cover points, and the FTQ, folded-history, return-stack and loop-tracker proofs. They run before a change lands, and join CI once every unit is built |
+| `make lint elab test coverage formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, coverage with the cover points, the FTQ, folded-history, return-stack and loop-tracker proofs, and the mutant table |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make coverage` | Line and branch coverage of the RTL over the test list, and the test plan's cover points |
 | `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
 | `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider table, altpred and allocation |
+| `make kernels` | Runs the loop kernels through `make run` and compares their micro-op cache hit rate and micro-ops per cycle with the targets |
 | `make synth` | Synthesizes the whole design to ASAP7 |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
@@ -154,9 +176,71 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- The micro-op cache is not built yet. The targets of eight micro-ops per
-  cycle, the 85% hit rate and the three-cycle redirect from the micro-op
-  cache cannot be measured until it is.
+- Known failing runs, listed in `dv/tests/known_failures.txt` and run
+  apart by `make test`: KNOWN_RUNS_TEXT
+- Micro-op cache targets missed by the loop kernels (`make kernels`):
+  KERNEL_MISS_TEXT
+- Only the first block after a back-end redirect is offered from the
+  micro-op cache before its bytes arrive. Every other hit waits for the
+  instruction cache, because fetch cannot know the block's carry-in, so a
+  hit whose instruction cache line was replaced waits for its refill.
+- An early hit (the first block after a back-end redirect, offered
+  before its bytes) whose lines do not cover its final end, or that shows
+  a predecode error, is cut at its lines and corrected one cycle after
+  its micro-ops are on the bus. Such a block is not withdrawn when its
+  refill later returns an error, so it gives cached micro-ops where the
+  decode path would give an access fault. A first block that hits with
+  its bytes but shows a predecode error goes through decode and costs 6
+  cycles.
+- The event `uop_cache_hit` counts tag hits, including hits that are
+  withdrawn or that delivery does not use. The hit rates above are taken
+  from the bus (`bus_cached`), not from the event.
+- Only two fill collectors follow decode, so a block that passes while
+  both are busy is not filled, and a fill that meets a busy fill buffer
+  is dropped. A fill clears any line of its set with the same 8-bit
+  signature, so a signature collision can evict an unrelated block.
+  Micro-ops after an illegal instruction are not stored, so a hit whose
+  slot lies there goes through decode.
+- A fill is held off the arrays from a flush until the first block after
+  it has been read, but the new block of a P2 or P3 override is read in
+  the flush cycle itself, so a waiting fill can still take its lookup.
+  A forced install or probe of the instruction cache can still delay the
+  first block after a back-end redirect when P1 waits.
+- The micro-op queue holds 24 micro-ops in flops (7,008 bits), above the
+  wrapper's 4,096-bit threshold, because a cycle writes up to 16 entries
+  and reads eight. The bus valid mask of a block issued in its P3 cycle
+  depends on the final read, the coverage check and the same cycle's
+  flush, an input-to-output path that has not been timed.
+- Every accepted L2 BTB update holds the port in its read and its write
+  cycle, written or not, so two blocks lose their L2 read. A block whose
+  read was lost requests an update unless the L1 holds its entry, so in a
+  loop predicted from the L2 one update can start another
+  (`l2_coherence` loses 17,547 reads at seed 1). An accepted update whose
+  way is replaced within the next 8 updates still counts as present.
+- The L1 BTB's valid bits and round-robin pointers are still flops. BTB
+  tags are partial folds, so starts 32 MiB apart alias in the L1 and
+  128 MiB apart in the L2.
+- An ITTAGE entry whose region pointer names an entry that an earlier
+  update gave the committed target's region counts as right at training,
+  although the address that it predicted was another, so its counter and
+  useful bit move. Right or wrong for allocation uses the full predicted
+  address.
+- Loop training also trains a taken branch at the committed end that no
+  slot holds, but not a not-taken exit without a slot, nor a taken one
+  when slot 1 is already trained. Repeated over four runs, such a loss can
+  still confirm a wrong trip. A new entry's first learned run also costs
+  it one age step.
+- The predictor model learns a block's fetch fault only from an exception
+  micro-op that rename takes, so a fault withdrawn by an earlier redirect
+  with a branch after it could make the model and the RTL train different
+  entries. No test places a branch after a fetch fault in one block. The
+  model cannot compare the slots of an early-hit correction, which the
+  trace does not show, and checks its end, direction and target only.
+- The micro-op `br_kind` of a coroutine swap reads `BR_ICALL`; only the
+  predictor's own kind is `BR_SWAP`.
+- The unit benches of the micro-op cache, the fetch side, the issue stage
+  and the queue were written with their units, so only the top-level
+  models are independent of them.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
   of -1,714 ps against the 2.60 ns clock, on the path from the P2 block's
   FTQ index through the checkpoint read address into the read enables of
@@ -169,31 +253,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   with 906 ps, the P3 compare into the registered override with 804 ps,
   the P4 override with 901 ps and the P4 prediction register with 527 ps.
   Layout, equivalence of the layout and the gate-level test are not run.
-- Training sets a BTB entry's end offset after its second slot only when
-  predecode saw a further branch, and predecode sees only up to the
-  block's predicted end. A block with three branches therefore alternates
-  between the two ends from one training to the next, and loses history
-  bits and predictions on every other pass.
-- Swept TAGE and ITTAGE entries have tag 0 and no valid bit, as
-  specified, so after reset a block whose tag hash is 0 hits with a zero
-  counter. In ITTAGE such a hit predicts the address of region 0 and
-  offset 0, which 14 blocks of `interp_dispatch.c` took.
-- ITTAGE training uses `alt_differs` as it was at prediction, not
-  recomputed from forwarded writes as every other training value is.
-  Training compares targets through the committed target's region
-  pointer, so when that pointer takes over the slot of a replaced region,
-  a wrong prediction whose offset matches trains as right.
-- On `interp_dispatch.c` the predictor model counts 251 wrongly
-  predicted committed blocks against 247 back-end redirects. The
-  difference is not explained yet.
-- A JALR whose destination and source are both link registers is taken
-  as a call only, so coroutine switches leave the return stack one entry
-  deeper.
-- The mutant table is full at 30 rows, so the micro-op cache, when it is
-  built, gets none. Both waivers are used, by m001 and m010, whose mutants
-  change a reset value that no test can observe and which no equivalence
-  run could decide. Row m003 survived its first test once the L2 BTB was in
-  place and now names `late_predictors`, which kills it.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
@@ -211,9 +270,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   who wins take the due P2, P3 and P4 requests from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
   not by a check at the ports.
-- The predictor model ignores the fetch-fault limit of the predecode
-  information, so a faulting block with a third branch after the fault
-  could make it disagree with the RTL.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
@@ -221,40 +277,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   is unknown until its first read. Synthesis merges the wrappers' read
   valid registers, and the merged register drives the hold multiplexer of
   every table.
-- The L2 BTB keeps its last 8 writes for forwarding only. A cold loop of
-  more than 8 blocks that write the L2 can give one tag a second way, and
-  a block whose hit way was replaced since its lookup overwrites the newer
-  line.
-- A block that hit the L1 BTB and a stale L2 entry compares its new entry
-  with the L1 entry, so the stale L2 entry stays until the block predicts
-  from it and mispredicts.
-- A block that loses its L2 read never trains the L2, and in a steady loop
-  the same block can lose its read on every pass.
-- A block that ends at an indirect jump rewrites its BTB entries whenever
-  its target changes, so `interp_dispatch.c` makes 1,471 L2 writes in
-  4,704 commits, and 1,465 blocks lose their L2 read.
-- Training keeps no slot past the committed end, so a block whose early
-  branch alternates rewrites its L0, L1 and L2 entries on every commit.
-- The L1 and L2 BTB sets take bits 4 to 1 of the block start, which a run
-  of fall-through blocks never changes, so straight code entered at one
-  alignment uses one in 16 sets.
-- The loop predictor looks up only the slots that the P2 prediction lists.
-  When P3 turns the first slot to not taken, the second slot gets no loop
-  decision and updates no tracker.
 - Loops of 1,023 or more iterations are never predicted by the loop
   predictor.
-- Loop training counts only the instances of a branch that TAGE trains,
-  which leaves out an instance committed from a block whose final
-  prediction had no slot for it, while the trackers count every instance
-  in P3. A trip can then be learned one short and the exit predicted one
-  iteration early. Seed 8 of `late_predictors` shows it and is listed in
-  `dv/tests/known_failures.txt`.
-- A loop entry allocated on a mispredicted iteration rather than on the
-  exit takes the wrong `dir`, keeps hitting with trip 0 and is never
-  replaced.
-- In Verilator, seed 17 of `loop_repair` draws a different program from
-  the simulator's (their random generators differ) and sees 43 loop exits
-  in whole runs after warm-up, below the test's floor of 100, so it fails
-  there with no design error. `make coverage` merges the other 85 runs.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
