@@ -164,21 +164,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-These runs are listed now.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 70
-
-   * - Test
-     - Seed
-     - Reason
-   * - ``uop_cache_fence_jumps``
-     - 1
-     - No FENCE.I comes from the micro-op cache (0 of 246 fences after 492
-       replays, reported at cycle 19660), so the end check of the test
-       fails. The predictor model reads the code as it was before a fence
-       patch until the next back-end redirect, and no longer disagrees.
+No run is listed now.
 
 Common checks
 -------------

@@ -36,14 +36,13 @@ class dif_backend;
   bit [VADDR_W-1:0] block_start[1 << FTQ_IDX_W];
   bit start_known[1 << FTQ_IDX_W];
   block_pred_t final_pred[1 << FTQ_IDX_W];
-  bit uop_cached;
-  longint unsigned early_cuts;
   bit final_known[1 << FTQ_IDX_W];
   bit [FTQ_IDX_W-1:0] youngest;
   bit ftq_used;
 
   // Cached micro-ops whose block end waits for a correction in the next cycle
   bit uop_cached;
+  longint unsigned early_cuts;
   uop_t end_deferred[$];
   block_pred_t end_deferred_pred[$];
   bit end_deferred_carried[$];
@@ -546,9 +545,22 @@ class dif_backend;
     carried = uop.offset + 1 == prediction.end_offset && !prediction.taken &&
               !dif_isa::is_rvc(mem.read_parcel(sign_extend(end_parcel)));
 
+    // Accept an early hit cut at its lines that follows the correct path
+    if (uop_cached && uop.block_last && uop.offset < prediction.end_offset && !carried &&
+        early_cut(uop, expected, prediction)) begin
+      early_cuts++;
+      final_pred[uop.ftq_idx].end_offset = uop.offset;
+      final_pred[uop.ftq_idx].taken = uop.pred_taken;
+      final_pred[uop.ftq_idx].target = uop.pred_target;
+      return;
+    end
+
     // Wait one cycle for the predecode redirect of a corrected cached block
     if (uop_cached && ((uop.block_last && uop.offset != prediction.end_offset && !carried) ||
-                       (!uop.block_last && uop.offset >= prediction.end_offset))) begin
+                       (!uop.block_last && uop.offset >= prediction.end_offset) ||
+                       (uop.block_last && uop.offset == prediction.end_offset &&
+                        (uop.pred_taken != prediction.taken ||
+                         prediction.taken && uop.pred_target != prediction.target)))) begin
       end_deferred.push_back(uop);
       end_deferred_pred.push_back(prediction);
       end_deferred_carried.push_back(carried);
@@ -571,6 +583,15 @@ class dif_backend;
       fail($sformatf("pc %h pred_taken %0d target %h, final prediction of block %0d taken %0d target %h",
                      uop.pc, uop.pred_taken, uop.pred_target, uop.ftq_idx, prediction.taken,
                      prediction.target));
+  endfunction
+
+  // Check a cut early hit: taken at a direct jump or call to its target, else on to the next parcel
+  function bit early_cut(uop_t uop, path_entry_t expected, block_pred_t prediction);
+    bit direct;
+    direct = expected.kind inside {K_JUMP, K_CALL};
+    if (uop.pred_taken != direct) return 1'b0;
+    if (direct) return sign_extend(uop.pred_target) == expected.next_pc;
+    return uop.pred_target == prediction.start + VADDR_W'(2 * (int'(uop.offset) + 1));
   endfunction
 
   // Check the deferred micro-ops against a predecode redirect of their block in this cycle,
@@ -1455,8 +1476,8 @@ class dif_backend;
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);
-    $display("backend: %0d block ends checked against the final prediction, %0d cached micro-ops against the correction that followed them",
-             block_ends_checked, corrected_ends);
+    $display("backend: %0d block ends checked against the final prediction, %0d cached micro-ops against the correction that followed them, %0d early hits cut at their lines",
+             block_ends_checked, corrected_ends, early_cuts);
     for (int i = 0; i < 6; i++) begin
       if (redirects_by_cause[i] > 0)
         $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",
