@@ -213,6 +213,7 @@ class dif_cfg;
   bit uc_asid_copies = 1'b0;
   bit uc_page_loops = 1'b1;
   int uc_min_hits = 0;
+  int uc_min_carry_hits = 0;
   bit uc_check_returns = 1'b0;
   bit uc_check_fences = 1'b0;
   bit uc_check_end = 1'b0;
@@ -737,6 +738,7 @@ class dif_cfg;
         redirect_delay_max = 2;
         ready_mode = READY_MIXED;
         uc_min_hits = 200;
+        uc_min_carry_hits = 1;
         add_regime(PRIV_S, SATP_SV48, 16'h75);
       end
       "replay": begin

@@ -118,6 +118,7 @@ class dif_uop_cache_monitor;
   // Blocks checked against the rules of the cache
   longint unsigned page_cross_blocks;
   longint unsigned page_carry_blocks;
+  longint unsigned carry_hits;
   longint unsigned fault_blocks;
 
   function new(virtual dif_ifu_if vif, dif_cfg cfg);
@@ -355,6 +356,7 @@ class dif_uop_cache_monitor;
     page_cross_blocks += page_cross;
     page_carry_blocks += page_carry;
     fault_blocks += b.fault;
+    carry_hits += cached && b.carried_in;
 
     // Check the blocks that are never cached
     if (cached && page_cross)
@@ -485,6 +487,12 @@ class dif_uop_cache_monitor;
     if (cfg.uc_min_hits > 0 && hit_blocks < longint'(cfg.uc_min_hits))
       fail($sformatf("%0d blocks delivered from the micro-op cache, at least %0d expected",
                      hit_blocks, cfg.uc_min_hits));
+
+    // Carry-in blocks away from a page start are cached like any other block
+    $display("uop_cache: %0d carry-in blocks delivered from the micro-op cache", carry_hits);
+    if (cfg.uc_min_carry_hits > 0 && carry_hits < longint'(cfg.uc_min_carry_hits))
+      fail($sformatf("%0d carry-in blocks delivered from the micro-op cache, at least %0d expected",
+                     carry_hits, cfg.uc_min_carry_hits));
     if (cfg.uc_check_returns) begin
       $display("uop_cache: %0d exit-block returns, %0d from the cache, %0d of %0d after their second run mispredicted",
                exit_returns, exit_returns_from_cache, exit_returns_late_missed, exit_returns_late);
