@@ -124,7 +124,8 @@ elab:
 
 # Simulation
 
-VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl \
+# Split large functions, without which the C++ compile of the top-level bench takes over half an hour
+VERILATOR_FLAGS := --binary --timing --assert -j $(NPROC) +incdir+rtl --output-split-cfuncs 2000 \
                    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 VERILATOR_TB    := $(BUILD)/verilator/tb/Vtb
 VERILATOR_RUN   := $(BUILD)/verilator/run/Vtb

@@ -73,6 +73,17 @@ module dif_uop_issue
   logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target_q;
   logic     [      PARCELS-1:0]              stored_rvc_q;
 
+  // Give a JALR between two different link registers the swap kind that predecode gives it,
+  // because decode marks it as an indirect call
+  function automatic br_kind_e predecode_kind(uc_uop_t stored);
+    logic rd_link;
+    logic rs1_link;
+    rd_link  = stored.rd == 5'd1 || stored.rd == 5'd5;
+    rs1_link = stored.rs1 == 5'd1 || stored.rs1 == 5'd5;
+    if (stored.br_kind == BR_ICALL && rd_link && rs1_link && stored.rd != stored.rs1) return BR_SWAP;
+    return stored.br_kind;
+  endfunction
+
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     uc_uop_t stored;
@@ -91,7 +102,7 @@ module dif_uop_issue
       for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
         stored = resp_i.uc.uops[k];
         here = UC_COUNT_W'(k) < resp_i.uc.count && stored.offset == OFFSET_W'(e) && !stored.illegal;
-        stored_kind_d[e] = stored_kind_d[e] | (here ? stored.br_kind : '0);
+        stored_kind_d[e] = stored_kind_d[e] | (here ? predecode_kind(stored) : '0);
         stored_target_d[e] = stored_target_d[e] | (here ? lane_target[k] : '0);
         stored_rvc_d[e] = stored_rvc_d[e] | (here && stored.rvc);
       end
