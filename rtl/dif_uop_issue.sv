@@ -75,13 +75,13 @@ module dif_uop_issue
 
   // Give a JALR between two different link registers the swap kind that predecode gives it,
   // because decode marks it as an indirect call
-  function automatic br_kind_e predecode_kind(uc_uop_t stored);
+  function automatic br_kind_e predecode_kind(br_kind_e kind, logic [4:0] rd, logic [4:0] rs1);
     logic rd_link;
     logic rs1_link;
-    rd_link  = stored.rd == 5'd1 || stored.rd == 5'd5;
-    rs1_link = stored.rs1 == 5'd1 || stored.rs1 == 5'd5;
-    if (stored.br_kind == BR_ICALL && rd_link && rs1_link && stored.rd != stored.rs1) return BR_SWAP;
-    return stored.br_kind;
+    rd_link  = rd == 5'd1 || rd == 5'd5;
+    rs1_link = rs1 == 5'd1 || rs1 == 5'd5;
+    if (kind == BR_ICALL && rd_link && rs1_link && rd != rs1) return BR_SWAP;
+    return kind;
   endfunction
 
   always_comb begin
@@ -102,7 +102,8 @@ module dif_uop_issue
       for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
         stored = resp_i.uc.uops[k];
         here = UC_COUNT_W'(k) < resp_i.uc.count && stored.offset == OFFSET_W'(e) && !stored.illegal;
-        stored_kind_d[e] = stored_kind_d[e] | (here ? predecode_kind(stored) : '0);
+        stored_kind_d[e] = stored_kind_d[e] |
+            (here ? predecode_kind(stored.br_kind, stored.rd, stored.rs1) : '0);
         stored_target_d[e] = stored_target_d[e] | (here ? lane_target[k] : '0);
         stored_rvc_d[e] = stored_rvc_d[e] | (here && stored.rvc);
       end
@@ -178,8 +179,7 @@ module dif_uop_issue
   assign fits = rec.covered[checked_pred.end_offset];
   assign early_form = !f3_i.parcels_valid ||
       (first_q && rec.carry_in == f3_carry_in_i && stored_error && fits);
-  assign used = rec.hit && rec.carry_in == f3_carry_in_i && fits &&
-                !(stored_error && !early_form);
+  assign used = rec.hit && rec.carry_in == f3_carry_in_i && fits && !(stored_error && !early_form);
   assign hit_o = rec.hit && (used || early_form);
   assign forced = hit_o && (stored_error || !used);
 
