@@ -311,7 +311,9 @@ The errors are found from the lines alone. Every stored micro-op carries
 its offset, branch kind and immediate, so the kind and the direct target
 (``pc`` plus the immediate) of the instruction that ends at each parcel
 are known, and only parcels up to the lines' ``end_offset`` are checked.
-These values are worked out from the lookup result in F2 and registered
+Decode marks a JALR between two different link registers as an indirect
+call, so its kind is taken as the swap that predecode gives it. These
+values are worked out from the lookup result in F2 and registered
 with the block, so F3 only compares them with the final prediction, as
 predecode does with its own decoded values. A block on the cache path is
 never seen by predecode, the aligner or decode.

@@ -147,28 +147,29 @@ the constraints in `syn/`.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 | `make test TEST=straight_line_rate SEED=1` |
-| Micro-ops per cycle from the micro-op cache, loop kernels | 8 | not built | |
-| Micro-op cache hit rate, loop kernels | at least 85% | not built | |
-| Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the six programs | `make test`, `make run` |
-| First micro-op after a back-end mispredict, cache hit | 6 cycles | 6 on every event (246 in `interp_dispatch.c`) | `make run PROG=sw/interp_dispatch.c` |
-| P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,458, 2,181 and 7,863 over the test list) | `make test` |
-| P4 override by the L2 BTB | 3 bubbles | 3 on every event (53,869 over the test list) | `make test` |
-| MPKI, `interp_dispatch.c` | none | 5.2 (4.6 from indirect targets, of which 4.5 from ITTAGE's; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
-| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 3.6, 8.4, 28.4 (loop predictor 0, 0.04, 0; corrector 0 in each; L2 BTB 0 in each) | `make run PROG=sw/loop_*.c` |
-| Loop-predictor decisions wrong in loop runs that the trackers saw whole, after warm-up | none | 0 of 4,565 and 0 of 3,418 | `make test TEST=loop_repair` (seeds 1 and 17) |
-| Corrector decisions wrong on biased branches, after warm-up | none | 20 of 163 and 48 of 378 | `make test TEST=corrector` (seeds 1 and 17) |
-| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 777 to 2,968 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
+| Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.92 (`loop_fir.c`, 10.18 per block) | `make kernels` |
+| Micro-op cache hit rate, loop kernels | at least 85% | 98.9% (`loop_wide.S`), 98.5% (`loop_fir.c`), 91.1% (`loop_dot.c`), 81.0% (`loop_crc32.c`), 78.1% (`loop_sort.c`) | `make kernels` |
+| Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.41 overall, with 44.4% of lookups hitting the micro-op cache; 5.48 per cycle over the cycles in which the decode path delivers (see Known issues) | `make test TEST=straight_line_rate SEED=1` |
+| Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
+| First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 326 events that hit the micro-op cache and 6 on all 20 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
+| P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,669 ITTAGE overrides in `interp_dispatch.c`) | `make run`, `make test` |
+| P4 override by the L2 BTB | 3 bubbles | 3 on every event over the test list | `make test` |
+| MPKI, `interp_dispatch.c` | none | 7.32 (6.67 from ITTAGE's indirect targets, 315 of 4,138 wrong; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 1.88, 1.03, 8.11 (loop predictor 0 of 1,152, 1 of 3,128 and 0 of 0 wrong; corrector 0 in each; L2 BTB 0 in each) | `make kernels` |
+| L2 BTB writes and lost reads, `interp_dispatch.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 22 and 41, 11 and 20, 10 and 19, 22 and 35 | `make run`, `make kernels` |
+| L1 BTB misses on straight code at 16 alignments, after warm-up | none | 0 of 2,748 and 0 of 2,757 aligned blocks | `make test TEST=btb_alignment` (seeds 1 and 17) |
+| Coroutine swaps predicted from the return stack | all | 2,548 and 2,700 of 2,548 and 2,700 | `make test TEST=ras_coroutine` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 86 of 86 in the simulator, the program run included; 85 of 86 in Verilator (see Known issues) | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines, 99.0% of branches, 71 of 71 cover points | `make coverage` |
-| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at 65 | `make formal`, `make formal FORMAL_TASKS=full` |
+| Tests passing | all | TESTS_TEXT | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | COVERAGE_TEXT | `make coverage` |
+| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
-| Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight and up to 6 blocks in flight | `make formal` |
+| Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,714 ps by ideal clocks before buffering; the synthesis estimate of the layout meets the clock with 8 ps | `make synth` |
-| Cells and area | none | 643,646 cells, 214,530 um2 | `make synth` |
+| Mutants killed | 30, at most 2 waived | MUTANTS_TEXT | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,986 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 898 ps (see Known issues) | `make synth` |
+| Cells and area | none | 822,991 cells, 312,406 um2 | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -176,10 +177,21 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- Known failing runs, listed in `dv/tests/known_failures.txt` and run
-  apart by `make test`: KNOWN_RUNS_TEXT
-- Micro-op cache targets missed by the loop kernels (`make kernels`):
-  KERNEL_MISS_TEXT
+- Loop kernels that miss the micro-op cache targets (`make kernels`):
+  `loop_fir.c` gives 7.92 micro-ops per cycle from the micro-op cache
+  against 8, with 10.18 micro-ops per block and a 98.5% hit rate, and
+  `loop_crc32.c` (81.0%) and `loop_sort.c` (78.1%) miss the 85% hit rate.
+  The causes have not been analysed.
+- On the straight-line test the decode path delivers 5.48 micro-ops per
+  cycle over its own cycles, below the 6 of the target, because decode
+  cuts its group where a cached block waits and the paths alternate. The
+  test's overall rate is 6.41. A decode-only figure was not measured on
+  this design.
+- `interp_dispatch.c` rose from 5.4 to 7.3 MPKI when the micro-op cache
+  was added (ITTAGE's wrong targets from 223 to 315 of 4,138). Faster
+  delivery after each redirect is the likely cause, through training
+  that a closer prediction does not yet see, but this has not been
+  checked.
 - Only the first block after a back-end redirect is offered from the
   micro-op cache before its bytes arrive. Every other hit waits for the
   instruction cache, because fetch cannot know the block's carry-in, so a
@@ -190,8 +202,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   its micro-ops are on the bus. Such a block is not withdrawn when its
   refill later returns an error, so it gives cached micro-ops where the
   decode path would give an access fault. A first block that hits with
-  its bytes but shows a predecode error goes through decode and costs 6
-  cycles.
+  its bytes and shows a predecode error is corrected from its lines in the
+  same way when they cover the corrected end, and otherwise goes through
+  decode and costs 6 cycles.
 - The event `uop_cache_hit` counts tag hits, including hits that are
   withdrawn or that delivery does not use. The hit rates above are taken
   from the bus (`bus_cached`), not from the event.
@@ -242,17 +255,15 @@ come from it. The test build lowers the useful-reset period of TAGE to
   and the queue were written with their units, so only the top-level
   models are independent of them.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -1,714 ps against the 2.60 ns clock, on the path from the P2 block's
-  FTQ index through the checkpoint read address into the read enables of
-  the checkpoint and tracker-checkpoint macros, which it drives
-  unbuffered. The back-end redirect port into the fetch side's prefetch
-  counters follows at -1,415 ps, and the P2 override into P1's next
-  address misses by 80 ps. The synthesis estimate of the layout, with
-  buffers, meets the clock with 8 ps. The paths of the later predictors
-  meet by ideal clocks: the corrector's adder tree into the P3 register
-  with 906 ps, the P3 compare into the registered override with 804 ps,
-  the P4 override with 901 ps and the P4 prediction register with 527 ps.
-  Layout, equivalence of the layout and the gate-level test are not run.
+  of -1,986 ps against the 2.60 ns clock, on the path from the P2 block's
+  FTQ index into the read enables of the checkpoint macros, which it
+  drives unbuffered. The synthesis estimate of the layout misses the clock
+  by 898 ps, on the path from the redirect port to the event port through
+  the bus valid mask of a block that the micro-op cache issues in its P3
+  cycle, whose group the same cycle's flush withdraws. The micro-op
+  cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
+  fetch side alone. Layout, equivalence of the layout and the gate-level
+  test are not run.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
