@@ -2067,9 +2067,9 @@ faulty line.
 Results
 ~~~~~~~
 
-The table has its 30 rows, 17 in control logic and 13 in data paths. The
-micro-op cache, which is not built yet, gets no row, because the table
-does not grow past 30.
+The first 30 rows hold 17 control and 13 data lines. The micro-op cache
+and the units that it brought got five more rows from a later draw,
+described below, so the table now has 35 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2233,8 +2233,33 @@ does not grow past 30.
      - stuck at zero
      - ``sc_unit`` 1
      - Killed by the bench's reference of the counters
+   * - m031
+     - ``dif_uop_cache``
+     - inverted condition
+     - ``uop_cache_random`` 1
+     - Killed
+   * - m032
+     - ``dif_uop_cache_fill``
+     - stuck at zero
+     - ``ucache_unit`` 1
+     - Killed
+   * - m033
+     - ``dif_uop_issue``
+     - stuck at zero
+     - ``uop_cache_random`` 1
+     - Killed
+   * - m034
+     - ``dif_uop_fill``
+     - swapped equality
+     - ``uop_cache_random`` 1
+     - Killed by the micro-op cache monitor's floor of carry-in hits
+   * - m036
+     - ``dif_pd_correct``
+     - stuck at zero
+     - ``pdcorrect_unit`` 1
+     - Killed by the bench's statement of the correction rule
 
-In all, 28 rows are killed and 2 are waived. No row timed out or failed to
+In all, 33 rows are killed and 2 are waived. No row timed out or failed to
 build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -2325,7 +2350,41 @@ reaches m003's fault (the first run of the table showed it surviving),
 and neither do ``l2_btb`` and ``loops`` seed 1. The new ``late_predictors``
 seed 1 kills it, and m003 now names that test.
 
-With four jobs on 8 cores, ``make mutants`` runs the 30 rows and their
+The micro-op cache, its fetch-side fill buffer, the issue stage, the fill
+collectors and the correction rule that predecode and the issue stage
+share got their rows (m031 to m035) from a fifth draw, one line per file,
+in the landing where their tests first passed. The draw gave every row
+``uop_cache_random`` seed 1, and m032, m034 and m035 were moved to
+``ucache_unit``, ``uop_cache_pages`` seed 17 and ``pdcorrect_unit``
+before the table was committed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit --count 5 \
+     --draw-seed 5 --test uop_cache_random --seed 1 rtl/dif_uop_cache.sv \
+     rtl/dif_uop_cache_fill.sv rtl/dif_uop_issue.sv rtl/dif_uop_fill.sv \
+     rtl/dif_pd_correct.sv
+
+Row m035 put ``'0`` into an enumerated field of ``dif_pd_correct``, which
+does not build, so it left the table, and a sixth draw of one line from
+the same file gave m036:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --count 1 \
+     --draw-seed 6 --test pdcorrect_unit --seed 1 rtl/dif_pd_correct.sv
+
+Row m034 swaps the page-start test of the fill collectors' rule for
+carry-in blocks, so carry-in blocks away from a page start are no longer
+filled and those at a page start are offered. The cache's own fill check
+still refuses the second kind, so the mutant only loses hits, and it
+survived ``uop_cache_pages`` seed 17 and every other micro-op cache run.
+The micro-op cache monitor now counts carry-in blocks that come from the
+cache, and ``uop_cache_random`` requires at least one (it sees 70 or 71
+per seed). That check kills m034, which now names ``uop_cache_random``
+seed 1.
+
+With four jobs on 8 cores, ``make mutants`` runs the 35 rows and their
 baselines in about five minutes.
 
 Targets
