@@ -147,11 +147,12 @@ with the shipped period of 262,144. The testbench top passes the period in
 force to the environment in ``dif_env_pkg::u_reset_period``, which the
 checks and the predictor model read.
 
-CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test`` and
-``mutants`` in that order and fails if any of them fails. While units of
-the design are still being added, ``make coverage`` and ``make formal``
-are run by hand before a change lands, and their figures are given below.
-They return to CI once every unit is built.
+CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
+``formal`` and ``mutants`` in that order and fails if any of them fails.
+Every unit is now built. ``make coverage`` is still run by hand, because
+two cover points (``p4_after_override`` and ``uc_carry_page_asid``) are
+not reached by the Verilator runs and two runs fail only in Verilator,
+and it joins CI once these are fixed.
 ``make synth`` and ``make run`` are not part of CI.
 
 Known failures

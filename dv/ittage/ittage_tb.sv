@@ -343,7 +343,8 @@ module ittage_tb;
 
     // Give one context per tagged table a tag hash of zero, which the sweep writes
     for (int unsigned k = 1; k <= 6; k++) begin
-      logic [10:0] tag = model.tagged_tag(k, context_start[k], context_hist[k]);
+      logic [10:0] tag;
+      tag = model.tagged_tag(k, context_start[k], context_hist[k]);
       context_start[k][20:10] = context_start[k][20:10] ^ tag;
     end
     for (int unsigned i = 0; i < TargetPool; i++) target_pool[i] = itt_target_t'($urandom());
