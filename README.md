@@ -170,7 +170,7 @@ the constraints in `syn/`.
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | MUTANTS_TEXT | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -1,986 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 898 ps (see Known issues) | `make synth` |
 | Cells and area | none | 822,991 cells, 312,406 um2 | `make synth` |
 
