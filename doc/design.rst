@@ -5,7 +5,7 @@ Drayton-IFU is a decoupled front end for a 64-bit RISC-V core. A
 prediction pipeline produces one fetch block per cycle into the fetch
 target queue (FTQ). A fetch pipeline takes the blocks from the FTQ in order
 and turns each one into micro-ops, through the instruction cache,
-predecode and decode, or later from the micro-op cache. A micro-op queue
+predecode and decode, or from the micro-op cache. A micro-op queue
 drives the eight-slot bus to rename. The back end commits one block per
 cycle back into the FTQ, which trains the predictors, and redirects fetch
 when it finds a misprediction, an exception or a fence.
@@ -43,71 +43,44 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 30 46
+   :widths: 40 60
 
    * - Unit
      - Modules
-     - Status
-   * - Fetch address generation
-     - ``dif_fag``, ``dif_l0_btb``
-     - Present
-   * - L1 BTB
-     - ``dif_btb_l1``
-     - Present
-   * - Bimodal table T0
-     - ``dif_bimodal``
-     - Present
-   * - Prediction control
-     - ``dif_bpu``
-     - Present, with P3 and P4 passing the P2 prediction through
-   * - Fetch target queue
-     - ``dif_ftq``
-     - Present
-   * - Training
-     - ``dif_bpu_train``
-     - Present for the L0 BTB, L1 BTB and T0
-   * - ITLB
-     - ``dif_itlb``
-     - Present
-   * - Instruction cache, fills, prefetch
-     - ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
-     - Present
-   * - Predecode, aligner, instruction buffer
-     - ``dif_predecode``, ``dif_aligner``, ``dif_ibuf``
-     - Present
-   * - Decode
-     - ``dif_decode``, ``dif_rvc_expand``, ``dif_decoder``
-     - Present
-   * - Micro-op queue
-     - ``dif_uop_queue``
-     - Present
-   * - RAM wrappers
-     - ``dif_ram_1r1w``, ``dif_ram_1rw``
-     - Present
-   * - History manager
-     - ``dif_hist``
-     - Present
-   * - TAGE tagged tables T1 to T8
-     - ``dif_tage``, ``dif_tage_train``
-     - Present
+   * - Prediction control, fetch address generation
+     - ``dif_predict``, ``dif_bpu``, ``dif_bpu_late``, ``dif_bpu_repair``, ``dif_fag``
+   * - L0, L1 and L2 BTB
+     - ``dif_l0_btb``, ``dif_btb_l1``, ``dif_btb_l2``
+   * - Bimodal table T0, TAGE T1 to T8
+     - ``dif_bimodal``, ``dif_tage``, ``dif_tage_train``
    * - Statistical corrector
-     - ``dif_sc``
-     - Not built yet
+     - ``dif_sc``, ``dif_sc_train``
    * - Loop predictor
      - ``dif_loop_pred``
-     - Not built yet
    * - ITTAGE
      - ``dif_ittage``, ``dif_ittage_train``
-     - Present
-   * - Return stack
-     - ``dif_ras``
-     - Present
-   * - L2 BTB
-     - ``dif_btb_l2``
-     - Not built yet
+   * - Return stack, history manager
+     - ``dif_ras``, ``dif_hist``
+   * - Training of the BTBs and T0
+     - ``dif_bpu_train``
+   * - Fetch target queue
+     - ``dif_ftq``
+   * - Fetch pipeline, ITLB
+     - ``dif_fetch``, ``dif_itlb``
+   * - Instruction cache, fills, prefetch
+     - ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
    * - Micro-op cache
      - ``dif_uop_cache``, ``dif_uop_cache_fill``
-     - Present, with the cache path and fills in ``dif_deliver``
+   * - Predecode, aligner, instruction buffer
+     - ``dif_deliver``, ``dif_predecode``, ``dif_pd_correct``, ``dif_aligner``, ``dif_ibuf``
+   * - Decode
+     - ``dif_decode``, ``dif_rvc_expand``, ``dif_decoder``
+   * - Micro-op cache path and fills
+     - ``dif_uop_issue``, ``dif_uop_fill``
+   * - Micro-op queue
+     - ``dif_uop_queue``
+   * - RAM wrappers
+     - ``dif_ram_1r1w``, ``dif_ram_1rw``
 
 Prediction pipeline
 -------------------
@@ -120,32 +93,27 @@ its target in P1 of the next cycle, with no bubble.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 50 40
+   :widths: 10 90
 
    * - Stage
-     - Work now
-     - Added later
+     - Work
    * - P1
      - Next-address mux, L0 lookup, history and return-stack update from
        the L0 guess, a return's target from the stack, predictor hashes
        and RAM addresses, FTQ entry and checkpoint written.
-     -
    * - P2
      - L1 BTB, T0 and TAGE results, ITTAGE target prepared, corrector
        partial sums and loop lookup registered, L2 result registered.
        Override registered, and taken in the next cycle at 1 bubble. FTQ
        entry rewritten.
-     -
    * - P3
      - Corrector and loop decisions, ITTAGE target selected, trackers
        updated and their checkpoint written. Final for every block that
        does not use the L2. Override registered, and taken in the next
        cycle at 2 bubbles.
-     -
    * - P4
      - Prediction from the registered L2 entry for a block that missed the
        L1 BTB and hit the L2, final. Override at 3 bubbles.
-     -
 
 An override squashes the younger blocks, rewrites the block's FTQ entry
 and runs P1 for the corrected successor. It first restores the history
@@ -394,7 +362,32 @@ Physical design
 
 RAMs over 4,096 bits go through ``dif_ram_1r1w`` and ``dif_ram_1rw``,
 which map them to the ASAP7 fakeregfile (1R1W with a bit mask) and fakeram
-(single port) macros. Smaller arrays stay in flops. The tightest paths are
+(single port) macros. Smaller arrays stay in flops. Either way the
+wrappers behave alike, as the table shows, so a unit never depends on
+which macro holds its table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Behaviour
+   * - Read
+     - ``dif_ram_1r1w`` reads when ``rd_en_i`` is high, ``dif_ram_1rw``
+       when ``en_i`` is high and ``we_i`` low. The word appears on the
+       data output in the next cycle and stays there until the cycle after
+       the next read.
+   * - Write
+     - ``dif_ram_1r1w`` writes the bits of ``wr_data_i`` that are set in
+       ``wr_mask_i`` and keeps the others. ``dif_ram_1rw`` writes the
+       whole word when ``en_i`` and ``we_i`` are high. A write never
+       changes the word held on the data output.
+   * - Read and write of one address in one cycle (``dif_ram_1r1w``)
+     - The read returns the word from before the write.
+   * - Address at or past ``DEPTH``
+     - Not allowed, and flagged by an assertion.
+
+The tightest paths are
 the P1 loop (address, L0 compare, next address), P2 (RAM output to
 override), F2 of the micro-op cache and the P3 selection of the bus group.
 ``make synth`` synthesizes the whole design. The layout is not built yet.
