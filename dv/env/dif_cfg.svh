@@ -591,7 +591,8 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "corrector": begin
-        instructions = 60000;
+        // Run long enough that either simulator's program reaches the floor of corrector slots
+        instructions = 150000;
         max_cycles = 600000;
         segments = 14;
         w_straight = 0;
