@@ -1447,6 +1447,7 @@ class dif_program;
     repeat ($urandom_range(4, 8)) function_labels.push_back(new_label());
     cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
     start_pc = cursor;
+    if (cfg.uc_asid_trips > 0) seg_uc_asid_switch();
     for (int i = 0; i < cfg.segments; i++) begin
       if (emit_uop_cache_segment()) begin
         if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
@@ -2501,35 +2502,12 @@ class dif_program;
   function void seg_uc_page_carry();
     bit [63:0] boundary;
     bit [63:0] top;
-    bit [31:0] carried;
-    asid_page_t page;
     if (!cfg.uc_page_loops) begin
-      boundary = approach_boundary(4096, 2);
-      carried = dif_isa::enc_i(7'b0010011, 3'b000, 5'd6, 5'($urandom_range(8, 31)),
-                               12'($urandom));
-      page = '{default: 0};
-      page.page = boundary - 64'h1000;
-      page.half_pc = cursor;
-      page.second_half = carried[15:0] ^ 16'h0080;
-      uc_asid_pages.push_back(page);
-      emit32(carried);
-      emit_plains($urandom_range(1, 6));
+      void'(emit_page_carry(3));
       return;
     end
     case ($urandom_range(0, 3))
-      0, 1: begin
-        boundary = approach_boundary(4096, 2, 1);
-        top = boundary - 32;
-        carried = dif_isa::enc_i(7'b0010011, 3'b000, 5'd6, 5'($urandom_range(8, 31)),
-                                 12'($urandom));
-        page = '{default: 0};
-        page.page = boundary - 64'h1000;
-        page.half_pc = cursor;
-        page.second_half = carried[15:0] ^ 16'h0080;
-        uc_asid_pages.push_back(page);
-        emit32(carried);
-        emit_plains($urandom_range(1, 6));
-      end
+      0, 1: top = emit_page_carry(1);
       2: begin
         boundary = approach_boundary(4096, 2 * $urandom_range(2, 12), 1);
         top = cursor;
@@ -2541,6 +2519,34 @@ class dif_program;
       end
     endcase
     emit_back_edge(top, $urandom_range(2, 4));
+  endfunction
+
+  // Run from an aligned window before a page boundary into a 32-bit instruction carried across
+  // it, whose page gets a copy for each ASID, and return the start of the last window
+  function bit [63:0] emit_page_carry(int windows);
+    bit [63:0] boundary;
+    bit [31:0] carried;
+    asid_page_t page;
+    boundary = approach_boundary(4096, 2, windows);
+    carried = dif_isa::enc_i(7'b0010011, 3'b000, 5'd6, 5'($urandom_range(8, 31)),
+                             12'($urandom));
+    page = '{default: 0};
+    page.page = boundary - 64'h1000;
+    page.half_pc = cursor;
+    page.second_half = carried[15:0] ^ 16'h0080;
+    uc_asid_pages.push_back(page);
+    emit32(carried);
+    emit_plains($urandom_range(1, 6));
+    return boundary - 32;
+  endfunction
+
+  // Loop over a carry-in block at a page start and a satp write, so that every trip after the
+  // first delivers the block under the other ASID
+  function void seg_uc_asid_switch();
+    bit [63:0] top;
+    top = emit_page_carry(1);
+    seg_satp();
+    emit_back_edge(top, cfg.uc_asid_trips);
   endfunction
 
   // Map the page before each carry-in block to the copy of the regime. A page that something else

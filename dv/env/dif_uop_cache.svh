@@ -493,6 +493,12 @@ class dif_uop_cache_monitor;
     if (cfg.uc_min_carry_hits > 0 && carry_hits < longint'(cfg.uc_min_carry_hits))
       fail($sformatf("%0d carry-in blocks delivered from the micro-op cache, at least %0d expected",
                      carry_hits, cfg.uc_min_carry_hits));
+    // Carry-in blocks at a page start under a new ASID
+    $display("uop_cache: %0d carry-in blocks at a page start delivered under another ASID than the last time",
+             carry_page_asid);
+    if (carry_page_asid < longint'(cfg.uc_min_carry_asid))
+      fail($sformatf("%0d carry-in blocks at a page start under a new ASID, at least %0d expected",
+                     carry_page_asid, cfg.uc_min_carry_asid));
     if (cfg.uc_check_returns) begin
       $display("uop_cache: %0d exit-block returns, %0d from the cache, %0d of %0d after their second run mispredicted",
                exit_returns, exit_returns_from_cache, exit_returns_late_missed, exit_returns_late);
