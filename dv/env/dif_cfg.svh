@@ -157,6 +157,7 @@ class dif_cfg;
   int min_p4_overrides = 0;
   int min_l2_finals = 0;
   int min_l2_lost = 0;
+  int min_p4_after_override = 0;
 
   // Predictor rule tests: segment weights and shapes
   int w_aligned_runs = 0;
@@ -168,6 +169,7 @@ class dif_cfg;
   int w_itt_same_offset = 0;
   int w_loop_pair = 0;
   int w_loop_alias = 0;
+  int w_l2_alias = 0;
   int aligned_runs = 4;
   int aligned_blocks = 96;
   int window_count = 24;
@@ -590,6 +592,19 @@ class dif_cfg;
         min_p4_overrides = 2000;
         min_l2_finals = 2000;
         min_l2_lost = 1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_alias": begin
+        instructions = 30000;
+        max_cycles = 400000;
+        segments = 1;
+        rvc_percent = 0;
+        w_straight = 0;
+        w_l2_alias = 1;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        min_p4_overrides = 2000;
+        min_p4_after_override = 500;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "corrector": begin

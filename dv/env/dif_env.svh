@@ -329,6 +329,9 @@ class dif_env;
       uc.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
+      if (cover_monitor.p4_after_override < longint'(cfg.min_p4_after_override))
+        fail($sformatf("%0d P4 overrides of a block that P2 or P3 overrode, at least %0d expected",
+                       cover_monitor.p4_after_override, cfg.min_p4_after_override));
       if (count_of("prefetch_issued") < cfg.min_prefetches)
         fail($sformatf("%0d prefetch fills, at least %0d expected while fetch waits on long fills",
                        count_of("prefetch_issued"), cfg.min_prefetches));

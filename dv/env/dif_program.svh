@@ -22,6 +22,10 @@ class dif_program;
   localparam bit [63:0] FLOOD_BASE = 64'h0000_0000_0066_0000;
   localparam int FLOOD_AREAS = 32;
   localparam int FLOOD_BLOCKS = 6;
+  localparam bit [63:0] SHARED_BASE = 64'h0000_0000_0070_0000;
+  localparam bit [63:0] SHARED_PARTNER = 64'h0000_0000_0800_0802;
+  localparam bit [63:0] SHARED_STRIDE = 64'h0000_0000_0000_2000;
+  localparam int SHARED_BLOCKS = 9;
 
   typedef enum int {
     FIX_B,
@@ -940,12 +944,10 @@ class dif_program;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
-  // Loop through blocks 512 bytes apart, which share one L1 BTB set but not an L2 set, each
-  // with a branch over one instruction before its jump. Six blocks miss the four ways on every
-  // pass while the L0 BTB keeps them all. The branches alternate, which TAGE learns but the L0
-  // hint never does, so every visit brings a P2 override. The entries change with the
-  // outcomes, so L2 writes are frequent, and a block that loses its read leaves the L2 a step
-  // behind the L0 for its next visit.
+  // Loop through six blocks 512 bytes apart, each with a branch over one instruction before its
+  // jump. The branches alternate, which TAGE learns but the L0 hint never does, so every visit
+  // brings a P2 override. With the hashed BTB sets the blocks no longer share an L1 set, and
+  // with merged slots their entries no longer change with the outcomes.
   function void seg_set_flood();
     bit [63:0] top;
     bit [63:0] base;
@@ -983,6 +985,55 @@ class dif_program;
     // Return to the main loop and close it
     cursor = main_cursor;
     place(next);
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.flood_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Loop through nine blocks 8 KiB apart, each followed by a partner block at the offset that
+  // flips bits 1, 11 and 27 of its start. The flips cancel in the L2 set and tag, so a block and
+  // its partner share one L2 entry, which each of them writes in turn, while the L0 BTB keeps all
+  // of them apart. The nine blocks share one L1 BTB set, so each misses the L1, finds its
+  // partner's entry in the L2, whose indirect jump lies at another offset, and P4 overrides it.
+  // Each block's branch alternates, which TAGE learns but the L0 hint never does, so P2
+  // overrides the same block. The nine lines also share one instruction cache set, one more
+  // than its ways, so that the block's predecode comes after its P4 override cycle. Otherwise
+  // predecode's redirect of the same block would win over the override on every pass.
+  function void seg_l2_alias();
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] blocks[SHARED_BLOCKS];
+    bit [63:0] targets[$];
+    top = cursor;
+    foreach (blocks[k]) blocks[k] = SHARED_BASE + SHARED_STRIDE * k;
+    targets = '{blocks[0]};
+    emit_indirect(targets, 1'b0, 1'b0);
+    main_cursor = cursor;
+
+    // Emit each block and its partner
+    foreach (blocks[k]) begin
+      cond_rule_t rule;
+      int skip;
+      cursor = blocks[k];
+      skip = new_label();
+      rule = fixed_rule(DIR_PATTERN, 1);
+      rule.pattern = 32'h5555_5555;
+      rule.period = 2;
+      emit_cond_forward(skip, rule, 1'b0);
+      emit32(dif_isa::random_plain32());
+      place(skip);
+      targets = '{blocks[k] + SHARED_PARTNER};
+      emit_indirect(targets, 1'b0, 1'b0);
+      cursor = blocks[k] + SHARED_PARTNER;
+      repeat (3) emit32(dif_isa::random_plain32());
+      targets = '{k + 1 < SHARED_BLOCKS ? blocks[k + 1] : main_cursor};
+      emit_indirect(targets, 1'b0, 1'b0);
+    end
+
+    // Return to the main loop and close it
+    cursor = main_cursor;
     emit_plains($urandom_range(1, 2));
     cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.flood_passes);
     offset = top - cursor;
@@ -1398,7 +1449,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[39];
+    int weights[40];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1409,7 +1460,8 @@ class dif_program;
                 cfg.w_region_spin, cfg.w_nested_loop, cfg.w_biased, cfg.w_wide,
                 cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop, cfg.w_aligned_runs,
                 cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
-                cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias};
+                cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
+                cfg.w_l2_alias};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1492,7 +1544,8 @@ class dif_program;
         35: seg_swept_prologue();
         36: seg_itt_same_offset($urandom_range(0, 1));
         37: seg_loop_pair();
-        default: seg_loop_alias();
+        38: seg_loop_alias();
+        default: seg_l2_alias();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
