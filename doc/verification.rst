@@ -393,8 +393,19 @@ Tests
        branch of a random rule in front of the jump, run about seven times.
      - At least 2,000 P4 overrides and 2,000 final predictions from the L2
        BTB, and a lost L2 read. The final-cycle and L2 checks below.
+   * - ``l2_alias``
+     - A loop of 16 passes through nine blocks 8 KiB apart in one L1 BTB
+       set and one instruction cache set, each opened by an alternating
+       branch and ended by an indirect jump to a partner block, whose start
+       differs in bits 1, 11 and 27. The flips cancel in the L2 set and
+       tag, so a block and its partner share one L2 entry, and the
+       partner's indirect jump lies at another offset. In M mode, without
+       compressed code, for 30,000 instructions.
+     - At least 2,000 P4 overrides and 500 P4 overrides of a block whose
+       P2 or P3 override won. The final-cycle and L2 checks below.
    * - ``corrector``
-     - Loops of 24 passes around 6 to 12 forward branches. Three in four
+     - Loops of 24 passes around 6 to 12 forward branches, for 150,000
+       instructions. Three in four
        lean 80% to 92% one way by address, with outcomes that follow no
        history, and every fourth is even. Other loops run through pairs of
        branches with opposite biases, each opening a block reached by a
@@ -769,15 +780,19 @@ patches, and short loops at a page boundary.
        fence.
      - As ``uop_cache_fence_i``.
    * - ``uop_cache_pages``
-     - Short loops at page boundaries: a carry-in block at a page start,
-       whose page before is mapped to another copy for each of two ASIDs,
-       a block across the boundary, and a jump to a faulting address.
-       Split instructions, faults, L2 errors, SFENCE.VMA of every form and
-       satp writes that switch the ASID.
-     - The carried instruction of each ASID is delivered, and no fault
-       micro-op comes from the cache.
+     - Opens with six trips of a loop around a carry-in block at a page
+       start and a satp write that switches the ASID. Then short loops at
+       page boundaries: a carry-in block at a page start, whose page before
+       is mapped to another copy for each of two ASIDs, a block across the
+       boundary, and a jump to a faulting address. Split instructions,
+       faults, L2 errors, SFENCE.VMA of every form and satp writes that
+       switch the ASID.
+     - The carried instruction of each ASID is delivered, at least five
+       carry-in blocks at a page start come under another ASID than the
+       last time, and no fault micro-op comes from the cache.
    * - ``uop_cache_fault_cost``
-     - As ``uop_cache_pages`` without the loops, and with no hit needed.
+     - As ``uop_cache_pages`` without any of its loops, and with no hit
+       needed.
      - None beyond the common ones.
    * - ``uop_cache_random``
      - Kernels, called loops, growing blocks and fences mixed with loops,
@@ -916,6 +931,24 @@ to 92%. The corrector overrides TAGE when a tagged entry, or a T0 counter
 after two minority outcomes, points the other way, so its overrides
 should be right about as often as the bias.
 
+The cover point ``p4_after_override`` needs a block that misses the L1
+BTB and hits the L0 BTB, because only a block with an entry can be
+overridden in P2 or P3, and whose L2 hit predicts otherwise than that L0
+entry. Every commit that writes a BTB entry writes the L0 and L1 and asks
+for an L2 update wherever the L2 could predict differently (see
+:doc:`predictors`, L2 BTB), so the L2 copy of a block lags its L0 entry
+only after a dropped update request. The P4 prediction must also pass
+predecode's check of the block, because a predecode redirect of the same
+block in the P4 override cycle wins over the override. The set flood of
+``late_predictors`` was written when the L1 set was taken from the low
+bits of the start. Its six blocks no longer share a set under the hashed
+index, and with merged slots their entries no longer change, so that
+test stopped reaching the point. ``l2_alias`` reaches it by construction
+instead. A block and its partner share one L2 entry, so each often finds
+the other's entry in the L2, and the nine blocks overflow one instruction
+cache set, which delays each block's predecode past its P4 override
+cycle.
+
 In a run of ``make test`` in the simulator with the corrector, the loop
 predictor and the L2 BTB in place, all 82 runs passed, and the four tests
 measured the following. No check of the final cycle, of lost L2 reads or
@@ -960,20 +993,28 @@ lost reads in every run.
      -
      - 16,142 and 16,206 P4 overrides, 16,454 and 16,491 final from the
        L2 BTB, 2,614 and 2,625 lost reads
+   * - ``l2_alias``
+     - 1, 17
+     -
+     -
+     - 8,453 and 9,544 P4 overrides, 2,167 and 2,410 of them of a block
+       whose P2 or P3 override won
    * - ``corrector``
      - 1
      -
-     - 373 slots from the corrector, 20 of 163 biased branches that it
-       decided wrong (12%)
+     - 1,134 slots from the corrector, 114 of 814 biased branches that it
+       decided wrong (14%)
      -
    * - ``corrector``
      - 17
      -
-     - 769 slots, 48 of 378 wrong (13%)
+     - 2,124 slots, 193 of 1,493 wrong (13%)
      -
 
-Every winner source, all six back-end causes included, won at least once
-while a tracker counted in both seeds of ``loop_repair``. The runs are
+The rows of ``l2_alias`` and ``corrector`` come from later runs, with
+the corrector test at 150,000 instructions. Every winner source, all six
+back-end causes included, won at least once while a tracker counted in
+both seeds of ``loop_repair``. The runs are
 short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
 
@@ -1312,7 +1353,7 @@ coverage``.
      - ``l2_btb``, ``late_predictors``
    * - ``p4_after_override``
      - A P4 override of a block whose P2 or P3 override also won
-     - ``late_predictors``
+     - ``l2_alias``
    * - ``p4_lost``
      - A back-end or predecode redirect wins in the cycle of a due P4
        override
