@@ -148,12 +148,8 @@ force to the environment in ``dif_env_pkg::u_reset_period``, which the
 checks and the predictor model read.
 
 CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
-``formal`` and ``mutants`` in that order and fails if any of them fails.
-Every unit is now built. ``make coverage`` is still run by hand, because
-two cover points (``p4_after_override`` and ``uc_carry_page_asid``) are
-not reached by the Verilator runs and two runs fail only in Verilator,
-and it joins CI once these are fixed.
-``make synth`` and ``make run`` are not part of CI.
+``coverage``, ``formal`` and ``mutants`` in that order and fails if any of
+them fails. ``make synth`` and ``make run`` are not part of CI.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -2008,13 +2004,11 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, ``make coverage`` passed 85 of the 86 runs of the test
-list under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged those 85. Seed 17 of
-``loop_repair`` failed there on its own volume floor (43 loop exits in
-whole runs after warm-up, 100 needed), because Verilator's random
-generator draws a different program from the simulator's, in which the
-same seed passes. No check of the design failed in that run.
+In its last run, ``make coverage`` passed all 130 runs of the test list
+under Verilator, the program run included, with the exclusions of
+``lint/coverage_exclusions.txt``, and merged all 130. It took 85 minutes
+with three jobs on a shared machine of 8 cores whose load stood between
+45 and 60, and the C++ build of the top-level testbench took 27 of them.
 
 .. list-table::
    :header-rows: 1
@@ -2025,22 +2019,24 @@ same seed passes. No check of the design failed in that run.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.6% (3,698 of 3,714)
+     - 99.6% (4,270 of 4,287)
    * - Branches of the RTL
      - 90%
-     - 99.0% (1,571 of 1,587)
+     - 99.1% (1,783 of 1,800)
    * - Cover points reached
-     - 71
-     - 71
+     - 93
+     - 93
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
-round-robin replacement once all 48 entries are full, and guard arms of
-the decode and micro-op queue reads that no index reaches, and one arm of the counter step in the
-corrector's training (``dif_sc_train``, line 44), which is not yet traced. Every
-line and branch of the return stack, ITTAGE, loop predictor and L2 BTB
-units is reached.
+round-robin replacement once all 48 entries are full, guard arms of the
+decode and micro-op queue reads that no index reaches, one arm of the
+counter step in the corrector's training (``dif_sc_train``, line 44),
+which is not yet traced, and the swap kind of a cached micro-op in the
+issue stage (``dif_uop_issue``, line 83), because no coroutine swap came
+from the micro-op cache. Every line and branch of the return stack,
+ITTAGE, loop predictor and L2 BTB units is reached.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17

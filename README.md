@@ -105,8 +105,8 @@ vector differ between instances.
 
 | Command | Does |
 |---|---|
-| `make lint elab test formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, the FTQ, folded-history, return-stack and loop-tracker proofs, and the mutant table |
-| `make coverage` | Line and branch coverage of the RTL over the test list in Verilator, and the test plan's cover points. It is run by hand and joins CI once the open points under Known issues are fixed |
+| `make lint elab test coverage formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, coverage, the FTQ, folded-history, return-stack and loop-tracker proofs, and the mutant table |
+| `make coverage` | Line and branch coverage of the RTL over the test list in Verilator, and the test plan's cover points |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
@@ -161,11 +161,11 @@ the constraints in `syn/`.
 | L1 BTB misses on straight code at 16 alignments, after warm-up | none | 0 of 2,748 and 0 of 2,757 aligned blocks | `make test TEST=btb_alignment` (seeds 1 and 17) |
 | Coroutine swaps predicted from the return stack | all | 2,548 and 2,700 of 2,548 and 2,700 | `make test TEST=ras_coroutine` (seeds 1 and 17) |
 | Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,123 and 0 of 13,729 | `make test TEST=loop_repair` (seeds 1 and 17) |
-| Corrector decisions wrong on biased branches, after warm-up | none | 23 of 193 and 50 of 394 | `make test TEST=corrector` (seeds 1 and 17) |
+| Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 128 of 128 in the simulator, the program run included; 125 of 128 in Verilator (see Known issues) | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,270 of 4,287), 99.1% of branches (1,783 of 1,800), 91 of 93 cover points (see Known issues) | `make coverage` |
+| Tests passing | all | 130 of 130 in the simulator and 130 of 130 in Verilator, the program run included | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,270 of 4,287), 99.1% of branches (1,783 of 1,800), 93 of 93 cover points, in 85 minutes with three jobs on a loaded 8-core machine | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
@@ -180,16 +180,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- Coverage is not yet part of CI. Two cover points are not reached in
-  Verilator: `p4_after_override` (a P4 override of a block already
-  overridden in P2 or P3), which no run of either simulator has reached
-  since the L2 BTB's update rules changed, and `uc_carry_page_asid`, which
-  `uop_cache_pages` seed 17 and `uop_cache_fault_cost` reach in the
-  simulator but not in Verilator, whose random programs differ. In
-  Verilator, `corrector` seed 17 gives 142 final slots from the corrector
-  against its floor of 200, and `ittage_unit` stopped on a bench variable
-  that was initialised before its model existed. The bench is fixed and
-  passes in the simulator, but was not rerun in Verilator.
 - Loop kernels that miss the micro-op cache targets (`make kernels`):
   `loop_fir.c` gives 7.92 micro-ops per cycle from the micro-op cache
   against 8, with 10.18 micro-ops per block and a 98.5% hit rate, and
