@@ -933,7 +933,8 @@ overridden in P2 or P3, and whose L2 hit predicts otherwise than that L0
 entry. Every commit that writes a BTB entry writes the L0 and L1 and asks
 for an L2 update wherever the L2 could predict differently (see
 :doc:`predictors`, L2 BTB), so the L2 copy of a block lags its L0 entry
-only after a dropped update request. The P4 prediction must also pass
+only after a dropped update request. No test arranges such a drop for a
+block whose entry changed, and that case is not known to be reached. The P4 prediction must also pass
 predecode's check of the block, because a predecode redirect of the same
 block in the P4 override cycle wins over the override. The set flood of
 ``late_predictors`` was written when the L1 set was taken from the low
