@@ -33,6 +33,7 @@ PDCORRECT_LISTS := -f dv/pdcorrect/pdcorrect_tb.f
 HANDOFF_LISTS  := -f dv/l2btb/handoff_tb.f
 UCACHE_LISTS   := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache/ucache_tb.f
 UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
+RAM_LISTS      := -f $(MACRO_LIST) -f dv/ram/ram_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -144,6 +145,7 @@ VERILATOR_PDCORRECT := $(BUILD)/verilator/pdcorrect/Vpdcorrect_tb
 VERILATOR_HANDOFF := $(BUILD)/verilator/handoff/Vhandoff_tb
 VERILATOR_UCACHE := $(BUILD)/verilator/ucache/Vucache_tb
 VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
+VERILATOR_RAM   := $(BUILD)/verilator/ram/Vram_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -248,11 +250,17 @@ $(VERILATOR_UCFETCH): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(UCFETCH_LISTS) --top-module ucache_fetch_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_RAM): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: RAM wrapper bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(RAM_LISTS) --top-module ram_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
              sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% uopq_unit.% uissue_unit.% ucache_unit.% \
-             ucache_fetch.% pdcorrect_unit.%
+             ucache_fetch.% pdcorrect_unit.% ram_unit.% ram_bounds.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -268,7 +276,8 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter pdcorrect_unit.%,$(TEST_RUNS)),$(VERILATOR_PDCORRECT)) \
   $(if $(filter handoff_unit.%,$(TEST_RUNS)),$(VERILATOR_HANDOFF)) \
   $(if $(filter ucache_unit.%,$(TEST_RUNS)),$(VERILATOR_UCACHE)) \
-  $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH))
+  $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH)) \
+  $(if $(filter ram_unit.% ram_bounds.%,$(TEST_RUNS)),$(VERILATOR_RAM))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter uopq_unit,$(1)),$(VERILATOR_UOPQ), \
   $(if $(filter uissue_unit,$(1)),$(VERILATOR_UISSUE), \
@@ -283,7 +292,8 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter l2btb_unit,$(1)),$(VERILATOR_L2BTB), \
   $(if $(filter handoff_unit,$(1)),$(VERILATOR_HANDOFF), \
   $(if $(filter ucache_unit,$(1)),$(VERILATOR_UCACHE), \
-  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH),$(VERILATOR_TB)))))))))))))))) \
+  $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH), \
+  $(if $(filter ram_unit ram_bounds,$(1)),$(VERILATOR_RAM),$(VERILATOR_TB))))))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -318,7 +328,9 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(UCACHE_LISTS),ucache_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ucache_fetch,$(1)), \
   $(call sim_run,$(UCFETCH_LISTS),ucache_fetch_tb,$(2),dif_fetch,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))))))))))
+  $(if $(filter ram_unit ram_bounds,$(1)), \
+  $(call sim_run,$(RAM_LISTS),ram_tb,$(2),dif_ram_1r1w,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass
@@ -338,6 +350,26 @@ $(TEST_DIR)/%.log: FORCE $(TEST_DEPS)
 	  echo FAIL > $(@:.log=.result); \
 	  echo "test: $$name seed $$seed FAILED ($${elapsed} s, exit $$status, log $@)"; \
 	  grep -m 5 -E 'Error|error|FAILED|Assertion|fatal' $@ | sed 's/^/  /' || true; \
+	fi
+
+# A run of ram_bounds passes only if the wrappers' assertions report exactly the accesses past
+# the end that the bench announces, and nothing else. The simulator exits 1 after them.
+$(TEST_DIR)/ram_bounds.%.log: FORCE $(TEST_DEPS)
+	@mkdir -p $(@D)
+	@seed=$*; start=$$(date +%s); \
+	echo "test: ram_bounds seed $$seed started"; \
+	status=0; timeout $(TEST_TIMEOUT) $(call test_command,ram_bounds,$*) > $@ 2>&1 || status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$status -le 1 ] && grep -q "^TEST PASSED ram_bounds seed $$seed " $@ \
+	   && awk 'NR == FNR { if (/^bounds: expect an assertion in /) { want[$$6]++; cases++ } next } \
+	        /^(ERROR|%Error)/ { hit = 0; for (path in want) if (index($$0, path ".")) { got[path]++; hit = 1 } \
+	                            if (!hit) stray++ } \
+	        END { bad = stray > 0 || cases == 0; for (path in want) if (got[path] != want[path]) bad = 1; exit bad }' $@ $@; then \
+	  echo PASS > $(@:.log=.result); echo "test: ram_bounds seed $$seed PASSED ($${elapsed} s)"; \
+	else \
+	  echo FAIL > $(@:.log=.result); \
+	  echo "test: ram_bounds seed $$seed FAILED ($${elapsed} s, exit $$status, log $@)"; \
+	  grep -m 8 -E '^bounds|Error|ERROR|FAILED|fatal' $@ | sed 's/^/  /' || true; \
 	fi
 
 # Runs in the known-failure list are reported apart and do not fail the target
