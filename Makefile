@@ -362,7 +362,7 @@ $(TEST_DIR)/ram_bounds.%.log: FORCE $(TEST_DEPS)
 	elapsed=$$(( $$(date +%s) - start )); \
 	if [ $$status -le 1 ] && grep -q "^TEST PASSED ram_bounds seed $$seed " $@ \
 	   && awk 'NR == FNR { if (/^bounds: expect an assertion in /) { want[$$6]++; cases++ } next } \
-	        /^(ERROR|%Error)/ { hit = 0; for (path in want) if (index($$0, path ".")) { got[path]++; hit = 1 } \
+	        /^ERROR|%Error/ { hit = 0; for (path in want) if (index($$0, path ".")) { got[path]++; hit = 1 } \
 	                            if (!hit) stray++ } \
 	        END { bad = stray > 0 || cases == 0; for (path in want) if (got[path] != want[path]) bad = 1; exit bad }' $@ $@; then \
 	  echo PASS > $(@:.log=.result); echo "test: ram_bounds seed $$seed PASSED ($${elapsed} s)"; \

@@ -414,6 +414,14 @@ module ram_1r1w_check #(
     held_valid = 1'b0;
     held_address = 0;
     mode_left = 0;
+
+    // Keep both ports idle up to the first drive
+    rd_en   = 1'b0;
+    rd_addr = '0;
+    wr_en   = 1'b0;
+    wr_addr = '0;
+    wr_data = '0;
+    wr_mask = '0;
     @(negedge clk_i);
 
     // Only a depth short of a power of two can take an address past its end

@@ -283,8 +283,12 @@ module ram_1rw_check #(
       en   = 1'b1;
       we   = write[0];
       addr = AW'(rng.range(DEPTH, (1 << AW) - 1));
-      $display("bounds: expect an assertion in %s.dut for a %s of address %0d at cycle %0d",
-               path, write ? "write" : "read", addr, cycle);
+      if (write)
+        $display("bounds: expect an assertion in %s.dut for a write of address %0d at cycle %0d",
+                 path, addr, cycle);
+      else
+        $display("bounds: expect an assertion in %s.dut for a read of address %0d at cycle %0d",
+                 path, addr, cycle);
       bounds_cases++;
       @(negedge clk_i);
       en = 1'b0;
@@ -345,6 +349,12 @@ module ram_1rw_check #(
     held_valid = 1'b0;
     held_address = 0;
     mode_left = 0;
+
+    // Keep the port idle up to the first drive
+    en    = 1'b0;
+    we    = 1'b0;
+    addr  = '0;
+    wdata = '0;
     @(negedge clk_i);
 
     // Only a depth short of a power of two can take an address past its end
