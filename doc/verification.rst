@@ -569,6 +569,20 @@ Tests
        direct target, and end not taken only at parcel 15. Directed cases
        are also compared with outcomes worked out by hand. A run must
        reach blocks with both slots wrong.
+   * - ``ram_unit``
+     - RAM wrapper testbench (``dv/ram``): every shape of the table under
+       RAM wrapper checks, each as its own instance with its own random
+       stream, through cold traffic, a fill and read-back of every entry,
+       mixed traffic and a second read-back.
+     - The data output in every cycle against a reference of the
+       wrappers' behaviour table in :doc:`design` (Physical design), and
+       eight cover points that every instance must reach.
+   * - ``ram_bounds``
+     - The same testbench reads and then writes one address past the last
+       entry of the 65x100, 65x30 and 100x50 instances, after 50 cycles of
+       legal traffic.
+     - The wrappers' assertions must report exactly these six accesses and
+       nothing else.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
@@ -606,6 +620,59 @@ With a single random branch and its copy, the far copy has two contexts.
 T8 then holds one context, and T7 trains only in the other one because T8
 provides in the first, so T7 learns it. A run of that form reached no
 decay, and the second random branch is there to break it.
+
+RAM wrapper checks
+~~~~~~~~~~~~~~~~~~
+
+The RAM wrapper testbench checks the behaviour table of the wrappers
+without looking at how a wrapper maps its array, so it holds whether an
+instance sits in a macro, shares macro words with other rows or keeps some
+entries in flops. Each of the shapes below is an instance of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Wrapper
+     - Shapes (DEPTH x WIDTH)
+   * - ``dif_ram_1r1w``
+     - 4096x4, 2048x8, 1024x12, 65x100, 65x30, 64x46, 128x64, 1024x46,
+       256x9, 32x352, 32x44, 512x64, 4096x3
+   * - ``dif_ram_1rw``
+     - 2048x78, 1024x40, 64x256, 256x256, 64x160, 100x50, 4096x2
+
+Each instance runs 1,000 cycles of traffic on the cold array, writes every
+entry in order while it reads at random, reads every entry back to back,
+runs 100,000 cycles of mixed traffic and reads every entry again. The
+mixed traffic comes in spells of five kinds: random reads and writes, a
+read in every cycle, a held word with writes to its own row and its
+neighbours for up to 300 cycles, a read and a write of one row or of two
+rows of one group of eight in the same cycle, and a read of the row
+written in the cycle before or of its neighbour. Addresses favour the
+last eight entries, the first eight and a small hot set. Writes to
+``dif_ram_1r1w`` take random masks (all ones, none, one bit, a field or
+random bits), and an idle port carries random addresses, data and masks.
+``dif_ram_1rw`` drives ``we_i`` at random when ``en_i`` is low.
+
+The reference keeps each entry and the bits that were ever written, and
+the word that the last read put on the output. From the first read on,
+the data output is compared in every cycle on the written bits of that
+word, so a fault that changes a held word on an idle cycle or under a
+write is caught in the cycle it shows. The stimulus is drawn from a
+generator of the testbench's own, so a seed gives the same traffic in the
+simulator and in Verilator. A failure prints the wrapper, the shape, the
+seed, the cycle, the address of the read and the expected and seen words,
+with an ``x`` for bits never written.
+
+A run fails below half a check per instance and random cycle (1,000,000
+at the default length, set by ``+CYCLES``). An instance fails if it makes
+fewer checks than twice its depth plus half its random cycles (a quarter
+for ``dif_ram_1rw``), reads back fewer than twice its depth of whole
+words, or misses one of the cover points of the table under Cover points. The testbench was run against a behavioural model of
+the wrappers with eight faults planted one at a time (a write-first read,
+a lost mask, an output that follows the array, a held word that drops, a
+write through to the output, a lost write to the last entry and two
+writes to a neighbouring row), and every run failed.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1399,6 +1466,31 @@ coverage``.
      - All four SFENCE.VMA operand forms, each after a hit since the last
        fence
      - ``uop_cache_fence_i``, ``uop_cache_pages``
+   * - ``ram_same_address``
+     - A read and a write of one row of ``dif_ram_1r1w`` in one cycle
+     - ``ram_unit``
+   * - ``ram_neighbour_rows``
+     - A read and a write of two rows of one group of eight in one cycle,
+       or a read of such a row after a write to the other
+     - ``ram_unit``
+   * - ``ram_read_after_write``
+     - A read of the row written in the cycle before
+     - ``ram_unit``
+   * - ``ram_write_held``
+     - A write to the row whose word is held on the output
+     - ``ram_unit``
+   * - ``ram_long_hold``
+     - A word held for 100 cycles or more before the next read
+     - ``ram_unit``
+   * - ``ram_back_to_back``
+     - Reads in two cycles in a row
+     - ``ram_unit``
+   * - ``ram_fill_readback``
+     - A fill of every entry followed by a read of every entry
+     - ``ram_unit``
+   * - ``ram_last_entry``
+     - An access of the last entry
+     - ``ram_unit``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the
