@@ -647,7 +647,7 @@ runs 100,000 cycles of mixed traffic and reads every entry again. The
 mixed traffic comes in spells of five kinds: random reads and writes, a
 read in every cycle, a held word with writes to its own row and its
 neighbours for up to 300 cycles, a read and a write of one row or of two
-rows of one group of eight in the same cycle, and a read of the row
+rows of one group of 32 in the same cycle, and a read of the row
 written in the cycle before or of its neighbour. Addresses favour the
 last eight entries, the first eight and a small hot set. Writes to
 ``dif_ram_1r1w`` take random masks (all ones, none, one bit, a field or
@@ -1470,7 +1470,7 @@ coverage``.
      - A read and a write of one row of ``dif_ram_1r1w`` in one cycle
      - ``ram_unit``
    * - ``ram_neighbour_rows``
-     - A read and a write of two rows of one group of eight in one cycle,
+     - A read and a write of two rows of one group of 32 in one cycle,
        or a read of such a row after a write to the other
      - ``ram_unit``
    * - ``ram_read_after_write``
