@@ -283,7 +283,7 @@ module ram_1rw_check #(
       en   = 1'b1;
       we   = write[0];
       addr = AW'(rng.range(DEPTH, (1 << AW) - 1));
-      if (write)
+      if (write != 0)
         $display("bounds: expect an assertion in %s.dut for a write of address %0d at cycle %0d",
                  path, addr, cycle);
       else
