@@ -644,35 +644,38 @@ entries in flops. Each of the shapes below is an instance of its own.
 Each instance runs 1,000 cycles of traffic on the cold array, writes every
 entry in order while it reads at random, reads every entry back to back,
 runs 100,000 cycles of mixed traffic and reads every entry again. The
-mixed traffic comes in spells of five kinds: random reads and writes, a
-read in every cycle, a held word with writes to its own row and its
-neighbours for up to 300 cycles, a read and a write of one row or of two
-rows of one group of 32 in the same cycle, and a read of the row
-written in the cycle before or of its neighbour. Addresses favour the
-last eight entries, the first eight and a small hot set. Writes to
-``dif_ram_1r1w`` take random masks (all ones, none, one bit, a field or
-random bits), and an idle port carries random addresses, data and masks.
-``dif_ram_1rw`` drives ``we_i`` at random when ``en_i`` is low.
+mixed traffic comes in spells of random reads and writes, of a read in
+every cycle, of a held word with writes to its own row and its neighbours
+for up to 300 cycles, and of a write followed in the next cycle by a read
+of that row or of a neighbour. ``dif_ram_1r1w`` also gets spells that read
+and write one row, or two rows of one group of 32, in the same cycle.
+Addresses favour the last eight entries, the first eight and a small hot
+set. Writes to ``dif_ram_1r1w`` take random masks (all ones, none, one
+bit, a field or random bits), and an idle port carries random addresses,
+data and masks. ``dif_ram_1rw`` gets a random ``we_i`` while ``en_i`` is
+low.
 
-The reference keeps each entry and the bits that were ever written, and
-the word that the last read put on the output. From the first read on,
-the data output is compared in every cycle on the written bits of that
-word, so a fault that changes a held word on an idle cycle or under a
-write is caught in the cycle it shows. The stimulus is drawn from a
-generator of the testbench's own, so a seed gives the same traffic in the
-simulator and in Verilator. A failure prints the wrapper, the shape, the
-seed, the cycle, the address of the read and the expected and seen words,
-with an ``x`` for bits never written.
+The reference keeps each entry, the bits that were ever written and the
+word that the last read put on the output. From the first read on, the
+data output is compared in every cycle on the written bits of that word,
+so a fault that changes a held word on an idle cycle or under a write is
+caught in the cycle it shows. The stimulus comes from a generator of the
+testbench's own, so a seed gives the same traffic in the simulator and in
+Verilator. A failure prints the wrapper, the shape, the seed, the cycle,
+the address of the read and the expected and seen words, with an ``x``
+for bits never written.
 
-A run fails below half a check per instance and random cycle (1,000,000
-at the default length, set by ``+CYCLES``). An instance fails if it makes
-fewer checks than twice its depth plus half its random cycles (a quarter
-for ``dif_ram_1rw``), reads back fewer than twice its depth of whole
-words, or misses one of the cover points of the table under Cover points. The testbench was run against a behavioural model of
-the wrappers with eight faults planted one at a time (a write-first read,
-a lost mask, an output that follows the array, a held word that drops, a
-write through to the output, a lost write to the last entry and two
-writes to a neighbouring row), and every run failed.
+A run fails below half a check per instance and random cycle, which is
+1,000,000 checks at the default length. You can change the length with
+``+CYCLES``. An instance fails if it makes fewer checks than twice its
+depth plus half its random cycles (a quarter for ``dif_ram_1rw``), reads
+back fewer than twice its depth of whole words, or never reaches one of
+the ``ram_`` cover points that apply to it. The testbench was also run
+against a behavioural model of the wrappers with eight faults planted one
+at a time (a write-first read, a lost mask, an output that follows the
+array, a held word that drops, a write through to the output, a lost write
+to the last entry and two writes to a neighbouring row), and every run
+failed.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
