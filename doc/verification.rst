@@ -579,9 +579,9 @@ Tests
        eight cover points that every instance must reach.
    * - ``ram_bounds``
      - The same testbench reads and then writes one address past the last
-       entry of the 65x100, 65x30 and 100x50 instances, after 50 cycles of
-       legal traffic.
-     - The wrappers' assertions must report exactly these six accesses and
+       entry of every instance whose depth is not a power of two (the
+       seven of depth 65 and 100x50), after 50 cycles of legal traffic.
+     - The wrappers' assertions must report exactly these 16 accesses and
        nothing else.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
@@ -636,10 +636,12 @@ entries in flops. Each of the shapes below is an instance of its own.
    * - Wrapper
      - Shapes (DEPTH x WIDTH)
    * - ``dif_ram_1r1w``
-     - 4096x4, 2048x8, 1024x12, 65x100, 65x30, 64x46, 128x64, 1024x46,
-       256x9, 32x352, 32x44, 512x64, 4096x3
+     - 4096x4, 2048x8, 1024x12, 512x12, 65x30, 65x100, 65x118, 65x126,
+       65x179, 65x406, 65x778, 64x46, 128x64, 512x64, 512x68, 1024x46,
+       256x9, 256x134, 32x44, 32x352, 4096x3
    * - ``dif_ram_1rw``
-     - 2048x78, 1024x40, 64x256, 256x256, 64x160, 100x50, 4096x2
+     - 2048x78, 1024x40, 1024x136, 64x160, 64x256, 64x1280, 256x256,
+       100x50, 4096x2
 
 Each instance runs 1,000 cycles of traffic on the cold array, writes every
 entry in order while it reads at random, reads every entry back to back,
@@ -666,7 +668,7 @@ the address of the read and the expected and seen words, with an ``x``
 for bits never written.
 
 A run fails below half a check per instance and random cycle, which is
-1,000,000 checks at the default length. You can change the length with
+1,500,000 checks at the default length. You can change the length with
 ``+CYCLES``. An instance fails if it makes fewer checks than twice its
 depth plus half its random cycles (a quarter for ``dif_ram_1rw``), reads
 back fewer than twice its depth of whole words, or never reaches one of

@@ -154,7 +154,7 @@ module ram_1r1w_check #(
           cycle,
           address,
           show_word(
-              512'(held_value), 512'(held_known), WIDTH
+              2048'(held_value), 2048'(held_known), WIDTH
           ),
           rd_data
       );

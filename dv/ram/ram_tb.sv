@@ -3,12 +3,12 @@
 module ram_tb;
   import ram_tb_pkg::*;
 
-  localparam int INSTANCES = 20;
+  localparam int INSTANCES = 30;
   localparam int PROGRESS_STEP = 10_000;
   localparam int SPARE_CYCLES = 50_000;
 
-  // Read and write past the end of 65x100, 65x30 and 100x50
-  localparam int BOUNDS_CASES = 6;
+  // Read and write past the end of the seven instances of depth 65 and of 100x50
+  localparam int BOUNDS_CASES = 16;
 
 
   logic                 clk;
@@ -199,6 +199,96 @@ module ram_tb;
   ) one_port_4096x2 (
       .clk_i (clk),
       .done_o(done[19])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (65),
+      .WIDTH (118),
+      .STREAM(20)
+  ) two_port_65x118 (
+      .clk_i (clk),
+      .done_o(done[20])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (65),
+      .WIDTH (126),
+      .STREAM(21)
+  ) two_port_65x126 (
+      .clk_i (clk),
+      .done_o(done[21])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (65),
+      .WIDTH (179),
+      .STREAM(22)
+  ) two_port_65x179 (
+      .clk_i (clk),
+      .done_o(done[22])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (65),
+      .WIDTH (406),
+      .STREAM(23)
+  ) two_port_65x406 (
+      .clk_i (clk),
+      .done_o(done[23])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (65),
+      .WIDTH (778),
+      .STREAM(24)
+  ) two_port_65x778 (
+      .clk_i (clk),
+      .done_o(done[24])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (512),
+      .WIDTH (68),
+      .STREAM(25)
+  ) two_port_512x68 (
+      .clk_i (clk),
+      .done_o(done[25])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (256),
+      .WIDTH (134),
+      .STREAM(26)
+  ) two_port_256x134 (
+      .clk_i (clk),
+      .done_o(done[26])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (512),
+      .WIDTH (12),
+      .STREAM(27)
+  ) two_port_512x12 (
+      .clk_i (clk),
+      .done_o(done[27])
+  );
+
+  ram_1rw_check #(
+      .DEPTH (1024),
+      .WIDTH (136),
+      .STREAM(28)
+  ) one_port_1024x136 (
+      .clk_i (clk),
+      .done_o(done[28])
+  );
+
+  ram_1rw_check #(
+      .DEPTH (64),
+      .WIDTH (1280),
+      .STREAM(29)
+  ) one_port_64x1280 (
+      .clk_i (clk),
+      .done_o(done[29])
   );
 
   // Print progress until every instance is done

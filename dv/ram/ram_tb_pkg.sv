@@ -53,7 +53,7 @@ package ram_tb_pkg;
   endclass
 
   // Print the word with an x in every nibble that holds an unknown bit
-  function automatic string show_word(bit [511:0] value, bit [511:0] known, int width);
+  function automatic string show_word(bit [2047:0] value, bit [2047:0] known, int width);
     string text;
     text = "";
     for (int nibble = (width - 1) / 4; nibble >= 0; nibble--) begin
