@@ -7,6 +7,12 @@ rtl/macros/fakeram7_64x21.sv
 rtl/macros/fakeram7_64x25.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_64x28.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_32x46.sv
+rtl/macros/fakeram_512x8.sv
+rtl/macros/fakeram_64x20.sv
+rtl/macros/fakeram_64x22.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
