@@ -650,7 +650,7 @@ mixed traffic comes in spells of random reads and writes, of a read in
 every cycle, of a held word with writes to its own row and its neighbours
 for up to 300 cycles, and of a write followed in the next cycle by a read
 of that row or of a neighbour. ``dif_ram_1r1w`` also gets spells that read
-and write one row, or two rows of one group of 32, in the same cycle.
+and write one row, or two rows of one group of 64, in the same cycle.
 Addresses favour the last eight entries, the first eight and a small hot
 set. Writes to ``dif_ram_1r1w`` take random masks (all ones, none, one
 bit, a field or random bits), and an idle port carries random addresses,
@@ -1475,7 +1475,7 @@ coverage``.
      - A read and a write of one row of ``dif_ram_1r1w`` in one cycle
      - ``ram_unit``
    * - ``ram_neighbour_rows``
-     - A read and a write of two rows of one group of 32 in one cycle,
+     - A read and a write of two rows of one group of 64 in one cycle,
        or a read of such a row after a write to the other
      - ``ram_unit``
    * - ``ram_read_after_write``

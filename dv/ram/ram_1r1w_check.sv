@@ -115,11 +115,11 @@ module ram_1r1w_check #(
     return mask;
   endfunction
 
-  // Pick an address near the given one, in the same group of 32 rows where it can
+  // Pick an address near the given one, in the same group of 64 rows where it can
   function automatic int unsigned neighbour(int unsigned address);
     int unsigned other;
     case (rng.below(3))
-      0: other = address ^ (1 << rng.below(5));
+      0: other = address ^ (1 << rng.below(6));
       1: other = address + 1;
       default: other = address - 1;
     endcase
@@ -139,7 +139,7 @@ module ram_1r1w_check #(
   endfunction
 
   function automatic bit same_group(int unsigned first, int unsigned second);
-    return first != second && (first >> 5) == (second >> 5);
+    return first != second && (first >> 6) == (second >> 6);
   endfunction
 
   function automatic void report(int unsigned address);

@@ -86,11 +86,11 @@ module ram_1rw_check #(
     return word;
   endfunction
 
-  // Pick an address near the given one, in the same group of 32 rows where it can
+  // Pick an address near the given one, in the same group of 64 rows where it can
   function automatic int unsigned neighbour(int unsigned address);
     int unsigned other;
     case (rng.below(3))
-      0: other = address ^ (1 << rng.below(5));
+      0: other = address ^ (1 << rng.below(6));
       1: other = address + 1;
       default: other = address - 1;
     endcase
@@ -142,7 +142,7 @@ module ram_1rw_check #(
     wdata = data;
 
     // Count the cases that the table names
-    if (read && last_write && (address >> 5) == (last_address >> 5)) begin
+    if (read && last_write && (address >> 6) == (last_address >> 6)) begin
       if (address == last_address) begin
         read_after_write++;
         cover_read_after_write++;
