@@ -387,6 +387,97 @@ which macro holds its table.
    * - Address at or past ``DEPTH``
      - Not allowed, and flagged by an assertion.
 
+Each wrapper chooses its macro and arrangement from ``DEPTH`` and
+``WIDTH`` when it is elaborated. It charges every macro the area of its
+LEF outline grown by 5 um on each side, and every flop bit the area of
+one flip-flop, and takes the arrangement with the least area, then the
+one with the fewest macros. The 5 um ring is half the placement halo of
+the ASAP7 platform, because neighbouring macros share the channel between
+them. Without it narrow macros would win at many times the count (61
+macros of 64x21 in place of five of 64x256 for a way of the micro-op
+cache).
+
+``dif_ram_1r1w`` packs narrow tables several rows to a macro word. With
+``K`` rows to a word (a power of two, up to 64), row ``a`` is held in
+word ``a / K`` at lane ``a % K``. A write is placed in its lane and its
+bit mask keeps the other lanes, and the read lane is selected by the
+registered low address bits. A read and a write of two rows of one word
+in the same cycle both take effect, and the read returns the word from
+before the write. ``dif_ram_1rw`` never packs rows, because the
+single-port macros have no write mask.
+
+Words past the last full row of macros are kept in flops inside the
+wrapper when that takes less area than another row of macros, so the
+spare FTQ entry (entry 64 of 65) does not cost a row of macros. The
+flops behave as the table above says.
+
+Every group of output bits as wide as one macro has its own copy of the
+read valid and read row registers. The copies carry the ``keep``
+attribute, so that synthesis does not merge them into one register that
+drives the hold multiplexer of every table.
+
+The tables of the design map as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 22 12 20
+
+   * - Table
+     - Rows and bits
+     - Macro
+     - Rows a word
+     - Macros
+   * - Bimodal T0
+     - 4,096 x 4
+     - fakeregfile_128x64
+     - 16
+     - 2
+   * - TAGE, each of 8 tables
+     - 512 x 68
+     - fakeregfile_128x64
+     - 4
+     - 5
+   * - ITTAGE base
+     - 512 x 26
+     - fakeregfile_128x64
+     - 2
+     - 2
+   * - ITTAGE, each of 6 tagged tables
+     - 512 x 36 to 38
+     - fakeregfile_128x64
+     - 4
+     - 3
+   * - L1 BTB, each of 4 ways
+     - 256 x 134
+     - fakeregfile_128x64
+     - 2
+     - 5
+   * - Corrector, each of 4 tables
+     - 512 x 12
+     - fakeregfile_128x64
+     - 4
+     - 1
+   * - FTQ, 5 arrays of 118 to 778 bits
+     - 65 x 1,607 in all
+     - fakeregfile_64x64
+     - 1
+     - 27, and entry 64 in flops
+   * - L2 BTB, each of 8 ways
+     - 1,024 x 136
+     - fakeram7_256x34
+     - 1
+     - 16
+   * - Instruction cache data, each of 16
+     - 64 x 256
+     - fakeram7_64x256
+     - 1
+     - 1
+   * - Micro-op cache lines, each of 8 ways
+     - 64 x 1,280
+     - fakeram7_64x256
+     - 1
+     - 5
+
 The tightest paths are
 the P1 loop (address, L0 compare, next address), P2 (RAM output to
 override), F2 of the micro-op cache and the P3 selection of the bus group.
