@@ -171,8 +171,9 @@ the constraints in `syn/`.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,986 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 898 ps (see Known issues) | `make synth` |
-| Cells and area | none | 822,991 cells, 312,406 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,531 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 884 ps (see Known issues) | `make synth` |
+| Cells and area | none | 830,697 cells, 280,206 um2 | `make synth` |
+| RAM macros | none | 297 macros, 165,626 um2 by their LEF outlines | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -270,12 +271,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   and the queue were written with their units, so only the top-level
   models are independent of them.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -1,986 ps against the 2.60 ns clock, on the path from the P2 block's
-  FTQ index into the read enables of the checkpoint macros, which it
-  drives unbuffered. The synthesis estimate of the layout misses the clock
-  by 898 ps, on the path from the redirect port to the event port through
-  the bus valid mask of a block that the micro-op cache issues in its P3
-  cycle, whose group the same cycle's flush withdraws. The micro-op
+  of -1,531 ps against the 2.60 ns clock, on the path from the redirect
+  port into the micro-op queue's entries. The synthesis estimate of the
+  layout misses the clock by 884 ps, on the path from the issue stage's
+  predecode redirect to the micro-op bus. The micro-op
   cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
   fetch side alone. Layout, equivalence of the layout and the gate-level
   test are not run.
@@ -300,9 +299,13 @@ come from it. The test build lowers the useful-reset period of TAGE to
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
-  is unknown until its first read. Synthesis merges the wrappers' read
-  valid registers, and the merged register drives the hold multiplexer of
-  every table.
+  is unknown until its first read.
+- The RAM wrappers weigh each macro with a 5 um ring around its outline.
+  With the bare outline the micro-op cache and the instruction cache data
+  would take narrow macros at about half the area and twelve times the
+  count, and with the platform's full 10 um halo the L2 BTB would take
+  four 256x256 macros a way in place of sixteen 256x34. Only a layout
+  can tell which of these is smaller in the end.
 - Loops of 1,023 or more iterations are never predicted by the loop
   predictor.
 - Spike is replaced by QEMU for the committed path, because no reachable
