@@ -636,9 +636,9 @@ entries in flops. Each of the shapes below is an instance of its own.
    * - Wrapper
      - Shapes (DEPTH x WIDTH)
    * - ``dif_ram_1r1w``
-     - 4096x4, 2048x8, 1024x12, 512x12, 65x30, 65x100, 65x118, 65x126,
-       65x179, 65x406, 65x778, 64x46, 128x64, 512x64, 512x68, 1024x46,
-       256x9, 256x134, 32x44, 32x352, 4096x3
+     - 4096x4, 2048x8, 1024x12, 512x12, 512x26, 512x36, 512x38, 65x30,
+       65x100, 65x118, 65x126, 65x179, 65x406, 65x778, 64x46, 128x64,
+       512x64, 512x68, 1024x46, 256x9, 256x134, 32x44, 32x352, 4096x3
    * - ``dif_ram_1rw``
      - 2048x78, 1024x40, 1024x136, 64x160, 64x256, 64x1280, 256x256,
        100x50, 4096x2
@@ -668,7 +668,7 @@ the address of the read and the expected and seen words, with an ``x``
 for bits never written.
 
 A run fails below half a check per instance and random cycle, which is
-1,500,000 checks at the default length. You can change the length with
+1,650,000 checks at the default length. You can change the length with
 ``+CYCLES``. An instance fails if it makes fewer checks than twice its
 depth plus half its random cycles (a quarter for ``dif_ram_1rw``), reads
 back fewer than twice its depth of whole words, or never reaches one of

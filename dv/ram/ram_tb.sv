@@ -3,7 +3,7 @@
 module ram_tb;
   import ram_tb_pkg::*;
 
-  localparam int INSTANCES = 30;
+  localparam int INSTANCES = 33;
   localparam int PROGRESS_STEP = 10_000;
   localparam int SPARE_CYCLES = 50_000;
 
@@ -289,6 +289,33 @@ module ram_tb;
   ) one_port_64x1280 (
       .clk_i (clk),
       .done_o(done[29])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (512),
+      .WIDTH (26),
+      .STREAM(30)
+  ) two_port_512x26 (
+      .clk_i (clk),
+      .done_o(done[30])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (512),
+      .WIDTH (36),
+      .STREAM(31)
+  ) two_port_512x36 (
+      .clk_i (clk),
+      .done_o(done[31])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (512),
+      .WIDTH (38),
+      .STREAM(32)
+  ) two_port_512x38 (
+      .clk_i (clk),
+      .done_o(done[32])
   );
 
   // Print progress until every instance is done
