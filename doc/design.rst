@@ -407,9 +407,9 @@ before the write. ``dif_ram_1rw`` never packs rows, because the
 single-port macros have no write mask.
 
 Words past the last full row of macros are kept in flops inside the
-wrapper when that takes less area than another row of macros, so the
-spare FTQ entry (entry 64 of 65) does not cost a row of macros. The
-flops behave as the table above says.
+wrapper when they hold at most 4,096 bits and take less area than
+another row of macros, so the spare FTQ entry (entry 64 of 65) does not
+cost a row of macros. The flops behave as the table above says.
 
 Every group of output bits as wide as one macro has its own copy of the
 read valid and read row registers. The copies carry the ``keep``
