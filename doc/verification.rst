@@ -580,8 +580,9 @@ Tests
    * - ``ram_bounds``
      - The same testbench reads and then writes one address past the last
        entry of every instance whose depth is not a power of two (the
-       seven of depth 65 and 100x50), after 50 cycles of legal traffic.
-     - The wrappers' assertions must report exactly these 16 accesses and
+       seven of depth 65, 96x64, 200x64, 100x50 and 300x256), after 50
+       cycles of legal traffic.
+     - The wrappers' assertions must report exactly these 22 accesses and
        nothing else.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
@@ -628,6 +629,8 @@ The RAM wrapper testbench checks the behaviour table of the wrappers
 without looking at how a wrapper maps its array, so it holds whether an
 instance sits in a macro, shares macro words with other rows or keeps some
 entries in flops. Each of the shapes below is an instance of its own.
+The shapes 96x64, 200x64 and 300x256 do not fill a whole number of macro
+rows, so their last rows sit in flops or in a partly used row of macros.
 
 .. list-table::
    :header-rows: 1
@@ -638,10 +641,11 @@ entries in flops. Each of the shapes below is an instance of its own.
    * - ``dif_ram_1r1w``
      - 4096x4, 2048x8, 1024x12, 512x12, 512x26, 512x36, 512x38, 65x30,
        65x100, 65x118, 65x126, 65x179, 65x406, 65x778, 64x46, 128x64,
-       512x64, 512x68, 1024x46, 256x9, 256x134, 32x44, 32x352, 4096x3
+       512x64, 512x68, 1024x46, 256x9, 256x134, 32x44, 32x352, 4096x3,
+       96x64, 200x64
    * - ``dif_ram_1rw``
      - 2048x78, 1024x40, 1024x136, 64x160, 64x256, 64x1280, 256x256,
-       100x50, 4096x2
+       100x50, 300x256, 4096x2
 
 Each instance runs 1,000 cycles of traffic on the cold array, writes every
 entry in order while it reads at random, reads every entry back to back,
@@ -668,7 +672,7 @@ the address of the read and the expected and seen words, with an ``x``
 for bits never written.
 
 A run fails below half a check per instance and random cycle, which is
-1,650,000 checks at the default length. You can change the length with
+1,800,000 checks at the default length. You can change the length with
 ``+CYCLES``. An instance fails if it makes fewer checks than twice its
 depth plus half its random cycles (a quarter for ``dif_ram_1rw``), reads
 back fewer than twice its depth of whole words, or never reaches one of

@@ -3,12 +3,12 @@
 module ram_tb;
   import ram_tb_pkg::*;
 
-  localparam int INSTANCES = 33;
+  localparam int INSTANCES = 36;
   localparam int PROGRESS_STEP = 10_000;
   localparam int SPARE_CYCLES = 50_000;
 
-  // Read and write past the end of the seven instances of depth 65 and of 100x50
-  localparam int BOUNDS_CASES = 16;
+  // Read and write past the end of every depth short of a power of two
+  localparam int BOUNDS_CASES = 22;
 
 
   logic                 clk;
@@ -316,6 +316,33 @@ module ram_tb;
   ) two_port_512x38 (
       .clk_i (clk),
       .done_o(done[32])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (96),
+      .WIDTH (64),
+      .STREAM(33)
+  ) two_port_96x64 (
+      .clk_i (clk),
+      .done_o(done[33])
+  );
+
+  ram_1r1w_check #(
+      .DEPTH (200),
+      .WIDTH (64),
+      .STREAM(34)
+  ) two_port_200x64 (
+      .clk_i (clk),
+      .done_o(done[34])
+  );
+
+  ram_1rw_check #(
+      .DEPTH (300),
+      .WIDTH (256),
+      .STREAM(35)
+  ) one_port_300x256 (
+      .clk_i (clk),
+      .done_o(done[35])
   );
 
   // Print progress until every instance is done
