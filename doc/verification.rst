@@ -1489,7 +1489,7 @@ model.
      - smtbmc with Bitwuzla, k-induction
      - 2
      - pass
-     - about 3 min
+     - about 5 min of processor time
 
 The properties hold after reset in every cycle, as follows.
 

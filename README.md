@@ -166,7 +166,7 @@ the constraints in `syn/`.
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 128 of 128 in the simulator, the program run included; 125 of 128 in Verilator (see Known issues) | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,270 of 4,287), 99.1% of branches (1,783 of 1,800), 91 of 93 cover points (see Known issues) | `make coverage` |
-| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
+| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
