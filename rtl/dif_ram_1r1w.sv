@@ -81,8 +81,8 @@ module dif_ram_1r1w #(
   endfunction
 
   // Pick macro, lanes and rows by least area, then fewest macros
-  // A plan packs lanes rows of the table into one macro word and may keep the
-  // words past its last full macro row in flops.
+  // A plan packs a power of two of table rows into each macro word and may keep
+  // the words past its last full macro row in flops.
   function automatic plan_t pick_plan();
     plan_t best = '{macro: Regfile128x64, lanes: 1, rows: 1, tail_words: 0};
     longint unsigned best_area = '1;
