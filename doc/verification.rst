@@ -683,6 +683,14 @@ array, a held word that drops, a write through to the output, a lost write
 to the last entry and two writes to a neighbouring row), and every run
 failed.
 
+In Verilator, seeds 1 and 17 of ``ram_unit`` together reach every line and
+branch of the two wrappers that coverage counts: 41 lines and 18 branches
+of ``dif_ram_1r1w`` and 14 lines and 6 branches of ``dif_ram_1rw``, with
+the functions that choose the macro excluded. Most of each wrapper is
+continuous assignments and generate blocks, which Verilator does not
+count, so these figures say little about the packing and flop paths.
+Those are covered by the shapes and the checks above.
+
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
