@@ -105,32 +105,40 @@ module dif_icache
   );
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic [BankSetW-1:0] tag_addr;
+    logic [BankSetW-1:0] tag_rd_addr;
+    logic tag_write;
+    logic [IC_WAYS-1:0][IC_TAG_W-1:0] tag_mask;
     logic [IC_SET_W-1:0] data_set;
 
     // Tags by set parity, data by half-line parity
-    assign tag_addr = wr_en_i ? wr_set[IC_SET_W-1:1]
-                    : (set_lo[0] == 1'(bank)) ? set_lo[IC_SET_W-1:1] : set_hi[IC_SET_W-1:1];
+    assign tag_rd_addr = (set_lo[0] == 1'(bank)) ? set_lo[IC_SET_W-1:1] : set_hi[IC_SET_W-1:1];
     assign data_set = wr_en_i ? wr_set : (rd_odd_i && bank == 0) ? set_hi : set_lo;
 
+    // Write the installed way's tag only
+    assign tag_write = wr_en_i && wr_set[0] == 1'(bank);
+
+    for (genvar way = 0; way < IC_WAYS; way++) begin : gen_tag_mask
+      assign tag_mask[way] = {IC_TAG_W{wr_way == IC_WAY_W'(way)}};
+    end
+
+    dif_ram_1r1w #(
+        .DEPTH(IC_SETS / BANKS),
+        .WIDTH(IC_WAYS * IC_TAG_W)
+    ) u_tag (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_tag_i),
+        .rd_addr_i(tag_rd_addr),
+        .rd_data_o(tag_rdata[bank]),
+        .wr_en_i  (tag_write),
+        .wr_addr_i(wr_set[IC_SET_W-1:1]),
+        .wr_data_i({IC_WAYS{wr_tag}}),
+        .wr_mask_i(tag_mask)
+    );
+
     for (genvar way = 0; way < IC_WAYS; way++) begin : gen_way
-      logic tag_write;
       logic data_write;
 
-      assign tag_write  = wr_en_i && wr_set[0] == 1'(bank) && wr_way == IC_WAY_W'(way);
       assign data_write = wr_en_i && wr_way == IC_WAY_W'(way);
-
-      dif_ram_1rw #(
-          .DEPTH(IC_SETS / BANKS),
-          .WIDTH(IC_TAG_W)
-      ) u_tag (
-          .clk_i  (clk_i),
-          .en_i   (rd_tag_i || tag_write),
-          .we_i   (tag_write),
-          .addr_i (tag_addr),
-          .wdata_i(wr_tag),
-          .rdata_o(tag_rdata[bank][way])
-      );
 
       dif_ram_1rw #(
           .DEPTH(IC_SETS),

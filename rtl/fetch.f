@@ -1,4 +1,5 @@
 rtl/dif_pkg.sv
+rtl/dif_ram_1r1w.sv
 rtl/dif_ram_1rw.sv
 rtl/dif_itlb.sv
 rtl/dif_icache.sv
