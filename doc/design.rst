@@ -202,8 +202,9 @@ The cache holds 32 KiB in 64 sets of 8 ways with 64-byte lines. It is
 virtually indexed and physically tagged, and a way is 4 KiB, so no aliasing
 can occur. The data arrays are split by half-line parity and the tag
 arrays by set parity, so the two half lines of any block are read in one
-cycle. Tags and data are single-port RAMs, and valid bits and pseudo-LRU
-state are flops.
+cycle. The data arrays are single-port RAMs. The tags of a bank share one
+two-port RAM whose rows hold all eight ways, and an install writes its
+way's tag through the bit mask. Valid bits and pseudo-LRU state are flops.
 
 Ten fill buffers, each with its own AXI ID, fetch lines as two-beat bursts.
 A miss merges into a fill already open for its line. Responses may return

@@ -56,8 +56,9 @@ physical page number.
      - Size
      - Organization
    * - Tags
-     - 2 banks x 8 ways x 32 x 44
-     - Bank by set parity, so a line and the next are read together
+     - 2 banks x 32 x 352
+     - Bank by set parity, so a line and the next are read together. A
+       row holds the 44-bit tags of the eight ways, way 0 in the low bits.
    * - Data
      - 2 banks x 8 ways x 64 x 256
      - Bank by half-line parity, so both half lines of a block are read
@@ -69,10 +70,14 @@ physical page number.
      - 64 x 7 flops
      - Tree per set, updated on every demand hit and every install
 
-Every array goes through ``dif_ram_1rw``. The arrays take one operation per
-cycle. A demand read always serves F1 or an F2 replay, and the tag compare
-happens only in the cycle right after the read, so a result never depends
-on what a RAM shows later. A line is installed into the first invalid way
+The data arrays go through ``dif_ram_1rw`` and the tag arrays through
+``dif_ram_1r1w``. An install writes the tag of its way through the bit
+mask and leaves the other seven ways of the row unchanged. The arrays
+still take one operation per cycle, because the data arrays are
+single-port, so a read and an install of one tag row never meet. A
+demand read always serves F1 or an F2 replay, and the tag compare happens
+only in the cycle right after the read, so a result never depends on what
+a RAM shows later. A line is installed into the first invalid way
 of its set, else into the pseudo-LRU way.
 
 Stage timing
@@ -636,10 +641,11 @@ threshold for RAM macros. They are kept in flops because each buffer is
 written by beat and read by three ports (two waiting parts and the
 install) in the same cycle.
 
-Each tag array (32 rows of 44 bits per bank and way) holds 1,408 bits, so
-the RAM wrapper keeps all sixteen in flops. One 352-bit row per bank would
-fit a macro, but an install would then need a read first, because the
-macros have no write mask.
+The tags of a bank share one array of 32 rows of 352 bits (11,264 bits),
+above the wrapper's threshold, so they sit in fakeregfile macros rather
+than in about 22,500 flops. The shared row depends on the bit mask of
+``dif_ram_1r1w``. The single-port fakeram macros have no write mask, and in
+them every install would need a read of the row first.
 
 The micro-op cache's F2 path runs from the way RAMs through the tag and
 page compare, the way select and the covered mask, and the hit bit then
