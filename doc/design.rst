@@ -468,6 +468,11 @@ The tables of the design map as follows.
      - fakeram7_256x34
      - 1
      - 16
+   * - Instruction cache tags, each of 2 banks
+     - 32 x 352
+     - fakeregfile_32x46
+     - 1
+     - 8
    * - Instruction cache data, each of 16
      - 64 x 256
      - fakeram7_64x256
