@@ -171,9 +171,9 @@ the constraints in `syn/`.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,531 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 884 ps (see Known issues) | `make synth` |
-| Cells and area | none | 830,697 cells, 280,206 um2 | `make synth` |
-| RAM macros | none | 297 macros, 165,626 um2 by their LEF outlines | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,491 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 793 ps (see Known issues) | `make synth` |
+| Cells and area | none | 753,356 cells, 118,727 of them registers, 269,514 um2 | `make synth` |
+| RAM macros | none | 313 macros, 167,261 um2 by their LEF outlines | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -271,10 +271,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   and the queue were written with their units, so only the top-level
   models are independent of them.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -1,531 ps against the 2.60 ns clock, on the path from the redirect
+  of -1,491 ps against the 2.60 ns clock, on the path from the redirect
   port into the micro-op queue's entries. The synthesis estimate of the
-  layout misses the clock by 884 ps, on the path from the issue stage's
-  predecode redirect to the micro-op bus. The micro-op
+  layout misses the clock by 793 ps, on the path from the redirect port to
+  the event port. The micro-op
   cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
   fetch side alone. Layout, equivalence of the layout and the gate-level
   test are not run.
