@@ -645,7 +645,11 @@ The tags of a bank share one array of 32 rows of 352 bits (11,264 bits),
 above the wrapper's threshold, so they sit in fakeregfile macros rather
 than in about 22,500 flops. The shared row depends on the bit mask of
 ``dif_ram_1r1w``. The single-port fakeram macros have no write mask, and in
-them every install would need a read of the row first.
+them every install would need a read of the row first. The tag compare
+starts at the macro outputs and the wrapper's hold multiplexer. In a
+synthesis of ``dif_fetch`` alone, by ideal clocks before buffering, the
+path from the tag arrays through the compare to the fill buffers'
+allocation meets the clock with 273 ps to spare.
 
 The micro-op cache's F2 path runs from the way RAMs through the tag and
 page compare, the way select and the covered mask, and the hit bit then
