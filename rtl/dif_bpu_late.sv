@@ -49,6 +49,9 @@ module dif_bpu_late
     input logic p3_win_i,
     input logic override3_i,
     input logic override4_i,
+    input logic local_flush_i,
+    input logic local_p2_win_i,
+    input logic local_p3_win_i,
 
     // P3 stage and its FTQ writes
     output logic                        p3_valid_o,
@@ -204,6 +207,7 @@ module dif_bpu_late
   logic        [ITTAGE_SRC_W-1:0]                 p4_it_q;
   logic                                           p4_from_first_q;
   logic                                           p4_kill;
+  logic                                           p4_fire;
 
   // Form the corrector sum of each bank. The corrector overrides TAGE only
   // past theta on the other side of zero, so one signed compare per bank
@@ -290,7 +294,11 @@ module dif_bpu_late
   assign p4_enter = p3_fire && !p3_final;
 
   assign p3_valid_o = p3_valid_q;
-  assign p3_write_o = p3_fire;
+  // Write the FTQ entries by the winners other than a back-end redirect. That
+  // redirect frees every block in P3 and P4, whose writes then land in freed
+  // entries, and leaving it out keeps redirect_i off the final prediction
+  // that delivery reads in this cycle.
+  assign p3_write_o = p3_valid_q && !(local_flush_i && !local_p2_win_i);
   assign p3_idx_o = p3_idx_q;
   assign p3_pred_o = p3_pred;
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
@@ -333,7 +341,8 @@ module dif_bpu_late
   // same block's and a P2 override is of a younger block, so neither frees it.
   assign p4_kill = flush_i && !p2_win_i && !p3_win_i;
   assign p4_valid_o = p4_valid_q;
-  assign p4_write_o = p4_valid_q && !p4_kill;
+  assign p4_fire = p4_valid_q && !p4_kill;
+  assign p4_write_o = p4_valid_q && !(local_flush_i && !local_p2_win_i && !local_p3_win_i);
   assign p4_idx_o = p4_idx_q;
   assign p4_pred_o = p4_pred_q;
   assign p4_loop_ckpt_o = p4_loop_q;
@@ -403,7 +412,7 @@ module dif_bpu_late
     final_trace_o.final_it_provider = (p3_itt_valid_q && ends_indirect(p3_pred)) ? p3_itt_src_q :
         ITTAGE_SRC_NONE;
     final_trace_o.final_loop = loop_ckpt_i;
-    final_trace_o.final4_valid = p4_write_o;
+    final_trace_o.final4_valid = p4_fire;
     final_trace_o.final4_idx = p4_idx_q;
     final_trace_o.final4_pred = p4_pred_q;
     final_trace_o.final4_alt = listed_alt(p4_pred_q, p4_alt_q);
