@@ -183,6 +183,7 @@ module dif_bpu
   // P2 state
   logic                                                          p2_valid_q;
   logic         [ FTQ_IDX_W-1:0]                                 p2_idx_q;
+  logic         [ FTQ_IDX_W-1:0]                                 ckpt_p2_idx_q;
   logic         [   VADDR_W-1:0]                                 p2_start_q;
   logic         [  OFFSET_W-1:0]                                 p2_p1_end_q;
   logic                                                          p2_p1_taken_q;
@@ -685,7 +686,18 @@ module dif_bpu
   // read, which dif_predict keeps one and two more cycles. A redirect into an
   // empty queue or during the sweep leaves the history as it is.
   assign ckpt_rd_idx_o = backend_valid ? redirect_i.ftq_idx :
-                         pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
+                         pd_valid ? pd_redirect_i.ftq_idx : ckpt_p2_idx_q;
+
+  // Keep a reset copy of the P2 index for the checkpoint read. It drives only
+  // the read address and enables of the checkpoint macros, whose load would
+  // otherwise add to the many compares on p2_idx_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_p2_idx_q <= '0;
+    end else if (p1_fire) begin
+      ckpt_p2_idx_q <= alloc_idx_i;
+    end
+  end
 
   // Work out the repair for the next cycle
   dif_bpu_repair u_repair (
@@ -847,6 +859,7 @@ module dif_bpu
   `DIF_ASSERT(P4WriteByAge_A, p4_valid && !backend_win |-> !p4_write_o == (CountW'(ftq_age(
                               p4_idx_o, head_i)) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3CheckpointRead_A, p2_write_o |-> ckpt_rd_idx_o == p2_idx_q, clk_i, rst_ni)
+  `DIF_ASSERT(CheckpointIndexCopy_A, p2_valid_q |-> ckpt_p2_idx_q == p2_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(ResetWinAlone_A,
               reset_win |-> !pd_valid && !override_q && !override3_q && !override4_q, clk_i, rst_ni)
   `DIF_ASSERT(NoAllocInSweep_A, sweep_busy_i |-> !p1_fire, clk_i, rst_ni)
