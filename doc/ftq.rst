@@ -89,15 +89,17 @@ Ports
      - logic
      - Combinational. High while at least two entries are free, or at
        least one when ``alloc_restart_i`` is high, counted after the cut
-       of an override in the same cycle and before the commit of the same
-       cycle. The block is allocated in a cycle with ``alloc_valid_i`` and
-       ``alloc_ready_o`` high and ``win_i.valid`` low or naming an
-       override.
+       of the override that ``override_due_i`` names and before the commit
+       of the same cycle. The block is allocated in a cycle with
+       ``alloc_valid_i`` and ``alloc_ready_o`` high and ``win_i.valid`` low
+       or naming an override. Its value is free in a cycle won by a
+       back-end redirect.
    * - ``alloc_idx_o``
      - out
      - ``[FTQ_IDX_W-1:0]``
      - The index an allocation in this cycle takes: the tail, or
-       ``ftq_next(win_i.ftq_idx)`` with an override.
+       ``ftq_next(override_idx_i)`` with ``override_due_i``. Its value is
+       free in a cycle won by a back-end redirect.
    * - ``p2_write_i``, ``p2_idx_i``, ``p2_pred_i``
      - in
      - logic, index, ``block_pred_t``
@@ -191,6 +193,15 @@ Ports
      - ``win_t``
      - Winner of arbitration, see below. Only ``valid``, ``src`` and
        ``ftq_idx`` are used here.
+   * - ``override_due_i``, ``override_idx_i``
+     - in
+     - logic, index
+     - The override that wins in this cycle unless a back-end redirect
+       does, and its entry. In every cycle that a back-end redirect does
+       not win, ``override_due_i`` is high exactly when ``win_i`` names an
+       override, and ``override_idx_i`` then equals ``win_i.ftq_idx``.
+       They keep the redirect port off ``alloc_ready_o``, ``alloc_idx_o``
+       and the fetch request.
    * - ``redirect_i``
      - in
      - ``redirect_t``
@@ -238,7 +249,9 @@ Ports
      - ``fetch_req_t``
      - Fetch request, one block per transfer in ring order. With the bypass
        the request is combinational from ``alloc_valid_i`` and
-       ``alloc_ready_o`` of the same cycle.
+       ``alloc_ready_o`` of the same cycle. In a cycle won by a back-end
+       redirect it is offered as after the cut of ``override_due_i``, and
+       the fetch side drops it under that redirect's flush.
    * - ``prefetch_req_valid_o``, ``prefetch_req_ready_i``,
        ``prefetch_req_o``
      - out, in, out

@@ -119,19 +119,21 @@ module dif_bpu
     input logic [    FTQ_IDX_W:0] keep_i,
 
     // Redirects and the winner
-    input  logic         redirect_valid_i,
-    input  logic         redirect_ready_i,
+    input  logic                         redirect_valid_i,
+    input  logic                         redirect_ready_i,
     // Repair uses only the slots and start bits of the named block, and the
     // fence fields of a redirect are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t    redirect_i,
-    input  block_pred_t  redirect_pred_i,
+    input  redirect_t                    redirect_i,
+    input  block_pred_t                  redirect_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ras_op_e      redirect_ras_op_i,
-    input  logic         pd_redirect_valid_i,
-    input  pd_redirect_t pd_redirect_i,
-    output win_t         win_o,
-    output flush_t       flush_o,
+    input  ras_op_e                      redirect_ras_op_i,
+    input  logic                         pd_redirect_valid_i,
+    input  pd_redirect_t                 pd_redirect_i,
+    output win_t                         win_o,
+    output flush_t                       flush_o,
+    output logic                         override_due_o,
+    output logic         [FTQ_IDX_W-1:0] override_idx_o,
 
     // Stack operation of the winner, recorded for its block
     output logic                    ras_op_write_o,
@@ -627,9 +629,15 @@ module dif_bpu
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
 
   // Find the winner among predecode and the overrides alone, from registers
-  assign local_flush  = pd_valid || override_q || override3_q || override4_q;
+  assign local_flush = pd_valid || override_q || override3_q || override4_q;
   assign local_p3_win = override3_q && !override4_q && !pd_valid;
   assign local_p2_win = override_q && !override3_q && !override4_q && !pd_valid;
+
+  // Name the override that wins unless a back-end redirect does, for the
+  // FTQ's allocation and fetch request
+  assign override_due_o = !pd_valid && (override_q || override3_q || override4_q);
+  assign override_idx_o = override4_q ? override4_idx_q : override3_q ? override3_idx_q :
+                          override_idx_q;
 
   always_comb begin
     win_o = '0;

@@ -70,6 +70,8 @@ module dif_ftq
     input  win_t                        win_i,
     input  redirect_t                   redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        override_due_i,
+    input  logic        [FTQ_IDX_W-1:0] override_idx_i,
     input  block_pred_t                 pd_pred_i,
     output logic        [  FTQ_IDX_W:0] keep_o,
 
@@ -169,6 +171,7 @@ module dif_ftq
   logic [FTQ_IDX_W-1:0] win_next2;
   logic [CountW-1:0] keep;
   logic [CountW-1:0] count_cut;
+  logic [CountW-1:0] count_due;
   logic [CountW-1:0] count_next;
   logic [CountW-1:0] sent_base;
   logic [CountW-1:0] sent_next;
@@ -204,11 +207,17 @@ module dif_ftq
   assign keep_o = cut ? (CountW'(win_age) + CountW'(!cut_named)) : count_q;
   assign count_cut = cut_override ? keep : count_q;
 
+  // Count the free entries, place the new block and offer the fetch request
+  // after the cut of the override that wins unless a back-end redirect does.
+  // A back-end win allocates nothing and the fetch side drops the request, so
+  // these outputs need not wait for the redirect port's arbitration.
+  assign count_due = override_due_i ? CountW'(ftq_age(override_idx_i, head_q)) + 1'b1 : count_q;
+
   // Allocate at the tail, or right after the block that an override keeps
   assign alloc_ready_quiet = alloc_restart_i ? (count_q < Entries) : (count_q < Entries - 1'b1);
-  assign alloc_ready_o = alloc_restart_i ? (count_cut < Entries) : (count_cut < Entries - 1'b1);
+  assign alloc_ready_o = alloc_restart_i ? (count_due < Entries) : (count_due < Entries - 1'b1);
   assign alloc_fire = alloc_valid_i && alloc_ready_o && (!win_i.valid || win_override);
-  assign alloc_idx_o = cut_override ? win_next : tail_q;
+  assign alloc_idx_o = override_due_i ? ftq_next(override_idx_i) : tail_q;
 
   // Commit of the oldest entry
   assign commit_fire_o = commit_valid_i && (count_q != '0) && (commit_idx_i == head_q);
@@ -281,7 +290,7 @@ module dif_ftq
   // registers, so the queue is offered as it stands after the override's cut,
   // and the block that P1 allocates with it is bypassed like any other. Its
   // flush marks that block to be kept.
-  assign from_queue = sent_q < count_cut;
+  assign from_queue = sent_q < count_due;
   assign bypass     = !from_queue && alloc_valid_i && alloc_ready_o;
 
   always_comb begin
@@ -714,6 +723,8 @@ module dif_ftq
   `DIF_ASSERT(FetchPtrMatches_A, fetch_ptr_q == ftq_add(head_q, sent_q), clk_i, rst_ni)
   `DIF_ASSERT(PrefetchPtrMatches_A, prefetch_ptr_q == ftq_add(head_q, ahead_q), clk_i, rst_ni)
   `DIF_ASSERT(NoAllocOnCut_A, !(cut && !cut_override && alloc_fire), clk_i, rst_ni)
+  `DIF_ASSERT(OverrideDue_A, !cut_backend |-> override_due_i == cut_override, clk_i, rst_ni)
+  `DIF_ASSERT(OverrideDueIdx_A, cut_override |-> override_idx_i == win_i.ftq_idx, clk_i, rst_ni)
   `DIF_ASSERT(OverrideFreesOne_A,
               cut_override && (win_i.src == RSRC_P2) |-> count_q - keep <= CountW'(1), clk_i,
               rst_ni)

@@ -199,6 +199,8 @@ module dif_predict
   logic          [ FTQ_ENTRIES-1:0]                 held;
   logic          [     FTQ_IDX_W:0]                 keep;
   win_t                                             win;
+  logic                                             override_due;
+  logic          [   FTQ_IDX_W-1:0]                 override_idx;
   logic                                             commit_fire;
   logic                                             retire_valid;
   ftq_retire_t                                      retire;
@@ -307,6 +309,8 @@ module dif_predict
       .pd_redirect_i        (pd_redirect_i),
       .win_o                (win),
       .flush_o              (flush_o),
+      .override_due_o       (override_due),
+      .override_idx_o       (override_idx),
       .ras_op_write_o       (ras_op_write),
       .ras_op_idx_o         (ras_op_idx),
       .ras_op_o             (ras_op),
@@ -356,6 +360,8 @@ module dif_predict
       .redirect_pred_o     (redirect_pred),
       .redirect_ras_op_o   (redirect_ras_op),
       .win_i               (win),
+      .override_due_i      (override_due),
+      .override_idx_i      (override_idx),
       .redirect_i          (redirect_i),
       .pd_pred_i           (pd_redirect_i.pred),
       .keep_o              (keep),

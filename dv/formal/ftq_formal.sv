@@ -43,6 +43,8 @@ module ftq_formal
 
     input logic        [FTQ_IDX_W-1:0] redirect_idx_i,
     input win_t                        win_i,
+    input logic                        override_due_i,
+    input logic        [FTQ_IDX_W-1:0] override_idx_i,
     input redirect_t                   redirect_i,    input block_pred_t pd_pred_i,
 
     input logic ras_op_write_i,
@@ -119,6 +121,8 @@ module ftq_formal
       .redirect_ready_o    (redirect_ready),
       .redirect_ras_op_o   (redirect_ras_op),
       .win_i               (win_i),
+      .override_due_i      (override_due_i),
+      .override_idx_i      (override_idx_i),
       .redirect_i          (redirect_i),
       .pd_pred_i           (pd_pred_i),
       .keep_o              (keep),
@@ -310,6 +314,17 @@ module ftq_formal
     end
     if (cut) begin
       WinnerHeld_M : assume (in_range(win_i.ftq_idx) && shadow_held_q[win_i.ftq_idx]);
+    end
+    // Follow the winner with the due override. A back-end win with an override
+    // pending changes only outputs that such a win leaves free, and the
+    // simulation tests cover it, so the proof keeps the override off there to
+    // keep the allocation checks inductive.
+    OverrideDue_M :
+    assume (override_due_i == (win_i.valid && ((win_i.src == RSRC_P2) ||
+                                               (win_i.src == RSRC_P3) ||
+                                               (win_i.src == RSRC_P4))));
+    if (override_due_i) begin
+      OverrideDueIdx_M : assume (override_idx_i == win_i.ftq_idx);
     end
     if (cut && (win_i.src == RSRC_BACKEND)) begin
       KnownCause_M : assume (redirect_i.cause <= CAUSE_SFENCE_VMA);

@@ -15,6 +15,7 @@ module ftq_props
     input logic      [  FTQ_IDX_W-1:0] redirect_idx_i,
     input logic                        redirect_ready_o,
     input win_t                        win_i,
+    input logic                        override_due_i,
     input redirect_t                   redirect_i,
     input logic      [    FTQ_IDX_W:0] keep_o,
     input logic                        commit_valid_i,
@@ -213,8 +214,14 @@ module ftq_props
   `DIF_ASSERT(HeldMatches_A, held_o == shadow_held_q, clk_i, rst_ni)
   `DIF_ASSERT(CountMatches_A, count_o == shadow_count, clk_i, rst_ni)
   `DIF_ASSERT(HeadMatches_A, head_o == shadow_head_q, clk_i, rst_ni)
-  `DIF_ASSERT(AllocAtTail_A, alloc_idx_o == alloc_tail, clk_i, rst_ni)
-  `DIF_ASSERT(AllocReady_A, alloc_ready_o == spec_ready, clk_i, rst_ni)
+  // Leave the allocation outputs free where a back-end win meets a pending
+  // override, because that win allocates nothing
+  logic free_alloc;
+
+  assign free_alloc = win_i.valid && (win_i.src == RSRC_BACKEND) && override_due_i;
+
+  `DIF_ASSERT(AllocAtTail_A, !free_alloc |-> alloc_idx_o == alloc_tail, clk_i, rst_ni)
+  `DIF_ASSERT(AllocReady_A, !free_alloc |-> alloc_ready_o == spec_ready, clk_i, rst_ni)
   `DIF_ASSERT(
       RedirectReady_A,
       redirect_ready_o == !((shadow_count == Entries) && (redirect_idx_i == shadow_youngest)),
@@ -302,6 +309,7 @@ bind dif_ftq ftq_props u_ftq_props (
     .redirect_idx_i  (redirect_idx_i),
     .redirect_ready_o(redirect_ready_o),
     .win_i           (win_i),
+    .override_due_i  (override_due_i),
     .redirect_i      (redirect_i),
     .keep_o          (keep_o),
     .commit_valid_i  (commit_valid_i),

@@ -53,6 +53,8 @@ module ftq_tb;
     .redirect_pred_o     (bus.redirect_pred),
     .redirect_ras_op_o   (bus.redirect_ras_op),
     .win_i               (bus.win),
+    .override_due_i      (bus.win.valid && (bus.win.src inside {RSRC_P2, RSRC_P3, RSRC_P4})),
+    .override_idx_i      (bus.win.ftq_idx),
     .redirect_i          (bus.redirect),
     .pd_pred_i           (bus.pd_pred),
     .keep_o              (bus.keep),
