@@ -257,9 +257,6 @@ module dif_bpu
   logic                                                          empty;
   logic                                                          backend_valid;
   logic                                                          pd_valid;
-  logic                                                          local_flush;
-  logic                                                          local_p2_win;
-  logic                                                          local_p3_win;
   logic         [      KeyW-1:0]                                 backend_key;
   logic         [      KeyW-1:0]                                 pd_key;
   logic         [      KeyW-1:0]                                 p2_key;
@@ -524,9 +521,6 @@ module dif_bpu
       .p3_win_i       (p3_win),
       .override3_i    (override3_q),
       .override4_i    (override4_q),
-      .local_flush_i  (local_flush),
-      .local_p2_win_i (local_p2_win),
-      .local_p3_win_i (local_p3_win),
       .p3_valid_o     (p3_valid),
       .p3_override_o  (p3_override),
       .p3_write_o     (p3_write_o),
@@ -627,11 +621,6 @@ module dif_bpu
   assign p3_win = override3_q && !override4_q && !backend_valid && !pd_valid;
   assign p2_win = override_q && !override3_q && !override4_q && !backend_valid && !pd_valid;
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
-
-  // Find the winner among predecode and the overrides alone, from registers
-  assign local_flush = pd_valid || override_q || override3_q || override4_q;
-  assign local_p3_win = override3_q && !override4_q && !pd_valid;
-  assign local_p2_win = override_q && !override3_q && !override4_q && !pd_valid;
 
   // Name the override that wins unless a back-end redirect does, for the
   // FTQ's allocation and fetch request
@@ -862,10 +851,12 @@ module dif_bpu
                              )) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3KillByAge_A, p3_valid |-> !loop_write_o == (CountW'(ftq_age(p3_idx, head_i
                              )) >= keep_i), clk_i, rst_ni)
-  `DIF_ASSERT(P3WriteByAge_A, p3_valid && !backend_win |-> !p3_write_o == (CountW'(ftq_age(
-                              p3_idx, head_i)) >= keep_i), clk_i, rst_ni)
-  `DIF_ASSERT(P4WriteByAge_A, p4_valid && !backend_win |-> !p4_write_o == (CountW'(ftq_age(
-                              p4_idx_o, head_i)) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P3WriteByAge_A,
+              p3_valid && !backend_win && !pd_win |-> !p3_write_o == (CountW'(ftq_age(
+              p3_idx, head_i)) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P4WriteByAge_A,
+              p4_valid && !backend_win && !pd_win |-> !p4_write_o == (CountW'(ftq_age(
+              p4_idx_o, head_i)) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3CheckpointRead_A, p2_write_o |-> ckpt_rd_idx_o == p2_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(CheckpointIndexCopy_A, p2_valid_q |-> ckpt_p2_idx_q == p2_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(ResetWinAlone_A,

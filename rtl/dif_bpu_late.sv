@@ -49,9 +49,6 @@ module dif_bpu_late
     input logic p3_win_i,
     input logic override3_i,
     input logic override4_i,
-    input logic local_flush_i,
-    input logic local_p2_win_i,
-    input logic local_p3_win_i,
 
     // P3 stage and its FTQ writes
     output logic                        p3_valid_o,
@@ -294,11 +291,11 @@ module dif_bpu_late
   assign p4_enter = p3_fire && !p3_final;
 
   assign p3_valid_o = p3_valid_q;
-  // Write the FTQ entries by the winners other than a back-end redirect. That
-  // redirect frees every block in P3 and P4, whose writes then land in freed
-  // entries, and leaving it out keeps redirect_i off the final prediction
-  // that delivery reads in this cycle.
-  assign p3_write_o = p3_valid_q && !(local_flush_i && !local_p2_win_i);
+  // Write the FTQ entry unless a registered P3 or P4 override frees the block.
+  // A back-end or predecode redirect that frees it lets the write land in a
+  // freed entry, as the final mark does, which keeps the arbitration off the
+  // final prediction that delivery reads in this cycle.
+  assign p3_write_o = p3_valid_q && !override3_i && !override4_i;
   assign p3_idx_o = p3_idx_q;
   assign p3_pred_o = p3_pred;
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
@@ -342,7 +339,7 @@ module dif_bpu_late
   assign p4_kill = flush_i && !p2_win_i && !p3_win_i;
   assign p4_valid_o = p4_valid_q;
   assign p4_fire = p4_valid_q && !p4_kill;
-  assign p4_write_o = p4_valid_q && !(local_flush_i && !local_p2_win_i && !local_p3_win_i);
+  assign p4_write_o = p4_valid_q && !override4_i;
   assign p4_idx_o = p4_idx_q;
   assign p4_pred_o = p4_pred_q;
   assign p4_loop_ckpt_o = p4_loop_q;
