@@ -313,7 +313,11 @@ held entry, so it never meets an empty queue. In its cycle,
 final marks and ``pd_info_valid_i`` never name an entry that it frees,
 because the prediction side drops the
 writes and the final mark of a block that an override frees, and the
-freed blocks have not reached predecode.
+freed blocks have not reached predecode. A back-end or predecode winner
+can meet a P3 or P4 write or a final mark of a block that it frees. The
+write then lands in the freed entry, whose content has no meaning until
+the entry is allocated again, and the final read of that block is dropped
+by the same flush.
 
 .. list-table::
    :header-rows: 1

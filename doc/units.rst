@@ -703,7 +703,10 @@ checkpoint that the array returns is kept one more cycle in
    * - ``p3_write_o``, ``p3_idx_o``, ``p3_pred_o``
      - out
      - logic, index, ``block_pred_t``
-     - P3 prediction of a block that no winner frees in its P3 cycle.
+     - P3 prediction of a block that no registered P3 or P4 override
+       frees in its P3 cycle. A back-end or predecode redirect that frees
+       the block does not stop the write, which then lands in a freed
+       entry.
 
 The P3 override is registered at the end of the P3 cycle and wins in the
 next cycle over a P2 override. When both are decided in the same cycle,
@@ -974,7 +977,9 @@ predictors are:
    * - ``p4_write_o``, ``p4_idx_o``, ``p4_pred_o``
      - out
      - logic, index, ``block_pred_t``
-     - P4 prediction of a block that no winner frees in its P4 cycle.
+     - P4 prediction of a block that no registered P4 override frees in
+       its P4 cycle. A back-end or predecode redirect that frees the block
+       does not stop the write.
    * - ``p4_final_o``, ``p4_final_meta_o``
      - out
      - logic, ``pred_final_t``
