@@ -387,8 +387,77 @@ which macro holds its table.
    * - Address at or past ``DEPTH``
      - Not allowed, and flagged by an assertion.
 
-The tightest paths are
-the P1 loop (address, L0 compare, next address), P2 (RAM output to
-override), F2 of the micro-op cache and the P3 selection of the bus group.
-``make synth`` synthesizes the whole design. The layout is not built yet.
-It will run unit by unit from one configuration and one SDC.
+The tightest paths are the P1 loop (address, L0 compare, next address),
+P2 (RAM output to override), F2 of the micro-op cache and the P3 selection
+of the bus group. The back-end redirect port reaches the arbitration, the
+FTQ's cut and the flush in the cycle it is accepted, and is kept off the
+paths in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Path
+     - How the redirect port is kept off it
+   * - FTQ allocation index, free count and fetch request
+     - They follow the override that is due unless a back-end redirect
+       wins. Such a win allocates nothing, and its flush drops the fetch
+       request, so their value does not matter in its cycle.
+   * - Final prediction read by predecode and the micro-op cache path
+     - P3 and P4 write the FTQ unless a registered P3 or P4 override
+       frees the block. When a back-end or predecode redirect frees it,
+       the write lands in a freed entry, and the same flush drops the
+       block's F3 stage.
+   * - Checkpoint read for the P2 block
+     - It is addressed from a reset copy of the P2 index, which drives
+       nothing else.
+
+``make synth`` synthesizes the whole design and gives two figures: the
+slack by ideal clocks, with every net unbuffered, and an estimate of the
+layout with wires, clock tree and port buffers. On the current design the
+worst slack is -1,330 ps by ideal clocks, and the estimate misses the
+clock by 616 ps, on the paths below. The estimate lists only the four
+latest paths of each kind (port to port, port to register, register to
+port and register to register), and a path that it does not list is
+marked as not among the worst. While the clock is missed, synthesis aims
+at the period it can reach, so a path other than the worst can move by a
+few hundred picoseconds after a small change elsewhere.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Path
+     - Ideal clocks (ps)
+     - Layout estimate (ps)
+   * - P4 index through the final read's bypass to the FTQ's call and
+       return masks, which the predecode information write drives
+       unbuffered
+     - -1,330
+     - not among the worst
+   * - F3 block, or the P3 and P4 bypass of the final read, through the
+       coverage check to the bus valid mask and ``bus_stall``
+     - -904
+     - -616
+   * - The same to the FTQ's prefetch pointer
+     - -1,174
+     - -474
+   * - Redirect port to ``block_predicted`` and ``l2_read_lost``
+     - not measured
+     - -321
+   * - Redirect port to the FTQ's back-end cut of the named entry
+     - not measured
+     - -252
+   * - Redirect port to the checkpoint macros' read enables, through the
+       read address that drives 37 loads
+     - -1,009
+     - not among the worst
+   * - Redirect port to the bus valid mask
+     - -169
+     - not among the worst
+   * - Redirect port to the prefetch counters
+     - +428
+     - not among the worst
+
+The layout is not built yet. It will run unit by unit from one
+configuration and one SDC.

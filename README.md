@@ -171,8 +171,8 @@ the constraints in `syn/`.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,986 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 898 ps (see Known issues) | `make synth` |
-| Cells and area | none | 822,991 cells, 312,406 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,330 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 616 ps (see Known issues) | `make synth` |
+| Cells and area | none | 829,119 cells, 312,729 um2 | `make synth` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -237,8 +237,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The micro-op queue holds 24 micro-ops in flops (7,008 bits), above the
   wrapper's 4,096-bit threshold, because a cycle writes up to 16 entries
   and reads eight. The bus valid mask of a block issued in its P3 cycle
-  depends on the final read, the coverage check and the same cycle's
-  flush, an input-to-output path that misses the clock (see Timing).
+  depends on the final read and the coverage check of the same cycle, a
+  path from the F3 registers to the bus that misses the clock (see
+  Timing).
 - Every accepted L2 BTB update holds the port in its read and its write
   cycle, written or not, so two blocks lose their L2 read. A block whose
   read was lost requests an update unless the L1 holds its entry, so in a
@@ -269,16 +270,25 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Timing: by ideal clocks before buffering, synthesis finds a worst slack
-  of -1,986 ps against the 2.60 ns clock, on the path from the P2 block's
-  FTQ index into the read enables of the checkpoint macros, which it
-  drives unbuffered. The synthesis estimate of the layout misses the clock
-  by 898 ps, on the path from the redirect port to the event port through
-  the bus valid mask of a block that the micro-op cache issues in its P3
-  cycle, whose group the same cycle's flush withdraws. The micro-op
-  cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
-  fetch side alone. Layout, equivalence of the layout and the gate-level
-  test are not run.
+- Timing: `make synth` gives a worst slack of -1,330 ps by ideal clocks
+  before buffering, from the P4 index through the final read's bypass to
+  the FTQ's call and return masks, whose write enables it drives
+  unbuffered. Its estimate of the layout misses the clock by 616 ps, from
+  the F3 block's registers through the final read and the coverage check
+  to the bus valid mask and `bus_stall` of a block that the micro-op cache
+  issues in its F3 cycle. The same path misses by 474 ps into the FTQ's
+  prefetch pointer. The redirect port still reaches `block_predicted` and
+  `l2_read_lost` in its cycle (321 ps short by the estimate) and the FTQ's
+  cut of the named entry (252 ps short), and by ideal clocks the read
+  enables of the FTQ's checkpoint macros (-1,009 ps) through a read
+  address that drives 37 loads. The paths and figures are in the design
+  overview, Physical design. The micro-op cache's own F2 path reaches its
+  hit at 1.71 ns in a synthesis of the fetch side alone. Layout,
+  equivalence of the layout and the gate-level test are not run.
+- The FTQ proofs keep `override_due_i` low in a cycle that a back-end
+  redirect wins. Such a cycle with an override due changes only the
+  allocation outputs and the fetch request, which the redirect leaves
+  unused, and only the simulation tests cover it.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
