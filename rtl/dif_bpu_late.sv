@@ -204,6 +204,7 @@ module dif_bpu_late
   logic        [ITTAGE_SRC_W-1:0]                 p4_it_q;
   logic                                           p4_from_first_q;
   logic                                           p4_kill;
+  logic                                           p4_fire;
 
   // Form the corrector sum of each bank. The corrector overrides TAGE only
   // past theta on the other side of zero, so one signed compare per bank
@@ -290,7 +291,11 @@ module dif_bpu_late
   assign p4_enter = p3_fire && !p3_final;
 
   assign p3_valid_o = p3_valid_q;
-  assign p3_write_o = p3_fire;
+  // Write the FTQ entry unless a registered P3 or P4 override frees the block.
+  // A back-end or predecode redirect that frees it lets the write land in a
+  // freed entry, as the final mark does, which keeps the arbitration off the
+  // final prediction that delivery reads in this cycle.
+  assign p3_write_o = p3_valid_q && !override3_i && !override4_i;
   assign p3_idx_o = p3_idx_q;
   assign p3_pred_o = p3_pred;
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
@@ -333,7 +338,8 @@ module dif_bpu_late
   // same block's and a P2 override is of a younger block, so neither frees it.
   assign p4_kill = flush_i && !p2_win_i && !p3_win_i;
   assign p4_valid_o = p4_valid_q;
-  assign p4_write_o = p4_valid_q && !p4_kill;
+  assign p4_fire = p4_valid_q && !p4_kill;
+  assign p4_write_o = p4_valid_q && !override4_i;
   assign p4_idx_o = p4_idx_q;
   assign p4_pred_o = p4_pred_q;
   assign p4_loop_ckpt_o = p4_loop_q;
@@ -403,7 +409,7 @@ module dif_bpu_late
     final_trace_o.final_it_provider = (p3_itt_valid_q && ends_indirect(p3_pred)) ? p3_itt_src_q :
         ITTAGE_SRC_NONE;
     final_trace_o.final_loop = loop_ckpt_i;
-    final_trace_o.final4_valid = p4_write_o;
+    final_trace_o.final4_valid = p4_fire;
     final_trace_o.final4_idx = p4_idx_q;
     final_trace_o.final4_pred = p4_pred_q;
     final_trace_o.final4_alt = listed_alt(p4_pred_q, p4_alt_q);
