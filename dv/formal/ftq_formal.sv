@@ -315,16 +315,18 @@ module ftq_formal
     if (cut) begin
       WinnerHeld_M : assume (in_range(win_i.ftq_idx) && shadow_held_q[win_i.ftq_idx]);
     end
-    // Follow the winner with the due override. A back-end win with an override
-    // pending changes only outputs that such a win leaves free, and the
-    // simulation tests cover it, so the proof keeps the override off there to
-    // keep the allocation checks inductive.
-    OverrideDue_M :
-    assume (override_due_i == (win_i.valid && ((win_i.src == RSRC_P2) ||
-                                               (win_i.src == RSRC_P3) ||
-                                               (win_i.src == RSRC_P4))));
-    if (override_due_i) begin
+    // Follow the winner with the due override, which a back-end win may meet
+    if (!(win_i.valid && (win_i.src == RSRC_BACKEND))) begin
+      OverrideDue_M :
+      assume (override_due_i == (win_i.valid && ((win_i.src == RSRC_P2) ||
+                                                 (win_i.src == RSRC_P3) ||
+                                                 (win_i.src == RSRC_P4))));
+    end
+    if (override_due_i && !(win_i.valid && (win_i.src == RSRC_BACKEND))) begin
       OverrideDueIdx_M : assume (override_idx_i == win_i.ftq_idx);
+    end
+    if (override_due_i) begin
+      OverrideHeld_M : assume (in_range(override_idx_i) && shadow_held_q[override_idx_i]);
     end
     if (cut && (win_i.src == RSRC_BACKEND)) begin
       KnownCause_M : assume (redirect_i.cause <= CAUSE_SFENCE_VMA);
@@ -358,8 +360,12 @@ module ftq_formal
       HeldMatches_A : assert (held == shadow_held_q);
       CountMatches_A : assert (count == shadow_count);
       HeadMatches_A : assert (head == shadow_head_q);
-      AllocAtTail_A : assert (alloc_idx == alloc_tail);
-      AllocReady_A : assert (alloc_ready == spec_ready);
+      // A back-end win that meets a due override allocates nothing, so its
+      // allocation outputs are free
+      if (!(win_i.valid && (win_i.src == RSRC_BACKEND) && override_due_i)) begin
+        AllocAtTail_A : assert (alloc_idx == alloc_tail);
+        AllocReady_A : assert (alloc_ready == spec_ready);
+      end
       RedirectReady_A :
       assert (redirect_ready == !((shadow_count == Entries) &&
                                   (redirect_idx_i == shadow_youngest)));

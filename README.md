@@ -285,10 +285,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   overview, Physical design. The micro-op cache's own F2 path reaches its
   hit at 1.71 ns in a synthesis of the fetch side alone. Layout,
   equivalence of the layout and the gate-level test are not run.
-- The FTQ proofs keep `override_due_i` low in a cycle that a back-end
-  redirect wins. Such a cycle with an override due changes only the
-  allocation outputs and the fetch request, which the redirect leaves
-  unused, and only the simulation tests cover it.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
