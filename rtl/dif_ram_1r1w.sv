@@ -21,8 +21,10 @@ module dif_ram_1r1w #(
   localparam int unsigned Bits = DEPTH * WIDTH;
   localparam int unsigned MaxLanes = 64;
 
+  // Leave out fakeregfile_128x64. Its M4 power stripes sit 0.048 um from the
+  // pin edge, and the layouts of the corrector and TAGE, with 4 and 40 of
+  // them, ended detailed routing with spacing violations at that edge.
   typedef enum int unsigned {
-    Regfile128x64,
     Regfile64x64,
     Regfile32x46,
     NumMacros
@@ -36,10 +38,9 @@ module dif_ram_1r1w #(
   } plan_t;
 
   // Macro sizes in nm, from the SIZE lines of the ASAP7 platform's LEF files
-  // (fakeregfile_128x64.lef, fakeregfile_64x64.lef, fakeregfile_32x46.lef).
+  // (fakeregfile_64x64.lef, fakeregfile_32x46.lef).
   function automatic int unsigned macro_depth(macro_e macro);
     case (macro)
-      Regfile128x64: return 128;
       Regfile64x64: return 64;
       default: return 32;
     endcase
@@ -54,7 +55,6 @@ module dif_ram_1r1w #(
 
   function automatic longint unsigned macro_x_nm(macro_e macro);
     case (macro)
-      Regfile128x64: return 8360;
       Regfile64x64: return 8360;
       default: return 6080;
     endcase
@@ -62,7 +62,6 @@ module dif_ram_1r1w #(
 
   function automatic longint unsigned macro_y_nm(macro_e macro);
     case (macro)
-      Regfile128x64: return 33600;
       Regfile64x64: return 28000;
       default: return 16800;
     endcase
@@ -84,7 +83,7 @@ module dif_ram_1r1w #(
   // A plan packs a power of two of table rows into each macro word and may keep
   // the words past its last full macro row in flops.
   function automatic plan_t pick_plan();
-    plan_t best = '{macro: Regfile128x64, lanes: 1, rows: 1, tail_words: 0};
+    plan_t best = '{macro: Regfile64x64, lanes: 1, rows: 1, tail_words: 0};
     longint unsigned best_area = '1;
     int unsigned best_count = '1;
     for (int unsigned index = 0; index < NumMacros; index++) begin
@@ -217,19 +216,7 @@ module dif_ram_1r1w #(
       assign wr_enable = wr_en_i && (wr_row == RowAw'(row));
 
       for (genvar col = 0; col < Cols; col++) begin : gen_col
-        if (Macro == Regfile128x64) begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (rd_enable),
-              .raddr_in (rd_word[MacroAw-1:0]),
-              .rdata_out(row_data[row][col*MacroWidth+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (wr_enable),
-              .waddr_in (wr_word[MacroAw-1:0]),
-              .wdata_in (wr_data[col*MacroWidth+:MacroWidth]),
-              .wmask_in (wr_mask[col*MacroWidth+:MacroWidth])
-          );
-        end else if (Macro == Regfile64x64) begin : gen_64x64
+        if (Macro == Regfile64x64) begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (rd_enable),

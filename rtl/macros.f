@@ -13,6 +13,5 @@ rtl/macros/fakeram_32x46.sv
 rtl/macros/fakeram_512x8.sv
 rtl/macros/fakeram_64x20.sv
 rtl/macros/fakeram_64x22.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv

@@ -25,7 +25,7 @@ full: smtbmc bitwuzla
 [script]
 size5: read_slang --top ftq_formal -D SYNTHESIS -D DIF_FTQ_ENTRIES=5 -I . dif_pkg.sv dif_ram_1r1w.sv dif_ftq.sv ftq_formal.sv
 size4: read_slang --top ftq_formal -D SYNTHESIS -D DIF_FTQ_ENTRIES=4 -I . dif_pkg.sv dif_ram_1r1w.sv dif_ftq.sv ftq_formal.sv
-size65: read_slang --top ftq_formal -D SYNTHESIS -I . dif_pkg.sv dif_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv dif_ftq.sv ftq_formal.sv
+size65: read_slang --top ftq_formal -D SYNTHESIS -I . dif_pkg.sv dif_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeregfile_32x46.sv fakeregfile_64x64.sv dif_ftq.sv ftq_formal.sv
 prep -top ftq_formal
 
 [files]
@@ -43,6 +43,5 @@ size65: rtl/macros/fakeram7_64x21.sv
 size65: rtl/macros/fakeram7_64x25.sv
 size65: rtl/macros/fakeram7_64x256.sv
 size65: rtl/macros/fakeram7_64x28.sv
-size65: rtl/macros/fakeregfile_128x64.sv
 size65: rtl/macros/fakeregfile_32x46.sv
 size65: rtl/macros/fakeregfile_64x64.sv
