@@ -57,7 +57,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth run kernels mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth pnr pnr-report run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -70,6 +70,8 @@ help:
 	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
+	@echo "make pnr [PNR_UNITS=...]       unit synthesis and layout at both corners, then the report"
+	@echo "make pnr-report                the layout report from the runs in build/pnr"
 
 # Tools that CI expects on the machine image
 CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
@@ -589,6 +591,36 @@ SDC := syn/constraints.sdc
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(call synth_run,$(TOP),$(RTL_LIST),$(SDC),$(BUILD)/synth) 2>&1 | tee $(BUILD)/synth/$(TOP).log
+
+# Unit layout
+
+# Leaf units of prediction, fetch and delivery. The parents dif_predict, dif_fetch and
+# dif_deliver are too large for one layout, so their own logic is laid out in none.
+PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif_hist dif_ittage \
+             dif_ittage_train dif_l0_btb dif_loop_pred dif_ras dif_sc dif_sc_train dif_tage dif_tage_train \
+             dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
+             dif_aligner dif_decode dif_ibuf dif_predecode dif_uop_fill dif_uop_issue dif_uop_queue
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	echo "pnr: units done in $$(( $$(date +%s) - start )) s"; \
+	python3 scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-unit-%:
+	@echo "pnr: $* synthesis"
+	@mkdir -p $(PNR_DIR)/$*
+	@($(call pnr_synth,$*)) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/synth.log; echo "pnr: $* synthesis FAILED"; exit 1; }
+	@echo "pnr: $* layout"
+	@($(call pnr_layout,$*)) > $(PNR_DIR)/$*/layout.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/layout.log; echo "pnr: $* layout FAILED"; exit 1; }
+	@echo "pnr: $* done"
+
+pnr-report:
+	@python3 scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

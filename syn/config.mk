@@ -1,0 +1,35 @@
+# Unit layout on ASAP7
+
+# DESIGN_NAME names the unit and comes from the make command line
+SYN_DIR     := $(patsubst %/,%,$(dir $(abspath $(DESIGN_CONFIG))))
+PROJECT_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export PLATFORM = asap7
+
+# Sources and constraints
+export VERILOG_FILES        = $(addprefix $(PROJECT_DIR)/,$(filter %.sv,$(shell cat $(PROJECT_DIR)/rtl/ifu.f)))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
+export SDC_FILE             = $(SYN_DIR)/constraints.sdc
+
+# Macros: every model in rtl/macros is a PDK macro that a RAM wrapper can pick
+RAM_MACROS := $(basename $(notdir $(wildcard $(PROJECT_DIR)/rtl/macros/*.sv)))
+export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Time the reset net once placement has buffered it
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/unit_report.tcl
