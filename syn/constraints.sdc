@@ -25,3 +25,41 @@ set_load 2.0 [all_outputs]
 # The reset is released synchronously by the integrator's synchronizer, and
 # its net stays unbuffered until layout, so paths from it are not timed here.
 set_false_path -from [get_ports rst_ni]
+
+# Unit budgets
+#
+# Layout runs unit by unit with this file. Every unit port gets the quarter above, which holds
+# where the neighbouring unit registers the port. The ports below carry a path that continues
+# through logic in the neighbouring unit in the same cycle, so the period is split between the two
+# units instead, and the two shares of each path add up to the whole period.
+set unit [current_design]
+# Synthesis returns the design object here and layout its name
+catch {set unit [get_name $unit]}
+
+# P1 loop: the start register in dif_bpu, the L0 BTB compare and the next-start selection back in
+# dif_bpu take one cycle. The L0 BTB gets 40% of it, dif_bpu 15% before and 45% after.
+set l0_lookup_in   [expr {0.15 * $clock_period}]
+set l0_lookup_out  [expr {0.45 * $clock_period}]
+if {$unit eq "dif_l0_btb"} {
+  set_input_delay  -clock core_clk -max $l0_lookup_in  [get_ports lookup_start_i*]
+  set_output_delay -clock core_clk -max $l0_lookup_out [get_ports {lookup_hit_o lookup_entry_o*}]
+}
+if {$unit eq "dif_bpu"} {
+  set_output_delay -clock core_clk -max [expr {$clock_period - $l0_lookup_in}] [get_ports l0_start_o*]
+  set_input_delay  -clock core_clk -max [expr {$clock_period - $l0_lookup_out}] \
+    [get_ports {l0_hit_i l0_entry_i*}]
+}
+
+# P2: the read data of the L1 BTB, bimodal, TAGE and corrector RAMs passes through the logic of its
+# own unit and then the override selection of dif_bpu before the P2 register. The RAM units get 60%
+# of the cycle and dif_bpu 40%.
+set p2_read_out [expr {0.40 * $clock_period}]
+if {$unit in {dif_btb_l1 dif_bimodal dif_tage dif_sc}} {
+  set_output_delay -clock core_clk -max $p2_read_out \
+    [get_ports -quiet {rd_lines_o* rd_valid_o* rd_ctr_o* p2_*}]
+}
+if {$unit eq "dif_bpu"} {
+  set_input_delay -clock core_clk -max [expr {$clock_period - $p2_read_out}] \
+    [get_ports -quiet {l1_lines_i* l1_valid_i* t0_ctr_i* tage_taken_i* tage_dir_src_i* tage_meta_i* \
+                       sc_part_i* sc_meta_i*}]
+}
