@@ -21,10 +21,13 @@ def read(path):
 
 
 def seconds(text, path):
-    times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", text, re.M)
-    if not times:
-        raise ReportError(f"no elapsed time in {path}")
-    hours, minutes, secs = times[-1]
+    lines = text.rstrip().splitlines()
+    time = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", lines[-1] if lines else "")
+    if not time:
+        raise ReportError(f"{path} does not end with the run time, so the run is not finished")
+    if len(lines) > 1 and lines[-2].startswith("Command exited with non-zero status"):
+        raise ReportError(f"the run of {path} failed")
+    hours, minutes, secs = time.groups()
     return int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
 
 

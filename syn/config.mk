@@ -25,7 +25,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION  = 45
+# Leave channels between the small RAM macros, whose pins crowd the routing at higher figures
+export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
