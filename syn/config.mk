@@ -31,6 +31,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# Put pins on every track, because the decode and delivery units have more port bits than a die of
+# their area holds at the default spacing
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Time the reset net once placement has buffered it
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/unit_report.tcl

@@ -34,7 +34,9 @@ set_false_path -from [get_ports rst_ni]
 # units instead, and the two shares of each path add up to the whole period.
 set unit [current_design]
 # Synthesis returns the design object here and layout its name
-catch {set unit [get_name $unit]}
+if {![string match dif_* $unit]} {
+  set unit [get_name $unit]
+}
 
 # P1 loop: the start register in dif_bpu, the L0 BTB compare and the next-start selection back in
 # dif_bpu take one cycle. The L0 BTB gets 40% of it, dif_bpu 15% before and 45% after.
