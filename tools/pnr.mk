@@ -19,11 +19,12 @@ $(PNR_TIME) $(call pnr_flow,$(1)) NUM_CORES=$(SYNTH_THREADS) YOSYS_EXE=$(GATESYN
   RUN_YOSYS_ARGS="--orfs -o $(abspath $(PNR_DIR)/$(1)/synth/$(1).v)" run-yosys
 endef
 
-# $(call pnr_layout,UNIT): place, route and report the unit netlist at both corners
+# $(call pnr_layout,UNIT): place, route and report the unit netlist at both corners. The virtual
+# clock of the port delays follows the clock tree, as it would at the neighbouring units.
 define pnr_layout
 rm -rf $(PNR_DIR)/$(1)/flow && \
 $(PNR_TIME) $(call pnr_flow,$(1)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) finish
+  PNR_ALIGN_VIRTUAL_CLOCKS=1 SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) finish
 endef
 
 # Where the flow leaves a unit's results, reports and logs
