@@ -10,14 +10,18 @@ set output_max   [expr {0.25 * $clock_period}]
 set output_min   20
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 25 [get_clocks core_clk]
+
+# Port delays count from the clock at the neighbours' registers, which this virtual clock stands
+# for. Layout aligns it with the clock tree, so a unit's tree latency is not charged to its ports.
+create_clock -name core_io -period $clock_period
+set_clock_uncertainty 25 [all_clocks]
 
 # Inputs and outputs
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -clock core_clk -max $input_max  $data_inputs
-set_input_delay  -clock core_clk -min $input_min  $data_inputs
-set_output_delay -clock core_clk -max $output_max [all_outputs]
-set_output_delay -clock core_clk -min $output_min [all_outputs]
+set_input_delay  -clock core_io -max $input_max  $data_inputs
+set_input_delay  -clock core_io -min $input_min  $data_inputs
+set_output_delay -clock core_io -max $output_max [all_outputs]
+set_output_delay -clock core_io -min $output_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
@@ -43,12 +47,12 @@ if {![string match dif_* $unit]} {
 set l0_lookup_in   [expr {0.15 * $clock_period}]
 set l0_lookup_out  [expr {0.45 * $clock_period}]
 if {$unit eq "dif_l0_btb"} {
-  set_input_delay  -clock core_clk -max $l0_lookup_in  [get_ports lookup_start_i*]
-  set_output_delay -clock core_clk -max $l0_lookup_out [get_ports {lookup_hit_o lookup_entry_o*}]
+  set_input_delay  -clock core_io -max $l0_lookup_in  [get_ports lookup_start_i*]
+  set_output_delay -clock core_io -max $l0_lookup_out [get_ports {lookup_hit_o lookup_entry_o*}]
 }
 if {$unit eq "dif_bpu"} {
-  set_output_delay -clock core_clk -max [expr {$clock_period - $l0_lookup_in}] [get_ports l0_start_o*]
-  set_input_delay  -clock core_clk -max [expr {$clock_period - $l0_lookup_out}] \
+  set_output_delay -clock core_io -max [expr {$clock_period - $l0_lookup_in}] [get_ports l0_start_o*]
+  set_input_delay  -clock core_io -max [expr {$clock_period - $l0_lookup_out}] \
     [get_ports {l0_hit_i l0_entry_i*}]
 }
 
@@ -57,11 +61,11 @@ if {$unit eq "dif_bpu"} {
 # of the cycle and dif_bpu 40%.
 set p2_read_out [expr {0.40 * $clock_period}]
 if {$unit in {dif_btb_l1 dif_bimodal dif_tage dif_sc}} {
-  set_output_delay -clock core_clk -max $p2_read_out \
+  set_output_delay -clock core_io -max $p2_read_out \
     [get_ports -quiet {rd_lines_o* rd_valid_o* rd_ctr_o* p2_*}]
 }
 if {$unit eq "dif_bpu"} {
-  set_input_delay -clock core_clk -max [expr {$clock_period - $p2_read_out}] \
+  set_input_delay -clock core_io -max [expr {$clock_period - $p2_read_out}] \
     [get_ports -quiet {l1_lines_i* l1_valid_i* t0_ctr_i* tage_taken_i* tage_dir_src_i* tage_meta_i* \
                        sc_part_i* sc_meta_i*}]
 }
