@@ -24,7 +24,7 @@ endef
 define pnr_layout
 rm -rf $(PNR_DIR)/$(1)/flow && \
 $(PNR_TIME) $(call pnr_flow,$(1)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) finish
+  PRE_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) finish
 endef
 
 # Where the flow leaves a unit's results, reports and logs
