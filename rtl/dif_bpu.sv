@@ -119,19 +119,21 @@ module dif_bpu
     input logic [    FTQ_IDX_W:0] keep_i,
 
     // Redirects and the winner
-    input  logic         redirect_valid_i,
-    input  logic         redirect_ready_i,
+    input  logic                         redirect_valid_i,
+    input  logic                         redirect_ready_i,
     // Repair uses only the slots and start bits of the named block, and the
     // fence fields of a redirect are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t    redirect_i,
-    input  block_pred_t  redirect_pred_i,
+    input  redirect_t                    redirect_i,
+    input  block_pred_t                  redirect_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ras_op_e      redirect_ras_op_i,
-    input  logic         pd_redirect_valid_i,
-    input  pd_redirect_t pd_redirect_i,
-    output win_t         win_o,
-    output flush_t       flush_o,
+    input  ras_op_e                      redirect_ras_op_i,
+    input  logic                         pd_redirect_valid_i,
+    input  pd_redirect_t                 pd_redirect_i,
+    output win_t                         win_o,
+    output flush_t                       flush_o,
+    output logic                         override_due_o,
+    output logic         [FTQ_IDX_W-1:0] override_idx_o,
 
     // Stack operation of the winner, recorded for its block
     output logic                    ras_op_write_o,
@@ -183,6 +185,7 @@ module dif_bpu
   // P2 state
   logic                                                          p2_valid_q;
   logic         [ FTQ_IDX_W-1:0]                                 p2_idx_q;
+  logic         [ FTQ_IDX_W-1:0]                                 ckpt_p2_idx_q;
   logic         [   VADDR_W-1:0]                                 p2_start_q;
   logic         [  OFFSET_W-1:0]                                 p2_p1_end_q;
   logic                                                          p2_p1_taken_q;
@@ -254,6 +257,9 @@ module dif_bpu
   logic                                                          empty;
   logic                                                          backend_valid;
   logic                                                          pd_valid;
+  logic                                                          local_flush;
+  logic                                                          local_p2_win;
+  logic                                                          local_p3_win;
   logic         [      KeyW-1:0]                                 backend_key;
   logic         [      KeyW-1:0]                                 pd_key;
   logic         [      KeyW-1:0]                                 p2_key;
@@ -518,6 +524,9 @@ module dif_bpu
       .p3_win_i       (p3_win),
       .override3_i    (override3_q),
       .override4_i    (override4_q),
+      .local_flush_i  (local_flush),
+      .local_p2_win_i (local_p2_win),
+      .local_p3_win_i (local_p3_win),
       .p3_valid_o     (p3_valid),
       .p3_override_o  (p3_override),
       .p3_write_o     (p3_write_o),
@@ -619,6 +628,17 @@ module dif_bpu
   assign p2_win = override_q && !override3_q && !override4_q && !backend_valid && !pd_valid;
   assign reset_win = sweep_last_i && use_reset_vector && !backend_win;
 
+  // Find the winner among predecode and the overrides alone, from registers
+  assign local_flush = pd_valid || override_q || override3_q || override4_q;
+  assign local_p3_win = override3_q && !override4_q && !pd_valid;
+  assign local_p2_win = override_q && !override3_q && !override4_q && !pd_valid;
+
+  // Name the override that wins unless a back-end redirect does, for the
+  // FTQ's allocation and fetch request
+  assign override_due_o = !pd_valid && (override_q || override3_q || override4_q);
+  assign override_idx_o = override4_q ? override4_idx_q : override3_q ? override3_idx_q :
+                          override_idx_q;
+
   always_comb begin
     win_o = '0;
     if (backend_win) begin
@@ -674,7 +694,18 @@ module dif_bpu
   // read, which dif_predict keeps one and two more cycles. A redirect into an
   // empty queue or during the sweep leaves the history as it is.
   assign ckpt_rd_idx_o = backend_valid ? redirect_i.ftq_idx :
-                         pd_valid ? pd_redirect_i.ftq_idx : p2_idx_q;
+                         pd_valid ? pd_redirect_i.ftq_idx : ckpt_p2_idx_q;
+
+  // Keep a reset copy of the P2 index for the checkpoint read. It drives only
+  // the read address and enables of the checkpoint macros, whose load would
+  // otherwise add to the many compares on p2_idx_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_p2_idx_q <= '0;
+    end else if (p1_fire) begin
+      ckpt_p2_idx_q <= alloc_idx_i;
+    end
+  end
 
   // Work out the repair for the next cycle
   dif_bpu_repair u_repair (
@@ -829,11 +860,14 @@ module dif_bpu
                                p3_idx, head_i), clk_i, rst_ni)
   `DIF_ASSERT(P2KillByAge_A, p2_valid_q |-> p2_kill == (CountW'(ftq_age(p2_idx_q, head_i
                              )) >= keep_i), clk_i, rst_ni)
-  `DIF_ASSERT(P3KillByAge_A, p3_valid |-> !p3_write_o == (CountW'(ftq_age(p3_idx, head_i
+  `DIF_ASSERT(P3KillByAge_A, p3_valid |-> !loop_write_o == (CountW'(ftq_age(p3_idx, head_i
                              )) >= keep_i), clk_i, rst_ni)
-  `DIF_ASSERT(P4KillByAge_A, p4_valid |-> !p4_write_o == (CountW'(ftq_age(p4_idx_o, head_i
-                             )) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P3WriteByAge_A, p3_valid && !backend_win |-> !p3_write_o == (CountW'(ftq_age(
+                              p3_idx, head_i)) >= keep_i), clk_i, rst_ni)
+  `DIF_ASSERT(P4WriteByAge_A, p4_valid && !backend_win |-> !p4_write_o == (CountW'(ftq_age(
+                              p4_idx_o, head_i)) >= keep_i), clk_i, rst_ni)
   `DIF_ASSERT(P3CheckpointRead_A, p2_write_o |-> ckpt_rd_idx_o == p2_idx_q, clk_i, rst_ni)
+  `DIF_ASSERT(CheckpointIndexCopy_A, p2_valid_q |-> ckpt_p2_idx_q == p2_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(ResetWinAlone_A,
               reset_win |-> !pd_valid && !override_q && !override3_q && !override4_q, clk_i, rst_ni)
   `DIF_ASSERT(NoAllocInSweep_A, sweep_busy_i |-> !p1_fire, clk_i, rst_ni)
