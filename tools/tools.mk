@@ -37,3 +37,5 @@ endef
 
 # Compile without running, to tell a build error from a failing test
 sim_build_check = $(POPPY) sim --lint-only +incdir+rtl $(TB_LISTS) --top tb
+
+include tools/eqcheck.mk

@@ -1,0 +1,69 @@
+# Equivalence of unit netlists to RTL
+
+EQCHECK         := eqcheck
+EQCHECK_JOB     := tools/eqcheck_job.yaml
+EQCHECK_BUDGET  ?= 3600
+EQCHECK_THREADS ?= 3
+# routed proves the layout's netlist, synth the unit synthesis netlist
+EQCHECK_FROM    ?= routed
+EQCHECK_LIBS     = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+eqcheck_comma := ,
+eqcheck_lib_list = $(subst $(eval) ,$(eqcheck_comma) ,$(strip $(foreach lib,$(EQCHECK_LIBS),'$(lib)')))
+
+eqcheck_routed = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v
+eqcheck_synth  = $(BUILD)/pnr/$(1)/synth/$(1).v
+eqcheck_netlist = $(if $(filter synth,$(EQCHECK_FROM)),$(call eqcheck_synth,$(1)),$(call eqcheck_routed,$(1)))
+
+# $(call eqcheck_run,UNIT) proves one unit in $(BUILD)/pnr/UNIT/eqcheck and writes
+# its verdict to the file result there as PASS or FAIL, cells, seconds and reason.
+# eqcheck refuses inputs in its own folder and paths through links, so the
+# inputs are copied one folder below it and it runs from the real path.
+define eqcheck_run
+unit=$(1); work=$(BUILD)/pnr/$(1)/eqcheck; netlist=$(call eqcheck_netlist,$(1)); \
+stages=$(BUILD)/pnr/$(1)/synth/stages; start=$$(date +%s); cells=0; \
+finish() { \
+  verdict=$$1; shift; elapsed=$$(( $$(date +%s) - start )); \
+  echo "$$verdict $$cells $$elapsed $$*" > $$work/result; \
+  if [ $$verdict = PASS ]; then echo "eqcheck: $$unit equivalent ($$cells cells, $$elapsed s)"; \
+  else echo "eqcheck: $$unit FAILED: $$* ($$cells cells, $$elapsed s)"; fi; \
+  [ $$verdict = PASS ]; \
+}; \
+rm -rf $$work; mkdir -p $$work/in; \
+echo "eqcheck: $$unit from $$netlist"; \
+\
+if [ ! -s $$netlist ]; then finish FAIL "no netlist at $$netlist"; exit 1; fi; \
+if [ ! -d $$stages ]; then finish FAIL "no synthesis stages at $$stages"; exit 1; fi; \
+cells=$$(awk '/^ +[A-Za-z_][A-Za-z0-9_$$]* +[^ ]+ *\(/ { count++ } END { print count + 0 }' $$netlist); \
+cp $$netlist $$work/in/$$unit.v; cp -r $$stages $$work/in/stages; \
+\
+echo "eqcheck: $$unit reference from $(RTL_LIST)"; \
+if ! $(GATESYN) ref --top $$unit $(addprefix --lib ,$(EQCHECK_LIBS)) --empty-blackboxes \
+     $(addprefix --blackbox ,$(ELAB_MACROS)) -I rtl -f $(RTL_LIST) $(ELAB_MACRO_FILES) \
+     --findings $$work/ref.findings -o $$work/in/ref.v > $$work/ref.log 2>&1; then \
+  tail -5 $$work/ref.log; finish FAIL "the reference was not written"; exit 1; \
+fi; \
+unknowns=$$(awk '$$1 ~ /^(x|z|undriven|full_case|parallel_case|latch|stop)$$/' $$work/ref.findings | wc -l); \
+[ $$unknowns -eq 0 ] || echo "eqcheck: $$unit reference has $$unknowns findings on unknown values, see $$work/ref.findings"; \
+\
+sed -e "s|@TOP@|$$unit|g" -e "s|@LIBS@|$(eqcheck_lib_list)|" -e "s|@THREADS@|$(EQCHECK_THREADS)|" \
+    -e "s|@BUDGET@|$(EQCHECK_BUDGET)|" $(EQCHECK_JOB) > $$work/job.yaml; \
+echo "eqcheck: $$unit proving, budget $(EQCHECK_BUDGET) s"; \
+status=0; ( cd "$$(realpath $$work)" && timeout $$(( $(EQCHECK_BUDGET) + 300 )) \
+  $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ) || status=$$?; \
+verdict=$$(sed -n 's/.*Verdict: \([A-Z-]*\) (exit \([0-9]*\)).*/\1 \2/p' $$work/eqcheck.log | tail -1); \
+if [ $$status -eq 0 ] && [ "$$verdict" = "EQUIVALENT 0" ]; then \
+  finish PASS "$$(sed -n 's/.*Verdict: EQUIVALENT (exit 0): //p' $$work/eqcheck.log | tail -1)"; \
+else \
+  case $$status in \
+    1) reason="not equivalent" ;; \
+    2) reason="no answer within the budget or the search" ;; \
+    3) reason="the netlist was refused" ;; \
+    4) reason="the job, a library or the reference was refused" ;; \
+    124) reason="stopped after $$(( $(EQCHECK_BUDGET) + 300 )) s" ;; \
+    *) reason="could not run" ;; \
+  esac; \
+  grep -E 'Verdict|diagnosis' $$work/eqcheck.log | tail -4 | sed 's/^/  /'; \
+  finish FAIL "$$reason (exit $$status, $$verdict)"; \
+fi
+endef
