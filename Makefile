@@ -57,7 +57,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth run kernels mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth eqcheck run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -70,6 +70,7 @@ help:
 	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
+	@echo "make eqcheck [PNR_UNITS=...]   equivalence of each unit's routed netlist to its RTL"
 
 # Tools that CI expects on the machine image
 CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
@@ -589,6 +590,29 @@ SDC := syn/constraints.sdc
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(call synth_run,$(TOP),$(RTL_LIST),$(SDC),$(BUILD)/synth) 2>&1 | tee $(BUILD)/synth/$(TOP).log
+
+# Equivalence of the layout
+
+PNR_UNITS ?=
+EQCHECK_RESULTS := $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/eqcheck/result)
+
+# A unit whose proof fails or cannot run still writes its result, so every unit is tried
+$(EQCHECK_RESULTS): $(BUILD)/pnr/%/eqcheck/result: FORCE
+	@( $(call eqcheck_run,$*) ) || true
+
+eqcheck: $(EQCHECK_RESULTS)
+	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "eqcheck: PNR_UNITS names no unit"; exit 1; fi; \
+	failed=0; \
+	printf '%-18s %8s %8s  %s\n' Unit Cells Seconds Result; \
+	for unit in $(PNR_UNITS); do \
+	  result=$(BUILD)/pnr/$$unit/eqcheck/result; \
+	  verdict=FAIL; cells=-; seconds=-; reason="no result"; \
+	  [ -s $$result ] && read -r verdict cells seconds reason < $$result; \
+	  if [ "$$verdict" = PASS ]; then reason=equivalent; else failed=$$((failed + 1)); fi; \
+	  printf '%-18s %8s %8s  %s\n' $$unit $$cells $$seconds "$$reason"; \
+	done; \
+	echo "eqcheck: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) units equivalent"; \
+	[ $$failed -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
