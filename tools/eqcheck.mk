@@ -11,17 +11,17 @@ EQCHECK_LIBS     = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 eqcheck_comma := ,
 eqcheck_lib_list = $(subst $(eval) ,$(eqcheck_comma) ,$(strip $(foreach lib,$(EQCHECK_LIBS),'$(lib)')))
 
-eqcheck_routed = $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base/6_final.v
-eqcheck_synth  = $(BUILD)/pnr/$(1)/synth/$(1).v
+eqcheck_routed = $(call pnr_results,$(1))/6_final.v
+eqcheck_synth  = $(PNR_DIR)/$(1)/synth/$(1).v
 eqcheck_netlist = $(if $(filter synth,$(EQCHECK_FROM)),$(call eqcheck_synth,$(1)),$(call eqcheck_routed,$(1)))
 
-# $(call eqcheck_run,UNIT) proves one unit in $(BUILD)/pnr/UNIT/eqcheck and writes
+# $(call eqcheck_run,UNIT) proves one unit in $(PNR_DIR)/UNIT/eqcheck and writes
 # its verdict to the file result there as PASS or FAIL, cells, seconds and reason.
 # eqcheck refuses inputs in its own folder and paths through links, so the
 # inputs are copied one folder below it and it runs from the real path.
 define eqcheck_run
-unit=$(1); work=$(BUILD)/pnr/$(1)/eqcheck; netlist=$(call eqcheck_netlist,$(1)); \
-stages=$(BUILD)/pnr/$(1)/synth/stages; start=$$(date +%s); cells=0; \
+unit=$(1); work=$(PNR_DIR)/$(1)/eqcheck; netlist=$(call eqcheck_netlist,$(1)); \
+stages=$(PNR_DIR)/$(1)/synth/stages; start=$$(date +%s); cells=0; \
 finish() { \
   verdict=$$1; shift; elapsed=$$(( $$(date +%s) - start )); \
   echo "$$verdict $$cells $$elapsed $$*" > $$work/result; \
