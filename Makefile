@@ -57,7 +57,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth pnr pnr-report run kernels mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth pnr pnr-report eqcheck run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -72,6 +72,7 @@ help:
 	@echo "make synth                     whole-design synthesis to ASAP7"
 	@echo "make pnr [PNR_UNITS=...]       unit synthesis and layout at both corners, then the report"
 	@echo "make pnr-report                the layout report from the runs in build/pnr"
+	@echo "make eqcheck [PNR_UNITS=...]   equivalence of each unit's routed netlist to its RTL"
 
 # Tools that CI expects on the machine image
 CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
@@ -623,6 +624,28 @@ pnr-unit-%:
 
 pnr-report:
 	@python3 scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(PNR_UNITS)
+
+# Equivalence of the layout
+
+EQCHECK_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/eqcheck/result)
+
+# A unit whose proof fails or cannot run still writes its result, so every unit is tried
+$(EQCHECK_RESULTS): $(PNR_DIR)/%/eqcheck/result: FORCE
+	@( $(call eqcheck_run,$*) ) || true
+
+eqcheck: $(EQCHECK_RESULTS)
+	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "eqcheck: PNR_UNITS names no unit"; exit 1; fi; \
+	failed=0; \
+	printf '%-18s %8s %8s  %s\n' Unit Cells Seconds Result; \
+	for unit in $(PNR_UNITS); do \
+	  result=$(PNR_DIR)/$$unit/eqcheck/result; \
+	  verdict=FAIL; cells=-; seconds=-; reason="no result"; \
+	  [ -s $$result ] && read -r verdict cells seconds reason < $$result; \
+	  if [ "$$verdict" = PASS ]; then reason=equivalent; else failed=$$((failed + 1)); fi; \
+	  printf '%-18s %8s %8s  %s\n' $$unit $$cells $$seconds "$$reason"; \
+	done; \
+	echo "eqcheck: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) units equivalent"; \
+	[ $$failed -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

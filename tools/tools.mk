@@ -39,3 +39,4 @@ endef
 sim_build_check = $(POPPY) sim --lint-only +incdir+rtl $(TB_LISTS) --top tb
 
 include tools/pnr.mk
+include tools/eqcheck.mk
