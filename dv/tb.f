@@ -1,10 +1,5 @@
-+incdir+dv/env
+-f dv/tb_ports.f
 +incdir+dv/formal
-dv/tb/dif_ifu_if.sv
-dv/env/dif_mem_pkg.sv
--f dv/model.f
-dv/env/dif_env_pkg.sv
-dv/tb/tb.sv
 dv/formal/ftq_props.sv
 dv/formal/hist_props.sv
 dv/formal/ras_props.sv

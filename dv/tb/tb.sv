@@ -8,7 +8,9 @@ module tb;
   import dif_env_pkg::*;
 
   // Useful-counter reset period, lowered by test builds
-`ifdef DIF_U_RESET_PERIOD
+`ifdef DIF_NETLIST
+  localparam int unsigned UResetPeriod = U_RESET_PERIOD_DEFAULT;
+`elsif DIF_U_RESET_PERIOD
   localparam int unsigned UResetPeriod = `DIF_U_RESET_PERIOD;
 `else
   localparam int unsigned UResetPeriod = 262144;
@@ -22,8 +24,11 @@ module tb;
 
   dif_ifu_if vif (.clk(clk));
 
+  // A netlist has no parameter, and is built with the shipped period
   dif_ifu_top #(
+`ifndef DIF_NETLIST
       .U_RESET_PERIOD(UResetPeriod)
+`endif
   ) dut (
       .clk_i           (clk),
       .rst_ni          (vif.rst_n),
