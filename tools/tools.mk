@@ -37,3 +37,6 @@ endef
 
 # Compile without running, to tell a build error from a failing test
 sim_build_check = $(POPPY) sim --lint-only +incdir+rtl $(TB_LISTS) --top tb
+
+# Gate-level simulation
+include tools/gate.mk
