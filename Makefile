@@ -57,7 +57,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth run kernels mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth gate-test run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -70,6 +70,7 @@ help:
 	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
+	@echo "make gate-test                  the netlist of make synth in the simulator, from X"
 
 # Tools that CI expects on the machine image
 CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
@@ -589,6 +590,63 @@ SDC := syn/constraints.sdc
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(call synth_run,$(TOP),$(RTL_LIST),$(SDC),$(BUILD)/synth) 2>&1 | tee $(BUILD)/synth/$(TOP).log
+
+# Gate-level test
+
+GATE_DIR         := $(BUILD)/gate
+GATE_NETLIST     := $(BUILD)/synth/$(TOP).v
+GATE_TEST        ?= ftq_flush_storm
+GATE_SEED        ?= 1
+GATE_CYCLES      ?= 6000
+GATE_TIMEOUT     ?= 3600
+ASAP7_CELL_DIR   ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
+GATE_CELL_MODELS  = $(foreach group,$(GATE_CELL_GROUPS),$(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_$(group)_RVT_TT_*.v)) \
+                    $(wildcard $(ASAP7_CELL_DIR)/empty.v)
+GATE_LISTS       := rtl/dif_pkg.sv -f $(MACRO_LIST) $(GATE_NETLIST)
+
+# $(call gate_step,NAME,COMMAND,FIRST_LINE,PASS_LINE): run one bench into $(GATE_DIR)/NAME.log.
+# The build ends where the bench prints FIRST_LINE, which it does at time zero.
+define gate_step
+log=$(GATE_DIR)/$(1).log; start=$$(date +%s); status=0; \
+echo "gate-test: $(1) started, log $$log"; \
+timeout $(GATE_TIMEOUT) $(2) 2>&1 | tee $$log | { \
+  built=0; \
+  while IFS= read -r line; do \
+    case "$$line" in \
+      *"$(3)"*) built=1; echo "gate-test: $(1) built in $$(( $$(date +%s) - start )) s" ;; \
+      "["*|"TEST "*|ERROR*) echo "  $$line" ;; \
+    esac; \
+  done; \
+  [ $$built = 1 ] || echo "gate-test: $(1) printed no first line"; \
+} || status=$$?; \
+elapsed=$$(( $$(date +%s) - start )); \
+if [ $$status -eq 124 ]; then \
+  echo "gate-test: $(1) FAILED, not finished in $(GATE_TIMEOUT) s"; failed=1; \
+elif [ $$status -eq 0 ] && grep -q "^$(4)" $$log && ! grep -q -E '^ERROR|TEST FAILED|FATAL|Assertion failed' $$log; then \
+  echo "gate-test: $(1) PASSED in $$elapsed s"; \
+else \
+  echo "gate-test: $(1) FAILED in $$elapsed s (exit $$status)"; failed=1; \
+  grep -m 5 -E 'error:|FATAL' $$log | sed 's/^/  /' || true; \
+fi
+endef
+
+# The netlist is never built here, so that a missing or stale one fails the target
+gate-test:
+	@mkdir -p $(GATE_DIR)
+	@if [ ! -s $(GATE_NETLIST) ]; then \
+	  echo "gate-test: no netlist in $(GATE_NETLIST), run make synth first"; exit 1; fi
+	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 3 | paste -s -d ' '); \
+	if [ -n "$$newer" ]; then \
+	  echo "gate-test: $$newer changed after $(GATE_NETLIST) was written, run make synth first"; exit 1; fi
+	@if [ $(words $(GATE_CELL_MODELS)) -ne $(words $(GATE_CELL_GROUPS) empty) ]; then \
+	  echo "gate-test: ASAP7 cell models not found in $(ASAP7_CELL_DIR)"; exit 1; fi
+	@echo "gate-test: $(GATE_NETLIST) with $$(grep -c -E '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $(GATE_NETLIST)) cells" \
+	  "and $$(grep -c -E '^ +fake(ram|regfile)[0-9a-z_]+ ' $(GATE_NETLIST)) macros"
+	@failed=0; \
+	$(call gate_step,xstart,$(call gate_sim,$(GATE_LISTS) dv/gate/xstart_tb.sv,xstart_tb,$(GATE_SEED),+SEED=$(GATE_SEED) +CYCLES=$(GATE_CYCLES),$(GATE_CELL_MODELS)),xstart: reset for,TEST PASSED xstart seed $(GATE_SEED)); \
+	$(call gate_step,$(GATE_TEST).$(GATE_SEED),$(call gate_sim,$(GATE_LISTS) -f dv/tb_ports.f +define+DIF_NETLIST,tb,$(GATE_SEED),+TEST=$(GATE_TEST) +SEED=$(GATE_SEED),$(GATE_CELL_MODELS)),env: test $(GATE_TEST) seed,TEST PASSED $(GATE_TEST) seed $(GATE_SEED)); \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)
