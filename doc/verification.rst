@@ -125,6 +125,9 @@ Running tests
        Verilator.
    * - ``make synth``
      - Synthesis of the whole design.
+   * - ``make gate-test``
+     - The netlist of ``make synth`` in the simulator, started from X,
+       with one top-level test and the X-start bench (see Gate-level test).
    * - ``make run PROG=sw/interp_dispatch.c``
      - Compiles the program, takes its committed path from the ISA
        simulator and replays it. Prints MPKI by provider, bubbles by
@@ -153,7 +156,7 @@ Every unit is now built. ``make coverage`` is still run by hand, because
 two cover points (``p4_after_override`` and ``uc_carry_page_asid``) are
 not reached by the Verilator runs and two runs fail only in Verilator,
 and it joins CI once these are fixed.
-``make synth`` and ``make run`` are not part of CI.
+``make synth``, ``make gate-test`` and ``make run`` are not part of CI.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -1425,6 +1428,76 @@ burst open, checks that no port accepts or offers a transfer during it,
 and sends a redirect in the first cycle after it ends. The testbench holds
 off each reset until a burst has no beat due in the next two cycles, or
 resets anyway after a quarter of the step between resets.
+
+Gate-level test
+---------------
+
+``make gate-test`` runs the netlist that ``make synth`` writes to
+``build/synth/dif_ifu_top.v`` in the simulator, with the ASAP7 cell models
+and the macro models of ``rtl/macros``. Timing is off and no random start
+state is drawn, so every register and every macro word starts at X. The
+target never synthesizes. It fails when the netlist is missing or older
+than a file of ``rtl/``, when a bench fails, and when a bench does not
+finish within ``GATE_TIMEOUT`` (3,600 s). Logs go to ``build/gate``. Two
+benches run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bench
+     - Checks
+   * - X-start bench (``dv/gate/xstart_tb.sv``)
+     - Holds ``rst_ni`` low for 10 cycles, as the top-level testbench
+       does, and checks that every valid and ready output is low
+       meanwhile. In each of the 6,000 cycles after the release
+       (``GATE_CYCLES``), which include the 4,096-cycle sweep, it checks
+       that ``uop_valid_o``, ``redirect_ready_o``, ``axi_ar_valid_o``,
+       ``axi_r_ready_o``, ``tlb_req_valid_o``, every bit of ``events_o``
+       and the valid and pulse bits of ``trace_o`` are 0 or 1, and it
+       names the port, bit and cycle of any X or Z. Memory answers each
+       fill after 8 cycles with a 64-byte loop at the reset vector that
+       ends in a JAL to its start. Rename takes three cycles in four, and
+       the back end checks the path and commits each block it receives.
+       The run also fails if no micro-op, commit or fill is seen.
+   * - Top-level testbench
+     - ``ftq_flush_storm`` seed 1 (``GATE_TEST``, ``GATE_SEED``), with
+       every check at the ports: the back-end model, the predictor model,
+       the cost checker with its event check, the rule monitor and the AXI
+       and TLB models.
+
+The top-level testbench differs from ``make test`` in two ways. It is
+compiled with the define ``DIF_NETLIST``, which drops the
+``U_RESET_PERIOD`` override because the netlist has no parameter, so the
+run and its models use the shipped period of 262,144. It is also built
+from ``dv/tb_ports.f``, which leaves out the properties that ``dv/tb.f``
+binds into the FTQ, the history manager, the return stack, the loop
+predictor, the corrector and the L2 BTB, and the arbitration cover,
+because the netlist has none of these modules. The same build on the RTL,
+also from X, prints the same model, checker and statistics lines as the
+netlist.
+
+.. list-table:: Results of ``make gate-test``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - Netlist
+     - 834,680 cells and 948 macros
+   * - X-start bench
+     - Passed. No unknown control output in 6,000 cycles, with 11,144
+       micro-ops, 1,393 commits and 6 fills. 94 s of CPU time.
+   * - ``ftq_flush_storm`` seed 1
+     - Passed. 16,009 instructions in 24,216 cycles, with 730
+       mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
+       FENCE.I and 65 SFENCE.VMA redirects. 289 s of CPU time.
+
+Each build takes about 10 s and each run up to 2.5 GB of memory. The
+target took 12 minutes on 8 cores that other jobs kept busy. Note that the
+default test runs in M mode, so the TLB port carries no request. Run the
+same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair`` seed 1
+also passed on the same netlist.
 
 Formal proofs
 -------------

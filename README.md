@@ -113,6 +113,7 @@ vector differ between instances.
 | `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider table, altpred and allocation |
 | `make kernels` | Runs the loop kernels through `make run` and compares their micro-op cache hit rate and micro-ops per cycle with the targets |
 | `make synth` | Synthesizes the whole design to ASAP7 |
+| `make gate-test` | Runs the netlist of `make synth` from X in the simulator: one top-level test, and a check that every control output is known after reset |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
 The tools that run each step, and their versions, are listed in
@@ -173,6 +174,7 @@ the constraints in `syn/`.
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -1,986 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 898 ps (see Known issues) | `make synth` |
 | Cells and area | none | 822,991 cells, 312,406 um2 | `make synth` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset | `make gate-test` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -277,8 +279,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   the bus valid mask of a block that the micro-op cache issues in its P3
   cycle, whose group the same cycle's flush withdraws. The micro-op
   cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
-  fetch side alone. Layout, equivalence of the layout and the gate-level
-  test are not run.
+  fetch side alone. Layout and equivalence of the layout are not run.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
