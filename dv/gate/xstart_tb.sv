@@ -13,7 +13,7 @@ module xstart_tb;
   // A 64-byte loop at the reset vector that ends in a JAL back to its start
   localparam logic [VADDR_W-1:0] ResetVector = 48'h0000_8000_0000;
   localparam int unsigned LoopBytes = 64;
-  localparam logic [VADDR_W-1:0] JumpPc = ResetVector + LoopBytes - 4;
+  localparam logic [VADDR_W-1:0] JumpPc = ResetVector + VADDR_W'(LoopBytes - 4);
   localparam logic [31:0] Nop = 32'h0000_0013;
   localparam int unsigned AxiLatency = 8;
 
@@ -252,7 +252,7 @@ module xstart_tb;
 
     if (axi_ar_valid === 1'b1 && axi_ar_ready) begin
       bursts++;
-      pending.push_back('{id: axi_ar.id, addr: axi_ar.addr, due: cycle + AxiLatency});
+      pending.push_back('{id: axi_ar.id, addr: axi_ar.addr, due: cycle + 64'(AxiLatency)});
     end
     if (tlb_req_valid === 1'b1 && tlb_req_ready)
       fail("TLB request in M mode, where fetch does not translate");
