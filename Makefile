@@ -70,7 +70,7 @@ help:
 	@echo "make kernels                   loop kernels against the micro-op cache targets"
 	@echo "make mutants                   mutation table against its tests"
 	@echo "make synth                     whole-design synthesis to ASAP7"
-	@echo "make gate-test                  the netlist of make synth in the simulator, from X"
+	@echo "make gate-test                 the netlist of make synth in the simulator, from X"
 
 # Tools that CI expects on the machine image
 CI_TOOLS := verilator slang python3 shuf timeout $(TEAM_TOOLS)
