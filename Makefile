@@ -636,7 +636,7 @@ gate-test:
 	@mkdir -p $(GATE_DIR)
 	@if [ ! -s $(GATE_NETLIST) ]; then \
 	  echo "gate-test: no netlist in $(GATE_NETLIST), run make synth first"; exit 1; fi
-	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 3 | paste -s -d ' '); \
+	@newer=$$(find rtl \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -newer $(GATE_NETLIST) | head -n 3 | paste -s -d ' '); \
 	if [ -n "$$newer" ]; then \
 	  echo "gate-test: $$newer changed after $(GATE_NETLIST) was written, run make synth first"; exit 1; fi
 	@if [ $(words $(GATE_CELL_MODELS)) -ne $(words $(GATE_CELL_GROUPS) empty) ]; then \

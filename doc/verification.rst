@@ -1437,9 +1437,9 @@ Gate-level test
 and the macro models of ``rtl/macros``. Timing is off and no random start
 state is drawn, so every register and every macro word starts at X. The
 target never synthesizes. It fails when the netlist is missing or older
-than a file of ``rtl/``, when a bench fails, and when a bench does not
-finish within ``GATE_TIMEOUT`` (3,600 s). Logs go to ``build/gate``. Two
-benches run:
+than a source or file list of ``rtl/``, when a bench fails, and when a
+bench does not finish within ``GATE_TIMEOUT`` (3,600 s). Logs go to
+``build/gate``. Two benches run:
 
 .. list-table::
    :header-rows: 1
