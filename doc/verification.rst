@@ -1455,11 +1455,13 @@ bench does not finish within ``GATE_TIMEOUT`` (3,600 s). Logs go to
        that ``uop_valid_o``, ``redirect_ready_o``, ``axi_ar_valid_o``,
        ``axi_r_ready_o``, ``tlb_req_valid_o``, every bit of ``events_o``
        and the valid and pulse bits of ``trace_o`` are 0 or 1, and it
-       names the port, bit and cycle of any X or Z. Memory answers each
-       fill after 8 cycles with a 64-byte loop at the reset vector that
-       ends in a JAL to its start. Rename takes three cycles in four, and
-       the back end checks the path and commits each block it receives.
-       The run also fails if no micro-op, commit or fill is seen.
+       names the port, bit and cycle of any X or Z. A redirect to the
+       reset vector is offered in the first cycle after the release and
+       must be taken in that cycle. Memory answers each fill after 8
+       cycles with a 64-byte loop at the reset vector that ends in a JAL to
+       its start. Rename takes three cycles in four, and the back end
+       checks the path and commits each block it receives. The run also
+       fails if no micro-op, commit or fill is seen.
    * - Top-level testbench
      - ``ftq_flush_storm`` seed 1 (``GATE_TEST``, ``GATE_SEED``), with
        every check at the ports: the back-end model, the predictor model,

@@ -49,7 +49,9 @@ module xstart_tb;
   logic         [BUS_SLOTS-1:0] uop_valid;
   uop_t         [BUS_SLOTS-1:0] uop;
   logic                         uop_ready;
+  logic                         redirect_valid;
   logic                         redirect_ready;
+  redirect_t                    redirect;
   logic                         commit_valid;
   commit_t                      commit;
   logic                         axi_ar_valid;
@@ -76,9 +78,9 @@ module xstart_tb;
       .uop_valid_o     (uop_valid),
       .uop_o           (uop),
       .uop_ready_i     (uop_ready),
-      .redirect_valid_i(1'b0),
+      .redirect_valid_i(redirect_valid),
       .redirect_ready_o(redirect_ready),
-      .redirect_i      ('0),
+      .redirect_i      (redirect),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
       .axi_ar_valid_o  (axi_ar_valid),
@@ -110,6 +112,8 @@ module xstart_tb;
   longint unsigned micro_ops;
   longint unsigned commits;
   longint unsigned bursts;
+  longint unsigned redirects;
+  longint unsigned redirect_cycle;
   longint unsigned x_cycles;
 
   // Memory side
@@ -256,6 +260,11 @@ module xstart_tb;
     end
     if (tlb_req_valid === 1'b1 && tlb_req_ready)
       fail("TLB request in M mode, where fetch does not translate");
+    if (redirect_valid && redirect_ready === 1'b1) begin
+      redirects++;
+      redirect_cycle = cycle - released_at;
+      redirect_valid <= 1'b0;
+    end
     if (uop_ready) take_micro_ops();
 
     step_memory();
@@ -280,6 +289,8 @@ module xstart_tb;
 
     // Hold every input quiet in reset
     uop_ready = 1'b0;
+    redirect_valid = 1'b0;
+    redirect = '0;
     commit_valid = 1'b0;
     commit = '0;
     axi_ar_ready = 1'b0;
@@ -304,9 +315,13 @@ module xstart_tb;
       step();
     end
 
-    // Release the reset just after the edge, as a reset synchronizer would
+    // Release the reset just after the edge, as a reset synchronizer would, and offer a
+    // redirect to the reset vector in the first cycle after it, which restarts fetch there
     #0.1;
     rst_n = 1'b1;
+    redirect_valid = 1'b1;
+    redirect.cause = CAUSE_EXCEPTION;
+    redirect.target = ResetVector;
     axi_ar_ready = 1'b1;
     tlb_req_ready = 1'b1;
     in_reset = 1'b0;
@@ -334,9 +349,14 @@ module xstart_tb;
     if (micro_ops == 0) fail("no micro-op was delivered");
     if (commits == 0) fail("no block was committed");
     if (bursts == 0) fail("no fill was sent");
+    if (redirects != 1) fail($sformatf("%0d redirects accepted, 1 expected", redirects));
+    else if (redirect_cycle != 1)
+      fail($sformatf("redirect accepted in cycle %0d after reset, not in the first", redirect_cycle
+           ));
     $display("xstart: %0d cycles checked, %0d with an unknown control output (%0d bits in all)",
              cycle - released_at, x_cycles, x_errors);
-    $display("xstart: %0d micro-ops, %0d commits, %0d bursts", micro_ops, commits, bursts);
+    $display("xstart: %0d micro-ops, %0d commits, %0d bursts, redirect accepted in cycle %0d",
+             micro_ops, commits, bursts, redirect_cycle);
     if (errors == 0) begin
       $display("TEST PASSED xstart seed %0d", seed);
     end else begin
