@@ -38,5 +38,7 @@ endef
 # Compile without running, to tell a build error from a failing test
 sim_build_check = $(POPPY) sim --lint-only +incdir+rtl $(TB_LISTS) --top tb
 
+# Layout, equivalence and gate-level simulation
 include tools/pnr.mk
 include tools/eqcheck.mk
+include tools/gate.mk
