@@ -605,12 +605,16 @@ PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif
 # Units laid out at once, each with PNR_CORES threads
 PNR_JOBS  ?= 1
 
+# Lay out the units, prove their routed netlists, then run the whole-design netlist from X
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
-	echo "pnr: units done in $$(( $$(date +%s) - start )) s"; \
+	echo "pnr: units laid out in $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory eqcheck || status=1; \
+	$(MAKE) --no-print-directory synth > /dev/null && $(MAKE) --no-print-directory gate-test || status=1; \
 	python3 scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	echo "pnr: whole flow in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 pnr-unit-%:
