@@ -482,5 +482,11 @@ The tables of the design map as follows.
 The tightest paths are
 the P1 loop (address, L0 compare, next address), P2 (RAM output to
 override), F2 of the micro-op cache and the P3 selection of the bus group.
-``make synth`` synthesizes the whole design. The layout is not built yet.
-It will run unit by unit from one configuration and one SDC.
+``make synth`` synthesizes the whole design. The layout is built unit by
+unit (``make pnr``), from one configuration and one SDC, on the leaf
+modules of prediction, fetch and delivery, each with the macros of its
+own tables. A unit sees its neighbours only through the port budgets of
+the SDC. Each port is given a quarter of the period outside the unit,
+except on the P1 loop and the P2 reads, whose period is split between the
+RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
+``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.

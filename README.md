@@ -114,6 +114,8 @@ vector differ between instances.
 | `make kernels` | Runs the loop kernels through `make run` and compares their micro-op cache hit rate and micro-ops per cycle with the targets |
 | `make synth` | Synthesizes the whole design to ASAP7 |
 | `make gate-test` | Runs the netlist of `make synth` from X in the simulator: one top-level test, and a check that every control output is known after reset |
+| `make pnr` | Synthesizes each unit of `PNR_UNITS`, lays it out at both corners and proves its routed netlist equal to the RTL, then runs `make synth` and `make gate-test` and prints the layout report (see Layout). It is run by hand, outside CI |
+| `make pnr-report` | Prints the layout report from the runs already in `build/pnr` |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
 The tools that run each step, and their versions, are listed in
@@ -143,6 +145,43 @@ The specification is in `doc/` (start at `doc/index.rst`, and see
 `include/dif_ifu_events.h`, the RTL and its file lists in `rtl/`, the
 testbench, reference models, formal harness and mutant table in `dv/`, and
 the constraints in `syn/`.
+
+## Layout
+
+The design holds about 830,000 cells and 300 RAM macros, far more than one
+layout run takes, so `make pnr` lays it out unit by unit. Each unit is
+synthesized alone at its shipped size and placed and routed under the
+stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
+pick. All units share one configuration (`syn/config.mk`) and one SDC
+(`syn/constraints.sdc`), which `make synth` uses too. The clock is
+2,604 ps, and every unit is timed after extraction at the slow (WC) and
+fast (BC) corners. A unit passes when every net is routed, the router
+reports no DRC violation, and neither setup nor hold slack is negative at
+either corner. `make pnr-report` prints these figures for each unit from
+the reports in `build/pnr`, and fails on a missing report or a line that
+it cannot read. `PNR_UNITS` selects the units and `PNR_JOBS` lays out
+several at once.
+
+The units are the leaf modules of prediction, fetch and delivery. Units
+that contain modules of their own are laid out with them: `dif_bpu` with
+the address generator, late prediction and repair, `dif_decode` with its
+six decoders and expanders, `dif_predecode` and `dif_uop_issue` with their
+predecode correction, `dif_icache` and `dif_uop_cache` with their arrays
+and fill logic. The own logic of `dif_predict`, `dif_fetch` and
+`dif_deliver`, and the wiring of `dif_ifu_top`, is in no unit layout,
+because each of these parents with its children is larger than one layout
+takes (see Known issues).
+
+Unit ports are timed against a virtual clock (`core_io`) that stands for
+the registers of the neighbouring units and follows the unit's own clock
+tree in layout. Every port is given a quarter of the period outside the
+unit, as at the ports of the whole design. Two paths that the
+specification times across units split the period instead: the P1 loop
+between `dif_bpu` and `dif_l0_btb`, and the P2 reads of the L1 BTB,
+bimodal, TAGE and corrector RAMs into `dif_bpu`. The SDC gives each share
+and its reason. The reset is not timed before placement, because its net is
+unbuffered until then. From clock tree synthesis on, its recovery and
+removal checks are timed.
 
 ## Measured results
 
