@@ -16,17 +16,17 @@ eqcheck_synth  = $(PNR_DIR)/$(1)/synth/$(1).v
 eqcheck_netlist = $(if $(filter synth,$(EQCHECK_FROM)),$(call eqcheck_synth,$(1)),$(call eqcheck_routed,$(1)))
 
 # $(call eqcheck_run,UNIT) proves one unit in $(PNR_DIR)/UNIT/eqcheck and writes
-# its verdict to the file result there as PASS or FAIL, cells, seconds and reason.
+# its verdict to the file result there as PASS or FAIL, cells, macros, seconds and reason.
 # eqcheck refuses inputs in its own folder and paths through links, so the
 # inputs are copied one folder below it and it runs from the real path.
 define eqcheck_run
 unit=$(1); work=$(PNR_DIR)/$(1)/eqcheck; netlist=$(call eqcheck_netlist,$(1)); \
-stages=$(PNR_DIR)/$(1)/synth/stages; start=$$(date +%s); cells=0; \
+stages=$(PNR_DIR)/$(1)/synth/stages; start=$$(date +%s); cells=0; macros=0; \
 finish() { \
   verdict=$$1; shift; elapsed=$$(( $$(date +%s) - start )); \
-  echo "$$verdict $$cells $$elapsed $$*" > $$work/result; \
-  if [ $$verdict = PASS ]; then echo "eqcheck: $$unit equivalent ($$cells cells, $$elapsed s)"; \
-  else echo "eqcheck: $$unit FAILED: $$* ($$cells cells, $$elapsed s)"; fi; \
+  echo "$$verdict $$cells $$macros $$elapsed $$*" > $$work/result; \
+  if [ $$verdict = PASS ]; then echo "eqcheck: $$unit equivalent ($$cells cells, $$macros macros, $$elapsed s)"; \
+  else echo "eqcheck: $$unit FAILED: $$* ($$cells cells, $$macros macros, $$elapsed s)"; fi; \
   [ $$verdict = PASS ]; \
 }; \
 rm -rf $$work; mkdir -p $$work/in; \
@@ -34,7 +34,10 @@ echo "eqcheck: $$unit from $$netlist"; \
 \
 if [ ! -s $$netlist ]; then finish FAIL "no netlist at $$netlist"; exit 1; fi; \
 if [ ! -d $$stages ]; then finish FAIL "no synthesis stages at $$stages"; exit 1; fi; \
-cells=$$(awk '/^ +[A-Za-z_][A-Za-z0-9_$$]* +[^ ]+ *\(/ { count++ } END { print count + 0 }' $$netlist); \
+read -r cells macros < <(awk -v boxes="$(ELAB_MACROS)" \
+  'BEGIN { split(boxes, names); for (i in names) box[names[i]] = 1 } \
+   /^ +[A-Za-z_][A-Za-z0-9_$$]* +[^ ]+ *\(/ { cells++; if ($$1 in box) macros++ } \
+   END { print cells + 0, macros + 0 }' $$netlist); \
 cp $$netlist $$work/in/$$unit.v; cp -r $$stages $$work/in/stages; \
 \
 echo "eqcheck: $$unit reference from $(RTL_LIST)"; \
