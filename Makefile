@@ -641,13 +641,13 @@ $(EQCHECK_RESULTS): $(PNR_DIR)/%/eqcheck/result: FORCE
 eqcheck: $(EQCHECK_RESULTS)
 	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "eqcheck: PNR_UNITS names no unit"; exit 1; fi; \
 	failed=0; \
-	printf '%-18s %8s %8s  %s\n' Unit Cells Seconds Result; \
+	printf '%-18s %8s %7s %8s  %s\n' Unit Cells Macros Seconds Result; \
 	for unit in $(PNR_UNITS); do \
 	  result=$(PNR_DIR)/$$unit/eqcheck/result; \
-	  verdict=FAIL; cells=-; seconds=-; reason="no result"; \
-	  [ -s $$result ] && read -r verdict cells seconds reason < $$result; \
+	  verdict=FAIL; cells=-; macros=-; seconds=-; reason="no result"; \
+	  [ -s $$result ] && read -r verdict cells macros seconds reason < $$result; \
 	  if [ "$$verdict" = PASS ]; then reason=equivalent; else failed=$$((failed + 1)); fi; \
-	  printf '%-18s %8s %8s  %s\n' $$unit $$cells $$seconds "$$reason"; \
+	  printf '%-18s %8s %7s %8s  %s\n' $$unit $$cells $$macros $$seconds "$$reason"; \
 	done; \
 	echo "eqcheck: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) units equivalent"; \
 	[ $$failed -eq 0 ]
