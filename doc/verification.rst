@@ -1475,9 +1475,9 @@ run and its models use the shipped period of 262,144. It is also built
 from ``dv/tb_ports.f``, which leaves out the properties that ``dv/tb.f``
 binds into the FTQ, the history manager, the return stack, the loop
 predictor, the corrector and the L2 BTB, and the arbitration cover,
-because the netlist has none of these modules. The same build on the RTL,
-also from X, prints the same model, checker and statistics lines as the
-netlist.
+because the netlist has none of these modules. The netlist carries none of
+the RTL's own assertions either. The same build on the RTL, also from X,
+prints the same model, checker and statistics lines as the netlist.
 
 .. list-table:: Results of ``make gate-test``
    :header-rows: 1
@@ -1486,20 +1486,21 @@ netlist.
    * - Run
      - Result
    * - Netlist
-     - 834,680 cells and 948 macros
+     - 830,400 cells and 297 macros
    * - X-start bench
-     - Passed. No unknown control output in 6,000 cycles, with 11,144
-       micro-ops, 1,393 commits and 6 fills. 94 s of CPU time.
+     - Passed in 101 s. No control output was unknown in the 6,000
+       cycles, the redirect was taken in the first cycle, and the back end
+       took 11,144 micro-ops and committed 1,393 blocks from 6 fills.
    * - ``ftq_flush_storm`` seed 1
-     - Passed. 16,009 instructions in 24,216 cycles, with 730
+     - Passed in 293 s. 16,009 instructions in 24,216 cycles, with 730
        mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
-       FENCE.I and 65 SFENCE.VMA redirects. 289 s of CPU time.
+       FENCE.I and 65 SFENCE.VMA redirects.
 
-Each build takes about 10 s and each run up to 2.5 GB of memory. The
-target took 12 minutes on 8 cores that other jobs kept busy. Note that the
-default test runs in M mode, so the TLB port carries no request. Run the
-same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair`` seed 1
-also passed on the same netlist.
+Each bench builds in about 10 s and runs in at most 2.2 GB of memory. The
+whole target took 6.6 minutes (332 s of CPU time) on a busy machine. Note
+that the default test runs in M mode, so the TLB port carries no request.
+Run the same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair``
+seed 1 also passed on the same netlist.
 
 Formal proofs
 -------------
