@@ -37,4 +37,5 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Time the reset net once placement has buffered it
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/unit_report.tcl
