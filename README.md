@@ -183,6 +183,47 @@ and its reason. The reset is not timed before placement, because its net is
 unbuffered until then. From clock tree synthesis on, its recovery and
 removal checks are timed.
 
+The table gives the figures of `make pnr` on this design, read by
+`make pnr-report`. Cells are those of the routed unit without fill and tap
+cells, so they include the clock tree and the buffers of timing and hold
+repair. Slack is in ps after extraction. Run time is that of the unit's
+synthesis and layout.
+
+| Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `dif_bimodal` | 297 | 611 | 2 | 893.9 | 22.0 | 1178.5 | 14.4 | 0 | 162 | passed |
+| `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
+| `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
+| `dif_btb_l1` | | | 20 | | | | | 1,133 | | failed, extraction refused the routed layout |
+| `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
+| `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
+| `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
+| `dif_ittage` | | | 20 | | | | | 2,927 | | failed, extraction refused the routed layout |
+| `dif_ittage_train` | 16,955 | 2,385 | 0 | 606.4 | 28.1 | 954.5 | 9.4 | 0 | 156 | passed |
+| `dif_l0_btb` | 38,573 | 5,173 | 0 | 80.7 | 18.6 | 501.5 | 15.8 | 0 | 1,140 | passed |
+| `dif_loop_pred` | 18,658 | 2,628 | 0 | 129.4 | 49.5 | 687.7 | 15.1 | 0 | 191 | passed |
+| `dif_ras` | 13,791 | 1,996 | 0 | 93.1 | 12.7 | 664.6 | 8.7 | 0 | 136 | passed |
+| `dif_sc` | 1,322 | 1,284 | 4 | 557.1 | 27.6 | 986.5 | 11.5 | 373 | 618 | failed |
+| `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
+| `dif_tage` | | | 40 | | | | | 4,738 | | failed, extraction refused the routed layout |
+| `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
+| `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
+| `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
+| `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
+| `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
+| `dif_uop_cache` | 168,465 | 82,899 | 40 | -92.9 | 41.0 | 420.2 | -42.7 | 0 | 2,145 | failed |
+| `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
+| `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
+| `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
+| `dif_predecode` | 46,789 | 5,095 | 0 | 81.2 | 30.0 | 649.4 | 14.0 | 0 | 251 | passed |
+| `dif_uop_fill` | 39,378 | 5,306 | 0 | 474.0 | 27.6 | 1142.3 | 10.3 | 0 | 485 | passed |
+| `dif_uop_issue` | 62,094 | 6,993 | 0 | -224.3 | 23.5 | 466.9 | 10.6 | 0 | 277 | failed |
+| `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
+
+The report finds no unrouted net in the 25 units that reach it. Extraction
+refuses the routed layouts of the other three, so their figures are not
+read. The units that fail are listed under Known issues.
+
 ## Measured results
 
 | Result | Target | Measured | Make target |
@@ -215,6 +256,10 @@ removal checks are timed.
 | Cells and area | none | 830,697 cells, 280,206 um2 | `make synth` |
 | RAM macros | none | 297 macros, 165,626 um2 by their LEF outlines | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset | `make gate-test` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 21 of 28 (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +501.5 ps at BC (`dif_l0_btb`); the failing units reach -224.3 ps at WC | `make pnr` |
+| Worst hold slack of the passing units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`); `dif_uop_cache` reaches -42.7 ps at BC | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units that reached the final report, 2,568 s for the longest (`dif_ftq`); the units ran in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish | `make pnr` |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -311,13 +356,51 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
+- Layout: Seven of the 28 units fail `make pnr`. `dif_sc`, `dif_ittage`,
+  `dif_tage` and `dif_btb_l1` hold `fakeregfile_128x64` macros and end
+  detailed routing with 373, 2,927, 4,738 and 1,133 violations, nearly all
+  M4 spacing at the pin edge of a macro, where the macro's own VDD and VSS
+  stripes lie 0.048 um from its pins. Extraction then refuses the last
+  three, so they have no sign-off timing. `dif_sc` was tried twice: with the
+  2 um halo, and with a 5 um halo, which left 255 violations. Units with
+  other macros route clean, and `dif_bimodal` routes its two
+  `fakeregfile_128x64` macros clean.
+- Layout: `dif_uop_issue` misses setup at WC by 224.3 ps from the final
+  prediction read (`final_rd_i`) to its predecode information
+  (`pd_info_o`), and `dif_uop_cache` by 92.9 ps from the physical page
+  compare (`cmp_ppn_i`) to its record (`rec_o`). Both paths pass through
+  the unit from port to port against a quarter of the period on each side.
+  `dif_uop_cache` also misses hold at BC by 42.7 ps from a RAM wrapper's
+  held read row straight to `rec_o`. Each unit was laid out once.
+- Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
+  L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
+  gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
+  write port, so the override logic has 15%. The path spans three units,
+  and its budget was not derived from a timing of the whole design.
+- Layout: the logic that `dif_predict` (about 2,300 cells), `dif_fetch`
+  (about 8,900) and `dif_deliver` (about 2,000) hold themselves is in no
+  unit layout, because each of these parents with its children (about
+  320,000, 265,000 and 266,000 cells in a synthesis of the whole design)
+  is larger than one layout takes.
+- Layout: port budgets other than the P1 loop and the P2 reads assume a
+  quarter of the period on the far side. Paths that pass combinationally
+  through a neighbour, such as the FTQ's redirect index to its return-stack
+  operation and the return stack's checkpoint to its top, are timed against
+  that quarter on each side, which no run of the whole design has checked.
+  The virtual clock of the ports has one latency for both corners, so port
+  paths read worse than they are at the fast corner.
+- Layout: the figures come from the units of `make pnr` run in several
+  batches at once on one commit, and the equivalence, `make synth` and
+  gate-level steps that `make pnr` runs after the units were not part of
+  that run. The hold repair with the larger buffer cap was added after
+  some units had met hold without it, and these were not rerun.
 - Timing: by ideal clocks before buffering, synthesis finds a worst slack
   of -1,531 ps against the 2.60 ns clock, on the path from the redirect
   port into the micro-op queue's entries. The synthesis estimate of the
   layout misses the clock by 884 ps, on the path from the issue stage's
   predecode redirect to the micro-op bus. The micro-op
   cache's own F2 path reaches its hit at 1.71 ns in a synthesis of the
-  fetch side alone. Layout and equivalence of the layout are not run.
+  fetch side alone.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
