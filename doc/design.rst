@@ -498,4 +498,4 @@ RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
 Of the 28 units, 21 meet both corners with every net routed. The units
 whose tables sit in ``fakeregfile_128x64`` macros end routing with
 violations at the macros' pin edges, and three units miss setup or hold on
-paths that cross from port to port.
+paths that end at their ports.

@@ -371,7 +371,8 @@ come from it. The test build lowers the useful-reset period of TAGE to
   compare (`cmp_ppn_i`) to its record (`rec_o`). Both paths pass through
   the unit from port to port against a quarter of the period on each side.
   `dif_uop_cache` also misses hold at BC by 42.7 ps from a RAM wrapper's
-  held read row straight to `rec_o`. Each unit was laid out once.
+  held read row straight to `rec_o`, in a layout that ran before hold
+  repair got its larger buffer cap. Each unit was laid out once.
 - Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
   L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
