@@ -260,6 +260,7 @@ read. The units that fail are listed under Known issues.
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +501.5 ps at BC (`dif_l0_btb`); the failing units reach -224.3 ps at WC | `make pnr` |
 | Worst hold slack of the passing units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`); `dif_uop_cache` reaches -42.7 ps at BC | `make pnr` |
 | Run time of the unit synthesis and layout | none | 17,679 s over the 25 units that reached the final report, 2,568 s for the longest (`dif_ftq`); the units ran in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 360 s for the longest (`dif_ftq`, 167,423 cells) | `make eqcheck`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -391,7 +392,8 @@ come from it. The test build lowers the useful-reset period of TAGE to
   The virtual clock of the ports has one latency for both corners, so port
   paths read worse than they are at the fast corner.
 - Layout: the figures come from the units of `make pnr` run in several
-  batches at once on one commit, and the equivalence, `make synth` and
+  batches at once on one commit. The equivalence check ran afterwards on
+  their routed netlists by `make eqcheck`, and the `make synth` and
   gate-level steps that `make pnr` runs after the units were not part of
   that run. The hold repair with the larger buffer cap was added after
   some units had met hold without it, and these were not rerun.
