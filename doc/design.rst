@@ -556,5 +556,15 @@ few hundred picoseconds after a small change elsewhere.
      - +428
      - not among the worst
 
-The layout is not built yet. It will run unit by unit from one
-configuration and one SDC.
+The layout is built unit by
+unit (``make pnr``), from one configuration and one SDC, on the leaf
+modules of prediction, fetch and delivery, each with the macros of its
+own tables. A unit sees its neighbours only through the port budgets of
+the SDC. Each port is given a quarter of the period outside the unit,
+except on the P1 loop and the P2 reads, whose period is split between the
+RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
+``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
+Of the 28 units, 21 meet both corners with every net routed. The units
+whose tables sit in ``fakeregfile_128x64`` macros end routing with
+violations at the macros' pin edges, and three units miss setup or hold on
+paths that end at their ports.
