@@ -128,6 +128,9 @@ Running tests
    * - ``make gate-test``
      - The netlist of ``make synth`` in the simulator, started from X,
        with one top-level test and the X-start bench (see Gate-level test).
+   * - ``make eqcheck``
+     - Equivalence of each laid-out unit's routed netlist to its RTL, on
+       the results of ``make pnr``.
    * - ``make run PROG=sw/interp_dispatch.c``
      - Compiles the program, takes its committed path from the ISA
        simulator and replays it. Prints MPKI by provider, bubbles by
@@ -156,7 +159,8 @@ Every unit is now built. ``make coverage`` is still run by hand, because
 two cover points (``p4_after_override`` and ``uc_carry_page_asid``) are
 not reached by the Verilator runs and two runs fail only in Verilator,
 and it joins CI once these are fixed.
-``make synth``, ``make gate-test`` and ``make run`` are not part of CI.
+``make synth``, ``make gate-test``, ``make eqcheck`` and ``make run`` are
+not part of CI.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -1501,6 +1505,195 @@ whole target took 6.3 minutes (339 s of CPU time) on a busy machine. Note
 that the default test runs in M mode, so the TLB port carries no request.
 Run the same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair``
 seed 1 also passed on the same netlist.
+
+Equivalence of the layout
+-------------------------
+
+``make eqcheck`` proves that the routed netlist of every unit that
+``make pnr`` lays out is equivalent to the unit's RTL. ``make pnr`` runs it
+after the layouts, and you can run it alone on the netlists already in
+``build/pnr`` with the same ``PNR_UNITS``. For each unit the reference is
+read from the sources of ``rtl/ifu.f`` with the unit as its top, and every
+RAM macro stays a black box, so the macros are compared at their pins and
+their contents are not. The routed netlist holds every cell that synthesis
+and layout placed, including the buffers, resized cells and hold buffers
+that layout adds. Fill, decap and tap cells are not written to it, because
+they carry no logic.
+
+The proof is sequential and starts at power-up. Every power-up state of the
+netlist must behave as some power-up state of the RTL at every output and
+macro pin, and synthesis may merge, copy or move registers. The netlist must
+agree whatever value an unknown in the RTL holds. The core clock is the only
+clock. The stages that the unit synthesis writes guide the search, but
+nothing in them is assumed.
+
+A unit passes only when the proof completes. A difference, a run that gives
+no answer within its budget of 3,600 s, a missing netlist and a refused input
+each fail the unit, with the reason in the table that ``make eqcheck``
+prints, and the target fails if any unit fails. The glue logic of
+``dif_predict``, ``dif_fetch``, ``dif_deliver`` and ``dif_ifu_top`` is not
+laid out, so it is not covered, and neither is the layout itself against
+its netlist, because no layout-versus-schematic check is run.
+
+.. list-table:: Results of ``make eqcheck`` on the routed netlists of ``make pnr``
+   :header-rows: 1
+   :widths: 28 16 14 26 16
+
+   * - Unit
+     - Cells
+     - RAM macros
+     - Result
+     - Run time (s)
+   * - ``dif_bimodal``
+     - 297
+     - 2
+     - Equivalent
+     - 1
+   * - ``dif_bpu``
+     - 23,834
+     - 0
+     - Equivalent
+     - 15
+   * - ``dif_bpu_train``
+     - 11,095
+     - 0
+     - Equivalent
+     - 10
+   * - ``dif_btb_l1``
+     - 12,286
+     - 20
+     - Equivalent
+     - 6
+   * - ``dif_btb_l2``
+     - 21,447
+     - 128
+     - Equivalent
+     - 6
+   * - ``dif_ftq``
+     - 167,423
+     - 27
+     - Equivalent
+     - 636
+   * - ``dif_hist``
+     - 42,828
+     - 0
+     - Equivalent
+     - 29
+   * - ``dif_ittage``
+     - 6,766
+     - 20
+     - Equivalent
+     - 3
+   * - ``dif_ittage_train``
+     - 16,955
+     - 0
+     - Equivalent
+     - 7
+   * - ``dif_l0_btb``
+     - 38,573
+     - 0
+     - Equivalent
+     - 37
+   * - ``dif_loop_pred``
+     - 18,658
+     - 0
+     - Equivalent
+     - 16
+   * - ``dif_ras``
+     - 13,791
+     - 0
+     - Equivalent
+     - 7
+   * - ``dif_sc``
+     - 1,322
+     - 4
+     - Equivalent
+     - 2
+   * - ``dif_sc_train``
+     - 4,333
+     - 0
+     - Equivalent
+     - 5
+   * - ``dif_tage``
+     - 47,046
+     - 40
+     - Equivalent
+     - 27
+   * - ``dif_tage_train``
+     - 10,814
+     - 0
+     - Equivalent
+     - 3
+   * - ``dif_icache``
+     - 38,011
+     - 32
+     - Equivalent
+     - 27
+   * - ``dif_icache_fill``
+     - 46,343
+     - 0
+     - Equivalent
+     - 13
+   * - ``dif_itlb``
+     - 34,197
+     - 0
+     - Equivalent
+     - 9
+   * - ``dif_prefetch``
+     - 1,207
+     - 0
+     - Equivalent
+     - 3
+   * - ``dif_uop_cache``
+     - 
+     - 
+     - Not proved, no routed netlist in this run
+     - 
+   * - ``dif_aligner``
+     - 18,436
+     - 0
+     - Equivalent
+     - 12
+   * - ``dif_decode``
+     - 9,722
+     - 0
+     - Equivalent
+     - 13
+   * - ``dif_ibuf``
+     - 39,303
+     - 0
+     - Equivalent
+     - 33
+   * - ``dif_predecode``
+     - 46,789
+     - 0
+     - Equivalent
+     - 14
+   * - ``dif_uop_fill``
+     - 39,378
+     - 0
+     - Equivalent
+     - 18
+   * - ``dif_uop_issue``
+     - 62,094
+     - 0
+     - Equivalent
+     - 22
+   * - ``dif_uop_queue``
+     - 162,284
+     - 0
+     - Equivalent
+     - 476
+
+27 of 28 units are equivalent, 935,232 cells in all,
+in 1,450 s with 3 threads on a shared 8-core machine. ``dif_ftq`` and
+``dif_uop_queue`` take most of that time.
+
+The check finds faults in a routed netlist. In copies of two routed
+netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two
+read address pins of one RAM macro of ``dif_bimodal`` were swapped. Each copy
+was reported not equivalent, with the changed cell or the two macro pins
+among the points that differ.
 
 Formal proofs
 -------------
