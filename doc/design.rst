@@ -396,7 +396,11 @@ one with the fewest macros. The 5 um ring is half the placement halo of
 the ASAP7 platform, because neighbouring macros share the channel between
 them. Without it narrow macros would win at many times the count (61
 macros of 64x21 in place of five of 64x256 for a way of the micro-op
-cache).
+cache). ``dif_ram_1r1w`` does not use ``fakeregfile_128x64``, whose M4
+power stripes lie 0.048 um from its pin edge. The corrector and TAGE
+layouts with 4 and 40 of them ended detailed routing with spacing
+violations at that edge, and with ``fakeregfile_64x64`` in their place
+both route clean.
 
 ``dif_ram_1r1w`` packs narrow tables several rows to a macro word. With
 ``K`` rows to a word (a power of two, up to 64), row ``a`` is held in
@@ -430,34 +434,34 @@ The tables of the design map as follows.
      - Macros
    * - Bimodal T0
      - 4,096 x 4
-     - fakeregfile_128x64
+     - fakeregfile_64x64
      - 16
-     - 2
+     - 4
    * - TAGE, each of 8 tables
      - 512 x 68
-     - fakeregfile_128x64
-     - 4
-     - 5
+     - fakeregfile_64x64
+     - 8
+     - 9
    * - ITTAGE base
      - 512 x 26
-     - fakeregfile_128x64
+     - fakeregfile_64x64
      - 2
-     - 2
+     - 4
    * - ITTAGE, each of 6 tagged tables
      - 512 x 36 to 38
-     - fakeregfile_128x64
-     - 4
-     - 3
+     - fakeregfile_64x64
+     - 8
+     - 5
    * - L1 BTB, each of 4 ways
      - 256 x 134
-     - fakeregfile_128x64
-     - 2
-     - 5
+     - fakeregfile_64x64
+     - 4
+     - 9
    * - Corrector, each of 4 tables
      - 512 x 12
-     - fakeregfile_128x64
+     - fakeregfile_64x64
      - 4
-     - 1
+     - 2
    * - FTQ, 5 arrays of 118 to 778 bits
      - 65 x 1,607 in all
      - fakeregfile_64x64
@@ -512,8 +516,12 @@ paths in the table below.
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -1,330 ps by ideal clocks, and the estimate misses the
-clock by 616 ps, on the paths below. The estimate lists only the four
+worst slack is -996 ps by ideal clocks, from the P3 loop key through the
+final read into the micro-op queue's entries, and the estimate misses the
+clock by 323 ps, from the F3 block's registers to the micro-op bus. The
+table gives the paths as measured before the RAM wrappers weighed macro
+area and the cache tags moved into macros, when the worst slack was
+-1,330 ps and the estimate missed by 616 ps. The estimate lists only the four
 latest paths of each kind (port to port, port to register, register to
 port and register to register), and a path that it does not list is
 marked as not among the worst. While the clock is missed, synthesis aims

@@ -155,8 +155,8 @@ checks and the predictor model read.
 
 CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
 ``coverage``, ``formal`` and ``mutants`` in that order and fails if any of
-them fails. ``make synth``, ``make pnr``, ``make eqcheck``, ``make gate-test`` and ``make run``
-are not part of CI.
+them fails. ``make synth``, ``make pnr``, ``make eqcheck``,
+``make gate-test`` and ``make run`` are not part of CI.
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -116,6 +116,7 @@ vector differ between instances.
 | `make gate-test` | Runs the netlist of `make synth` from X in the simulator: one top-level test, and a check that every control output is known after reset |
 | `make pnr` | Synthesizes each unit of `PNR_UNITS`, lays it out at both corners and proves its routed netlist equal to the RTL, then runs `make synth` and `make gate-test` and prints the layout report (see Layout). It is run by hand, outside CI |
 | `make pnr-report` | Prints the layout report from the runs already in `build/pnr` |
+| `make eqcheck` | Proves each routed unit netlist in `build/pnr` equal to its RTL, macros compared at their pins |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
 The tools that run each step, and their versions, are listed in
@@ -191,21 +192,21 @@ synthesis and layout.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `dif_bimodal` | 297 | 611 | 2 | 893.9 | 22.0 | 1178.5 | 14.4 | 0 | 162 | passed |
+| `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
 | `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
-| `dif_btb_l1` | | | 20 | | | | | 1,133 | | failed, extraction refused the routed layout |
+| `dif_btb_l1` | 13,985 | 10,416 | 36 | -2949.8 | 31.4 | -2710.8 | 12.2 | 0 | 316 | failed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
 | `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
-| `dif_ittage` | | | 20 | | | | | 2,927 | | failed, extraction refused the routed layout |
+| `dif_ittage` | 7,172 | 8,840 | 34 | 379.1 | 28.3 | 978.5 | 18.2 | 0 | 302 | passed |
 | `dif_ittage_train` | 16,955 | 2,385 | 0 | 606.4 | 28.1 | 954.5 | 9.4 | 0 | 156 | passed |
 | `dif_l0_btb` | 38,573 | 5,173 | 0 | 80.7 | 18.6 | 501.5 | 15.8 | 0 | 1,140 | passed |
 | `dif_loop_pred` | 18,658 | 2,628 | 0 | 129.4 | 49.5 | 687.7 | 15.1 | 0 | 191 | passed |
 | `dif_ras` | 13,791 | 1,996 | 0 | 93.1 | 12.7 | 664.6 | 8.7 | 0 | 136 | passed |
-| `dif_sc` | 1,322 | 1,284 | 4 | 557.1 | 27.6 | 986.5 | 11.5 | 373 | 618 | failed |
+| `dif_sc` | 1,460 | 2,062 | 8 | 557.6 | 19.4 | 973.0 | 7.3 | 0 | 215 | passed |
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
-| `dif_tage` | | | 40 | | | | | 4,738 | | failed, extraction refused the routed layout |
+| `dif_tage` | 51,841 | 24,604 | 72 | 113.5 | 9.8 | 448.1 | 22.1 | 0 | 338 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
@@ -245,17 +246,17 @@ read. The units that fail are listed under Known issues.
 | Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 130 of 130 in the simulator and 130 of 130 in Verilator, the program run included | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,270 of 4,287), 99.1% of branches (1,783 of 1,800), 93 of 93 cover points, in 85 minutes with three jobs on a loaded 8-core machine | `make coverage` |
+| Tests passing | all | 134 of 134 in the simulator and 134 of 134 in Verilator, the program run included | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 583 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,330 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 616 ps (see Known issues) | `make synth` |
-| Cells and area | none | 829,119 cells, 312,729 um2 | `make synth` |
-| RAM macros | none | 297 macros, 165,626 um2 by their LEF outlines | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset | `make gate-test` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
+| Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
+| RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 21 of 28 (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +501.5 ps at BC (`dif_l0_btb`); the failing units reach -224.3 ps at WC | `make pnr` |
 | Worst hold slack of the passing units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`); `dif_uop_cache` reaches -42.7 ps at BC | `make pnr` |
@@ -388,20 +389,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   gate-level steps that `make pnr` runs after the units were not part of
   that run. The hold repair with the larger buffer cap was added after
   some units had met hold without it, and these were not rerun.
-- Timing: `make synth` gives a worst slack of -1,330 ps by ideal clocks
-  before buffering, from the P4 index through the final read's bypass to
-  the FTQ's call and return masks, whose write enables it drives
-  unbuffered. Its estimate of the layout misses the clock by 616 ps, from
-  the F3 block's registers through the final read and the coverage check
-  to the bus valid mask and `bus_stall` of a block that the micro-op cache
-  issues in its F3 cycle. The same path misses by 474 ps into the FTQ's
-  prefetch pointer. The redirect port still reaches `block_predicted` and
-  `l2_read_lost` in its cycle (321 ps short by the estimate) and the FTQ's
-  cut of the named entry (252 ps short), and by ideal clocks the read
-  enables of the FTQ's checkpoint macros (-1,009 ps) through a read
-  address that drives 37 loads. The paths and figures are in the design
-  overview, Physical design. The micro-op cache's own F2 path reaches its
-  hit at 1.71 ns in a synthesis of the fetch side alone.
+- Timing: `make synth` gives a worst slack of -996 ps by ideal clocks
+  before buffering, from the P3 loop key through the final read into the
+  micro-op queue's entries. Its estimate of the layout misses the clock by
+  323 ps, from the F3 block's registers through the final read and the
+  coverage check to the micro-op bus of a block that the micro-op cache
+  issues in its F3 cycle. The design overview, Physical design, gives the
+  paths that the redirect port was taken off and the figures of the
+  remaining paths, measured before the RAM wrappers and the cache tags
+  changed. The micro-op cache's own F2 path reached its hit at 1.71 ns in
+  a synthesis of the fetch side alone before those changes, and was not
+  measured again.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
