@@ -572,7 +572,6 @@ the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
 RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
 ``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
-Of the 28 units, 21 meet both corners with every net routed. The units
-whose tables sit in ``fakeregfile_128x64`` macros end routing with
-violations at the macros' pin edges, and three units miss setup or hold on
-paths that end at their ports.
+Of the 28 units, 24 meet both corners, and every unit routes with no
+violation. Four miss setup at the slow corner on paths that end at a
+port or start at one (see the README's known issues).

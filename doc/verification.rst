@@ -1692,8 +1692,8 @@ its netlist, because no layout-versus-schematic check is run.
      - Result
      - Run time (s)
    * - ``dif_bimodal``
-     - 297
-     - 2
+     - 434
+     - 4
      - Equivalent
      - 1
    * - ``dif_bpu``
@@ -1707,10 +1707,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 10
    * - ``dif_btb_l1``
-     - 12,286
-     - 20
+     - 13,985
+     - 36
      - Equivalent
-     - 6
+     - 12
    * - ``dif_btb_l2``
      - 21,447
      - 128
@@ -1727,10 +1727,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 29
    * - ``dif_ittage``
-     - 6,766
-     - 20
+     - 7,172
+     - 34
      - Equivalent
-     - 3
+     - 7
    * - ``dif_ittage_train``
      - 16,955
      - 0
@@ -1752,8 +1752,8 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 7
    * - ``dif_sc``
-     - 1,322
-     - 4
+     - 1,460
+     - 8
      - Equivalent
      - 2
    * - ``dif_sc_train``
@@ -1762,10 +1762,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 5
    * - ``dif_tage``
-     - 47,046
-     - 40
+     - 51,841
+     - 72
      - Equivalent
-     - 27
+     - 29
    * - ``dif_tage_train``
      - 10,814
      - 0
@@ -1792,10 +1792,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 3
    * - ``dif_uop_cache``
-     - 
-     - 
-     - Not proved, no routed netlist in this run
-     - 
+     - 212,723
+     - 40
+     - Equivalent
+     - 43
    * - ``dif_aligner``
      - 18,436
      - 0
@@ -1832,9 +1832,12 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 476
 
-27 of 28 units are equivalent, 935,232 cells in all,
-in 1,450 s with 3 threads on a shared 8-core machine. ``dif_ftq`` and
-``dif_uop_queue`` take most of that time.
+All 28 units are equivalent, 1,155,130 cells in all, in 1,505 s with 3
+threads on a shared 8-core machine. ``dif_ftq`` and ``dif_uop_queue`` take
+most of that time. The six units laid out again on the final RTL
+(``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
+and ``dif_uop_cache``) were proved again on their new netlists, and the
+table gives those runs.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two

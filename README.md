@@ -212,7 +212,7 @@ synthesis and layout.
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
-| `dif_uop_cache` | 168,465 | 82,899 | 40 | -92.9 | 41.0 | 420.2 | -42.7 | 0 | 2,145 | failed |
+| `dif_uop_cache` | 212,723 | 86,627 | 40 | -125.5 | 45.7 | 390.5 | 9.2 | 0 | 1,479 | failed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
@@ -221,9 +221,8 @@ synthesis and layout.
 | `dif_uop_issue` | 62,094 | 6,993 | 0 | -224.3 | 23.5 | 466.9 | 10.6 | 0 | 277 | failed |
 | `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
 
-The report finds no unrouted net in the 25 units that reach it. Extraction
-refuses the routed layouts of the other three, so their figures are not
-read. The units that fail are listed under Known issues.
+The report finds no unrouted net and no router violation in any of the
+28 units. The units that fail are listed under Known issues.
 
 ## Measured results
 
@@ -257,11 +256,11 @@ read. The units that fail are listed under Known issues.
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 21 of 28 (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +501.5 ps at BC (`dif_l0_btb`); the failing units reach -224.3 ps at WC | `make pnr` |
-| Worst hold slack of the passing units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`); `dif_uop_cache` reaches -42.7 ps at BC | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units that reached the final report, 2,568 s for the longest (`dif_ftq`); the units ran in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 360 s for the longest (`dif_ftq`, 167,423 cells) | `make eqcheck`, which `make pnr` runs |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make eqcheck`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -349,23 +348,24 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: Seven of the 28 units fail `make pnr`. `dif_sc`, `dif_ittage`,
-  `dif_tage` and `dif_btb_l1` hold `fakeregfile_128x64` macros and end
-  detailed routing with 373, 2,927, 4,738 and 1,133 violations, nearly all
-  M4 spacing at the pin edge of a macro, where the macro's own VDD and VSS
-  stripes lie 0.048 um from its pins. Extraction then refuses the last
-  three, so they have no sign-off timing. `dif_sc` was tried twice: with the
-  2 um halo, and with a 5 um halo, which left 255 violations. Units with
-  other macros route clean, and `dif_bimodal` routes its two
-  `fakeregfile_128x64` macros clean.
+- Layout: 4 of the 28 units fail `make pnr`. `dif_btb_l1` routes
+  clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
+  `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
+  macros, through one net whose wire takes 4,543 ps after a BUFx24 that
+  timing repair did not split. It was tried twice: with
+  `fakeregfile_128x64` it ended detailed routing with 1,133 violations at
+  the macros' pin edges, and with `fakeregfile_64x64` it routes clean and
+  misses on this net.
 - Layout: `dif_uop_issue` misses setup at WC by 224.3 ps from the final
   prediction read (`final_rd_i`) to its predecode information
-  (`pd_info_o`), and `dif_uop_cache` by 92.9 ps from the physical page
-  compare (`cmp_ppn_i`) to its record (`rec_o`). Both paths pass through
-  the unit from port to port against a quarter of the period on each side.
-  `dif_uop_cache` also misses hold at BC by 42.7 ps from a RAM wrapper's
-  held read row straight to `rec_o`, in a layout that ran before hold
-  repair got its larger buffer cap. Each unit was laid out once.
+  (`pd_info_o`), a path that passes through the unit from port to port
+  against a quarter of the period on each side. It was laid out once.
+- Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
+  page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
+  against a quarter of the period on each side. It was tried twice: the
+  first layout also missed hold at BC by 42.7 ps and setup by 92.9 ps, and
+  the second, with the larger buffer cap of hold repair, meets hold and
+  misses setup by 125.5 ps.
 - Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
   L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
@@ -384,11 +384,15 @@ come from it. The test build lowers the useful-reset period of TAGE to
   The virtual clock of the ports has one latency for both corners, so port
   paths read worse than they are at the fast corner.
 - Layout: the figures come from the units of `make pnr` run in several
-  batches at once on one commit. The equivalence check ran afterwards on
-  their routed netlists by `make eqcheck`, and the `make synth` and
-  gate-level steps that `make pnr` runs after the units were not part of
-  that run. The hold repair with the larger buffer cap was added after
-  some units had met hold without it, and these were not rerun.
+  batches at once, not from one call. `dif_bimodal`, `dif_sc`,
+  `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
+  again on the final RTL, the first five because their tables left
+  `fakeregfile_128x64`. The other units' RTL is the same as in their runs
+  but for the numbering of the two-port wrapper's macro choice. The
+  equivalence check ran on the routed netlists by `make eqcheck`, and the
+  `make synth` and gate-level steps ran by their own targets. The hold
+  repair with the larger buffer cap was added after some units had met
+  hold without it, and these were not rerun.
 - Timing: `make synth` gives a worst slack of -996 ps by ideal clocks
   before buffering, from the P3 loop key through the final read into the
   micro-op queue's entries. Its estimate of the layout misses the clock by
