@@ -1637,21 +1637,22 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 830,400 cells and 297 macros
+     - 768,473 cells and 381 macros
    * - X-start bench
-     - Passed in 96 s. No control output was unknown in the 6,000
+     - Passed in 68 s. No control output was unknown in the 6,000
        cycles, the redirect was taken in the first cycle, and the back end
        took 11,144 micro-ops and committed 1,393 blocks from 6 fills.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 278 s. 16,009 instructions in 24,216 cycles, with 730
+     - Passed in 196 s. 16,009 instructions in 24,216 cycles, with 730
        mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
        FENCE.I and 65 SFENCE.VMA redirects.
 
 Each bench builds in about 10 s and runs in at most 2.2 GB of memory. The
-whole target took 6.3 minutes (339 s of CPU time) on a busy machine. Note
-that the default test runs in M mode, so the TLB port carries no request.
-Run the same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair``
-seed 1 also passed on the same netlist.
+whole target took about 4.5 minutes on a busy machine. Note that the
+default test runs in M mode, so the TLB port carries no request. Run the
+same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair`` seed 1
+also passed on the netlist of the RAM wrappers before
+``fakeregfile_128x64`` was left out.
 
 Equivalence of the layout
 -------------------------

@@ -348,7 +348,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: 4 of the 28 units fail `make pnr`. `dif_btb_l1` routes
+- Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
   clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
   `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
   macros, through one net whose wire takes 4,543 ps after a BUFx24 that
