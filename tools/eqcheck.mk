@@ -15,12 +15,12 @@ eqcheck_routed = $(call pnr_results,$(1))/6_final.v
 eqcheck_synth  = $(PNR_DIR)/$(1)/synth/$(1).v
 eqcheck_netlist = $(if $(filter synth,$(EQCHECK_FROM)),$(call eqcheck_synth,$(1)),$(call eqcheck_routed,$(1)))
 
-# $(call eqcheck_run,UNIT) proves one unit in $(PNR_DIR)/UNIT/eqcheck and writes
+# $(call equiv_run,UNIT) proves one unit in $(PNR_DIR)/UNIT/equiv and writes
 # its verdict to the file result there as PASS or FAIL, cells, macros, seconds and reason.
 # eqcheck refuses inputs in its own folder and paths through links, so the
 # inputs are copied one folder below it and it runs from the real path.
-define eqcheck_run
-unit=$(1); work=$(PNR_DIR)/$(1)/eqcheck; netlist=$(call eqcheck_netlist,$(1)); \
+define equiv_run
+unit=$(1); work=$(PNR_DIR)/$(1)/equiv; netlist=$(call eqcheck_netlist,$(1)); \
 stages=$(PNR_DIR)/$(1)/synth/stages; start=$$(date +%s); cells=0; macros=0; \
 finish() { \
   verdict=$$1; shift; elapsed=$$(( $$(date +%s) - start )); \
