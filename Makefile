@@ -58,7 +58,7 @@ endif
 TEST_DIR  := $(BUILD)/test/$(SIM)
 TEST_LOGS := $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(TEST_RUNS)))
 
-.PHONY: help check-tools lint test coverage elab formal synth gate-test pnr pnr-report eqcheck run kernels mutants sim-check clean FORCE
+.PHONY: help check-tools lint test coverage elab formal synth gate-test pnr pnr-report equiv run kernels mutants sim-check clean FORCE
 
 help:
 	@echo "make lint                      Verilator and slang on every shipped build"
@@ -73,7 +73,7 @@ help:
 	@echo "make synth                     whole-design synthesis to ASAP7"
 	@echo "make pnr [PNR_UNITS=...]       unit synthesis and layout at both corners, then the report"
 	@echo "make pnr-report                the layout report from the runs in build/pnr"
-	@echo "make eqcheck [PNR_UNITS=...]   equivalence of each unit's routed netlist to its RTL"
+	@echo "make equiv [PNR_UNITS=...]     equivalence of each unit's routed netlist to its RTL"
 	@echo "make gate-test                 the netlist of make synth in the simulator, from X"
 
 # Tools that CI expects on the machine image
@@ -643,7 +643,7 @@ pnr:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	echo "pnr: units laid out in $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory eqcheck || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
 	$(MAKE) --no-print-directory synth > /dev/null && $(MAKE) --no-print-directory gate-test || status=1; \
 	python3 scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	echo "pnr: whole flow in $$(( $$(date +%s) - start )) s"; \
@@ -664,24 +664,24 @@ pnr-report:
 
 # Equivalence of the layout
 
-EQCHECK_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/eqcheck/result)
+EQUIV_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv/result)
 
 # A unit whose proof fails or cannot run still writes its result, so every unit is tried
-$(EQCHECK_RESULTS): $(PNR_DIR)/%/eqcheck/result: FORCE
-	@( $(call eqcheck_run,$*) ) || true
+$(EQUIV_RESULTS): $(PNR_DIR)/%/equiv/result: FORCE
+	@( $(call equiv_run,$*) ) || true
 
-eqcheck: $(EQCHECK_RESULTS)
-	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "eqcheck: PNR_UNITS names no unit"; exit 1; fi; \
+equiv: $(EQUIV_RESULTS)
+	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "equiv: PNR_UNITS names no unit"; exit 1; fi; \
 	failed=0; \
 	printf '%-18s %8s %7s %8s  %s\n' Unit Cells Macros Seconds Result; \
 	for unit in $(PNR_UNITS); do \
-	  result=$(PNR_DIR)/$$unit/eqcheck/result; \
+	  result=$(PNR_DIR)/$$unit/equiv/result; \
 	  verdict=FAIL; cells=-; macros=-; seconds=-; reason="no result"; \
 	  [ -s $$result ] && read -r verdict cells macros seconds reason < $$result; \
 	  if [ "$$verdict" = PASS ]; then reason=equivalent; else failed=$$((failed + 1)); fi; \
 	  printf '%-18s %8s %7s %8s  %s\n' $$unit $$cells $$macros $$seconds "$$reason"; \
 	done; \
-	echo "eqcheck: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) units equivalent"; \
+	echo "equiv: $$(( $(words $(PNR_UNITS)) - failed )) of $(words $(PNR_UNITS)) units equivalent"; \
 	[ $$failed -eq 0 ]
 # Gate-level test
 

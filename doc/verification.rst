@@ -128,7 +128,7 @@ Running tests
    * - ``make gate-test``
      - The netlist of ``make synth`` in the simulator, started from X,
        with one top-level test and the X-start bench (see Gate-level test).
-   * - ``make eqcheck``
+   * - ``make equiv``
      - Equivalence of each laid-out unit's routed netlist to its RTL, on
        the results of ``make pnr``.
    * - ``make run PROG=sw/interp_dispatch.c``
@@ -155,7 +155,7 @@ checks and the predictor model read.
 
 CI runs ``.ci/run``, which calls ``make lint``, ``elab``, ``test``,
 ``coverage``, ``formal`` and ``mutants`` in that order and fails if any of
-them fails. ``make synth``, ``make pnr``, ``make eqcheck``,
+them fails. ``make synth``, ``make pnr``, ``make equiv``,
 ``make gate-test`` and ``make run`` are not part of CI.
 
 Known failures
@@ -1657,7 +1657,7 @@ also passed on the netlist of the RAM wrappers before
 Equivalence of the layout
 -------------------------
 
-``make eqcheck`` proves that the routed netlist of every unit that
+``make equiv`` proves that the routed netlist of every unit that
 ``make pnr`` lays out is equivalent to the unit's RTL. ``make pnr`` runs it
 after the layouts, and you can run it alone on the netlists already in
 ``build/pnr`` with the same ``PNR_UNITS``. For each unit the reference is
@@ -1677,13 +1677,13 @@ nothing in them is assumed.
 
 A unit passes only when the proof completes. A difference, a run that gives
 no answer within its budget of 3,600 s, a missing netlist and a refused input
-each fail the unit, with the reason in the table that ``make eqcheck``
+each fail the unit, with the reason in the table that ``make equiv``
 prints, and the target fails if any unit fails. The glue logic of
 ``dif_predict``, ``dif_fetch``, ``dif_deliver`` and ``dif_ifu_top`` is not
 laid out, so it is not covered, and neither is the layout itself against
 its netlist, because no layout-versus-schematic check is run.
 
-.. list-table:: Results of ``make eqcheck`` on the routed netlists of ``make pnr``
+.. list-table:: Results of ``make equiv`` on the routed netlists of ``make pnr``
    :header-rows: 1
    :widths: 28 16 14 26 16
 

@@ -116,7 +116,7 @@ vector differ between instances.
 | `make gate-test` | Runs the netlist of `make synth` from X in the simulator: one top-level test, and a check that every control output is known after reset |
 | `make pnr` | Synthesizes each unit of `PNR_UNITS`, lays it out at both corners and proves its routed netlist equal to the RTL, then runs `make synth` and `make gate-test` and prints the layout report (see Layout). It is run by hand, outside CI |
 | `make pnr-report` | Prints the layout report from the runs already in `build/pnr` |
-| `make eqcheck` | Proves each routed unit netlist in `build/pnr` equal to its RTL, macros compared at their pins |
+| `make equiv` | Proves each routed unit netlist in `build/pnr` equal to its RTL, macros compared at their pins |
 | `.ci/run` | Installs what CI needs and runs the CI checks on a clean clone |
 
 The tools that run each step, and their versions, are listed in
@@ -260,7 +260,7 @@ The report finds no unrouted net and no router violation in any of the
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make eqcheck`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -389,7 +389,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   again on the final RTL, the first five because their tables left
   `fakeregfile_128x64`. The other units' RTL is the same as in their runs
   but for the numbering of the two-port wrapper's macro choice. The
-  equivalence check ran on the routed netlists by `make eqcheck`, and the
+  equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
   repair with the larger buffer cap was added after some units had met
   hold without it, and these were not rerun.
