@@ -2365,7 +2365,7 @@ Coverage
 --------
 
 Line and branch coverage is measured in Verilator, because the simulator
-counts neither. ``make coverage`` builds the three testbenches with line and
+counts neither. ``make coverage`` builds the testbenches with line and
 user coverage in ``build/coverage``, runs every test of ``make test`` on
 them and merges the runs that pass. It prints the lines and branches of each
 RTL file and in total, checks the cover points and writes annotated sources
@@ -2387,11 +2387,11 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, ``make coverage`` passed all 130 runs of the test list
-under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 130. It took 85 minutes
-with three jobs on a shared machine of 8 cores whose load stood between
-45 and 60, and the C++ build of the top-level testbench took 27 of them.
+In its last run, in CI, ``make coverage`` passed all 134 runs of the test
+list under Verilator, the program run included, with the exclusions of
+``lint/coverage_exclusions.txt``, and merged all 134. It took 583 s with
+eight jobs on 8 cores. On a machine shared with layout runs it has taken
+85 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -2402,13 +2402,13 @@ with three jobs on a shared machine of 8 cores whose load stood between
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.6% (4,270 of 4,287)
+     - 99.6% (4,293 of 4,310)
    * - Branches of the RTL
      - 90%
-     - 99.1% (1,783 of 1,800)
+     - 99.1% (1,798 of 1,815)
    * - Cover points reached
-     - 93
-     - 93
+     - 101
+     - 101
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
