@@ -2389,7 +2389,7 @@ entry when you edit the code that it names.
 
 In its last run, in CI, ``make coverage`` passed all 134 runs of the test
 list under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 134. It took 583 s with
+``lint/coverage_exclusions.txt``, and merged all 134. It took 384 s with
 eight jobs on 8 cores. On a machine shared with layout runs it has taken
 85 minutes.
 
