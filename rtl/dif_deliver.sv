@@ -54,6 +54,7 @@ module dif_deliver
   logic         [ DECODE_CNT_W-1:0] ibuf_rd_count;
   inst_entry_t  [ DECODE_WIDTH-1:0] ibuf_rd_entries;
   logic         [ DECODE_CNT_W-1:0] ibuf_rd_take;
+  logic         [ DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] ibuf_rd_idx;
 
   // Decode to micro-op queue
   logic         [ DECODE_WIDTH-1:0] dec_valid;
@@ -87,6 +88,10 @@ module dif_deliver
   pd_info_t                         hit_info;
   logic                             hit_redirect_valid;
   pd_redirect_t                     hit_redirect;
+
+  // Loads of predecode and the aligner
+  logic                             resp_load;
+  logic                             block_load;
 
   // Predecode outputs before the cache path joins them
   logic                             pd_info_valid;
@@ -123,38 +128,12 @@ module dif_deliver
       .hit_target_i       (hit_target)
   );
 
-  // Find decode-path work older than the waiting cached block
-  assign path_empty = !aligner_busy && ibuf_rd_count == '0;
-  assign path_older = (aligner_busy && ftq_age(
-      aligner_idx, ftq_head_i
-  ) < ftq_age(
-      wait_idx, ftq_head_i
-  )) || (ibuf_rd_count != '0 && ftq_age(
-      ibuf_rd_entries[0].ftq_idx, ftq_head_i
-  ) < ftq_age(
-      wait_idx, ftq_head_i
-  ));
-
-  // Let decode take only the entries older than the waiting cached block
-  always_comb begin
-    logic younger;
-    decode_count = '0;
-    younger      = 1'b0;
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      younger = younger ||
-          ftq_age(ibuf_rd_entries[k].ftq_idx, ftq_head_i) > ftq_age(wait_idx, ftq_head_i);
-      if (DECODE_CNT_W'(k) < ibuf_rd_count && !(wait_valid && younger)) begin
-        decode_count = DECODE_CNT_W'(k + 1);
-      end
-    end
-  end
-
   dif_uop_issue u_uop_issue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .flush_i            (flush_i),
       .ftq_head_i         (ftq_head_i),
-      .resp_load_i        (fetch_resp_valid_i && fetch_resp_ready_o),
+      .resp_load_i        (resp_load),
       .resp_i             (fetch_resp_i),
       .f3_valid_i         (f3_valid),
       .f3_i               (f3),
@@ -182,12 +161,50 @@ module dif_deliver
       .pd_redirect_o      (hit_redirect)
   );
 
-  // Merge training data and corrections of both paths, which never meet in one cycle
-  assign pd_info_valid_o     = pd_info_valid || hit_info_valid;
-  assign pd_info_idx_o       = hit_info_valid ? hit_info_idx : pd_info_idx;
-  assign pd_info_o           = hit_info_valid ? hit_info : pd_info;
-  assign pd_redirect_valid_o = pd_redirect_valid || hit_redirect_valid;
-  assign pd_redirect_o       = hit_redirect_valid ? hit_redirect : pd_redirect;
+  // Order the paths and merge their outputs
+  dif_path_merge u_path_merge (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ftq_head_i          (ftq_head_i),
+      .fetch_resp_valid_i  (fetch_resp_valid_i),
+      .fetch_resp_ready_i  (fetch_resp_ready_o),
+      .resp_load_o         (resp_load),
+      .block_valid_i       (block_valid),
+      .block_ready_i       (block_ready),
+      .block_load_o        (block_load),
+      .aligner_busy_i      (aligner_busy),
+      .aligner_idx_i       (aligner_idx),
+      .ibuf_count_i        (ibuf_rd_count),
+      .ibuf_idx_i          (ibuf_rd_idx),
+      .wait_valid_i        (wait_valid),
+      .wait_idx_i          (wait_idx),
+      .path_empty_o        (path_empty),
+      .path_older_o        (path_older),
+      .decode_count_o      (decode_count),
+      .pd_info_valid_i     (pd_info_valid),
+      .pd_info_idx_i       (pd_info_idx),
+      .pd_info_i           (pd_info),
+      .pd_redirect_valid_i (pd_redirect_valid),
+      .pd_redirect_i       (pd_redirect),
+      .hit_info_valid_i    (hit_info_valid),
+      .hit_info_idx_i      (hit_info_idx),
+      .hit_info_i          (hit_info),
+      .hit_redirect_valid_i(hit_redirect_valid),
+      .hit_redirect_i      (hit_redirect),
+      .pd_info_valid_o     (pd_info_valid_o),
+      .pd_info_idx_o       (pd_info_idx_o),
+      .pd_info_o           (pd_info_o),
+      .pd_redirect_valid_o (pd_redirect_valid_o),
+      .pd_redirect_o       (pd_redirect_o),
+      .uop_valid_i         (uop_valid_o),
+      .uop_ready_i         (uop_ready_i),
+      .events_o            (events_o)
+  );
+
+  // Pick the FTQ index of each entry that decode can take
+  for (genvar k = 0; k < DECODE_WIDTH; k++) begin : g_ibuf_idx
+    assign ibuf_rd_idx[k] = ibuf_rd_entries[k].ftq_idx;
+  end
 
   dif_aligner u_aligner (
       .clk_i        (clk_i),
@@ -257,7 +274,7 @@ module dif_deliver
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .ftq_head_i     (ftq_head_i),
-      .block_valid_i  (block_valid && block_ready),
+      .block_valid_i  (block_load),
       .block_i        (block),
       .block_no_fill_i(f3.uc.no_fill),
       .block_ppn_i    (f3.ppn_lo),
@@ -270,20 +287,11 @@ module dif_deliver
       .fill_o         (uc_fill_o)
   );
 
-  // Report bus events only
-  always_comb begin
-    events_o           = '0;
-    events_o.bus_stall = |uop_valid_o && !uop_ready_i;
-    events_o.bus_empty = !uop_valid_o[0];
-  end
-
   // Assertions
   `DIF_ASSERT_KNOWN(RespReadyKnown_A, fetch_resp_ready_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(PdInfoValidKnown_A, pd_info_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(PdRedirectValidKnown_A, pd_redirect_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(BusValidKnown_A, uop_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FillValidKnown_A, uc_fill_valid_o, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(PdInfoBothPaths_A, pd_info_valid && hit_info_valid, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(PdRedirectBothPaths_A, pd_redirect_valid && hit_redirect_valid, clk_i, rst_ni)
 
 endmodule

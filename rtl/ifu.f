@@ -39,5 +39,6 @@ rtl/dif_decode.sv
 rtl/dif_uop_issue.sv
 rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
+rtl/dif_path_merge.sv
 rtl/dif_deliver.sv
 rtl/dif_ifu_top.sv
