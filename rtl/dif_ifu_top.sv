@@ -81,9 +81,8 @@ module dif_ifu_top
   logic         uc_fill_valid;
   uc_fill_t     uc_fill;
 
-  // Bus slots served by the micro-op cache, and the trace before they join it
+  // Bus slots served by the micro-op cache
   logic [BUS_SLOTS-1:0] uop_cached;
-  trace_t       predict_trace;
 
   // Events of each side
   perf_events_t predict_events;
@@ -120,8 +119,9 @@ module dif_ifu_top
     .pd_info_i           (pd_info),
     .pd_redirect_valid_i (pd_redirect_valid),
     .pd_redirect_i       (pd_redirect),
+    .bus_cached_i        (uop_cached),
     .events_o            (predict_events),
-    .trace_o             (predict_trace)
+    .trace_o             (trace_o)
   );
 
   // ITLB, instruction cache, fills and prefetch
@@ -183,12 +183,6 @@ module dif_ifu_top
     .uc_fill_o           (uc_fill),
     .events_o            (deliver_events)
   );
-
-  // Add the bus source to the trace
-  always_comb begin
-    trace_o            = predict_trace;
-    trace_o.bus_cached = uop_cached;
-  end
 
   // Merge event pulses
   assign events_o = predict_events | fetch_events | deliver_events;

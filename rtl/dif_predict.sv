@@ -40,6 +40,9 @@ module dif_predict
     input  logic                         pd_redirect_valid_i,
     input  pd_redirect_t                 pd_redirect_i,
 
+    // Bus slots served by the micro-op cache, for the trace
+    input logic [BUS_SLOTS-1:0] bus_cached_i,
+
     // Events and trace
     output perf_events_t events_o,
     output trace_t       trace_o
@@ -160,8 +163,6 @@ module dif_predict
   logic          [   FTQ_IDX_W-1:0]                 ckpt_rd_idx;
   ckpt_t                                            alloc_ckpt;
   ckpt_t                                            ckpt_rd;
-  ckpt_t                                            ckpt_kept_q;
-  ckpt_t                                            ckpt_kept2_q;
   ckpt_t                                            repair_ckpt;
   logic                                             repair;
   logic                                             repair_kept;
@@ -194,7 +195,6 @@ module dif_predict
   logic          [   FTQ_IDX_W-1:0]                 loop_idx;
   loop_ckpt_t                                       loop_ckpt_wr;
   loop_ckpt_t                                       loop_ckpt_rd;
-  logic          [   FTQ_IDX_W-1:0]                 head;
   logic          [     FTQ_IDX_W:0]                 count;
   logic          [ FTQ_ENTRIES-1:0]                 held;
   logic          [     FTQ_IDX_W:0]                 keep;
@@ -296,7 +296,7 @@ module dif_predict
       .loop_idx_o           (loop_idx),
       .loop_ckpt_o          (loop_ckpt_wr),
       .loop_ckpt_rd_i       (loop_ckpt_rd),
-      .head_i               (head),
+      .head_i               (ftq_head_o),
       .count_i              (count),
       .held_i               (held),
       .keep_i               (keep),
@@ -379,24 +379,22 @@ module dif_predict
       .prefetch_req_valid_o(prefetch_req_valid_o),
       .prefetch_req_ready_i(prefetch_req_ready_i),
       .prefetch_req_o      (prefetch_req_o),
-      .head_o              (head),
+      .head_o              (ftq_head_o),
       .count_o             (count),
       .held_o              (held)
   );
 
-  // Pair the checkpoints of history and stack for the FTQ
-  assign alloc_ckpt.hist = hist_ckpt;
-  assign alloc_ckpt.ras  = ras_ckpt;
-
-  // Keep the checkpoint read of the P2 block one and two more cycles, for the
-  // repair of its P3 or P4 override. The array has been read for the next
-  // blocks by then.
-  always_ff @(posedge clk_i) begin
-    ckpt_kept_q  <= ckpt_rd;
-    ckpt_kept2_q <= ckpt_kept_q;
-  end
-
-  assign repair_ckpt = repair_kept2 ? ckpt_kept2_q : repair_kept ? ckpt_kept_q : ckpt_rd;
+  dif_ckpt_keep u_ckpt_keep (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hist_ckpt_i   (hist_ckpt),
+      .ras_ckpt_i    (ras_ckpt),
+      .alloc_ckpt_o  (alloc_ckpt),
+      .ckpt_rd_i     (ckpt_rd),
+      .repair_kept_i (repair_kept),
+      .repair_kept2_i(repair_kept2),
+      .repair_ckpt_o (repair_ckpt)
+  );
 
   dif_hist u_hist (
       .clk_i          (clk_i),
@@ -498,8 +496,16 @@ module dif_predict
       .sweep_row_i(sweep_row)
   );
 
-  // The tagged tables have fewer rows than the sweep runs.
-  assign tage_sweep = sweep_busy && (sweep_row < T0_ROW_W'(TAGE_ROWS));
+  dif_sweep_limit u_sweep_limit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sweep_busy_i(sweep_busy),
+      .sweep_row_i (sweep_row),
+      .tage_sweep_o(tage_sweep),
+      .itt_sweep_o (itt_sweep),
+      .sc_sweep_o  (sc_sweep),
+      .l2_sweep_o  (l2_sweep)
+  );
 
   dif_tage u_tage (
       .clk_i       (clk_i),
@@ -538,9 +544,6 @@ module dif_predict
       .train_valid_o(tage_train_valid)
   );
 
-  // ITTAGE has fewer rows than the sweep runs, like the tagged tables
-  assign itt_sweep = sweep_busy && (sweep_row < T0_ROW_W'(ITTAGE_ROWS));
-
   dif_ittage u_ittage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -569,10 +572,6 @@ module dif_predict
       .alloc_o      (itt_alloc),
       .train_valid_o(itt_train_valid)
   );
-
-  // The corrector has fewer rows and the L2 fewer sets than the sweep runs
-  assign sc_sweep = sweep_busy && (sweep_row < T0_ROW_W'(SC_ROWS));
-  assign l2_sweep = sweep_busy && (sweep_row < T0_ROW_W'(L2_SETS));
 
   dif_sc u_sc (
       .clk_i      (clk_i),
@@ -630,35 +629,32 @@ module dif_predict
       .sweep_set_i(sweep_row[L2_SET_W-1:0])
   );
 
-  assign ftq_head_o = head;
-
-  // Events
-  always_comb begin
-    events_o                 = bpu_events;
-    events_o.block_committed = commit_fire;
-  end
-
-  // Trace
-  always_comb begin
-    trace_o                  = bpu_trace;
-    trace_o.alloc_hist       = hist_ckpt;
-    trace_o.alloc_ras        = ras_ckpt;
-    trace_o.train_it_valid   = itt_train_valid;
-    trace_o.train_it_alloc   = itt_alloc;
-    trace_o.ras_commit       = ras_commit;
-    trace_o.ras_commit_op    = ras_commit_op;
-    trace_o.train_tage_valid = tage_train_valid;
-    trace_o.train_alloc      = tage_alloc;
-    trace_o.train_decay      = tage_decay;
-    trace_o.u_reset          = tage_u_reset;
-    trace_o.sc_theta         = sc_theta_now;
-    trace_o.l2_write         = l2_write;
-    trace_o.l2_busy          = l2_rd_lost;
-    trace_o.train_valid      = commit_fire;
-    trace_o.train_idx        = commit_i.ftq_idx;
-    trace_o.head             = head;
-    trace_o.sweep_busy       = sweep_busy;
-  end
+  dif_predict_trace u_predict_trace (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .bpu_events_i      (bpu_events),
+      .bpu_trace_i       (bpu_trace),
+      .hist_ckpt_i       (hist_ckpt),
+      .ras_ckpt_i        (ras_ckpt),
+      .commit_fire_i     (commit_fire),
+      .commit_idx_i      (commit_i.ftq_idx),
+      .itt_train_valid_i (itt_train_valid),
+      .itt_alloc_i       (itt_alloc),
+      .ras_commit_i      (ras_commit),
+      .ras_commit_op_i   (ras_commit_op),
+      .tage_train_valid_i(tage_train_valid),
+      .tage_alloc_i      (tage_alloc),
+      .tage_decay_i      (tage_decay),
+      .tage_u_reset_i    (tage_u_reset),
+      .sc_theta_i        (sc_theta_now),
+      .l2_write_i        (l2_write),
+      .l2_rd_lost_i      (l2_rd_lost),
+      .head_i            (ftq_head_o),
+      .sweep_busy_i      (sweep_busy),
+      .bus_cached_i      (bus_cached_i),
+      .events_o          (events_o),
+      .trace_o           (trace_o)
+  );
 
   `DIF_ASSERT_KNOWN(RedirectReadyKnown_A, redirect_ready_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o, clk_i, rst_ni)

@@ -21,6 +21,9 @@ rtl/dif_bpu_late.sv
 rtl/dif_bpu_repair.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv
+rtl/dif_ckpt_keep.sv
+rtl/dif_sweep_limit.sv
+rtl/dif_predict_trace.sv
 rtl/dif_predict.sv
 rtl/dif_itlb.sv
 rtl/dif_icache.sv
