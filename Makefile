@@ -634,7 +634,7 @@ PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif
              dif_ittage_train dif_l0_btb dif_loop_pred dif_ras dif_sc dif_sc_train dif_tage dif_tage_train \
              dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
              dif_aligner dif_decode dif_ibuf dif_predecode dif_uop_fill dif_uop_issue dif_uop_queue \
-             dif_path_merge
+             dif_path_merge dif_ckpt_keep dif_sweep_limit dif_side_join
 # Units laid out at once, each with PNR_CORES threads
 PNR_JOBS  ?= 1
 

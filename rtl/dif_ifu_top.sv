@@ -89,8 +89,6 @@ module dif_ifu_top
   perf_events_t fetch_events;
   perf_events_t deliver_events;
 
-  assign redirect_accept = redirect_valid_i && redirect_ready_o;
-
   // Prediction, FTQ and training
   dif_predict #(
     .U_RESET_PERIOD(U_RESET_PERIOD)
@@ -184,8 +182,18 @@ module dif_ifu_top
     .events_o            (deliver_events)
   );
 
-  // Merge event pulses
-  assign events_o = predict_events | fetch_events | deliver_events;
+  // Redirect accept and events
+  dif_side_join u_side_join (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .redirect_valid_i   (redirect_valid_i),
+    .redirect_ready_i   (redirect_ready_o),
+    .redirect_accept_o  (redirect_accept),
+    .predict_events_i   (predict_events),
+    .fetch_events_i     (fetch_events),
+    .deliver_events_i   (deliver_events),
+    .events_o           (events_o)
+  );
 
   // Interface checks
   `DIF_ASSERT_KNOWN(UopValidKnown_A, uop_valid_o, clk_i, rst_ni)

@@ -44,4 +44,5 @@ rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
 rtl/dif_path_merge.sv
 rtl/dif_deliver.sv
+rtl/dif_side_join.sv
 rtl/dif_ifu_top.sv
