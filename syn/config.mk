@@ -31,6 +31,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# Give the two smallest units a fixed core of two power strap pitches, because at the utilization
+# above their core is narrower than one M6 strap and the power grid cannot be built
+ifneq ($(filter $(DESIGN_NAME),dif_sweep_limit dif_side_join),)
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 15 15
+export CORE_AREA        = 2 2 13 13
+endif
+
 # Put pins on every track, because the decode and delivery units have more port bits than a die of
 # their area holds at the default spacing
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

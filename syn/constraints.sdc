@@ -69,3 +69,10 @@ if {$unit eq "dif_bpu"} {
     [get_ports -quiet {l1_lines_i* l1_valid_i* t0_ctr_i* tage_taken_i* tage_dir_src_i* tage_meta_i* \
                        sc_part_i* sc_meta_i*}]
 }
+
+# dif_path_merge, dif_ckpt_keep, dif_sweep_limit and dif_side_join: these units hold the gates that
+# join the units of a side, so most of their paths run from port to port and continue through the
+# neighbours in the same cycle (the decode count into dif_decode, the merged pd_info and pd_redirect
+# into dif_ftq and dif_bpu, the repair checkpoint from the FTQ read into dif_hist and dif_ras). Their
+# ports keep the quarter above on each side. A split would change the budgets that the neighbours
+# were laid out with, so the whole of each path is timed only by the synthesis of the whole design.
