@@ -40,65 +40,67 @@ module dif_deliver
 );
 
   // Predecode to aligner
-  logic                             block_valid;
-  logic                             block_ready;
-  pd_block_t                        block;
+  logic                                            block_valid;
+  logic                                            block_ready;
+  pd_block_t                                       block;
 
   // Aligner to instruction buffer
-  logic                             ibuf_wr_valid;
-  logic                             ibuf_wr_ready;
-  logic         [ PARCEL_CNT_W-1:0] ibuf_wr_count;
-  inst_entry_t  [      PARCELS-1:0] ibuf_wr_entries;
+  logic                                            ibuf_wr_valid;
+  logic                                            ibuf_wr_ready;
+  logic         [ PARCEL_CNT_W-1:0]                ibuf_wr_count;
+  inst_entry_t  [      PARCELS-1:0]                ibuf_wr_entries;
 
   // Instruction buffer to decode
-  logic         [ DECODE_CNT_W-1:0] ibuf_rd_count;
-  inst_entry_t  [ DECODE_WIDTH-1:0] ibuf_rd_entries;
-  logic         [ DECODE_CNT_W-1:0] ibuf_rd_take;
+  logic         [ DECODE_CNT_W-1:0]                ibuf_rd_count;
+  inst_entry_t  [ DECODE_WIDTH-1:0]                ibuf_rd_entries;
+  logic         [ DECODE_CNT_W-1:0]                ibuf_rd_take;
+
+  // FTQ indices of the entries that decode can take
   logic         [ DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] ibuf_rd_idx;
 
   // Decode to micro-op queue
-  logic         [ DECODE_WIDTH-1:0] dec_valid;
-  uop_t         [ DECODE_WIDTH-1:0] dec_uops;
-  logic                             dec_ready;
+  logic         [ DECODE_WIDTH-1:0]                dec_valid;
+  uop_t         [ DECODE_WIDTH-1:0]                dec_uops;
+  logic                                            dec_ready;
 
   // Micro-op cache path
-  logic                             f3_valid;
-  fetch_resp_t                      f3;
-  logic                             f3_carry_in;
-  logic                             aligner_busy;
-  logic         [    FTQ_IDX_W-1:0] aligner_idx;
-  logic                             path_empty;
-  logic                             path_older;
-  logic                             wait_valid;
-  logic         [    FTQ_IDX_W-1:0] wait_idx;
-  logic         [ DECODE_CNT_W-1:0] decode_count;
-  logic                             hit;
-  logic                             hit_leave;
-  logic                             hit_carry;
-  logic         [     PARCEL_W-1:0] hit_carry_parcel;
-  logic         [      VADDR_W-1:0] hit_target;
-  logic                             hit_valid;
-  logic                             hit_drop;
-  logic         [UOPQ_IN_LANES-1:0] hit_mask;
-  uop_t         [UOPQ_IN_LANES-1:0] hit_uops;
-  logic         [   UC_COUNT_W-1:0] hit_count;
-  logic                             hit_ready;
-  logic                             hit_info_valid;
-  logic         [    FTQ_IDX_W-1:0] hit_info_idx;
-  pd_info_t                         hit_info;
-  logic                             hit_redirect_valid;
-  pd_redirect_t                     hit_redirect;
+  logic                                            f3_valid;
+  fetch_resp_t                                     f3;
+  logic                                            f3_carry_in;
+  logic                                            aligner_busy;
+  logic         [    FTQ_IDX_W-1:0]                aligner_idx;
+  logic                                            path_empty;
+  logic                                            path_older;
+  logic                                            wait_valid;
+  logic         [    FTQ_IDX_W-1:0]                wait_idx;
+  logic         [ DECODE_CNT_W-1:0]                decode_count;
+  logic                                            hit;
+  logic                                            hit_leave;
+  logic                                            hit_carry;
+  logic         [     PARCEL_W-1:0]                hit_carry_parcel;
+  logic         [      VADDR_W-1:0]                hit_target;
+  logic                                            hit_valid;
+  logic                                            hit_drop;
+  logic         [UOPQ_IN_LANES-1:0]                hit_mask;
+  uop_t         [UOPQ_IN_LANES-1:0]                hit_uops;
+  logic         [   UC_COUNT_W-1:0]                hit_count;
+  logic                                            hit_ready;
+  logic                                            hit_info_valid;
+  logic         [    FTQ_IDX_W-1:0]                hit_info_idx;
+  pd_info_t                                        hit_info;
+  logic                                            hit_redirect_valid;
+  pd_redirect_t                                    hit_redirect;
 
   // Loads of predecode and the aligner
-  logic                             resp_load;
-  logic                             block_load;
+  logic                                            resp_load;
+  logic                                            block_load;
 
   // Predecode outputs before the cache path joins them
-  logic                             pd_info_valid;
-  logic         [    FTQ_IDX_W-1:0] pd_info_idx;
-  pd_info_t                         pd_info;
-  logic                             pd_redirect_valid;
-  pd_redirect_t                     pd_redirect;
+  logic                                            pd_info_valid;
+  logic         [    FTQ_IDX_W-1:0]                pd_info_idx;
+  pd_info_t                                        pd_info;
+  logic                                            pd_redirect_valid;
+  pd_redirect_t                                    pd_redirect;
 
   dif_predecode u_predecode (
       .clk_i              (clk_i),

@@ -19,15 +19,15 @@ module dif_path_merge
     output logic block_load_o,
 
     // Decode path and the waiting cached block
-    input  logic                                  aligner_busy_i,
-    input  logic [   FTQ_IDX_W-1:0]               aligner_idx_i,
-    input  logic [DECODE_CNT_W-1:0]               ibuf_count_i,
+    input  logic                                   aligner_busy_i,
+    input  logic [   FTQ_IDX_W-1:0]                aligner_idx_i,
+    input  logic [DECODE_CNT_W-1:0]                ibuf_count_i,
     input  logic [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] ibuf_idx_i,
-    input  logic                                  wait_valid_i,
-    input  logic [   FTQ_IDX_W-1:0]               wait_idx_i,
-    output logic                                  path_empty_o,
-    output logic                                  path_older_o,
-    output logic [DECODE_CNT_W-1:0]               decode_count_o,
+    input  logic                                   wait_valid_i,
+    input  logic [   FTQ_IDX_W-1:0]                wait_idx_i,
+    output logic                                   path_empty_o,
+    output logic                                   path_older_o,
+    output logic [DECODE_CNT_W-1:0]                decode_count_o,
 
     // Training data and corrections of both paths
     input  logic                         pd_info_valid_i,
@@ -54,7 +54,7 @@ module dif_path_merge
 );
 
   // Qualify the loads of predecode and the aligner
-  assign resp_load_o  = fetch_resp_valid_i && fetch_resp_ready_i;
+  assign resp_load_o = fetch_resp_valid_i && fetch_resp_ready_i;
   assign block_load_o = block_valid_i && block_ready_i;
 
   // Find decode-path work older than the waiting cached block
@@ -98,6 +98,7 @@ module dif_path_merge
 
   // Assertions
   `DIF_ASSERT_NEVER(PdInfoBothPaths_A, pd_info_valid_i && hit_info_valid_i, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(PdRedirectBothPaths_A, pd_redirect_valid_i && hit_redirect_valid_i, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(PdRedirectBothPaths_A, pd_redirect_valid_i && hit_redirect_valid_i, clk_i,
+                    rst_ni)
 
 endmodule
