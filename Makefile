@@ -628,8 +628,9 @@ synth:
 
 # Unit layout
 
-# Leaf units of prediction, fetch and delivery. The parents dif_predict, dif_fetch and
-# dif_deliver are too large for one layout, so their own logic is laid out in none.
+# Leaf units of prediction, fetch, delivery and the top. dif_predict, dif_deliver and the top only
+# connect their units, and dif_predict_trace holds wiring only, so none of them is laid out. The
+# own logic of dif_fetch is laid out in no unit, because dif_fetch is too large for one layout.
 PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif_hist dif_ittage \
              dif_ittage_train dif_l0_btb dif_loop_pred dif_ras dif_sc dif_sc_train dif_tage dif_tage_train \
              dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \

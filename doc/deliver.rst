@@ -536,6 +536,6 @@ Assertions
        contiguous input lanes, an empty queue behind an empty bus register,
        valid slots contiguous from slot 0 and in FTQ order, and the group
        and its payload held while rename is not ready.
-   * - ``dif_deliver``
+   * - ``dif_path_merge``
      - The two paths never write ``pd_info`` or ``pd_redirect`` in the same
        cycle.

@@ -48,7 +48,8 @@ Units
    * - Unit
      - Modules
    * - Prediction control, fetch address generation
-     - ``dif_predict``, ``dif_bpu``, ``dif_bpu_late``, ``dif_bpu_repair``, ``dif_fag``
+     - ``dif_predict``, ``dif_bpu``, ``dif_bpu_late``, ``dif_bpu_repair``, ``dif_fag``,
+       ``dif_sweep_limit``, ``dif_predict_trace``
    * - L0, L1 and L2 BTB
      - ``dif_l0_btb``, ``dif_btb_l1``, ``dif_btb_l2``
    * - Bimodal table T0, TAGE T1 to T8
@@ -59,8 +60,8 @@ Units
      - ``dif_loop_pred``
    * - ITTAGE
      - ``dif_ittage``, ``dif_ittage_train``
-   * - Return stack, history manager
-     - ``dif_ras``, ``dif_hist``
+   * - Return stack, history manager, repair checkpoint
+     - ``dif_ras``, ``dif_hist``, ``dif_ckpt_keep``
    * - Training of the BTBs and T0
      - ``dif_bpu_train``
    * - Fetch target queue
@@ -76,9 +77,11 @@ Units
    * - Decode
      - ``dif_decode``, ``dif_rvc_expand``, ``dif_decoder``
    * - Micro-op cache path and fills
-     - ``dif_uop_issue``, ``dif_uop_fill``
+     - ``dif_uop_issue``, ``dif_uop_fill``, ``dif_path_merge``
    * - Micro-op queue
      - ``dif_uop_queue``
+   * - Top level, redirect accept, event merge
+     - ``dif_ifu_top``, ``dif_side_join``
    * - RAM wrappers
      - ``dif_ram_1r1w``, ``dif_ram_1rw``
 
@@ -570,8 +573,19 @@ modules of prediction, fetch and delivery, each with the macros of its
 own tables. A unit sees its neighbours only through the port budgets of
 the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
-RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
-``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
-Of the 28 units, 24 meet both corners, and every unit routes with no
-violation. Four miss setup at the slow corner on paths that end at a
-port or start at one (see the README's known issues).
+RAM unit or the L0 BTB and ``dif_bpu``. ``dif_predict``, ``dif_deliver``
+and ``dif_ifu_top`` only connect their units, and the gates that join
+those units sit in the leaf units ``dif_ckpt_keep``, ``dif_sweep_limit``,
+``dif_path_merge`` and ``dif_side_join``, which are laid out like the
+others. Their paths mostly run from port to port into a neighbour, and
+they keep the quarter of the period on each side, so the whole path is
+timed only by ``make synth``. The logic that ``dif_fetch`` holds itself
+is laid out in no unit.
+
+Of the 32 units of ``make pnr``, 28 meet both corners, and every unit
+routes with no violation. Four miss setup at the slow corner on paths that
+end at a port or start at one (see the README's known issues). The four
+joining units meet both corners in ``make pnr``. The closest is
+``dif_path_merge``, at +206.1 ps of setup slack at WC from ``ftq_head_i``
+to ``decode_count_o``, and ``make equiv`` proves all four equal to their
+RTL.

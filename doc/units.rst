@@ -17,7 +17,8 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
        ``dif_sc_train``, ``dif_loop_pred``,
        ``dif_bimodal``, ``dif_hist``, ``dif_tage``, ``dif_tage_train``,
        ``dif_ras``, ``dif_ittage``, ``dif_ittage_train``, ``dif_ftq``,
-       ``dif_bpu_train``
+       ``dif_bpu_train``, ``dif_ckpt_keep``, ``dif_sweep_limit``,
+       ``dif_predict_trace``
      - Prediction P1 to P4, redirect arbitration, FTQ, training
    * - ``dif_fetch``
      - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``,
@@ -27,7 +28,7 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
    * - ``dif_deliver``
      - ``dif_predecode``, ``dif_aligner``, ``dif_ibuf``, ``dif_decode``,
        ``dif_rvc_expand``, ``dif_decoder``, ``dif_uop_issue``,
-       ``dif_uop_fill``, ``dif_uop_queue``
+       ``dif_uop_fill``, ``dif_uop_queue``, ``dif_path_merge``
      - F3 to F6: micro-op cache issue, predecode, alignment, decode,
        micro-op cache fills, rename bus
 
@@ -68,6 +69,47 @@ runs P1 and F1 for its target in t+1, and drives the first micro-op on the
 bus in t+6 when the ITLB and cache hit. When the block hits in the
 micro-op cache, it is offered in t+2 and its micro-ops go to the bus in
 its P3 cycle, t+3.
+
+``dif_predict``, ``dif_deliver`` and the top only instantiate and connect
+their units. The few gates that join the units of a side, and the top's
+redirect accept and event merge, are held in small leaf units of their
+own, so that they can be laid out like the other units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Unit
+     - Parent
+     - Contents
+   * - ``dif_ckpt_keep``
+     - ``dif_predict``
+     - The checkpoint of a new block (history and return stack) for the
+       FTQ, the two registers that keep the checkpoint read of a P2 block,
+       and the selection of the repair checkpoint by ``repair_kept`` and
+       ``repair_kept2``.
+   * - ``dif_sweep_limit``
+     - ``dif_predict``
+     - The sweep enables of TAGE, ITTAGE, the corrector and the L2 BTB,
+       which have fewer rows than the bimodal table that the sweep counts.
+   * - ``dif_predict_trace``
+     - ``dif_predict``
+     - The prediction events and the verification trace, assembled from
+       the pipeline's own and the training outputs. It contains wiring
+       only.
+   * - ``dif_path_merge``
+     - ``dif_deliver``
+     - The order of the decode path against a waiting cached block, the
+       number of entries that decode can take, the merge of both paths'
+       ``pd_info`` and ``pd_redirect``, the load strobes of the issue
+       stage and the fill collectors, and the bus events.
+   * - ``dif_side_join``
+     - ``dif_ifu_top``
+     - The accept of a back-end redirect for the fetch side, and the OR of
+       the event pulses of the three sides.
+
+The trace field ``bus_cached`` enters ``dif_predict`` from delivery, so
+that the whole trace is assembled in one place.
 
 Channels
 --------
@@ -649,7 +691,7 @@ prediction through the FTQ's P3 write port (``p3_write_i``, ``p3_idx_i``,
 also keeps in flops, per entry, the recorded stack operation and the call
 and return masks of the block's predecode information. The
 checkpoint that the array returns is kept one more cycle in
-``dif_predict`` for the repair of a P3 override. The ports of
+``dif_ckpt_keep`` for the repair of a P3 override. The ports of
 ``dif_bpu`` for the return stack, ITTAGE and P3 are listed below, and
 :doc:`ftq` gives the FTQ's side.
 
@@ -686,7 +728,7 @@ checkpoint that the array returns is kept one more cycle in
      - out
      - logic
      - With ``repair_o``, the repair is a P3 override's and uses the
-       checkpoint that ``dif_predict`` kept from the previous cycle's
+       checkpoint that ``dif_ckpt_keep`` kept from the previous cycle's
        read.
    * - ``redirect_ras_op_i``
      - in
@@ -969,7 +1011,7 @@ predictors are:
      - out
      - logic
      - With ``repair_o``, the repair is a P4 override's and uses the
-       checkpoint that ``dif_predict`` kept two cycles from the P2 read.
+       checkpoint that ``dif_ckpt_keep`` kept two cycles from the P2 read.
    * - ``final_meta_o``
      - out
      - ``pred_final_t``

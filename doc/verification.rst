@@ -1678,10 +1678,12 @@ nothing in them is assumed.
 A unit passes only when the proof completes. A difference, a run that gives
 no answer within its budget of 3,600 s, a missing netlist and a refused input
 each fail the unit, with the reason in the table that ``make equiv``
-prints, and the target fails if any unit fails. The glue logic of
-``dif_predict``, ``dif_fetch``, ``dif_deliver`` and ``dif_ifu_top`` is not
-laid out, so it is not covered, and neither is the layout itself against
-its netlist, because no layout-versus-schematic check is run.
+prints, and the target fails if any unit fails. The gates that join the
+units of ``dif_predict``, ``dif_deliver`` and ``dif_ifu_top`` sit in leaf
+units that are laid out and proved like the others, and
+``dif_predict_trace`` contains wiring only. The own logic of ``dif_fetch``
+is not laid out, so it is not covered, and neither is the layout itself
+against its netlist, because no layout-versus-schematic check is run.
 
 .. list-table:: Results of ``make equiv`` on the routed netlists of ``make pnr``
    :header-rows: 1
@@ -1832,9 +1834,30 @@ its netlist, because no layout-versus-schematic check is run.
      - 0
      - Equivalent
      - 476
+   * - ``dif_ckpt_keep``
+     - 4,164
+     - 0
+     - Equivalent
+     - 11
+   * - ``dif_sweep_limit``
+     - 12
+     - 0
+     - Equivalent
+     - 11
+   * - ``dif_path_merge``
+     - 1,747
+     - 0
+     - Equivalent
+     - 13
+   * - ``dif_side_join``
+     - 104
+     - 0
+     - Equivalent
+     - 8
 
-All 28 units are equivalent, 1,155,130 cells in all, in 1,505 s with 3
-threads on a shared 8-core machine. ``dif_ftq`` and ``dif_uop_queue`` take
+All 32 units are equivalent. The first 28 took 1,505 s for 1,155,130
+cells with 3 threads on a shared 8-core machine, and the four joining
+units, proved later in one call, took 43 s. ``dif_ftq`` and ``dif_uop_queue`` take
 most of that time. The six units laid out again on the final RTL
 (``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
 and ``dif_uop_cache``) were proved again on their new netlists, and the
@@ -2489,8 +2512,10 @@ Results
 ~~~~~~~
 
 The first 30 rows hold 17 control and 13 data lines. The micro-op cache
-and the units that it brought got five more rows from a later draw,
-described below, so the table now has 35 rows.
+and the units that it brought got five more rows from a later draw, and
+the leaf units that took the own logic of the prediction side, the
+delivery side and the top got eight, both described below, so the table
+now has 43 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2562,7 +2587,7 @@ described below, so the table now has 35 rows.
      - ``decode_unit`` 1
      - Killed by the decode model
    * - m013
-     - ``dif_ifu_top``
+     - ``dif_side_join``
      - stuck at zero
      - ``fence_i`` 1
      - Killed by the back-end model
@@ -2589,7 +2614,7 @@ described below, so the table now has 35 rows.
      - ``ftq_unit`` 1
      - Killed by the FTQ assertion ``PrefetchPtrMatches_A``
    * - m018
-     - ``dif_predict``
+     - ``dif_predict_trace``
      - stuck at zero
      - ``reset_mid_traffic`` 1
      - Killed by the cost checker
@@ -2609,7 +2634,7 @@ described below, so the table now has 35 rows.
      - ``backpressure`` 1
      - Killed by the back-end model and ``BusHeld_A``
    * - m022
-     - ``dif_deliver``
+     - ``dif_path_merge``
      - dropped term
      - ``backpressure`` 1
      - Killed by the event check of the cost checker (``bus_stall``)
@@ -2679,8 +2704,49 @@ described below, so the table now has 35 rows.
      - stuck at zero
      - ``pdcorrect_unit`` 1
      - Killed by the bench's statement of the correction rule
+   * - m037
+     - ``dif_path_merge``
+     - off by one
+     - ``uop_cache_random`` 1
+     - Killed by the back-end model's progress check, because decode takes
+       nothing while a cached block waits
+   * - m038
+     - ``dif_ckpt_keep``
+     - stuck at zero
+     - ``history_repair`` 1
+     - Killed by the predictor model and ``RepairCkptLive_A`` of ``dif_ras``
+   * - m039
+     - ``dif_sweep_limit``
+     - stuck at zero
+     - ``reset_mid_traffic`` 1
+     - Killed by the predictor model (a stale L2 BTB entry after the reset)
+   * - m040
+     - ``dif_side_join``
+     - stuck at zero
+     - ``smoke`` 1
+     - Killed by the event check of the cost checker
+   * - m041
+     - ``dif_predict_trace``
+     - stuck at zero
+     - ``ittage_training`` 1
+     - Killed by the predictor model
+   * - m042
+     - ``dif_path_merge``
+     - stuck at zero
+     - ``smoke`` 1
+     - Killed by the event check of the cost checker (``bus_empty``)
+   * - m043
+     - ``dif_ckpt_keep``
+     - stuck at zero
+     - ``history_repair`` 1
+     - Killed by the predictor model's checkpoint check
+   * - m044
+     - ``dif_sweep_limit``
+     - swapped logic
+     - ``corrector`` 1
+     - Killed by ``SweepAndWrite_A`` of ``dif_sc``
 
-In all, 33 rows are killed and 2 are waived. No row timed out or failed to
+In all, 41 rows are killed and 2 are waived. No row timed out or failed to
 build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -2805,8 +2871,37 @@ cache, and ``uop_cache_random`` requires at least one (it sees 70 or 71
 per seed). That check kills m034, which now names ``uop_cache_random``
 seed 1.
 
-With four jobs on 8 cores, ``make mutants`` runs the 35 rows and their
-baselines in about five minutes.
+The own logic of ``dif_predict``, ``dif_deliver`` and ``dif_ifu_top``
+moved into the leaf units ``dif_ckpt_keep``, ``dif_sweep_limit``,
+``dif_predict_trace``, ``dif_path_merge`` and ``dif_side_join``. Rows
+m013, m018 and m022 follow their statements into ``dif_side_join``,
+``dif_predict_trace`` and ``dif_path_merge``, and their old and new text
+take the port names of the new units (``redirect_ready_i``,
+``sweep_busy_i`` and ``uop_valid_i``). The new units got their rows
+(m037 to m044) from two draws, one line per file, the second without
+``dif_predict_trace``, which contains wiring only. The test of each row
+was set before the table was committed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit --count 5 \
+     --draw-seed 40 --test smoke --seed 1 rtl/dif_path_merge.sv \
+     rtl/dif_ckpt_keep.sv rtl/dif_sweep_limit.sv rtl/dif_side_join.sv \
+     rtl/dif_predict_trace.sv
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit --count 4 \
+     --draw-seed 41 --test smoke --seed 1 rtl/dif_path_merge.sv \
+     rtl/dif_ckpt_keep.sv rtl/dif_sweep_limit.sv rtl/dif_side_join.sv
+
+Row m039 stops the sweep of the L2 BTB. It survived ``swept_entries``
+seed 1, which was first named for it, because that test does not predict
+from an L2 entry that was written before a reset. ``reset_mid_traffic``
+seed 1 and ``l2_btb`` seed 1 both kill it, and the row now names the
+first. These 11 rows were run by ``scripts/mutants_run.py`` on a copy of
+the table that holds only them. The other rows were not run again after
+the split, because their files did not change.
+
+With four jobs on 8 cores, ``make mutants`` runs the 35 rows of the
+earlier table and their baselines in about five minutes.
 
 Targets
 -------

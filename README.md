@@ -168,10 +168,16 @@ that contain modules of their own are laid out with them: `dif_bpu` with
 the address generator, late prediction and repair, `dif_decode` with its
 six decoders and expanders, `dif_predecode` and `dif_uop_issue` with their
 predecode correction, `dif_icache` and `dif_uop_cache` with their arrays
-and fill logic. The own logic of `dif_predict`, `dif_fetch` and
-`dif_deliver`, and the wiring of `dif_ifu_top`, is in no unit layout,
-because each of these parents with its children is larger than one layout
-takes (see Known issues).
+and fill logic. `dif_predict`, `dif_deliver` and `dif_ifu_top` only
+connect their units. The gates that join those units are held in four
+small leaf units that are laid out like the others: `dif_ckpt_keep` (the
+repair checkpoint and its two registers), `dif_sweep_limit` (the sweep
+enables of the smaller tables), `dif_path_merge` (the order and merge of
+the two delivery paths) and `dif_side_join` (the redirect accept and the
+event merge). `dif_predict_trace` assembles the prediction events and the
+trace and contains wiring only, so it has no layout. The own logic of
+`dif_fetch` is in no unit layout, because `dif_fetch` with its children is
+larger than one layout takes (see Known issues).
 
 Unit ports are timed against a virtual clock (`core_io`) that stands for
 the registers of the neighbouring units and follows the unit's own clock
@@ -208,6 +214,8 @@ synthesis and layout.
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
 | `dif_tage` | 51,841 | 24,604 | 72 | 113.5 | 9.8 | 448.1 | 22.1 | 0 | 338 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
+| `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
+| `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
@@ -220,9 +228,17 @@ synthesis and layout.
 | `dif_uop_fill` | 39,378 | 5,306 | 0 | 474.0 | 27.6 | 1142.3 | 10.3 | 0 | 485 | passed |
 | `dif_uop_issue` | 62,094 | 6,993 | 0 | -224.3 | 23.5 | 466.9 | 10.6 | 0 | 277 | failed |
 | `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
+| `dif_path_merge` | 1,747 | 157 | 0 | 206.1 | 104.9 | 757.0 | 68.7 | 0 | 252 | passed |
+| `dif_side_join` | 104 | 10 | 0 | 1168.6 | 108.1 | 1227.5 | 71.0 | 0 | 851 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-28 units. The units that fail are listed under Known issues.
+32 units. The units that fail are listed under Known issues. The four
+joining units (`dif_ckpt_keep`, `dif_sweep_limit`, `dif_path_merge` and
+`dif_side_join`) were laid out later, one at a time by
+`make pnr-unit-UNIT` on a heavily loaded machine, so their run times are
+long for their size. `dif_sweep_limit` and `dif_side_join` have a fixed
+core of 11 by 11 um in `syn/config.mk`, because at the shared utilization
+their die is narrower than the power grid's straps.
 
 ## Measured results
 
@@ -251,16 +267,16 @@ The report finds no unrouted net and no router violation in any of the
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 41 of 43 killed, 2 waived (m001 and m010); the 11 rows in the new leaf units ran on a copy of the table that holds only them, and the other 32 were not run again after the split | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 32 units | 28 of 32; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 3,210 s for the four joining units (one at a time) | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 32 of 32 equivalent: the first 28 with 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), and the four joining units with 6,027 cells in 43 s | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -371,11 +387,19 @@ come from it. The test build lowers the useful-reset period of TAGE to
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
   write port, so the override logic has 15%. The path spans three units,
   and its budget was not derived from a timing of the whole design.
-- Layout: the logic that `dif_predict` (about 2,300 cells), `dif_fetch`
-  (about 8,900) and `dif_deliver` (about 2,000) hold themselves is in no
-  unit layout, because each of these parents with its children (about
-  320,000, 265,000 and 266,000 cells in a synthesis of the whole design)
-  is larger than one layout takes.
+- Layout: the logic that `dif_fetch` holds itself (about 8,900 cells) is
+  in no unit layout, because `dif_fetch` with its children (about 265,000
+  cells in a synthesis of the whole design) is larger than one layout
+  takes.
+- Layout: `dif_path_merge`, `dif_ckpt_keep`, `dif_sweep_limit` and
+  `dif_side_join` join the units of a side, so most of their paths run
+  from port to port and continue through a neighbour in the same cycle.
+  Their ports keep a quarter of the period on each side, because a split
+  would change the budgets that the neighbours were laid out with, and the
+  whole paths are timed only by `make synth`, which was not run after the
+  split. The longest is the decode count of `dif_path_merge`, from
+  `ftq_head_i` to `decode_count_o` (about 1,070 ps inside the unit at
+  WC), which continues through `dif_decode` into `dif_ibuf`.
 - Layout: port budgets other than the P1 loop and the P2 reads assume a
   quarter of the period on the far side. Paths that pass combinationally
   through a neighbour, such as the FTQ's redirect index to its return-stack
