@@ -2704,43 +2704,43 @@ now has 43 rows.
      - stuck at zero
      - ``pdcorrect_unit`` 1
      - Killed by the bench's statement of the correction rule
-   * - m037
+   * - m040
      - ``dif_path_merge``
      - off by one
      - ``uop_cache_random`` 1
      - Killed by the back-end model's progress check, because decode takes
        nothing while a cached block waits
-   * - m038
+   * - m041
      - ``dif_ckpt_keep``
      - stuck at zero
      - ``history_repair`` 1
      - Killed by the predictor model and ``RepairCkptLive_A`` of ``dif_ras``
-   * - m039
+   * - m042
      - ``dif_sweep_limit``
      - stuck at zero
      - ``reset_mid_traffic`` 1
      - Killed by the predictor model (a stale L2 BTB entry after the reset)
-   * - m040
+   * - m043
      - ``dif_side_join``
      - stuck at zero
      - ``smoke`` 1
      - Killed by the event check of the cost checker
-   * - m041
+   * - m044
      - ``dif_predict_trace``
      - stuck at zero
      - ``ittage_training`` 1
      - Killed by the predictor model
-   * - m042
+   * - m045
      - ``dif_path_merge``
      - stuck at zero
      - ``smoke`` 1
      - Killed by the event check of the cost checker (``bus_empty``)
-   * - m043
+   * - m046
      - ``dif_ckpt_keep``
      - stuck at zero
      - ``history_repair`` 1
      - Killed by the predictor model's checkpoint check
-   * - m044
+   * - m047
      - ``dif_sweep_limit``
      - swapped logic
      - ``corrector`` 1
@@ -2878,9 +2878,11 @@ m013, m018 and m022 follow their statements into ``dif_side_join``,
 ``dif_predict_trace`` and ``dif_path_merge``, and their old and new text
 take the port names of the new units (``redirect_ready_i``,
 ``sweep_busy_i`` and ``uop_valid_i``). The new units got their rows
-(m037 to m044) from two draws, one line per file, the second without
-``dif_predict_trace``, which contains wiring only. The test of each row
-was set before the table was committed:
+(m040 to m047) from two draws, one line per file, the second without
+``dif_predict_trace``, which contains wiring only. The draws numbered
+them from m037, and they were renumbered from m040, because the rows of
+the fetch side's leaf unit hold m037 to m039. The test of each row was set
+before the table was committed:
 
 .. code-block:: sh
 
@@ -2892,7 +2894,7 @@ was set before the table was committed:
      --draw-seed 41 --test smoke --seed 1 rtl/dif_path_merge.sv \
      rtl/dif_ckpt_keep.sv rtl/dif_sweep_limit.sv rtl/dif_side_join.sv
 
-Row m039 stops the sweep of the L2 BTB. It survived ``swept_entries``
+Row m042 stops the sweep of the L2 BTB. It survived ``swept_entries``
 seed 1, which was first named for it, because that test does not predict
 from an L2 entry that was written before a reset. ``reset_mid_traffic``
 seed 1 and ``l2_btb`` seed 1 both kill it, and the row now names the
