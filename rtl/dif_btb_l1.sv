@@ -27,11 +27,16 @@ module dif_btb_l1
     input logic [L1_SET_W-1:0] sweep_set_i
 );
 
+  localparam int unsigned LineW = $bits(l1_line_t);
+  localparam int unsigned Parts = 3;
+  localparam int unsigned PartW = (LineW + Parts - 1) / Parts;
+
   logic [L1_SETS-1:0][ L1_WAYS-1:0] valid_q;
   logic [L1_SETS-1:0][L1_WAY_W-1:0] victim_q;
   logic [L1_WAYS-1:0]               rd_valid_q;
   logic [L1_WAYS-1:0]               set_valid;
   logic                             use_victim;
+  logic [ L1_SET_W-1:0]             sweep_set_q;
 
   // Take the given way, else the lowest invalid, else round robin
   assign set_valid = valid_q[wr_set_i];
@@ -73,29 +78,64 @@ module dif_btb_l1
 
   assign rd_valid_o = rd_valid_q;
 
-  // One RAM per way
+  // Register the sweep row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_set_q <= '0;
+    end else begin
+      sweep_set_q <= sweep_set_i;
+    end
+  end
+
+  // Three RAMs per way
+  // Split each way by bit range into three RAMs, each with its own registered copy of the
+  // sweep, so that every lane write mask stays within two macros. With one shared sweep
+  // select, synthesis merged each lane mask into one net to all 36 macros.
   for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way
-    logic                    wr_en;
-    logic     [L1_SET_W-1:0] wr_addr;
-    l1_line_t                wr_data;
+    logic [LineW-1:0] rd_bits;
 
-    assign wr_en   = sweep_i || (wr_valid_i && (wr_way_o == L1_WAY_W'(way)));
-    assign wr_addr = sweep_i ? sweep_set_i : wr_set_i;
-    assign wr_data = sweep_i ? '0 : wr_line_i;
+    for (genvar part = 0; part < Parts; part++) begin : gen_part
+      localparam int unsigned Low = part * PartW;
+      localparam int unsigned Width = (LineW - Low < PartW) ? LineW - Low : PartW;
 
-    dif_ram_1r1w #(
-        .DEPTH(L1_SETS),
-        .WIDTH($bits(l1_line_t))
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en_i),
-        .rd_addr_i(rd_set_i),
-        .rd_data_o(rd_lines_o[way]),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(wr_data),
-        .wr_mask_i('1)
-    );
+      (* keep *) logic sweep_q;
+      logic                wr_en;
+      logic [L1_SET_W-1:0] wr_addr;
+      logic [   Width-1:0] wr_data;
+
+      // Delay the sweep by one cycle
+      // The L1 rows are swept in the first 256 of the 4,096 sweep cycles, so the late row
+      // lands long before P1 reads the table.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sweep_q <= 1'b0;
+        end else begin
+          sweep_q <= sweep_i;
+        end
+      end
+
+      assign wr_en   = sweep_q || (wr_valid_i && (wr_way_o == L1_WAY_W'(way)));
+      assign wr_addr = sweep_q ? sweep_set_q : wr_set_i;
+      assign wr_data = sweep_q ? '0 : wr_line_i[Low+:Width];
+
+      dif_ram_1r1w #(
+          .DEPTH(L1_SETS),
+          .WIDTH(Width)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (rd_en_i),
+          .rd_addr_i(rd_set_i),
+          .rd_data_o(rd_bits[Low+:Width]),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data),
+          .wr_mask_i('1)
+      );
+
+      `DIF_ASSERT_NEVER(LateSweepAndWrite_A, sweep_q && wr_valid_i, clk_i, rst_ni)
+    end
+
+    assign rd_lines_o[way] = rd_bits;
   end
 
   `DIF_ASSERT_NEVER(SweepAndWrite_A, sweep_i && wr_valid_i, clk_i, rst_ni)
