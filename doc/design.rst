@@ -452,11 +452,11 @@ The tables of the design map as follows.
      - fakeregfile_64x64
      - 8
      - 5
-   * - L1 BTB, each of 4 ways
-     - 256 x 134
+   * - L1 BTB, each of 4 ways in three RAMs
+     - 256 x 45, 45 and 44
      - fakeregfile_64x64
      - 4
-     - 9
+     - 3 each, 9 a way
    * - Corrector, each of 4 tables
      - 512 x 12
      - fakeregfile_64x64
@@ -487,6 +487,17 @@ The tables of the design map as follows.
      - fakeram7_64x256
      - 1
      - 5
+
+Each L1 BTB way is split by bit range into three RAMs of three macros,
+and each RAM has its own copy of the sweep request in a register with the
+``keep`` attribute. The copies keep the write address of every RAM
+apart, and with it the write mask of each lane, which then reaches at most
+two macros. With one shared sweep select, synthesis merged the mask of
+each lane into a single net to 536 mask pins of all 36 macros, which
+timing repair did not split. Because the request is registered, each L1
+row is written one cycle after ``sweep_i`` names it. The L1 rows are swept
+in the first 256 of the 4,096 sweep cycles, and the delay is not seen at
+any port.
 
 The tightest paths are the P1 loop (address, L0 compare, next address),
 P2 (RAM output to override), F2 of the micro-op cache and the P3 selection
@@ -572,6 +583,6 @@ the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
 RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
 ``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
-Of the 28 units, 24 meet both corners, and every unit routes with no
-violation. Four miss setup at the slow corner on paths that end at a
+Of the 28 units, 25 meet both corners, and every unit routes with no
+violation. Three miss setup at the slow corner on paths that end at a
 port or start at one (see the README's known issues).

@@ -1708,10 +1708,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 10
    * - ``dif_btb_l1``
-     - 13,985
+     - 13,500
      - 36
      - Equivalent
-     - 12
+     - 34
    * - ``dif_btb_l2``
      - 21,447
      - 128
@@ -1833,12 +1833,13 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 476
 
-All 28 units are equivalent, 1,155,130 cells in all, in 1,505 s with 3
+All 28 units are equivalent, 1,154,645 cells in all, in 1,527 s with 3
 threads on a shared 8-core machine. ``dif_ftq`` and ``dif_uop_queue`` take
 most of that time. The six units laid out again on the final RTL
 (``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
 and ``dif_uop_cache``) were proved again on their new netlists, and the
-table gives those runs.
+table gives those runs. ``dif_btb_l1`` was proved once more after its
+ways were split into three RAMs each.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two

@@ -195,7 +195,7 @@ synthesis and layout.
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
 | `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
-| `dif_btb_l1` | 13,985 | 10,416 | 36 | -2949.8 | 31.4 | -2710.8 | 12.2 | 0 | 316 | failed |
+| `dif_btb_l1` | 13,500 | 10,349 | 36 | 414.7 | 27.1 | 804.3 | 15.3 | 0 | 289 | passed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
 | `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
@@ -256,11 +256,11 @@ The report finds no unrouted net and no router violation in any of the
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 25 of 28; every unit routes with no violation, and three miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -224.3 ps at WC (`dif_uop_issue`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,154,645 cells in 1,527 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -348,15 +348,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
-  clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
-  `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
-  macros, through one net whose wire takes 4,543 ps after a BUFx24 that
-  timing repair did not split. It was tried twice: with
-  `fakeregfile_128x64` it ended detailed routing with 1,133 violations at
-  the macros' pin edges, and with `fakeregfile_64x64` it routes clean and
-  misses on this net.
-- Layout: `dif_uop_issue` misses setup at WC by 224.3 ps from the final
+- Layout: Three of the 28 units fail `make pnr`. `dif_uop_issue` misses setup at WC by 224.3 ps from the final
   prediction read (`final_rd_i`) to its predecode information
   (`pd_info_o`), a path that passes through the unit from port to port
   against a quarter of the period on each side. It was laid out once.
@@ -387,7 +379,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   batches at once, not from one call. `dif_bimodal`, `dif_sc`,
   `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
   again on the final RTL, the first five because their tables left
-  `fakeregfile_128x64`. The other units' RTL is the same as in their runs
+  `fakeregfile_128x64`. `dif_btb_l1` was laid out once more, alone, after
+  its ways were split into three RAMs each (`make pnr-unit-dif_btb_l1`,
+  `make pnr-report` and `make equiv` for that unit, 289 s of synthesis
+  and layout on a shared machine). The other units' RTL is the same as in their runs
   but for the numbering of the two-port wrapper's macro choice. The
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
