@@ -31,12 +31,12 @@ module dif_btb_l1
   localparam int unsigned Parts = 3;
   localparam int unsigned PartW = (LineW + Parts - 1) / Parts;
 
-  logic [L1_SETS-1:0][ L1_WAYS-1:0] valid_q;
-  logic [L1_SETS-1:0][L1_WAY_W-1:0] victim_q;
-  logic [L1_WAYS-1:0]               rd_valid_q;
-  logic [L1_WAYS-1:0]               set_valid;
-  logic                             use_victim;
-  logic [ L1_SET_W-1:0]             sweep_set_q;
+  logic [ L1_SETS-1:0][ L1_WAYS-1:0] valid_q;
+  logic [ L1_SETS-1:0][L1_WAY_W-1:0] victim_q;
+  logic [ L1_WAYS-1:0]               rd_valid_q;
+  logic [ L1_WAYS-1:0]               set_valid;
+  logic                              use_victim;
+  logic [L1_SET_W-1:0]               sweep_set_q;
 
   // Take the given way, else the lowest invalid, else round robin
   assign set_valid = valid_q[wr_set_i];
@@ -87,10 +87,10 @@ module dif_btb_l1
     end
   end
 
-  // Three RAMs per way
-  // Split each way by bit range into three RAMs, each with its own registered copy of the
-  // sweep, so that every lane write mask stays within two macros. With one shared sweep
-  // select, synthesis merged each lane mask into one net to all 36 macros.
+  // Split each way into three RAMs
+  // Give every RAM its own registered copy of the sweep, which keeps its write address and
+  // lane write masks apart from those of the other RAMs. With one shared sweep select,
+  // synthesis merged each lane mask into a single net to all 36 macros.
   for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way
     logic [LineW-1:0] rd_bits;
 
@@ -99,6 +99,7 @@ module dif_btb_l1
       localparam int unsigned Width = (LineW - Low < PartW) ? LineW - Low : PartW;
 
       (* keep *) logic sweep_q;
+
       logic                wr_en;
       logic [L1_SET_W-1:0] wr_addr;
       logic [   Width-1:0] wr_data;
