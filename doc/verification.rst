@@ -1711,7 +1711,7 @@ its netlist, because no layout-versus-schematic check is run.
      - 13,500
      - 36
      - Equivalent
-     - 34
+     - 68
    * - ``dif_btb_l2``
      - 21,447
      - 128
@@ -1833,7 +1833,7 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 476
 
-All 28 units are equivalent, 1,154,645 cells in all, in 1,527 s with 3
+All 28 units are equivalent, 1,154,645 cells in all, in 1,561 s with 3
 threads on a shared 8-core machine. ``dif_ftq`` and ``dif_uop_queue`` take
 most of that time. The six units laid out again on the final RTL
 (``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
