@@ -201,7 +201,7 @@ synthesis and layout.
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
 | `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
-| `dif_btb_l1` | 13,985 | 10,416 | 36 | -2949.8 | 31.4 | -2710.8 | 12.2 | 0 | 316 | failed |
+| `dif_btb_l1` | 13,500 | 10,349 | 36 | 414.7 | 27.1 | 804.3 | 15.3 | 0 | 289 | passed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
 | `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
@@ -364,15 +364,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
-  clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
-  `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
-  macros, through one net whose wire takes 4,543 ps after a BUFx24 that
-  timing repair did not split. It was tried twice: with
-  `fakeregfile_128x64` it ended detailed routing with 1,133 violations at
-  the macros' pin edges, and with `fakeregfile_64x64` it routes clean and
-  misses on this net.
-- Layout: `dif_uop_issue` misses setup at WC by 224.3 ps from the final
+- Layout: Three of the 28 units fail `make pnr`. `dif_uop_issue` misses setup at WC by 224.3 ps from the final
   prediction read (`final_rd_i`) to its predecode information
   (`pd_info_o`), a path that passes through the unit from port to port
   against a quarter of the period on each side. It was laid out once.
@@ -411,7 +403,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   batches at once, not from one call. `dif_bimodal`, `dif_sc`,
   `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
   again on the final RTL, the first five because their tables left
-  `fakeregfile_128x64`. The other units' RTL is the same as in their runs
+  `fakeregfile_128x64`. `dif_btb_l1` was laid out once more, alone, after
+  its ways were split into three RAMs each (`make pnr-unit-dif_btb_l1`,
+  `make pnr-report` and `make equiv` for that unit, 289 s of synthesis
+  and layout on a shared machine). The other units' RTL is the same as in their runs
   but for the numbering of the two-port wrapper's macro choice. The
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
