@@ -157,27 +157,45 @@ module dif_uop_cache
 
   // Compare tags and pages, one line of each number at most
 
+  // The page compare meets the ITLB result late in F2, so every value that the hit record needs
+  // is worked out per way from the RAM rows, and the page match only selects a way.
   logic [UC_WAYS-1:0] first_hit;
   logic [UC_WAYS-1:0] second_hit;
+  logic [UC_WAYS-1:0] two_lines;
+  logic [UC_WAYS-1:0][PARCELS-1:0] way_covered;
   uc_line_t first_line;
   uc_line_t second_line;
+  logic [PARCELS-1:0] covered;
   logic need_second;
   logic live_hit;
 
   always_comb begin
-    first_line  = '0;
-    second_line = '0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
       logic match;
       match = look_valid_q[way] && rows[way].tag == look_tag_q && rows[way].ppn == cmp_ppn_i;
       first_hit[way] = match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
       second_hit[way] = match && rows[way].second;
-      first_line |= {LineBits{first_hit[way]}} & rows[way];
-      second_line |= {LineBits{second_hit[way]}} & rows[way];
+      two_lines[way] = rows[way].count > UC_COUNT_W'(UC_LINE_UOPS);
+      for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
+        way_covered[way][parcel] = OFFSET_W'(parcel) == rows[way].end_offset ||
+            (OFFSET_W'(parcel) < rows[way].end_offset && rows[way].pd_info.inst_end[parcel]);
+      end
     end
   end
 
-  assign need_second = first_line.count > UC_COUNT_W'(UC_LINE_UOPS);
+  // Select the hitting lines
+  always_comb begin
+    first_line  = '0;
+    second_line = '0;
+    covered     = '0;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      first_line |= {LineBits{first_hit[way]}} & rows[way];
+      second_line |= {LineBits{second_hit[way]}} & rows[way];
+      covered |= {PARCELS{first_hit[way]}} & way_covered[way];
+    end
+  end
+
+  assign need_second = |(first_hit & two_lines);
   assign live_hit = cmp_ok_i && |first_hit && (!need_second || |second_hit);
 
   // Build the hit record
@@ -189,16 +207,13 @@ module dif_uop_cache
       live_rec.hit = 1'b1;
       live_rec.carry_in = first_line.carry_in;
       live_rec.end_offset = first_line.end_offset;
+      live_rec.covered = covered;
       live_rec.count = first_line.count;
       live_rec.pd_info = first_line.pd_info;
       live_rec.carry_out = first_line.carry_out;
       live_rec.uops[UC_LINE_UOPS-1:0] = first_line.uops;
       if (need_second) begin
         live_rec.uops[UC_BLOCK_UOPS-1:UC_LINE_UOPS] = second_line.uops;
-      end
-      for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
-        live_rec.covered[parcel] = OFFSET_W'(parcel) == first_line.end_offset ||
-            (OFFSET_W'(parcel) < first_line.end_offset && first_line.pd_info.inst_end[parcel]);
       end
     end
   end
