@@ -155,26 +155,25 @@ module dif_uop_cache
     end
   end
 
-  // Compare tags and pages, one line of each number at most
+  // Select the lines by tag
 
-  // The page compare meets the ITLB result late in F2, so every value that the hit record needs
-  // is worked out per way from the RAM rows, and the page match only selects a way.
-  logic [UC_WAYS-1:0] first_hit;
-  logic [UC_WAYS-1:0] second_hit;
+  // Fills keep at most one first and one second line of a tag in a set, so the lines are selected
+  // from the rows alone. The page compare meets the ITLB result late in F2 and only gates the hit.
+  logic [UC_WAYS-1:0] first_tag;
+  logic [UC_WAYS-1:0] second_tag;
   logic [UC_WAYS-1:0] two_lines;
   logic [UC_WAYS-1:0][PARCELS-1:0] way_covered;
   uc_line_t first_line;
   uc_line_t second_line;
   logic [PARCELS-1:0] covered;
   logic need_second;
-  logic live_hit;
 
   always_comb begin
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
-      logic match;
-      match = look_valid_q[way] && rows[way].tag == look_tag_q && rows[way].ppn == cmp_ppn_i;
-      first_hit[way] = match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
-      second_hit[way] = match && rows[way].second;
+      logic tag_match;
+      tag_match = look_valid_q[way] && rows[way].tag == look_tag_q;
+      first_tag[way] = tag_match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
+      second_tag[way] = tag_match && rows[way].second;
       two_lines[way] = rows[way].count > UC_COUNT_W'(UC_LINE_UOPS);
       for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
         way_covered[way][parcel] = OFFSET_W'(parcel) == rows[way].end_offset ||
@@ -183,20 +182,33 @@ module dif_uop_cache
     end
   end
 
-  // Select the hitting lines
+  assign need_second = |(first_tag & two_lines);
+
   always_comb begin
     first_line  = '0;
     second_line = '0;
     covered     = '0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
-      first_line |= {LineBits{first_hit[way]}} & rows[way];
-      second_line |= {LineBits{second_hit[way]}} & rows[way];
-      covered |= {PARCELS{first_hit[way]}} & way_covered[way];
+      first_line |= {LineBits{first_tag[way]}} & rows[way];
+      second_line |= {LineBits{second_tag[way] && need_second}} & rows[way];
+      covered |= {PARCELS{first_tag[way]}} & way_covered[way];
     end
   end
 
-  assign need_second = |(first_hit & two_lines);
-  assign live_hit = cmp_ok_i && |first_hit && (!need_second || |second_hit);
+  // Check the pages of the selected lines
+  logic [UC_WAYS-1:0] selected;
+  logic [UC_WAYS-1:0] page_match;
+  logic lines_found;
+  logic live_hit;
+
+  assign selected = first_tag | (second_tag & {UC_WAYS{need_second}});
+  assign lines_found = |first_tag && (!need_second || |second_tag);
+
+  for (genvar way = 0; way < UC_WAYS; way++) begin : gen_page
+    assign page_match[way] = rows[way].ppn == cmp_ppn_i;
+  end
+
+  assign live_hit = cmp_ok_i && lines_found && (selected & ~page_match) == '0;
 
   // Build the hit record
   uc_hit_t live_rec;
@@ -212,9 +224,7 @@ module dif_uop_cache
       live_rec.pd_info = first_line.pd_info;
       live_rec.carry_out = first_line.carry_out;
       live_rec.uops[UC_LINE_UOPS-1:0] = first_line.uops;
-      if (need_second) begin
-        live_rec.uops[UC_BLOCK_UOPS-1:UC_LINE_UOPS] = second_line.uops;
-      end
+      live_rec.uops[UC_BLOCK_UOPS-1:UC_LINE_UOPS] = second_line.uops;
     end
   end
 
@@ -246,8 +256,8 @@ module dif_uop_cache
 
   `DIF_ASSERT_NEVER(LookupDuringFill_A, lookup_i && fill_go_o, clk_i, rst_ni)
   `DIF_ASSERT(CompareAfterLookup_A, cmp_i && cmp_ok_i |-> look_q, clk_i, rst_ni)
-  `DIF_ASSERT(FirstHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(first_hit), clk_i, rst_ni)
-  `DIF_ASSERT(SecondHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_hit), clk_i, rst_ni)
+  `DIF_ASSERT(FirstTagOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(first_tag), clk_i, rst_ni)
+  `DIF_ASSERT(SecondTagOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_tag), clk_i, rst_ni)
   `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i, rst_ni)
   `DIF_ASSERT(FenceClearsAll_A, fence_q |=> valid_q == '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, rst_ni)
