@@ -157,24 +157,23 @@ module dif_uop_cache
 
   // Select the lines by tag
 
-  // Fills keep at most one first and one second line of a tag in a set, so the lines are selected
+  // Every valid line of a tag in a set comes from one fill, so the lines are selected and found
   // from the rows alone. The page compare meets the ITLB result late in F2 and only gates the hit.
+  logic [UC_WAYS-1:0] tag_match;
   logic [UC_WAYS-1:0] first_tag;
   logic [UC_WAYS-1:0] second_tag;
-  logic [UC_WAYS-1:0] two_lines;
+  logic [UC_WAYS-1:0] one_line;
   logic [UC_WAYS-1:0][PARCELS-1:0] way_covered;
   uc_line_t first_line;
   uc_line_t second_line;
   logic [PARCELS-1:0] covered;
-  logic need_second;
 
   always_comb begin
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
-      logic tag_match;
-      tag_match = look_valid_q[way] && rows[way].tag == look_tag_q;
-      first_tag[way] = tag_match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
-      second_tag[way] = tag_match && rows[way].second;
-      two_lines[way] = rows[way].count > UC_COUNT_W'(UC_LINE_UOPS);
+      tag_match[way] = look_valid_q[way] && rows[way].tag == look_tag_q;
+      first_tag[way] = tag_match[way] && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
+      second_tag[way] = tag_match[way] && rows[way].second;
+      one_line[way] = first_tag[way] && rows[way].count <= UC_COUNT_W'(UC_LINE_UOPS);
       for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
         way_covered[way][parcel] = OFFSET_W'(parcel) == rows[way].end_offset ||
             (OFFSET_W'(parcel) < rows[way].end_offset && rows[way].pd_info.inst_end[parcel]);
@@ -182,33 +181,29 @@ module dif_uop_cache
     end
   end
 
-  assign need_second = |(first_tag & two_lines);
-
   always_comb begin
     first_line  = '0;
     second_line = '0;
     covered     = '0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
       first_line |= {LineBits{first_tag[way]}} & rows[way];
-      second_line |= {LineBits{second_tag[way] && need_second}} & rows[way];
+      second_line |= {LineBits{second_tag[way]}} & rows[way];
       covered |= {PARCELS{first_tag[way]}} & way_covered[way];
     end
   end
 
-  // Check the pages of the selected lines
-  logic [UC_WAYS-1:0] selected;
+  // Check the pages of the lines
   logic [UC_WAYS-1:0] page_match;
   logic lines_found;
   logic live_hit;
 
-  assign selected = first_tag | (second_tag & {UC_WAYS{need_second}});
-  assign lines_found = |first_tag && (!need_second || |second_tag);
+  assign lines_found = |one_line || (|first_tag && |second_tag);
 
   for (genvar way = 0; way < UC_WAYS; way++) begin : gen_page
     assign page_match[way] = rows[way].ppn == cmp_ppn_i;
   end
 
-  assign live_hit = cmp_ok_i && lines_found && (selected & ~page_match) == '0;
+  assign live_hit = cmp_ok_i && lines_found && (tag_match & ~page_match) == '0;
 
   // Build the hit record
   uc_hit_t live_rec;
@@ -258,6 +253,11 @@ module dif_uop_cache
   `DIF_ASSERT(CompareAfterLookup_A, cmp_i && cmp_ok_i |-> look_q, clk_i, rst_ni)
   `DIF_ASSERT(FirstTagOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(first_tag), clk_i, rst_ni)
   `DIF_ASSERT(SecondTagOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_tag), clk_i, rst_ni)
+  `DIF_ASSERT(OnePagePerTag_A,
+              cmp_i && cmp_ok_i |-> (tag_match & page_match) == '0 || (tag_match & ~page_match) == '0,
+              clk_i, rst_ni)
+  `DIF_ASSERT(SecondOfTwoLines_A, cmp_i && cmp_ok_i && |second_tag |-> one_line == '0, clk_i,
+              rst_ni)
   `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i, rst_ni)
   `DIF_ASSERT(FenceClearsAll_A, fence_q |=> valid_q == '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, rst_ni)
