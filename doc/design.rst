@@ -282,8 +282,8 @@ these blocks, which are never cached:
 
 A waiting fill takes the arrays from the next lookup, except from the
 first block after a redirect, and that block goes through decode without
-being filled again. A fill replaces any copy of its block in the set, so a
-block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
+being filled again. A fill replaces any copy of its block start in the
+set, whatever its page, so a block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
 cancel pending fills. The exact rules are in :doc:`fetch`.
 
 Training

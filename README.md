@@ -304,7 +304,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - Only two fill collectors follow decode, so a block that passes while
   both are busy is not filled, and a fill that meets a busy fill buffer
   is dropped. A fill clears any line of its set with the same 8-bit
-  signature, so a signature collision can evict an unrelated block.
+  signature, so a signature collision can evict an unrelated block. The
+  signature is taken from the tag alone, so a block decoded on another
+  page replaces the copy of the old page, and two address spaces that
+  run one virtual start from different pages evict each other.
   Micro-ops after an illegal instruction are not stored, so a hit whose
   slot lies there goes through decode.
 - A fill is held off the arrays from a flush until the first block after
