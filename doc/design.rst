@@ -572,6 +572,15 @@ the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
 RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
 ``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
-Of the 28 units, 24 meet both corners, and every unit routes with no
-violation. Four miss setup at the slow corner on paths that end at a
+Of the 28 units, 25 meet both corners, and every unit routes with no
+violation. Three miss setup at the slow corner on paths that end at a
 port or start at one (see the README's known issues).
+
+The micro-op cache selects its lines in F2 by tag from the way RAMs alone,
+and the physical page compare only gates the hit record at its end,
+because the ITLB result reaches the unit late in F2. Its worst path runs
+from ``cmp_ppn_i`` through the compare and the fan-out of that gate to
+``rec_o``, port to port against a quarter of the period on each side. It
+meets the slow corner with 58.2 ps to spare in the layout of
+``make pnr PNR_UNITS=dif_uop_cache``, where the earlier lookup, with the
+page compare in front of the way select, missed by 125.5 ps.

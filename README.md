@@ -212,7 +212,7 @@ synthesis and layout.
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
-| `dif_uop_cache` | 212,723 | 86,627 | 40 | -125.5 | 45.7 | 390.5 | 9.2 | 0 | 1,479 | failed |
+| `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 1,816 | passed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
@@ -256,11 +256,11 @@ The report finds no unrouted net and no router violation in any of the
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 25 of 28; every unit routes with no violation, and three miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
+| Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +3.9 ps at BC (`dif_uop_cache`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes), then 1,816 s for `dif_uop_cache` alone on its final RTL | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), and `dif_uop_cache` again on its last layout (160,870 cells in 136 s) | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -351,7 +351,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
+- Layout: Three of the 28 units fail `make pnr`. `dif_btb_l1` routes
   clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
   `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
   macros, through one net whose wire takes 4,543 ps after a BUFx24 that
@@ -363,12 +363,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   prediction read (`final_rd_i`) to its predecode information
   (`pd_info_o`), a path that passes through the unit from port to port
   against a quarter of the period on each side. It was laid out once.
-- Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
-  page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
-  against a quarter of the period on each side. It was tried twice: the
-  first layout also missed hold at BC by 42.7 ps and setup by 92.9 ps, and
-  the second, with the larger buffer cap of hold repair, meets hold and
-  misses setup by 125.5 ps.
 - Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
   L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
@@ -384,13 +378,19 @@ come from it. The test build lowers the useful-reset period of TAGE to
   through a neighbour, such as the FTQ's redirect index to its return-stack
   operation and the return stack's checkpoint to its top, are timed against
   that quarter on each side, which no run of the whole design has checked.
+  The worst path of `dif_uop_cache` is of this kind. It starts at the
+  ITLB's hit register, passes the page compare, which gates all 2,112 bits
+  of the hit record, and continues in the same cycle through the withdraw
+  in `dif_fetch`, which gates the record again, and the stored-kind logic
+  of `dif_uop_issue` to the F3 registers.
   The virtual clock of the ports has one latency for both corners, so port
   paths read worse than they are at the fast corner.
 - Layout: the figures come from the units of `make pnr` run in several
   batches at once, not from one call. `dif_bimodal`, `dif_sc`,
   `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
   again on the final RTL, the first five because their tables left
-  `fakeregfile_128x64`. The other units' RTL is the same as in their runs
+  `fakeregfile_128x64`. `dif_uop_cache` was laid out once more, alone,
+  after its lookup stopped selecting lines by the page compare. The other units' RTL is the same as in their runs
   but for the numbering of the two-port wrapper's macro choice. The
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
