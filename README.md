@@ -220,7 +220,7 @@ synthesis and layout.
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
-| `dif_uop_cache` | 212,723 | 86,627 | 40 | -125.5 | 45.7 | 390.5 | 9.2 | 0 | 1,479 | failed |
+| `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 1,816 | passed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
@@ -320,7 +320,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - Only two fill collectors follow decode, so a block that passes while
   both are busy is not filled, and a fill that meets a busy fill buffer
   is dropped. A fill clears any line of its set with the same 8-bit
-  signature, so a signature collision can evict an unrelated block.
+  signature, so a signature collision can evict an unrelated block. The
+  signature is taken from the tag alone, so a block decoded on another
+  page replaces the copy of the old page, and two address spaces that
+  run one virtual start from different pages evict each other.
   Micro-ops after an illegal instruction are not stored, so a hit whose
   slot lies there goes through decode.
 - A fill is held off the arrays from a flush until the first block after
@@ -368,12 +371,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   prediction read (`final_rd_i`) to its predecode information
   (`pd_info_o`), a path that passes through the unit from port to port
   against a quarter of the period on each side. It was laid out once.
-- Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
-  page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
-  against a quarter of the period on each side. It was tried twice: the
-  first layout also missed hold at BC by 42.7 ps and setup by 92.9 ps, and
-  the second, with the larger buffer cap of hold repair, meets hold and
-  misses setup by 125.5 ps.
 - Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
   L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
@@ -397,6 +394,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   through a neighbour, such as the FTQ's redirect index to its return-stack
   operation and the return stack's checkpoint to its top, are timed against
   that quarter on each side, which no run of the whole design has checked.
+  The worst path of `dif_uop_cache` is of this kind. It starts at the
+  ITLB's hit register, passes the page compare, which gates all 2,112 bits
+  of the hit record, and continues in the same cycle through the withdraw
+  in `dif_fetch`, which gates the record again, and the stored-kind logic
+  of `dif_uop_issue` to the F3 registers.
   The virtual clock of the ports has one latency for both corners, so port
   paths read worse than they are at the fast corner.
 - Layout: the figures come from the units of `make pnr` run in several
