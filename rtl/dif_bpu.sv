@@ -148,6 +148,8 @@ module dif_bpu
   localparam int unsigned CountW = FTQ_IDX_W + 1;
   localparam int unsigned KeyW = FTQ_IDX_W + OFFSET_W;
   localparam logic [OFFSET_W-1:0] BlockEnd = OFFSET_W'(PARCELS - 1);
+  localparam int unsigned Candidates = L1_WAYS + 1;
+  localparam int unsigned Endings = SLOTS + 1;
 
   // Check an index from another unit, which may lie outside the ring
   function automatic logic held(logic [FTQ_ENTRIES-1:0] held_vector, logic [FTQ_IDX_W-1:0] idx);
@@ -169,110 +171,131 @@ module dif_bpu
     return result;
   endfunction
 
+  // Tell whether a P2 prediction differs from the P1 prediction of its block
+  function automatic logic differs_from_p1(block_pred_t pred, logic [OFFSET_W-1:0] p1_end,
+                                           logic p1_taken, logic [VADDR_W-1:0] p1_target,
+                                           hist_update_t p1_update, ras_op_e p1_op);
+    hist_update_t history;
+    ras_update_t  stack;
+    logic         differs;
+    history = hist_update_of(pred);
+    stack   = ras_update_of(pred);
+    differs = (pred.end_offset != p1_end) || (pred.taken != p1_taken);
+    differs = differs || (pred.target != p1_target) || (history != p1_update);
+    return differs || (stack.op != p1_op);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P1 state
-  logic         [   VADDR_W-1:0]                                 p1_start;
-  logic         [VADDR_HI_W-1:0]                                 p1_start_hi;
-  logic                                                          p1_restart;
-  logic                                                          p1_active;
-  logic                                                          p1_fire;
-  logic                                                          p1_may_fire;
-  logic                                                          p1_first_q;
-  logic                                                          use_reset_vector;
-  block_pred_t                                                   p1_pred;
+  logic         [   VADDR_W-1:0]                               p1_start;
+  logic         [VADDR_HI_W-1:0]                               p1_start_hi;
+  logic                                                        p1_restart;
+  logic                                                        p1_active;
+  logic                                                        p1_fire;
+  logic                                                        p1_may_fire;
+  logic                                                        p1_first_q;
+  logic                                                        use_reset_vector;
+  block_pred_t                                                 p1_pred;
 
   // P2 state
-  logic                                                          p2_valid_q;
-  logic         [ FTQ_IDX_W-1:0]                                 p2_idx_q;
-  logic         [ FTQ_IDX_W-1:0]                                 ckpt_p2_idx_q;
-  logic         [   VADDR_W-1:0]                                 p2_start_q;
-  logic         [  OFFSET_W-1:0]                                 p2_p1_end_q;
-  logic                                                          p2_p1_taken_q;
-  logic         [   VADDR_W-1:0]                                 p2_p1_target_q;
-  hist_update_t                                                  p2_p1_update_q;
-  ras_op_e                                                       p2_p1_ras_op_q;
-  logic                                                          p2_l0_hit_q;
-  btb_entry_t                                                    p2_l0_entry_q;
-  logic         [  L1_TAG_W-1:0]                                 p2_tag_q;
-  logic                                                          p2_top_valid_q;
-  logic         [RAS_ADDR_W-1:0]                                 p2_top_addr_q;
-  logic                                                          p2_first_q;
-  logic                                                          p2_l2_lost_q;
-  logic                                                          p2_kill;
-  ras_op_e                                                       p2_ras_op;
-  logic                                                          p2_differs;
-  logic         [   L1_WAYS-1:0]                                 way_first;
-  logic         [   L1_WAYS-1:0]                                 way_differs;
-  logic                                                          l0_differs;
+  logic                                                        p2_valid_q;
+  logic         [ FTQ_IDX_W-1:0]                               p2_idx_q;
+  logic         [ FTQ_IDX_W-1:0]                               ckpt_p2_idx_q;
+  logic         [   VADDR_W-1:0]                               p2_start_q;
+  logic         [  OFFSET_W-1:0]                               p2_p1_end_q;
+  logic                                                        p2_p1_taken_q;
+  logic         [   VADDR_W-1:0]                               p2_p1_target_q;
+  hist_update_t                                                p2_p1_update_q;
+  ras_op_e                                                     p2_p1_ras_op_q;
+  logic                                                        p2_l0_hit_q;
+  btb_entry_t                                                  p2_l0_entry_q;
+  logic         [  L1_TAG_W-1:0]                               p2_tag_q;
+  logic                                                        p2_top_valid_q;
+  logic         [RAS_ADDR_W-1:0]                               p2_top_addr_q;
+  logic                                                        p2_first_q;
+  logic                                                        p2_l2_lost_q;
+  logic                                                        p2_kill;
+  ras_op_e                                                     p2_ras_op;
+  logic                                                        p2_differs;
+  logic         [   L1_WAYS-1:0]                               way_first;
 
-  logic                                                          p2_override;
-  logic         [   L1_WAYS-1:0]                                 way_hit;
-  logic                                                          l1_hit;
-  logic         [  L1_WAY_W-1:0]                                 l1_way;
-  block_pred_t  [   L1_WAYS-1:0]                                 way_pred;
-  block_pred_t                                                   l0_pred;
-  block_pred_t                                                   p2_pred;
-  btb_entry_t                                                    p2_entry;
-  dir_src_e     [     SLOTS-1:0]                                 p2_alt;
-  logic         [     SLOTS-1:0]                                 p2_alt_used;
-  logic         [     SLOTS-1:0][  SC_SUM_W-1:0]                 p2_tage_term;
-  logic                                                          p2_l2_hit;
-  logic         [     SLOTS-1:0][LOOP_KEY_W-1:0]                 l0_loop_key;
-  logic         [   L1_WAYS-1:0][     SLOTS-1:0][LOOP_KEY_W-1:0] way_loop_key;
+  logic                                                        p2_override;
+  logic         [   L1_WAYS-1:0]                               way_hit;
+  logic                                                        l1_hit;
+  logic         [  L1_WAY_W-1:0]                               l1_way;
+  block_pred_t                                                 p2_pred;
+  btb_entry_t                                                  p2_entry;
+  dir_src_e     [     SLOTS-1:0]                               p2_alt;
+  logic         [     SLOTS-1:0]                               p2_alt_used;
+  logic         [     SLOTS-1:0][SC_SUM_W-1:0]                 p2_tage_term;
+  logic                                                        p2_l2_hit;
+
+  // P2 candidates, the L1 ways and then L0
+  logic         [Candidates-1:0]                               candidate_sel;
+  logic         [Candidates-1:0]                               candidate_hit;
+  btb_entry_t   [Candidates-1:0]                               candidate_raw;
+  btb_entry_t   [Candidates-1:0]                               candidate_entry;
+  block_pred_t  [Candidates-1:0][ Endings-1:0]                 candidate_pred;
+  logic         [Candidates-1:0][ Endings-1:0]                 candidate_differs;
+  block_pred_t  [   Endings-1:0]                               ending_pred;
+  logic         [   Endings-1:0]                               ending_differs;
+  logic         [   Endings-1:0]                               ends_at;
+  logic         [Candidates-1:0][   SLOTS-1:0]                 candidate_cond;
+  logic         [Candidates-1:0][   SLOTS-1:0][LOOP_KEY_W-1:0] candidate_key;
 
   // Registered P2 override
-  logic                                                          override_q;
-  logic         [ FTQ_IDX_W-1:0]                                 override_idx_q;
-  logic         [   VADDR_W-1:0]                                 override_target_q;
-  ras_op_e                                                       override_ras_op_q;
+  logic                                                        override_q;
+  logic         [ FTQ_IDX_W-1:0]                               override_idx_q;
+  logic         [   VADDR_W-1:0]                               override_target_q;
+  ras_op_e                                                     override_ras_op_q;
 
   // P3 and P4 stages
-  logic                                                          p3_valid;
-  logic                                                          p3_override;
-  logic         [ FTQ_IDX_W-1:0]                                 p3_idx;
-  block_pred_t                                                   p3_pred;
-  logic                                                          p4_valid;
-  logic                                                          p4_override;
-  block_pred_t                                                   p4_pred;
-  loop_ckpt_t                                                    p4_loop_ckpt;
+  logic                                                        p3_valid;
+  logic                                                        p3_override;
+  logic         [ FTQ_IDX_W-1:0]                               p3_idx;
+  block_pred_t                                                 p3_pred;
+  logic                                                        p4_valid;
+  logic                                                        p4_override;
+  block_pred_t                                                 p4_pred;
+  loop_ckpt_t                                                  p4_loop_ckpt;
   // The late stages fill only the final fields of the trace.
   /* verilator lint_off UNUSEDSIGNAL */
-  trace_t                                                        final_trace;
+  trace_t                                                      final_trace;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Registered P3 override
-  logic                                                          override3_q;
-  logic         [ FTQ_IDX_W-1:0]                                 override3_idx_q;
-  logic         [   VADDR_W-1:0]                                 override3_target_q;
-  ras_op_e                                                       override3_ras_op_q;
+  logic                                                        override3_q;
+  logic         [ FTQ_IDX_W-1:0]                               override3_idx_q;
+  logic         [   VADDR_W-1:0]                               override3_target_q;
+  ras_op_e                                                     override3_ras_op_q;
 
   // Registered P4 override
-  logic                                                          override4_q;
-  logic         [ FTQ_IDX_W-1:0]                                 override4_idx_q;
-  logic         [   VADDR_W-1:0]                                 override4_target_q;
-  ras_op_e                                                       override4_ras_op_q;
+  logic                                                        override4_q;
+  logic         [ FTQ_IDX_W-1:0]                               override4_idx_q;
+  logic         [   VADDR_W-1:0]                               override4_target_q;
+  ras_op_e                                                     override4_ras_op_q;
 
   // Arbitration
-  logic                                                          empty;
-  logic                                                          backend_valid;
-  logic                                                          pd_valid;
-  logic         [      KeyW-1:0]                                 backend_key;
-  logic         [      KeyW-1:0]                                 pd_key;
-  logic         [      KeyW-1:0]                                 p2_key;
-  logic         [      KeyW-1:0]                                 override_key;
-  logic         [      KeyW-1:0]                                 override3_key;
-  logic         [      KeyW-1:0]                                 override4_key;
-  logic                                                          backend_win;
-  logic                                                          pd_win;
-  logic                                                          p4_win;
-  logic                                                          p3_win;
-  logic                                                          p2_win;
-  logic                                                          override_win;
-  logic                                                          reset_win;
+  logic                                                        empty;
+  logic                                                        backend_valid;
+  logic                                                        pd_valid;
+  logic         [      KeyW-1:0]                               backend_key;
+  logic         [      KeyW-1:0]                               pd_key;
+  logic         [      KeyW-1:0]                               p2_key;
+  logic         [      KeyW-1:0]                               override_key;
+  logic         [      KeyW-1:0]                               override3_key;
+  logic         [      KeyW-1:0]                               override4_key;
+  logic                                                        backend_win;
+  logic                                                        pd_win;
+  logic                                                        p4_win;
+  logic                                                        p3_win;
+  logic                                                        p2_win;
+  logic                                                        override_win;
+  logic                                                        reset_win;
 
   // Stack operation of a redirect that wins
-  ras_op_e                                                       win_ras_op;
+  ras_op_e                                                     win_ras_op;
 
   // Run P1 with the L0 lookup, RAM reads and allocation. Of the overrides
   // decided in one cycle, the one of the oldest block wins in the next.
@@ -280,9 +303,10 @@ module dif_bpu
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .win_i(win_o),
-      .override_i(p4_override || p3_override || p2_override),
-      .override_target_i (p4_override ? p4_pred.target :
-                          p3_override ? p3_pred.target : p2_pred.target),
+      .override_i(p4_override || p3_override),
+      .override_target_i(p4_override ? p4_pred.target : p3_pred.target),
+      .p2_override_i(p2_override),
+      .p2_target_i(p2_pred.target),
       .fire_i(p1_fire),
       .pred_target_i(p1_pred.target),
       .start_o(p1_start),
@@ -347,102 +371,132 @@ module dif_bpu
     end
   end
 
-  // Compare L1 tags in P2
+  // Compare L1 tags in P2. The lowest way that hits provides the entry.
+  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_hit
+    logic [L1_WAYS-1:0] below;
+    assign below = (L1_WAYS'(1) << way) - 1'b1;
+    assign way_hit[way] = l1_valid_i[way] && (l1_lines_i[way].tag == p2_tag_q);
+    assign way_first[way] = way_hit[way] && ((way_hit & below) == '0);
+  end
+
+  assign l1_hit = |way_hit;
+  assign candidate_sel = {!l1_hit, way_first};
+
   always_comb begin
     l1_way = '0;
-    for (int way = L1_WAYS - 1; way >= 0; way--) begin
-      way_hit[way] = l1_valid_i[way] && (l1_lines_i[way].tag == p2_tag_q);
-      if (way_hit[way]) begin
-        l1_way = L1_WAY_W'(way);
+    for (int way = 0; way < L1_WAYS; way++) begin
+      if (way_first[way]) begin
+        l1_way = l1_way | L1_WAY_W'(way);
       end
     end
   end
 
-  assign l1_hit = |way_hit;
-
-  // Predict from every way and from L0 in parallel, then select
-  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_pred
-    assign way_pred[way] = return_from_stack(
-        btb_predict(
-            p2_start_q, 1'b1, l1_lines_i[way].entry, tage_taken_i, SRC_L1, tage_dir_src_i
-        ),
-        p2_top_valid_q,
-        p2_top_addr_q
-    );
+  // Gather the candidates, the four ways and then the L0 entry
+  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_candidate_way
+    assign candidate_hit[way] = 1'b1;
+    assign candidate_raw[way] = l1_lines_i[way].entry;
   end
 
-  assign l0_pred = return_from_stack(
-      btb_predict(
-          p2_start_q, p2_l0_hit_q, p2_l0_entry_q, tage_taken_i, SRC_L0, tage_dir_src_i
-      ),
-      p2_top_valid_q,
-      p2_top_addr_q
-  );
+  assign candidate_hit[L1_WAYS] = p2_l0_hit_q;
+  assign candidate_raw[L1_WAYS] = p2_l0_entry_q;
 
-  always_comb begin
-    if (l1_hit) begin
-      p2_pred  = way_pred[l1_way];
-      p2_entry = l1_lines_i[l1_way].entry;
-    end else begin
-      p2_pred  = l0_pred;
-      p2_entry = p2_l0_hit_q ? p2_l0_entry_q : '0;
-    end
-  end
+  // Predict every candidate once for each slot that can end the block and once
+  // not taken, before the directions are known. The tag compare selects the
+  // candidate, and TAGE's directions then pick the ending in the last select,
+  // because they arrive after the L1 BTB read.
+  for (genvar candidate = 0; candidate < Candidates; candidate++) begin : gen_candidate
+    localparam btb_src_e Src = (candidate < L1_WAYS) ? SRC_L1 : SRC_L0;
 
-  // Form the loop keys of every way's slots before the way is known
-  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_key
-    for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
-      assign way_loop_key[way][slot] = loop_key(
-          p2_start_q, l1_lines_i[way].entry.slots[slot].offset
+    assign candidate_entry[candidate] = candidate_hit[candidate] ? candidate_raw[candidate] : '0;
+
+    for (genvar ending = 0; ending < Endings; ending++) begin : gen_ending
+      localparam logic [SLOTS-1:0] Taken = SLOTS'(~((Endings'(1) << ending) - 1'b1));
+
+      assign candidate_pred[candidate][ending] = return_from_stack(
+          btb_predict(
+              p2_start_q,
+              candidate_hit[candidate],
+              candidate_raw[candidate],
+              Taken,
+              Src,
+              {SLOTS{DIR_NONE}}
+          ),
+          p2_top_valid_q,
+          p2_top_addr_q
+      );
+      assign candidate_differs[candidate][ending] = differs_from_p1(
+          candidate_pred[candidate][ending],
+          p2_p1_end_q,
+          p2_p1_taken_q,
+          p2_p1_target_q,
+          p2_p1_update_q,
+          p2_p1_ras_op_q
       );
     end
+
+    // Form the loop keys of every slot before the candidate is known
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+      assign candidate_key[candidate][slot] = loop_key(
+          p2_start_q, candidate_raw[candidate].slots[slot].offset
+      );
+      assign candidate_cond[candidate][slot] = candidate_entry[candidate].slots[slot].valid &&
+          (candidate_entry[candidate].slots[slot].kind == BR_COND);
+    end
   end
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_l0_key
-    assign l0_loop_key[slot] = loop_key(p2_start_q, p2_l0_entry_q.slots[slot].offset);
+  // Select the candidate by its one-hot hit
+  always_comb begin
+    ending_pred    = '0;
+    ending_differs = '0;
+    p2_entry       = '0;
+    loop_p2_cond_o = '0;
+    loop_p2_key_o  = '0;
+    for (int candidate = 0; candidate < Candidates; candidate++) begin
+      if (candidate_sel[candidate]) begin
+        for (int ending = 0; ending < Endings; ending++) begin
+          ending_pred[ending] = ending_pred[ending] | candidate_pred[candidate][ending];
+          ending_differs[ending] = ending_differs[ending] || candidate_differs[candidate][ending];
+        end
+        p2_entry       = p2_entry | candidate_entry[candidate];
+        loop_p2_cond_o = loop_p2_cond_o | candidate_cond[candidate];
+        loop_p2_key_o  = loop_p2_key_o | candidate_key[candidate];
+      end
+    end
   end
 
-  // Look up both conditional slots of the entry, whatever P2 predicts, so that
-  // a slot that P3 uncovers still has its entry
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_loop_lookup
-    assign loop_p2_cond_o[slot] = p2_entry.slots[slot].valid &&
-        (p2_entry.slots[slot].kind == BR_COND);
-    assign loop_p2_key_o[slot] = l1_hit ? way_loop_key[l1_way][slot] : l0_loop_key[slot];
+  // End the block at the first slot that is taken, or nowhere
+  always_comb begin
+    logic ended;
+    ended = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ends_at[slot] = !ended && p2_entry.slots[slot].valid &&
+          ((p2_entry.slots[slot].kind != BR_COND) || tage_taken_i[slot]);
+      ended = ended || ends_at[slot];
+    end
+    ends_at[SLOTS] = !ended;
+  end
+
+  // Take the ending's prediction, with the providers of the slots it reaches
+  always_comb begin
+    logic reached;
+    p2_pred    = '0;
+    p2_differs = 1'b0;
+    for (int ending = 0; ending < Endings; ending++) begin
+      p2_pred =
+          block_pred_t'(p2_pred | (ending_pred[ending] & {$bits(block_pred_t) {ends_at[ending]}}));
+      p2_differs = p2_differs || (ending_differs[ending] && ends_at[ending]);
+    end
+    reached = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (reached && loop_p2_cond_o[slot]) begin
+        p2_pred.dir_src[slot] = tage_dir_src_i[slot];
+      end
+      reached = reached && !ends_at[slot];
+    end
+    p2_pred.start = p2_start_q;
   end
 
   assign p2_ras_op = ras_update_of(p2_pred).op;
-
-  // A P2 prediction differs from the P1 prediction of its block
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic differs_from_p1(block_pred_t pred, logic [OFFSET_W-1:0] p1_end,
-                                           logic p1_taken, logic [VADDR_W-1:0] p1_target,
-                                           hist_update_t p1_update, ras_op_e p1_op);
-    hist_update_t history;
-    ras_update_t  stack;
-    logic         differs;
-    history = hist_update_of(pred);
-    stack   = ras_update_of(pred);
-    differs = (pred.end_offset != p1_end) || (pred.taken != p1_taken);
-    differs = differs || (pred.target != p1_target) || (history != p1_update);
-    return differs || (stack.op != p1_op);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Compare every way's prediction with P1 before the way is known, so that
-  // only a one-hot select follows the tag compare on the way to the override.
-  for (genvar way = 0; way < L1_WAYS; way++) begin : gen_way_differs
-    logic [L1_WAYS-1:0] below;
-    assign below = (L1_WAYS'(1) << way) - 1'b1;
-    assign way_first[way] = way_hit[way] && ((way_hit & below) == '0);
-    assign way_differs[way] = differs_from_p1(
-        way_pred[way], p2_p1_end_q, p2_p1_taken_q, p2_p1_target_q, p2_p1_update_q, p2_p1_ras_op_q
-    );
-  end
-
-  assign l0_differs = differs_from_p1(
-      l0_pred, p2_p1_end_q, p2_p1_taken_q, p2_p1_target_q, p2_p1_update_q, p2_p1_ras_op_q
-  );
-  assign p2_differs = |(way_first & way_differs) || (!l1_hit && l0_differs);
 
   // Register the override for the next cycle. Any winner in this cycle frees
   // the P2 block, or is an override of the block before it, so the P2 block
