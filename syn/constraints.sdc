@@ -57,15 +57,34 @@ if {$unit eq "dif_bpu"} {
 }
 
 # P2: the read data of the L1 BTB, bimodal, TAGE and corrector RAMs passes through the logic of its
-# own unit and then the override selection of dif_bpu before the P2 register. The RAM units get 60%
-# of the cycle and dif_bpu 40%.
-set p2_read_out [expr {0.40 * $clock_period}]
-if {$unit in {dif_btb_l1 dif_bimodal dif_tage dif_sc}} {
-  set_output_delay -clock core_io -max $p2_read_out \
-    [get_ports -quiet {rd_lines_o* rd_valid_o* rd_ctr_o* p2_*}]
+# own unit and then the override selection of dif_bpu, and the FTQ writes the result at the end of
+# the cycle. The FTQ keeps a quarter of the cycle at its write port. The bimodal and corrector units
+# and the TAGE metadata get 60% for the reads and the lookup behind them, and dif_bpu 15%.
+#
+# The L1 BTB gets 47%, because only the macro read and the lane and hold select of its RAM wrapper
+# lie on its side. That path used 46% of the cycle at WC in the unit's own layout (1,282 ps at the
+# port, with its clock tree). dif_bpu then has 28% for the tag compare, the way select and the
+# fan-out of the select to every predicted field and to the loop keys.
+#
+# TAGE's directions get 56%, because dif_bpu needs about 450 ps at WC from them to the FTQ's write
+# port for the ending select and the output buffers. The TAGE layout meets 56% with 97 ps to spare.
+set p2_read_out   [expr {0.40 * $clock_period}]
+set tage_dir_out  [expr {0.44 * $clock_period}]
+set l1_read_out   [expr {0.53 * $clock_period}]
+if {$unit in {dif_bimodal dif_tage dif_sc}} {
+  set_output_delay -clock core_io -max $p2_read_out [get_ports -quiet {rd_ctr_o* p2_*}]
+}
+if {$unit eq "dif_tage"} {
+  set_output_delay -clock core_io -max $tage_dir_out [get_ports {p2_taken_o* p2_dir_src_o*}]
+}
+if {$unit eq "dif_btb_l1"} {
+  set_output_delay -clock core_io -max $l1_read_out [get_ports {rd_lines_o* rd_valid_o*}]
 }
 if {$unit eq "dif_bpu"} {
   set_input_delay -clock core_io -max [expr {$clock_period - $p2_read_out}] \
-    [get_ports -quiet {l1_lines_i* l1_valid_i* t0_ctr_i* tage_taken_i* tage_dir_src_i* tage_meta_i* \
-                       sc_part_i* sc_meta_i*}]
+    [get_ports {t0_ctr_i* tage_meta_i* sc_part_i* sc_meta_i*}]
+  set_input_delay -clock core_io -max [expr {$clock_period - $tage_dir_out}] \
+    [get_ports {tage_taken_i* tage_dir_src_i*}]
+  set_input_delay -clock core_io -max [expr {$clock_period - $l1_read_out}] \
+    [get_ports {l1_lines_i* l1_valid_i*}]
 }
