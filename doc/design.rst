@@ -570,8 +570,40 @@ modules of prediction, fetch and delivery, each with the macros of its
 own tables. A unit sees its neighbours only through the port budgets of
 the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
-RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
+RAM unit or the L0 BTB and ``dif_bpu``. On the P2 reads the FTQ keeps a
+quarter of the period at its write port, and each RAM unit gets the share
+that its own read path needs, as the table shows. ``dif_bpu`` has the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - P2 ports of ``dif_bpu``
+     - RAM unit
+     - ``dif_bpu``
+     - FTQ write
+   * - ``l1_lines_i``, ``l1_valid_i`` (L1 BTB)
+     - 47%
+     - 28%
+     - 25%
+   * - ``tage_taken_i``, ``tage_dir_src_i`` (TAGE)
+     - 56%
+     - 19%
+     - 25%
+   * - Bimodal counters, corrector sums and the TAGE metadata
+     - 60%
+     - 15%
+     - 25%
+
+The logic that ``dif_predict``,
 ``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
 Of the 28 units, 24 meet both corners, and every unit routes with no
-violation. Four miss setup at the slow corner on paths that end at a
-port or start at one (see the README's known issues).
+violation. Three miss setup at the slow corner on paths that end at a
+port or start at one, and ``dif_bpu`` meets setup but misses hold at the
+fast corner by 0.5 ps (see the README's known issues).
+
+The P2 override also loads the next start of P1 in the same cycle, a path
+that no unit layout times across the RAM units. ``make synth`` gives it
+-151 ps by ideal clocks, from the read row register of the L1 BTB's RAM
+wrapper through the way select to ``u_fag.start_q``. The override's
+target and decision drive only the last select of that register.

@@ -193,7 +193,7 @@ synthesis and layout.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
-| `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
+| `dif_bpu` | 26,090 | 2,890 | 0 | 18.8 | 19.2 | 209.0 | -0.5 | 0 | 926 | failed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
 | `dif_btb_l1` | 13,985 | 10,416 | 36 | -2949.8 | 31.4 | -2710.8 | 12.2 | 0 | 316 | failed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
@@ -206,7 +206,7 @@ synthesis and layout.
 | `dif_ras` | 13,791 | 1,996 | 0 | 93.1 | 12.7 | 664.6 | 8.7 | 0 | 136 | passed |
 | `dif_sc` | 1,460 | 2,062 | 8 | 557.6 | 19.4 | 973.0 | 7.3 | 0 | 215 | passed |
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
-| `dif_tage` | 51,841 | 24,604 | 72 | 113.5 | 9.8 | 448.1 | 22.1 | 0 | 338 | passed |
+| `dif_tage` | 52,593 | 24,680 | 72 | 97.0 | 1.5 | 378.1 | 19.9 | 0 | 2,121 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
@@ -252,13 +252,13 @@ The report finds no unrouted net and no router violation in any of the
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
-| Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -1,021 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 375 ps (see Known issues) | `make synth` |
+| Cells and area | none | 760,821 cells, 282,005 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +378.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and -0.5 ps at BC (`dif_bpu`, see Known issues) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
 | Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
 
@@ -366,11 +366,25 @@ come from it. The test build lowers the useful-reset period of TAGE to
   first layout also missed hold at BC by 42.7 ps and setup by 92.9 ps, and
   the second, with the larger buffer cap of hold repair, meets hold and
   misses setup by 125.5 ps.
-- Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
-  L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
-  gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
-  write port, so the override logic has 15%. The path spans three units,
-  and its budget was not derived from a timing of the whole design.
+- Layout: `dif_bpu` meets setup at both corners (+18.8 ps at WC, from
+  `l1_lines_i` to `p2_pred_o`) but misses hold at BC by 0.5 ps, from
+  `u_repair.loop_kept_q` to `loop_repair_ckpt_o`, a register that drives
+  its port through two gates. The virtual clock of the ports keeps its
+  WC latency at BC (see below), which puts about 70 ps on this check. It
+  was laid out four times on the P2 path. With the old shares it missed
+  setup by 191.6 ps, with the RTL change alone by 227.9 ps, and with the
+  L1 BTB at 50% by 61.6 ps from TAGE's directions. The P2 shares come from
+  the read paths of `dif_btb_l1` (46% of the cycle in its layout) and the
+  need of `dif_bpu` after TAGE's directions, and `dif_tage` meets its new
+  share. `dif_btb_l1` has not been laid out on the new share here.
+- Layout: the P2 shares cover the RAM units, `dif_bpu` and the FTQ's
+  write port, but two other paths of the P2 cycle pass through a third
+  unit. The loop keys leave `dif_bpu` for the lookup of `dif_loop_pred`,
+  whose hit returns into the P3 registers of `dif_bpu` in the same cycle,
+  and the bimodal counters enter `dif_tage` at the default quarter
+  although the bimodal read has 60%. The FTQ's own layout still times its
+  P2 write port against the default quarter, so its 25% share is not
+  checked either.
 - Layout: the logic that `dif_predict` (about 2,300 cells), `dif_fetch`
   (about 8,900) and `dif_deliver` (about 2,000) hold themselves is in no
   unit layout, because each of these parents with its children (about
@@ -392,13 +406,19 @@ come from it. The test build lowers the useful-reset period of TAGE to
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
   repair with the larger buffer cap was added after some units had met
-  hold without it, and these were not rerun.
-- Timing: `make synth` gives a worst slack of -996 ps by ideal clocks
+  hold without it, and these were not rerun. `dif_tage` and `dif_bpu`
+  were laid out again on the P2 shares of the SDC, one at a time.
+- Timing: `make synth` gives a worst slack of -1,021 ps by ideal clocks
   before buffering, from the P3 loop key through the final read into the
-  micro-op queue's entries. Its estimate of the layout misses the clock by
-  323 ps, from the F3 block's registers through the final read and the
-  coverage check to the micro-op bus of a block that the micro-op cache
-  issues in its F3 cycle. The design overview, Physical design, gives the
+  micro-op queue's entries. The P2 override into the next start
+  (`u_fag.start_q`) misses by 151 ps, from the read row of the L1 BTB's
+  RAM wrapper through the way select (241.9 ps before the P2 select was
+  reordered, from the TAGE wrapper). The loop chain above misses by
+  213 ps (387 ps before). The estimate of the layout misses the clock by
+  375 ps, from the P3 loop key through the final read to the FTQ's
+  prefetch pointer. Before the P2 change it missed by 323 ps, from the F3
+  block's registers through the final read and the coverage check to the
+  micro-op bus of a block that the micro-op cache issues in its F3 cycle. The design overview, Physical design, gives the
   paths that the redirect port was taken off and the figures of the
   remaining paths, measured before the RAM wrappers and the cache tags
   changed. The micro-op cache's own F2 path reached its hit at 1.71 ns in
