@@ -199,7 +199,7 @@ synthesis and layout.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
-| `dif_bpu` | 23,834 | 2,599 | 0 | -191.6 | 15.5 | 52.2 | 7.1 | 0 | 173 | failed |
+| `dif_bpu` | 26,090 | 2,890 | 0 | 18.8 | 19.2 | 209.0 | -0.5 | 0 | 926 | failed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
 | `dif_btb_l1` | 13,500 | 10,349 | 36 | 414.7 | 27.1 | 804.3 | 15.3 | 0 | 289 | passed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
@@ -212,7 +212,7 @@ synthesis and layout.
 | `dif_ras` | 13,791 | 1,996 | 0 | 93.1 | 12.7 | 664.6 | 8.7 | 0 | 136 | passed |
 | `dif_sc` | 1,460 | 2,062 | 8 | 557.6 | 19.4 | 973.0 | 7.3 | 0 | 215 | passed |
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
-| `dif_tage` | 51,841 | 24,604 | 72 | 113.5 | 9.8 | 448.1 | 22.1 | 0 | 338 | passed |
+| `dif_tage` | 52,593 | 24,680 | 72 | 97.0 | 1.5 | 378.1 | 19.9 | 0 | 2,121 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
@@ -413,13 +413,19 @@ come from it. The test build lowers the useful-reset period of TAGE to
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
   repair with the larger buffer cap was added after some units had met
-  hold without it, and these were not rerun.
-- Timing: `make synth` gives a worst slack of -996 ps by ideal clocks
+  hold without it, and these were not rerun. `dif_tage` and `dif_bpu`
+  were laid out again on the P2 shares of the SDC, one at a time.
+- Timing: `make synth` gives a worst slack of -1,021 ps by ideal clocks
   before buffering, from the P3 loop key through the final read into the
-  micro-op queue's entries. Its estimate of the layout misses the clock by
-  323 ps, from the F3 block's registers through the final read and the
-  coverage check to the micro-op bus of a block that the micro-op cache
-  issues in its F3 cycle. The design overview, Physical design, gives the
+  micro-op queue's entries. The P2 override into the next start
+  (`u_fag.start_q`) misses by 151 ps, from the read row of the L1 BTB's
+  RAM wrapper through the way select (241.9 ps before the P2 select was
+  reordered, from the TAGE wrapper). The loop chain above misses by
+  213 ps (387 ps before). The estimate of the layout misses the clock by
+  375 ps, from the P3 loop key through the final read to the FTQ's
+  prefetch pointer. Before the P2 change it missed by 323 ps, from the F3
+  block's registers through the final read and the coverage check to the
+  micro-op bus of a block that the micro-op cache issues in its F3 cycle. The design overview, Physical design, gives the
   paths that the redirect port was taken off and the figures of the
   remaining paths, measured before the RAM wrappers and the cache tags
   changed. The micro-op cache's own F2 path reached its hit at 1.71 ns in
