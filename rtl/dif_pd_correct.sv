@@ -32,18 +32,57 @@ module dif_pd_correct
     return kind == BR_JUMP || kind == BR_CALL;
   endfunction
 
+  // Find the first checked jump or call, and the first jump or call after each parcel. Neither
+  // needs the final prediction, which then only selects among them.
+  logic     [PARCELS-1:0]               first_hit;
+  logic     [PARCELS-1:0]               first_onehot;
+  logic                                 first_valid;
+  logic     [OFFSET_W-1:0]              first_offset;
+  logic     [2:0]                       first_kind;
+  logic     [VADDR_W-1:0]               first_target;
+  logic                                 first_rvc;
+  logic     [PARCELS-1:0][PARCELS-1:0] after_onehot;
+  logic     [PARCELS-1:0]               after_valid;
+  logic     [PARCELS-1:0][OFFSET_W-1:0] after_offset;
+
+  always_comb begin
+    logic [PARCELS-1:0] after_hit;
+    for (int e = 0; e < PARCELS; e++) first_hit[e] = checked_i[e] && is_jump(end_kind_i[e]);
+    first_onehot = first_hit & (~first_hit + PARCELS'(1));
+    first_valid  = |first_hit;
+    first_offset = '0;
+    first_kind   = '0;
+    first_target = '0;
+    first_rvc    = 1'b0;
+    for (int e = 0; e < PARCELS; e++) begin
+      if (first_onehot[e]) first_offset = first_offset | OFFSET_W'(e);
+      first_kind   = first_kind | (first_onehot[e] ? end_kind_i[e] : '0);
+      first_target = first_target | (first_onehot[e] ? end_target_i[e] : '0);
+      first_rvc    = first_rvc | (first_onehot[e] && end_rvc_i[e]);
+    end
+
+    for (int p = 0; p < PARCELS; p++) begin
+      for (int e = 0; e < PARCELS; e++) after_hit[e] = e > p && is_jump(end_kind_i[e]);
+      after_onehot[p] = after_hit & (~after_hit + PARCELS'(1));
+      after_valid[p]  = |after_hit;
+      after_offset[p] = LAST_PARCEL;
+      for (int e = 0; e < PARCELS; e++) begin
+        if (after_onehot[p][e]) after_offset[p] = after_offset[p] & OFFSET_W'(e);
+      end
+    end
+  end
+
   // Check the final prediction
   block_pred_t                pred;
   logic        [OFFSET_W-1:0] pred_end;
   logic                       taken_slot_valid;
   logic                       taken_slot;
-  logic        [ PARCELS-1:0] r1_hit;
-  logic        [ PARCELS-1:0] r1_first;
   logic                       r1_valid;
   logic        [ VADDR_W-1:0] r1_target;
   logic        [         2:0] r1_kind;
   logic                       r1_rvc;
   logic        [OFFSET_W-1:0] r1_offset;
+  logic                       r2_stored;
   logic                       r2_valid;
   logic        [   SLOTS-1:0] r3_slot;
   logic                       r3_valid;
@@ -66,29 +105,19 @@ module dif_pd_correct
       end
     end
 
-    // Missed direct jump or call
-    for (int e = 0; e < PARCELS; e++) begin
-      r1_hit[e] = checked_i[e] && OFFSET_W'(e) <= pred_end && is_jump(end_kind_i[e]) &&
-          !(taken_slot_valid && OFFSET_W'(e) == pred_end &&
-            pred.slots[taken_slot].kind == end_kind_i[e]);
-    end
-    r1_first  = r1_hit & (~r1_hit + PARCELS'(1));
-    r1_valid  = |r1_hit;
-    r1_offset = '0;
-    r1_target = '0;
-    r1_kind   = '0;
-    r1_rvc    = 1'b0;
-    for (int e = 0; e < PARCELS; e++) begin
-      if (r1_first[e]) r1_offset = r1_offset | OFFSET_W'(e);
-      r1_target = r1_target | (r1_first[e] ? end_target_i[e] : '0);
-      r1_kind   = r1_kind | (r1_first[e] ? end_kind_i[e] : '0);
-      r1_rvc    = r1_rvc | (r1_first[e] && end_rvc_i[e]);
-    end
+    // Missed direct jump or call, which can only be the first checked one
+    r1_valid = first_valid && (first_offset < pred_end ||
+        (first_offset == pred_end && !(taken_slot_valid && pred.slots[taken_slot].kind == br_kind_e'(first_kind))));
+    r1_offset = first_offset;
+    r1_target = first_target;
+    r1_kind   = first_kind;
+    r1_rvc    = first_rvc;
 
-    // Wrong direct target of the taken slot
-    r2_valid = taken_slot_valid && checked_i[pred_end] &&
-               pred.slots[taken_slot].kind == end_kind_i[pred_end] &&
-               is_direct(end_kind_i[pred_end]) && end_target_i[pred_end] != pred.target;
+    // Wrong direct target of the taken slot. The stored target is taken whenever it applies, and
+    // the compare only marks the correction, so no target waits for the compare.
+    r2_stored = taken_slot_valid && checked_i[pred_end] &&
+                pred.slots[taken_slot].kind == end_kind_i[pred_end] && is_direct(end_kind_i[pred_end]);
+    r2_valid  = r2_stored && end_target_i[pred_end] != pred.target;
 
     // Slot where no instruction of its kind ends
     for (int s = 0; s < SLOTS; s++) begin
@@ -110,7 +139,6 @@ module dif_pd_correct
   slot_pred_t                 other;
   logic                       other_valid;
   logic                       other_ends;
-  logic        [ PARCELS-1:0] next_hit;
   logic        [ PARCELS-1:0] next_first;
   logic                       next_valid;
   logic        [ VADDR_W-1:0] next_target;
@@ -123,20 +151,15 @@ module dif_pd_correct
     other       = pred.slots[!r3_index];
     other_valid = 1'b0;
     other_ends  = 1'b0;
-    next_valid  = 1'b0;
-    next_offset = LAST_PARCEL;
 
     // Next direct jump after a removed slot
-    for (int e = 0; e < PARCELS; e++) begin
-      next_hit[e] = OFFSET_W'(e) > r3_offset && is_jump(end_kind_i[e]);
-    end
-    next_first = next_hit & (~next_hit + PARCELS'(1));
-    next_valid = |next_hit;
+    next_first  = after_onehot[r3_offset];
+    next_valid  = after_valid[r3_offset];
+    next_offset = after_offset[r3_offset];
     next_target = '0;
     next_kind   = '0;
     next_rvc    = 1'b0;
     for (int e = 0; e < PARCELS; e++) begin
-      if (next_first[e]) next_offset = next_offset & OFFSET_W'(e);
       next_target = next_target | (next_first[e] ? end_target_i[e] : '0);
       next_kind   = next_kind | (next_first[e] ? end_kind_i[e] : '0);
       next_rvc    = next_rvc | (next_first[e] && end_rvc_i[e]);
@@ -186,7 +209,7 @@ module dif_pd_correct
       if (other_ends) begin
         corr.end_offset = other.offset;
         corr.taken      = 1'b1;
-        corr.target     = r2_valid ? end_target_i[pred_end] : pred.target;
+        corr.target     = r2_stored ? end_target_i[pred_end] : pred.target;
         if (r2_valid) corr.tgt_src = TGT_BTB;
       end else if (next_valid) begin
         corr.end_offset = next_offset;
@@ -205,9 +228,9 @@ module dif_pd_correct
         corr.taken      = 1'b0;
         corr.target     = start_i + VADDR_W'(BLOCK_BYTES);
       end
-    end else if (valid_i && r2_valid) begin
-      corr.target  = end_target_i[pred_end];
-      corr.tgt_src = TGT_BTB;
+    end else if (valid_i && r2_stored) begin
+      corr.target = end_target_i[pred_end];
+      if (r2_valid) corr.tgt_src = TGT_BTB;
     end
     if (correct) corr.btb_src = SRC_PREDECODE;
   end
