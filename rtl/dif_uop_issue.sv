@@ -66,11 +66,11 @@ module dif_uop_issue
 
   // Decode the stored transfers in F2, which leaves F3 only the compares
   logic     [UC_BLOCK_UOPS-1:0][VADDR_W-1:0] lane_target;
+  logic     [UC_BLOCK_UOPS-1:0][VADDR_W-1:0] lane_target_q;
   logic     [      PARCELS-1:0][        2:0] stored_kind_d;
-  logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target_d;
   logic     [      PARCELS-1:0]              stored_rvc_d;
   br_kind_e [      PARCELS-1:0]              stored_kind_q;
-  logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target_q;
+  logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target;
   logic     [      PARCELS-1:0]              stored_rvc_q;
 
   // Give a JALR between two different link registers the swap kind that predecode gives it,
@@ -84,6 +84,39 @@ module dif_uop_issue
     return kind;
   endfunction
 
+  // Add the start, immediate and parcel offset of a lane as one carry-save row pair and a
+  // carry-select sum of 8-bit groups, because the record reaches F2 late and a rippled sum of three
+  // rows left too little of the cycle.
+  localparam int unsigned ADD_GROUP_W = 8;
+  localparam int unsigned ADD_GROUPS = VADDR_W / ADD_GROUP_W;
+
+  function automatic logic [VADDR_W-1:0] add_three(logic [VADDR_W-1:0] a, logic [VADDR_W-1:0] b,
+                                                   logic [VADDR_W-1:0] c);
+    logic [  VADDR_W-1:0] half;
+    logic [  VADDR_W-1:0] carry;
+    logic [  VADDR_W-1:0] sum;
+    logic [ADD_GROUP_W:0] low;
+    logic [ADD_GROUP_W:0] high;
+    logic                 carry_in;
+    half     = a ^ b ^ c;
+    carry    = ((a & b) | (a & c) | (b & c)) << 1;
+    carry_in = 1'b0;
+    for (int g = 0; g < ADD_GROUPS; g++) begin
+      low = {1'b0, half[g*ADD_GROUP_W+:ADD_GROUP_W]} + {1'b0, carry[g*ADD_GROUP_W+:ADD_GROUP_W]};
+      high = {1'b0, half[g*ADD_GROUP_W+:ADD_GROUP_W]} + {1'b0, carry[g*ADD_GROUP_W+:ADD_GROUP_W]} +
+          (ADD_GROUP_W + 1)'(1);
+      sum[g*ADD_GROUP_W+:ADD_GROUP_W] = carry_in ? high[ADD_GROUP_W-1:0] : low[ADD_GROUP_W-1:0];
+      carry_in = carry_in ? high[ADD_GROUP_W] : low[ADD_GROUP_W];
+    end
+    return sum;
+  endfunction
+
+  function automatic logic lane_ends(logic [UC_COUNT_W-1:0] lane, logic [UC_COUNT_W-1:0] count,
+                                     logic [OFFSET_W-1:0] offset, logic illegal,
+                                     logic [OFFSET_W-1:0] parcel);
+    return lane < count && offset == parcel && !illegal;
+  endfunction
+
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     uc_uop_t stored;
@@ -91,20 +124,18 @@ module dif_uop_issue
     logic    here;
     for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
       stored = resp_i.uc.uops[k];
-      lane_target[k] = resp_i.start + VADDR_W'(2 * stored.offset) -
-          (stored.rvc ? VADDR_W'(0) : VADDR_W'(2)) +
-          {{(VADDR_W - 32) {stored.imm[31]}}, stored.imm};
+      lane_target[k] = add_three(resp_i.start, {{(VADDR_W - 32) {stored.imm[31]}}, stored.imm},
+                                 VADDR_W'(2 * stored.offset) - (stored.rvc ? VADDR_W'(0) : VADDR_W'(2)));
     end
     for (int e = 0; e < PARCELS; e++) begin
-      stored_kind_d[e]   = '0;
-      stored_target_d[e] = '0;
-      stored_rvc_d[e]    = 1'b0;
+      stored_kind_d[e] = '0;
+      stored_rvc_d[e]  = 1'b0;
       for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
         stored = resp_i.uc.uops[k];
-        here = UC_COUNT_W'(k) < resp_i.uc.count && stored.offset == OFFSET_W'(e) && !stored.illegal;
+        here = lane_ends(UC_COUNT_W'(k), resp_i.uc.count, stored.offset, stored.illegal,
+                         OFFSET_W'(e));
         stored_kind_d[e] = stored_kind_d[e] |
             (here ? predecode_kind(stored.br_kind, stored.rd, stored.rs1) : '0);
-        stored_target_d[e] = stored_target_d[e] | (here ? lane_target[k] : '0);
         stored_rvc_d[e] = stored_rvc_d[e] | (here && stored.rvc);
       end
     end
@@ -112,13 +143,27 @@ module dif_uop_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stored_kind_q   <= {PARCELS{BR_NONE}};
-      stored_target_q <= '0;
-      stored_rvc_q    <= '0;
+      lane_target_q <= '0;
+      stored_kind_q <= {PARCELS{BR_NONE}};
+      stored_rvc_q  <= '0;
     end else if (resp_load_i) begin
+      lane_target_q <= lane_target;
       for (int e = 0; e < PARCELS; e++) stored_kind_q[e] <= br_kind_e'(stored_kind_d[e]);
-      stored_target_q <= stored_target_d;
-      stored_rvc_q    <= stored_rvc_d;
+      stored_rvc_q <= stored_rvc_d;
+    end
+  end
+
+  // Place the lane targets at their parcels in F3, from the record that F3 loaded with them. This
+  // keeps the target adders alone in F2, and F3 has time to spare before the final read arrives.
+  always_comb begin
+    for (int e = 0; e < PARCELS; e++) begin
+      stored_target[e] = '0;
+      for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
+        if (lane_ends(UC_COUNT_W'(k), rec.count, rec.uops[k].offset, rec.uops[k].illegal,
+                      OFFSET_W'(e))) begin
+          stored_target[e] = stored_target[e] | lane_target_q[k];
+        end
+      end
     end
   end
 
@@ -138,7 +183,7 @@ module dif_uop_issue
       .start_i     (f3_i.start),
       .pred_i      (pred),
       .end_kind_i  (stored_kind_q),
-      .end_target_i(stored_target_q),
+      .end_target_i(stored_target),
       .end_rvc_i   (stored_rvc_q),
       .checked_i   (in_lines),
       .correct_o   (stored_error),
@@ -169,46 +214,79 @@ module dif_uop_issue
   // correction reaches the prediction side before its micro-ops reach the bus. The first block
   // after a back-end redirect is corrected from its lines instead, as an early hit is, when the
   // lines cover the corrected end, because the redirect cost counts its micro-ops from F3.
-  block_pred_t checked_pred;
-  logic        fits;
-  logic        used;
-  logic        forced;
-  logic        early_form;
+  block_pred_t                checked_pred;
+  logic        [OFFSET_W-1:0] checked_end;
+  logic                       fits;
+  logic                       used;
+  logic                       forced;
+  logic                       early_form;
 
-  assign checked_pred = stored_error ? stored_corr : pred;
-  assign fits = rec.covered[checked_pred.end_offset];
+  // Take the checked prediction from the correction alone, which keeps its error flag and the
+  // target compare behind it off the data. The correction returns the prediction unchanged when
+  // it finds no error.
+  assign checked_pred = stored_corr;
+  assign checked_end  = stored_corr.end_offset;
+  assign fits         = rec.covered[checked_end];
   assign early_form = !f3_i.parcels_valid ||
       (first_q && rec.carry_in == f3_carry_in_i && stored_error && fits);
   assign used = rec.hit && rec.carry_in == f3_carry_in_i && fits && !(stored_error && !early_form);
   assign hit_o = rec.hit && (used || early_form);
   assign forced = hit_o && (stored_error || !used);
 
+  // Tabulate, for each end the correction can give, the first stored jump after it and the end
+  // of the cut. The F3 registers settle long before the final read, which then only selects a row.
+  logic [PARCELS-1:0][      PARCELS-1:0] after_onehot;
+  logic [PARCELS-1:0]                    after_valid;
+  logic [PARCELS-1:0][     OFFSET_W-1:0] after_offset;
+  logic [PARCELS-1:0][     OFFSET_W-1:0] cut_end;
+  logic [PARCELS-1:0][      PARCELS-1:0] cut_mask;
+  logic [PARCELS-1:0][UOPQ_IN_LANES-1:0] cut_lanes;
+  logic [PARCELS-1:0]                    carry_fit;
+  logic [PARCELS-1:0]                    carry_cut;
+
+  always_comb begin
+    logic [PARCELS-1:0] after_hit;
+    for (int p = 0; p < PARCELS; p++) begin
+      for (int e = 0; e < PARCELS; e++) begin
+        after_hit[e] = e > p && (stored_kind_q[e] == BR_JUMP || stored_kind_q[e] == BR_CALL);
+      end
+      after_onehot[p] = after_hit & (~after_hit + PARCELS'(1));
+      after_valid[p]  = |after_hit;
+      after_offset[p] = '0;
+      for (int e = 0; e < PARCELS; e++) begin
+        if (after_onehot[p][e]) after_offset[p] = after_offset[p] | OFFSET_W'(e);
+      end
+      cut_end[p] = rec.covered[p] ? OFFSET_W'(p) : after_valid[p] ? after_offset[p] : rec.end_offset;
+      carry_fit[p] = rec.covered[p] && OFFSET_W'(p) == rec.end_offset && rec.carry_out.valid;
+      carry_cut[p] = !rec.covered[p] && !after_valid[p] && rec.carry_out.valid;
+      for (int e = 0; e < PARCELS; e++) cut_mask[p][e] = OFFSET_W'(e) <= cut_end[p];
+      for (int k = 0; k < UOPQ_IN_LANES; k++) begin
+        cut_lanes[p][k] = UC_COUNT_W'(k) < rec.count && rec.uops[k].offset <= cut_end[p];
+      end
+    end
+  end
+
   // Find the first stored jump past the corrected end
-  logic       [PARCELS-1:0] jump_past;
   logic       [PARCELS-1:0] jump_first;
   logic                     jump_valid;
   slot_pred_t               jump_slot;
   logic       [VADDR_W-1:0] jump_target;
 
   always_comb begin
-    for (int e = 0; e < PARCELS; e++) begin
-      jump_past[e] = OFFSET_W'(e) > checked_pred.end_offset &&
-          (stored_kind_q[e] == BR_JUMP || stored_kind_q[e] == BR_CALL);
-    end
-    jump_first  = jump_past & (~jump_past + PARCELS'(1));
-    jump_valid  = |jump_past;
+    jump_first  = after_onehot[checked_end];
+    jump_valid  = after_valid[checked_end];
     jump_slot   = '0;
     jump_target = '0;
     for (int e = 0; e < PARCELS; e++) begin
       if (jump_first[e]) begin
-        jump_slot.offset = jump_slot.offset | OFFSET_W'(e);
-        jump_slot.kind   = stored_kind_q[e];
-        jump_slot.rvc    = jump_slot.rvc | stored_rvc_q[e];
-        jump_target      = jump_target | stored_target_q[e];
+        jump_slot.kind = stored_kind_q[e];
+        jump_slot.rvc  = jump_slot.rvc | stored_rvc_q[e];
+        jump_target    = jump_target | stored_target[e];
       end
     end
-    jump_slot.valid = jump_valid;
-    jump_slot.taken = jump_valid;
+    jump_slot.offset = after_offset[checked_end];
+    jump_slot.valid  = jump_valid;
+    jump_slot.taken  = jump_valid;
   end
 
   // Cut a hit without its bytes at the lines' end, or at the first jump within them,
@@ -249,7 +327,7 @@ module dif_uop_issue
   logic                taken;
   logic [ VADDR_W-1:0] target;
 
-  assign end_offset = corr.end_offset;
+  assign end_offset = cut_end[checked_end];
   assign taken      = corr.taken;
   assign target     = corr.target;
 
@@ -329,13 +407,15 @@ module dif_uop_issue
   assign queue_drop_o  = from_wait ? wait_drop : drop;
 
   // Mask the stored micro-ops at the end and rebuild them
+  logic [UOPQ_IN_LANES-1:0] wait_mask;
   logic [UOPQ_IN_LANES-1:0] mask;
   logic [UOPQ_IN_LANES-1:0] last;
 
   always_comb begin
     for (int k = 0; k < UOPQ_IN_LANES; k++) begin
-      mask[k] = UC_COUNT_W'(k) < src_count && src_uops[k].offset <= src_end;
+      wait_mask[k] = UC_COUNT_W'(k) < wait_count_q && wait_uops_q[k].offset <= wait_end_q;
     end
+    mask = from_wait ? wait_mask : cut_lanes[checked_end];
     for (int k = 0; k < UOPQ_IN_LANES; k++) begin
       last[k] = mask[k] && (k == UOPQ_IN_LANES - 1 || !mask[(k+1)%UOPQ_IN_LANES]);
     end
@@ -383,7 +463,6 @@ module dif_uop_issue
         queue_uops_o[k].rl       = stored.rl;
         queue_uops_o[k].br_kind  = stored.br_kind;
       end
-      if (!mask[k]) queue_uops_o[k] = '0;
     end
   end
 
@@ -391,7 +470,7 @@ module dif_uop_issue
   assign queue_count_o      = src_count;
 
   // Hand a carried parcel to predecode
-  assign hit_carry_o        = !taken && end_offset == rec.end_offset && rec.carry_out.valid;
+  assign hit_carry_o        = carry_fit[checked_end] && !checked_pred.taken || carry_cut[checked_end];
   assign hit_carry_parcel_o = rec.carry_out.parcel;
   assign hit_target_o       = target;
 
@@ -401,8 +480,8 @@ module dif_uop_issue
   pd_info_t               info;
 
   always_comb begin
+    end_mask = cut_mask[checked_end];
     for (int e = 0; e < PARCELS; e++) begin
-      end_mask[e]    = OFFSET_W'(e) <= end_offset;
       second_mask[e] = OFFSET_W'(e) <= rec.pd_info.first[SLOTS-1].offset;
     end
     info          = rec.pd_info;
@@ -411,7 +490,7 @@ module dif_uop_issue
     info.call_end = rec.pd_info.call_end & end_mask;
     info.ret_end  = rec.pd_info.ret_end & end_mask;
     for (int s = 0; s < SLOTS; s++) begin
-      if (rec.pd_info.first[s].offset > end_offset) info.first[s] = '0;
+      if (!end_mask[rec.pd_info.first[s].offset]) info.first[s] = '0;
     end
     info.more = info.first[SLOTS-1].valid && |(rec.pd_info.br_end & end_mask & ~second_mask);
   end
@@ -443,8 +522,10 @@ module dif_uop_issue
   assign pd_info_valid_o = info_now || (info_valid_q && !flush_drops(
       flush_i, ftq_head_i, info_idx_q
   ));
-  assign pd_info_idx_o = info_now ? f3_i.ftq_idx : info_idx_q;
-  assign pd_info_o = info_now ? info : info_q;
+  // Select the data by the registered valid alone, because a direct write and a registered one
+  // never meet and the final prediction must stay off the select
+  assign pd_info_idx_o = info_valid_q ? info_idx_q : f3_i.ftq_idx;
+  assign pd_info_o     = info_valid_q ? info_q : info;
 
   // Register the correction of a hit without its bytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,6 +556,10 @@ module dif_uop_issue
   `DIF_ASSERT(HitEndCovered_A, hit_leave_o |-> rec.covered[end_offset], clk_i, rst_ni)
   `DIF_ASSERT(HitTakenAtTransfer_A, hit_leave_o && taken |-> stored_kind_q[end_offset] != BR_NONE,
               clk_i, rst_ni)
+  `DIF_ASSERT(HitUncorrected_A, f3_valid_i && !stored_error |-> stored_corr == pred, clk_i, rst_ni)
+  `DIF_ASSERT(HitCarryRule_A, f3_valid_i |-> hit_carry_o == (!taken && end_offset == rec.end_offset &&
+                                                           rec.carry_out.valid), clk_i, rst_ni)
+  `DIF_ASSERT(HitCutEnd_A, f3_valid_i |-> end_offset == corr.end_offset, clk_i, rst_ni)
   `DIF_ASSERT(HitUsedAsPredicted_A, hit_leave_o && !forced |-> corr == pred, clk_i, rst_ni)
   `DIF_ASSERT(
       HitSlotsOrdered_A,
