@@ -87,7 +87,10 @@ module dif_pd_correct
   logic        [   SLOTS-1:0] r3_slot;
   logic                       r3_valid;
   logic                       r3_index;
-  logic        [OFFSET_W-1:0] r3_offset;
+  logic        [   SLOTS-1:0]                first_before;
+  logic        [   SLOTS-1:0][ PARCELS-1:0] slot_after_onehot;
+  logic        [   SLOTS-1:0]                slot_after_valid;
+  logic        [   SLOTS-1:0][OFFSET_W-1:0] slot_after_offset;
   logic                       pick_r1;
   logic                       pick_r3;
   logic                       correct;
@@ -127,9 +130,16 @@ module dif_pd_correct
     end
     r3_valid  = |r3_slot;
     r3_index  = !r3_slot[0];
-    r3_offset = pred.slots[r3_index].offset;
 
-    pick_r1   = valid_i && r1_valid && (!r3_valid || r1_offset <= r3_offset);
+    // Compare and look up at both slots at once, so that the removed slot only selects
+    for (int s = 0; s < SLOTS; s++) begin
+      first_before[s]      = first_offset <= pred.slots[s].offset;
+      slot_after_onehot[s] = after_onehot[pred.slots[s].offset];
+      slot_after_valid[s]  = after_valid[pred.slots[s].offset];
+      slot_after_offset[s] = after_offset[pred.slots[s].offset];
+    end
+
+    pick_r1   = valid_i && r1_valid && (!r3_valid || first_before[r3_index]);
     pick_r3   = valid_i && r3_valid && !pick_r1;
     correct   = valid_i && (r1_valid || r2_valid || r3_valid);
   end
@@ -153,9 +163,9 @@ module dif_pd_correct
     other_ends  = 1'b0;
 
     // Next direct jump after a removed slot
-    next_first  = after_onehot[r3_offset];
-    next_valid  = after_valid[r3_offset];
-    next_offset = after_offset[r3_offset];
+    next_first  = slot_after_onehot[r3_index];
+    next_valid  = slot_after_valid[r3_index];
+    next_offset = slot_after_offset[r3_index];
     next_target = '0;
     next_kind   = '0;
     next_rvc    = 1'b0;
