@@ -55,16 +55,12 @@ module dif_uop_queue
   // the bus is not driven straight from a register. The flush of the same
   // cycle must gate it, because an override of an older block can win while
   // a younger block is already final in F3.
-  // The micro-ops and cached flags switch on the empty bus register alone, so that only the valid
-  // mask waits for the final prediction.
-  logic bus_empty;
   logic direct;
 
-  assign bus_empty    = out_valid_q == '0;
-  assign direct       = hit_valid_i && hit_ready_o && !hit_drop_i && bus_empty;
+  assign direct       = hit_valid_i && hit_ready_o && !hit_drop_i && out_valid_q == '0;
   assign uop_valid_o  = direct ? hit_mask_i[BUS_SLOTS-1:0] : out_valid_q;
-  assign uop_o        = bus_empty ? hit_uops_i[BUS_SLOTS-1:0] : out_q;
-  assign uop_cached_o = bus_empty ? '1 : out_cached_q;
+  assign uop_o        = direct ? hit_uops_i[BUS_SLOTS-1:0] : out_q;
+  assign uop_cached_o = direct ? '1 : out_cached_q;
 
   // Apply a flush to the stored entries and the bus group
   logic [ BUS_SLOTS-1:0] out_keep;
@@ -87,63 +83,44 @@ module dif_uop_queue
   // Merge both inputs into one contiguous row of lanes
   logic                               hit_take;
   logic                               direct_taken;
-  logic                               early_shift;
   logic [          UOPQ_IN_LANES-1:0] in_keep;
   uop_t [          UOPQ_IN_LANES-1:0] in_uops;
   logic                               in_cached;
   logic [$clog2(UOPQ_IN_LANES+1)-1:0] in_count;
-  logic [           DECODE_WIDTH-1:0] dec_packed_keep;
-  uop_t [           DECODE_WIDTH-1:0] dec_packed;
 
   assign hit_take     = hit_valid_i && hit_ready_o && !hit_drop_i;
   assign direct_taken = direct && uop_ready_i;
-  assign early_shift  = bus_empty && uop_ready_i;
   assign in_cached    = hit_take;
 
-  // Close the gaps that decode leaves where it drops the rest of an illegal block
   always_comb begin
     logic [DECODE_CNT_W-1:0] rank;
     logic                    dec_keep;
-    dec_packed_keep = '0;
-    dec_packed      = '0;
-    rank            = '0;
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      dec_keep = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
-      for (int j = 0; j < DECODE_WIDTH; j++) begin
-        if (dec_keep && rank == DECODE_CNT_W'(j)) begin
-          dec_packed_keep[j] = 1'b1;
-          dec_packed[j]      = dec_packed[j] | dec_uops_i[k];
-        end
-      end
-      rank = rank + DECODE_CNT_W'(dec_keep);
-    end
-  end
-
-  // Choose the lane data without the final prediction. A cached block and a decode group never
-  // arrive together, and a cached block on an empty bus register leaves its first group to rename
-  // whenever it is taken at all, so the lanes are right whenever they are kept.
-  always_comb begin
-    in_uops = '0;
-    if (|dec_valid_i) begin
-      in_uops[DECODE_WIDTH-1:0] = dec_packed;
-    end else if (early_shift) begin
-      in_uops[BUS_SLOTS-1:0] = hit_uops_i[UOPQ_IN_LANES-1:BUS_SLOTS];
-    end else begin
-      in_uops = hit_uops_i;
-    end
-  end
-
-  // Keep the lanes that are taken, and drop the group that rename took straight from F3
-  always_comb begin
-    in_keep = '0;
+    in_keep  = '0;
+    in_uops  = '0;
+    rank     = '0;
+    dec_keep = 1'b0;
     if (hit_take) begin
+      // Drop the group that rename took straight from F3
       if (direct_taken) begin
         in_keep[BUS_SLOTS-1:0] = hit_mask_i[UOPQ_IN_LANES-1:BUS_SLOTS];
+        in_uops[BUS_SLOTS-1:0] = hit_uops_i[UOPQ_IN_LANES-1:BUS_SLOTS];
       end else begin
         in_keep = hit_mask_i;
+        in_uops = hit_uops_i;
       end
     end else begin
-      in_keep[DECODE_WIDTH-1:0] = dec_packed_keep;
+      // Close the gaps that decode leaves where it drops the rest of an illegal block
+      rank = '0;
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        dec_keep = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
+        for (int j = 0; j < DECODE_WIDTH; j++) begin
+          if (dec_keep && rank == DECODE_CNT_W'(j)) begin
+            in_keep[j] = 1'b1;
+            in_uops[j] = in_uops[j] | dec_uops_i[k];
+          end
+        end
+        rank = rank + DECODE_CNT_W'(dec_keep);
+      end
     end
     in_count = '0;
     for (int k = 0; k < UOPQ_IN_LANES; k++) begin
@@ -186,25 +163,17 @@ module dif_uop_queue
     end
   end
 
-  // Write each lane at its distance from the tail. Every lane that the input can bring is written,
-  // kept or not, so the final prediction stays off the enables. Those entries are free, because a
-  // cached block is taken only when all of its stored micro-ops fit, and a decode group when six do.
-  logic [UOPQ_CNT_W:0]     write_lanes;
+  // Write each lane at its distance from the tail
   logic [UOPQ_ENTRIES-1:0] write_en;
   uop_t [UOPQ_ENTRIES-1:0] write_data;
 
   always_comb begin
     logic [UOPQ_PTR_W-1:0] tail;
     logic [UOPQ_PTR_W-1:0] distance;
-    if (|dec_valid_i) begin
-      write_lanes = dec_ready_o ? (UOPQ_CNT_W + 1)'(DECODE_WIDTH) : '0;
-    end else begin
-      write_lanes = hit_ready_o ? (UOPQ_CNT_W + 1)'(hit_count_i) : '0;
-    end
     tail = wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(count_q));
     for (int m = 0; m < UOPQ_ENTRIES; m++) begin
       distance      = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, tail});
-      write_en[m]   = (UOPQ_CNT_W + 1)'(distance) < write_lanes;
+      write_en[m]   = (UOPQ_CNT_W + 1)'(distance) < (UOPQ_CNT_W + 1)'(in_count);
       write_data[m] = in_uops[distance[$clog2(UOPQ_IN_LANES)-1:0]];
     end
   end
@@ -227,7 +196,7 @@ module dif_uop_queue
       for (int m = 0; m < UOPQ_ENTRIES; m++) begin
         if (write_en[m]) begin
           mem_q[m]        <= write_data[m];
-          mem_cached_q[m] <= !(|dec_valid_i);
+          mem_cached_q[m] <= in_cached;
         end
       end
       head_q       <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
@@ -256,7 +225,6 @@ module dif_uop_queue
   `DIF_ASSERT(QueueHitCount_A, hit_valid_i |-> $countones(hit_mask_i) <= int'(hit_count_i), clk_i,
               rst_ni)
   `DIF_ASSERT(QueueOneSource_A, !(hit_valid_i && |dec_valid_i), clk_i, rst_ni)
-  `DIF_ASSERT(QueueWritesKept_A, (UOPQ_CNT_W + 1)'(in_count) <= write_lanes, clk_i, rst_ni)
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
   `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)
   `DIF_ASSERT(InputContiguous_A, ((in_keep + 1'b1) & in_keep) == '0, clk_i, rst_ni)
