@@ -513,6 +513,19 @@ paths in the table below.
      - It is addressed from a reset copy of the P2 index, which drives
        nothing else.
 
+A cached block that goes straight to the bus writes its predecode
+information into the FTQ in its F3 cycle, because a back-end redirect in the
+next cycle looks up the calls and returns of that information. Its path
+therefore runs from the FTQ's final read through the issue stage and back
+into the FTQ. The issue stage keeps the final prediction off most of it.
+Every value that depends only on the corrected end (the cut end, the lane
+mask, the training mask and the carry) is tabulated by end from the F3
+registers, so the corrected end only selects a row. The corrected
+prediction is taken straight from the correction, which returns the
+prediction unchanged when it finds no error, and the training data is
+selected by the registered valid of the waiting block. The lane targets are
+added in F2 by a carry-select sum and placed at their parcels in F3.
+
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the

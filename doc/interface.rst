@@ -146,7 +146,7 @@ The bus carries up to eight micro-ops per cycle in program order along the
 predicted path, slot 0 oldest, with ``uop_valid_o`` contiguous from slot 0.
 While ``uop_ready_i`` is low the group is held unchanged, except that an
 accepted redirect can withdraw it. Each instruction gives exactly one
-micro-op.
+micro-op. A slot whose valid bit is low carries no defined micro-op.
 
 .. list-table:: Fields of ``uop_t``
    :header-rows: 1

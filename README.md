@@ -218,7 +218,7 @@ synthesis and layout.
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
 | `dif_predecode` | 46,789 | 5,095 | 0 | 81.2 | 30.0 | 649.4 | 14.0 | 0 | 251 | passed |
 | `dif_uop_fill` | 39,378 | 5,306 | 0 | 474.0 | 27.6 | 1142.3 | 10.3 | 0 | 485 | passed |
-| `dif_uop_issue` | 62,094 | 6,993 | 0 | -224.3 | 23.5 | 466.9 | 10.6 | 0 | 277 | failed |
+| `dif_uop_issue` | 59,782 | 6,904 | 0 | -4.3 | 25.9 | 590.4 | 10.8 | 0 | 3,738 | failed |
 | `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
 
 The report finds no unrouted net and no router violation in any of the
@@ -259,7 +259,7 @@ The report finds no unrouted net and no router violation in any of the
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 3,738 s for `dif_uop_issue` laid out again alone under a load average above 100 | `make pnr` |
 | Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
@@ -356,10 +356,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `fakeregfile_128x64` it ended detailed routing with 1,133 violations at
   the macros' pin edges, and with `fakeregfile_64x64` it routes clean and
   misses on this net.
-- Layout: `dif_uop_issue` misses setup at WC by 224.3 ps from the final
-  prediction read (`final_rd_i`) to its predecode information
-  (`pd_info_o`), a path that passes through the unit from port to port
-  against a quarter of the period on each side. It was laid out once.
+- Layout: `dif_uop_issue` misses setup at WC by 4.3 ps (60.8 ps in all
+  over its failing endpoints) from the slots of the final prediction
+  (`final_rd_i`) to the predicted target of a cached block's micro-ops
+  (`queue_uops_o`), port to port against a quarter of the period on each
+  side. On this path the port clock arrives 90 ps later at the launch
+  (193.8 ps) than at the capture (103.9 ps). Its first layout missed by
+  224.3 ps from the final read to the predecode information (`pd_info_o`),
+  and by 58.4 ps on the F2 lane targets, before the issue stage took its
+  end-dependent values from tables. The final read and the predecode
+  information meet in the FTQ in one cycle (see the design overview,
+  Physical design).
 - Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
   page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
   against a quarter of the period on each side. It was tried twice: the
@@ -387,8 +394,12 @@ come from it. The test build lowers the useful-reset period of TAGE to
   batches at once, not from one call. `dif_bimodal`, `dif_sc`,
   `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
   again on the final RTL, the first five because their tables left
-  `fakeregfile_128x64`. The other units' RTL is the same as in their runs
-  but for the numbering of the two-port wrapper's macro choice. The
+  `fakeregfile_128x64`, and `dif_uop_issue` was laid out again alone after
+  its timing changes, on a heavily loaded machine. `dif_predecode` was not
+  laid out again after the same changes to the predecode correction that
+  it instantiates, which keep its outputs but were not proved equal to its
+  routed netlist. The other units' RTL is the same as in their runs but for
+  the numbering of the two-port wrapper's macro choice. The
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
   repair with the larger buffer cap was added after some units had met
