@@ -252,10 +252,10 @@ The report finds no unrouted net and no router violation in any of the
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
-| Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -932 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 118 ps (see Known issues) | `make synth` |
+| Cells and area | none | 761,940 cells, 282,679 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros, on the netlist from before the issue stage's timing changes | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
@@ -404,12 +404,15 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `make synth` and gate-level steps ran by their own targets. The hold
   repair with the larger buffer cap was added after some units had met
   hold without it, and these were not rerun.
-- Timing: `make synth` gives a worst slack of -996 ps by ideal clocks
-  before buffering, from the P3 loop key through the final read into the
-  micro-op queue's entries. Its estimate of the layout misses the clock by
-  323 ps, from the F3 block's registers through the final read and the
-  coverage check to the micro-op bus of a block that the micro-op cache
-  issues in its F3 cycle. The design overview, Physical design, gives the
+- Timing: `make synth` gives a worst slack of -932 ps by ideal clocks
+  before buffering, from the start register of fetch address generation to
+  the read valid bits of the L1 BTB. The path from the P3 loop key through
+  the final read into the micro-op queue's entries is at -628 ps, and was
+  the worst at -996 ps before the issue stage took its end-dependent values
+  from tables. The estimate of the layout misses the clock by 118 ps (323 ps
+  before), from the F3 block's registers through the final read and the
+  coverage check to the micro-ops on the bus of a block that the micro-op
+  cache issues in its F3 cycle. The design overview, Physical design, gives the
   paths that the redirect port was taken off and the figures of the
   remaining paths, measured before the RAM wrappers and the cache tags
   changed. The micro-op cache's own F2 path reached its hit at 1.71 ns in
