@@ -260,7 +260,7 @@ The report finds no unrouted net and no router violation in any of the
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 3,738 s for `dif_uop_issue` laid out again alone under a load average above 100 | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,152,818 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells); `dif_uop_issue` proved again on its second layout in 226 s | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -397,8 +397,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `fakeregfile_128x64`, and `dif_uop_issue` was laid out again alone after
   its timing changes, on a heavily loaded machine. `dif_predecode` was not
   laid out again after the same changes to the predecode correction that
-  it instantiates, which keep its outputs but were not proved equal to its
-  routed netlist. The other units' RTL is the same as in their runs but for
+  it instantiates. Its unit synthesis netlist of the earlier RTL proves
+  equal to the current RTL (`make equiv EQCHECK_FROM=synth`), so its routed
+  netlist, proved against the earlier RTL, still stands. The other units' RTL is the same as in their runs but for
   the numbering of the two-port wrapper's macro choice. The
   equivalence check ran on the routed netlists by `make equiv`, and the
   `make synth` and gate-level steps ran by their own targets. The hold
