@@ -527,12 +527,27 @@ paths in the table below.
      - It is addressed from a reset copy of the P2 index, which drives
        nothing else.
 
+A cached block that goes straight to the bus writes its predecode
+information into the FTQ in its F3 cycle, because a back-end redirect in the
+next cycle looks up the calls and returns of that information. Its path
+therefore runs from the FTQ's final read through the issue stage and back
+into the FTQ. The issue stage keeps the final prediction off most of it.
+Every value that depends only on the corrected end (the cut end, the lane
+mask, the training mask and the carry) is tabulated by end from the F3
+registers, so the corrected end only selects a row. The corrected
+prediction is taken straight from the correction, which returns the
+prediction unchanged when it finds no error, and the training data is
+selected by the registered valid of the waiting block. The lane targets are
+added in F2 by a carry-select sum and placed at their parcels in F3.
+
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -996 ps by ideal clocks, from the P3 loop key through the
-final read into the micro-op queue's entries, and the estimate misses the
-clock by 323 ps, from the F3 block's registers to the micro-op bus. The
+worst slack is -932 ps by ideal clocks, from the start register of fetch
+address generation to the L1 BTB's read valid bits. The path from the P3
+loop key through the final read into the micro-op queue's entries is at
+-628 ps. The estimate misses the clock by 118 ps, from the F3 block's
+registers to the micro-op bus. The
 table gives the paths as measured before the RAM wrappers weighed macro
 area and the cache tags moved into macros, when the worst slack was
 -1,330 ps and the estimate missed by 616 ps. The estimate lists only the four
