@@ -1,0 +1,613 @@
+// Micro-op queue testbench from the delivery chapter
+
+module uopq_spec_tb;
+  import dif_pkg::*;
+
+  localparam int REPORT_LIMIT = 12;
+  localparam int PROGRESS_STEP = 5_000;
+  localparam int RATE_WARMUP = 40;
+  localparam int RATE_WINDOW = 600;
+  localparam int LIVE_LIMIT = 56;
+
+  typedef struct packed {
+    uop_t uop;
+    logic cached;
+  } item_t;
+
+  // Rename readiness and traffic of one spell
+  typedef enum int {
+    SPELL_READY,
+    SPELL_MOSTLY_READY,
+    SPELL_SPARSE,
+    SPELL_STALL
+  } spell_e;
+
+  class queue_block;
+    int unsigned idx;
+    bit          cached;
+    int unsigned count;
+    uop_t        uops  [$];
+    int unsigned sent;
+  endclass
+
+  logic                                           clk;
+  logic                                           rst_n;
+  flush_t                                         flush;
+  logic                 [        FTQ_IDX_W-1:0]   ftq_head;
+  logic                 [     DECODE_WIDTH-1:0]   dec_valid;
+  uop_t                 [     DECODE_WIDTH-1:0]   dec_uops;
+  logic                                           dec_ready;
+  logic                                           hit_valid;
+  logic                                           hit_drop;
+  logic                 [    UOPQ_IN_LANES-1:0]   hit_mask;
+  uop_t                 [    UOPQ_IN_LANES-1:0]   hit_uops;
+  logic                 [       UC_COUNT_W-1:0]   hit_count;
+  logic                                           hit_ready;
+  logic                 [        BUS_SLOTS-1:0]   uop_valid;
+  uop_t                 [        BUS_SLOTS-1:0]   uops;
+  logic                                           uop_ready;
+  logic                 [        BUS_SLOTS-1:0]   uop_cached;
+
+  dif_uop_queue dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (flush),
+      .ftq_head_i  (ftq_head),
+      .dec_valid_i (dec_valid),
+      .dec_uops_i  (dec_uops),
+      .dec_ready_o (dec_ready),
+      .hit_valid_i (hit_valid),
+      .hit_drop_i  (hit_drop),
+      .hit_mask_i  (hit_mask),
+      .hit_uops_i  (hit_uops),
+      .hit_count_i (hit_count),
+      .hit_ready_o (hit_ready),
+      .uop_valid_o (uop_valid),
+      .uop_o       (uops),
+      .uop_ready_i (uop_ready),
+      .uop_cached_o(uop_cached)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Reference state: the bus register and the queue behind it
+  item_t       bus_q      [$];
+  item_t       queue_q    [$];
+
+  // Blocks still to be offered, in FTQ order
+  queue_block  pending    [$];
+  int unsigned next_idx;
+  int unsigned head;
+  longint unsigned serial;
+
+  bit   [63:0] rng_state;
+  string       test;
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned taken_uops;
+  bit          hit_taken;
+
+  // Cover counts
+  int unsigned cover_bypass;
+  int unsigned cover_bypass_stalled;
+  int unsigned cover_hit_wait;
+  int unsigned cover_decode_wait;
+  int unsigned cover_queue_full;
+  int unsigned cover_mixed_group;
+  int unsigned cover_three_blocks;
+  int unsigned cover_withdraw;
+  int unsigned cover_flush_bus;
+  int unsigned cover_hit_drop;
+  int unsigned cover_hit_cut;
+  int unsigned cover_reset_traffic;
+  int unsigned cover_rate_runs;
+
+  // Stimulus knobs of the current spell
+  spell_e      spell;
+  int unsigned spell_left;
+  int unsigned cached_percent;
+  int unsigned flush_percent;
+  int unsigned decode_percent;
+  bit          rate_mode;
+
+  // Draw from a splitmix64 stream, so both simulators see the same traffic
+  function automatic bit [63:0] rng_next();
+    bit [63:0] mixed;
+    rng_state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = rng_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return mixed ^ (mixed >> 31);
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    if (limit == 0) return 0;
+    return int'(rng_next() % 64'(limit));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  function automatic uop_t random_uop();
+    logic [$bits(uop_t)-1:0] bits;
+    bits = '0;
+    for (int chunk = 0; chunk < ($bits(uop_t) + 63) / 64; chunk++) bits = {bits, rng_next()};
+    return uop_t'(bits);
+  endfunction
+
+  function automatic int unsigned age(int unsigned idx);
+    return int'(ftq_age(FTQ_IDX_W'(idx), FTQ_IDX_W'(head)));
+  endfunction
+
+  function automatic int unsigned step_idx(int unsigned idx, int unsigned steps);
+    return (idx + steps) % FTQ_ENTRIES;
+  endfunction
+
+  function automatic void report(string what);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("ERROR uopq: seed %0d cycle %0d %s", seed, cycle, what);
+  endfunction
+
+  // Build a block with a unique pc per micro-op, so a misplaced one shows
+  function automatic queue_block new_block(bit cached, int unsigned count, int unsigned delivered);
+    queue_block block;
+    block = new();
+    block.idx = next_idx;
+    block.cached = cached;
+    block.count = count;
+    block.sent = 0;
+    for (int unsigned lane = 0; lane < delivered; lane++) begin
+      uop_t value;
+      value = random_uop();
+      value.pc = VADDR_W'(serial);
+      value.ftq_idx = FTQ_IDX_W'(block.idx);
+      value.offset = OFFSET_W'(lane);
+      value.block_last = (lane == delivered - 1);
+      serial++;
+      block.uops.push_back(value);
+    end
+    next_idx = step_idx(next_idx, 1);
+    return block;
+  endfunction
+
+  // Oldest FTQ index that still has a micro-op in the reference or to send
+  function automatic int oldest_live();
+    if (bus_q.size() > 0) return int'(bus_q[0].uop.ftq_idx);
+    if (queue_q.size() > 0) return int'(queue_q[0].uop.ftq_idx);
+    if (pending.size() > 0) return int'(pending[0].idx);
+    return -1;
+  endfunction
+
+  // Add random blocks while the FTQ window has room
+  function automatic void top_up();
+    while (pending.size() < 6 && age(next_idx) < LIVE_LIMIT) begin
+      bit cached;
+      int unsigned count;
+      int unsigned delivered;
+      cached = chance(cached_percent);
+      if (cached) begin
+        count = 1 + below(16);
+        delivered = chance(70) ? count : 1 + below(count);
+      end else begin
+        count = 1 + below(chance(30) ? 16 : 6);
+        delivered = count;
+      end
+      pending.push_back(new_block(cached, count, delivered));
+    end
+  endfunction
+
+  // Start a spell of rename readiness and traffic
+  function automatic void new_spell();
+    spell = spell_e'(below(4));
+    spell_left = 20 + below(200);
+    if (spell == SPELL_STALL) spell_left = 10 + below(50);
+    cached_percent = below(5) == 0 ? 100 : (below(4) == 0 ? 0 : 20 + below(60));
+    flush_percent = chance(30) ? 0 : 1 + below(6);
+    decode_percent = 50 + below(51);
+  endfunction
+
+  function automatic bit rename_ready();
+    case (spell)
+      SPELL_READY: return 1'b1;
+      SPELL_MOSTLY_READY: return chance(80);
+      SPELL_SPARSE: return chance(25);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Group visible on the bus in this cycle, with the straight path of a cached block
+  function automatic void visible_group(output item_t group[$], output bit bypass);
+    group = {};
+    bypass = 1'b0;
+    if (bus_q.size() > 0) begin
+      group = bus_q;
+    end else if (queue_q.size() == 0 && hit_valid && !hit_drop && hit_ready_model()) begin
+      bypass = 1'b1;
+      for (int lane = 0; lane < UOPQ_IN_LANES && group.size() < BUS_SLOTS; lane++)
+        if (hit_mask[lane]) group.push_back('{uop: hit_uops[lane], cached: 1'b1});
+    end
+  endfunction
+
+  function automatic bit dec_ready_model();
+    return queue_q.size() <= UOPQ_ENTRIES - DECODE_WIDTH;
+  endfunction
+
+  function automatic bit hit_ready_model();
+    return queue_q.size() + int'(hit_count) <= UOPQ_ENTRIES;
+  endfunction
+
+  function automatic bit flush_drops(int unsigned idx);
+    if (!flush.valid) return 1'b0;
+    if (flush.all) return 1'b1;
+    return age(idx) > age(flush.ftq_idx);
+  endfunction
+
+  // Compare the bus and the readies with the reference
+  function automatic void check_outputs(bit out_of_reset);
+    item_t group[$];
+    bit bypass;
+    logic [BUS_SLOTS-1:0] expected_valid;
+    if (!out_of_reset) begin
+      checks++;
+      if (uop_valid !== '0) report($sformatf("bus valid %b in or right after reset", uop_valid));
+      return;
+    end
+    visible_group(group, bypass);
+    expected_valid = '0;
+    foreach (group[slot]) expected_valid[slot] = 1'b1;
+    checks++;
+    if (uop_valid !== expected_valid) begin
+      report($sformatf("bus valid expected %b seen %b (bus register %0d, queue %0d, straight %0d)",
+                       expected_valid, uop_valid, bus_q.size(), queue_q.size(), bypass));
+    end else begin
+      foreach (group[slot]) begin
+        checks++;
+        if (uops[slot] !== group[slot].uop)
+          report($sformatf("slot %0d expected pc %0h ftq %0d seen pc %0h ftq %0d%s", slot,
+                           group[slot].uop.pc, group[slot].uop.ftq_idx, uops[slot].pc,
+                           uops[slot].ftq_idx,
+                           uops[slot].pc == group[slot].uop.pc ? " (other fields differ)" : ""));
+        if (uop_cached[slot] !== group[slot].cached)
+          report($sformatf("slot %0d cached expected %0d seen %0d", slot, group[slot].cached,
+                           uop_cached[slot]));
+      end
+    end
+    checks++;
+    if (dec_ready !== dec_ready_model())
+      report($sformatf("decode ready expected %0d seen %0d with %0d queued", dec_ready_model(),
+                       dec_ready, queue_q.size()));
+    if (hit_valid) begin
+      checks++;
+      if (hit_ready !== hit_ready_model())
+        report($sformatf("hit ready expected %0d seen %0d with %0d queued and count %0d",
+                         hit_ready_model(), hit_ready, queue_q.size(), hit_count));
+    end
+
+    // Count the cases of the cover table
+    if (bypass) begin
+      cover_bypass++;
+      if (!uop_ready) cover_bypass_stalled++;
+    end
+    if (hit_valid && !hit_drop && !hit_ready_model()) cover_hit_wait++;
+    if (!dec_ready_model()) cover_decode_wait++;
+    if (queue_q.size() == UOPQ_ENTRIES) cover_queue_full++;
+    if (group.size() > 0) begin
+      int unsigned blocks;
+      bit has_cached;
+      bit has_decoded;
+      blocks = 1;
+      has_cached = 1'b0;
+      has_decoded = 1'b0;
+      foreach (group[slot]) begin
+        if (slot > 0 && group[slot].uop.ftq_idx != group[slot-1].uop.ftq_idx) blocks++;
+        if (group[slot].cached) has_cached = 1'b1;
+        else has_decoded = 1'b1;
+      end
+      if (has_cached && has_decoded) cover_mixed_group++;
+      if (blocks >= 3) cover_three_blocks++;
+    end
+  endfunction
+
+  // Follow one clock edge in the reference
+  function automatic void step_model();
+    item_t incoming[$];
+    item_t group[$];
+    item_t ordered[$];
+    bit bypass;
+    bit taken;
+
+    visible_group(group, bypass);
+    taken = uop_ready && group.size() > 0;
+    if (taken) taken_uops += group.size();
+
+    // Gather the input that the queue takes
+    hit_taken = hit_valid && !hit_drop && hit_ready_model();
+    if (hit_taken) begin
+      for (int lane = 0; lane < UOPQ_IN_LANES; lane++)
+        if (hit_mask[lane]) incoming.push_back('{uop: hit_uops[lane], cached: 1'b1});
+    end
+    for (int lane = 0; lane < DECODE_WIDTH; lane++)
+      if (dec_valid[lane] && !flush_drops(dec_uops[lane].ftq_idx))
+        incoming.push_back('{uop: dec_uops[lane], cached: 1'b0});
+
+    // Refill the bus register first from the queue, then from the input
+    if (bus_q.size() > 0 && !taken) begin
+      foreach (incoming[index]) queue_q.push_back(incoming[index]);
+    end else begin
+      ordered = queue_q;
+      foreach (incoming[index]) ordered.push_back(incoming[index]);
+      if (bypass && taken) repeat (group.size()) void'(ordered.pop_front());
+      bus_q = {};
+      queue_q = {};
+      foreach (ordered[index])
+        if (bus_q.size() < BUS_SLOTS) bus_q.push_back(ordered[index]);
+        else queue_q.push_back(ordered[index]);
+    end
+
+    // Apply the flush to both
+    if (flush.valid) begin
+      int unsigned earlier;
+      earlier = bus_q.size();
+      if (flush.all && earlier > 0 && !taken) cover_withdraw++;
+      for (int index = bus_q.size() - 1; index >= 0; index--)
+        if (flush_drops(bus_q[index].uop.ftq_idx)) bus_q.delete(index);
+      for (int index = queue_q.size() - 1; index >= 0; index--)
+        if (flush_drops(queue_q[index].uop.ftq_idx)) queue_q.delete(index);
+      if (!flush.all && bus_q.size() > 0 && bus_q.size() < earlier) cover_flush_bus++;
+    end
+  endfunction
+
+  // Drop what the flush removes from the blocks still to be offered
+  function automatic void flush_pending();
+    if (!flush.valid) return;
+    for (int index = pending.size() - 1; index >= 0; index--)
+      if (flush_drops(pending[index].idx)) pending.delete(index);
+    next_idx = step_idx(flush.ftq_idx, 1);
+    if (pending.size() > 0) next_idx = step_idx(pending[$].idx, 1);
+  endfunction
+
+  // Pick a flush among the blocks in flight
+  function automatic void draw_flush();
+    int unsigned candidates[$];
+    flush = '0;
+    if (rate_mode || !chance(flush_percent)) return;
+    foreach (bus_q[index]) candidates.push_back(bus_q[index].uop.ftq_idx);
+    foreach (queue_q[index]) candidates.push_back(queue_q[index].uop.ftq_idx);
+    foreach (pending[index]) candidates.push_back(pending[index].idx);
+    candidates.push_back(head);
+    flush.valid = 1'b1;
+    flush.all = chance(40);
+    flush.ftq_idx = FTQ_IDX_W'(candidates[below(candidates.size())]);
+  endfunction
+
+  // Offer the oldest block that is still to be sent
+  function automatic void drive_inputs();
+    dec_valid = '0;
+    hit_valid = 1'b0;
+    hit_drop = 1'b0;
+    hit_mask = '0;
+    hit_count = '0;
+    for (int lane = 0; lane < DECODE_WIDTH; lane++) dec_uops[lane] = random_uop();
+    for (int lane = 0; lane < UOPQ_IN_LANES; lane++) hit_uops[lane] = random_uop();
+    if (pending.size() == 0) return;
+    if (pending[0].cached) begin
+      if (!rate_mode && !chance(85)) return;
+      hit_valid = 1'b1;
+      hit_count = UC_COUNT_W'(pending[0].count);
+      foreach (pending[0].uops[lane]) begin
+        hit_mask[lane] = 1'b1;
+        hit_uops[lane] = pending[0].uops[lane];
+      end
+      hit_drop = flush_drops(pending[0].idx);
+      if (hit_drop) cover_hit_drop++;
+      if (pending[0].uops.size() < pending[0].count) cover_hit_cut++;
+    end else if (dec_ready_model() && (rate_mode || chance(decode_percent))) begin
+      int unsigned lanes;
+      int unsigned lane;
+      lanes = rate_mode ? DECODE_WIDTH : 1 + below(DECODE_WIDTH);
+      lane = 0;
+      foreach (pending[index]) begin
+        if (pending[index].cached || lane == lanes) break;
+        for (int unsigned uop = pending[index].sent; uop < pending[index].uops.size() && lane < lanes;
+             uop++) begin
+          dec_valid[lane] = 1'b1;
+          dec_uops[lane] = pending[index].uops[uop];
+          lane++;
+        end
+      end
+    end
+  endfunction
+
+  // Retire from the pending list what the edge has taken
+  function automatic void consume_inputs();
+    int unsigned lanes;
+    if (hit_valid && (hit_drop || hit_taken)) void'(pending.pop_front());
+    lanes = $countones(dec_valid);
+    while (lanes > 0) begin
+      int unsigned left;
+      left = pending[0].uops.size() - pending[0].sent;
+      if (lanes >= left) begin
+        lanes -= left;
+        void'(pending.pop_front());
+      end else begin
+        pending[0].sent += lanes;
+        lanes = 0;
+      end
+    end
+  endfunction
+
+  // Move the FTQ head up to the oldest block still in flight
+  function automatic void advance_head();
+    int oldest;
+    oldest = oldest_live();
+    if (oldest < 0) begin
+      if (age(next_idx) > 0 && chance(60)) head = step_idx(head, 1);
+    end else if (age(oldest) > 0 && chance(60)) begin
+      head = step_idx(head, 1 + below(age(oldest)));
+    end
+  endfunction
+
+  function automatic void clear_reference();
+    bus_q = {};
+    queue_q = {};
+    pending = {};
+  endfunction
+
+  // Run one cycle: drive, check after the inputs settle, then follow the edge
+  task automatic run_cycle(bit out_of_reset);
+    @(negedge clk);
+    if (out_of_reset) begin
+      advance_head();
+      if (!rate_mode) top_up();
+      draw_flush();
+      drive_inputs();
+    end else begin
+      flush = '0;
+      drive_inputs();
+      hit_valid = 1'b0;
+    end
+    ftq_head = FTQ_IDX_W'(head);
+    uop_ready = rate_mode ? 1'b1 : rename_ready();
+    #1;
+    check_outputs(out_of_reset);
+    @(posedge clk);
+    cycle++;
+    if (out_of_reset) begin
+      step_model();
+      consume_inputs();
+      flush_pending();
+    end
+  endtask
+
+  // Hold reset with traffic offered, then give one idle cycle after it
+  task automatic apply_reset(int unsigned length);
+    if (bus_q.size() + queue_q.size() > 0) cover_reset_traffic++;
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    clear_reference();
+    top_up();
+    repeat (length) run_cycle(1'b0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_reference();
+    dec_valid = '0;
+    hit_valid = 1'b0;
+    flush = '0;
+    #1;
+    checks++;
+    if (uop_valid !== '0) report("bus valid in the first cycle after reset");
+    @(posedge clk);
+    cycle++;
+  endtask
+
+  // Offer two block sizes in turn, one block per cycle, and count the bus over the window
+  task automatic rate_phase(bit cached, int unsigned first, int unsigned second);
+    int unsigned earlier;
+    int unsigned total;
+    bit          toggle;
+    string       kind;
+    apply_reset(2);
+    rate_mode = 1'b1;
+    total = 0;
+    toggle = 1'b0;
+    for (int unsigned index = 0; index < RATE_WARMUP + RATE_WINDOW; index++) begin
+      while (pending.size() < 4) begin
+        int unsigned size;
+        size = toggle ? second : first;
+        toggle = !toggle;
+        pending.push_back(new_block(cached, size, size));
+      end
+      if (age(next_idx) > LIVE_LIMIT) head = step_idx(next_idx, FTQ_ENTRIES - LIVE_LIMIT);
+      earlier = taken_uops;
+      run_cycle(1'b1);
+      if (index >= RATE_WARMUP) total += taken_uops - earlier;
+    end
+    rate_mode = 1'b0;
+    kind = cached ? "cached" : "decoded";
+    if (total != (cached ? BUS_SLOTS : DECODE_WIDTH) * RATE_WINDOW)
+      report($sformatf("%s blocks of %0d and %0d gave %0d micro-ops in %0d cycles, expected %0d",
+                       kind, first, second, total, RATE_WINDOW,
+                       (cached ? BUS_SLOTS : DECODE_WIDTH) * RATE_WINDOW));
+    else cover_rate_runs++;
+    $display("uopq: %s blocks of %0d and %0d, %0d micro-ops in %0d cycles", kind, first, second,
+             total, RATE_WINDOW);
+  endtask
+
+  function automatic void floor_check(string name, int unsigned count, int unsigned floor);
+    $display("cover: %s %0d", name, count);
+    if (count < floor) report($sformatf("cover point %s reached %0d times, floor %0d", name, count, floor));
+  endfunction
+
+  initial begin
+    int unsigned next_reset;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "uopq_spec";
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 100_000;
+    rng_state = {32'(seed), 32'h7571_0001} ^ 64'h2545_f491_4f6c_dd1d;
+    $display("uopq: seed %0d, %0d random cycles", seed, cycles);
+
+    rst_n = 1'b0;
+    flush = '0;
+    ftq_head = '0;
+    dec_valid = '0;
+    hit_valid = 1'b0;
+    uop_ready = 1'b0;
+    head = 0;
+    next_idx = 0;
+    serial = 1;
+    rate_mode = 1'b0;
+    new_spell();
+
+    // Run the rate cases of the throughput table
+    rate_phase(1'b1, 16, 1);
+    rate_phase(1'b1, 12, 5);
+    rate_phase(1'b1, 8, 8);
+    rate_phase(1'b0, 6, 6);
+
+    // Run random traffic with a few resets in the middle of it
+    apply_reset(1 + below(4));
+    next_reset = cycles / 4 + below(cycles / 4);
+    for (int unsigned index = 0; index < cycles; index++) begin
+      if (spell_left == 0) new_spell();
+      spell_left--;
+      if (index == next_reset) begin
+        apply_reset(1 + below(4));
+        next_reset += cycles / 4 + below(cycles / 4);
+      end
+      run_cycle(1'b1);
+      if (index % PROGRESS_STEP == PROGRESS_STEP - 1)
+        $display("uopq: cycle %0d, %0d checks, %0d micro-ops taken, %0d errors", cycle, checks,
+                 taken_uops, errors);
+    end
+
+    // Require every cover point and a check in every cycle
+    floor_check("uq_bus_straight", cover_bypass, 20);
+    floor_check("uq_bus_straight_stalled", cover_bypass_stalled, 5);
+    floor_check("uq_hit_wait", cover_hit_wait, 20);
+    floor_check("uq_decode_wait", cover_decode_wait, 20);
+    floor_check("uq_queue_full", cover_queue_full, 5);
+    floor_check("uq_mixed_group", cover_mixed_group, 20);
+    floor_check("uq_three_blocks", cover_three_blocks, 20);
+    floor_check("uq_withdraw", cover_withdraw, 5);
+    floor_check("uq_flush_bus_part", cover_flush_bus, 3);
+    floor_check("uq_hit_drop", cover_hit_drop, 5);
+    floor_check("uq_hit_cut", cover_hit_cut, 20);
+    floor_check("uq_reset_traffic", cover_reset_traffic, 2);
+    floor_check("uq_rate", cover_rate_runs, 4);
+    if (checks < 2 * cycles) report($sformatf("%0d checks, below the floor of %0d", checks, 2 * cycles));
+    $display("uopq: %0d checks, %0d micro-ops taken, %0d errors", checks, taken_uops, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED %s seed %0d (%0d checks)", test, seed, checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s seed %0d (%0d errors in %0d checks)", test, seed, errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule
