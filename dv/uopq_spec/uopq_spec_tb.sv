@@ -104,6 +104,7 @@ module uopq_spec_tb;
   int unsigned cover_hit_drop;
   int unsigned cover_hit_cut;
   int unsigned cover_reset_traffic;
+  int unsigned cover_first_access;
   int unsigned cover_rate_runs;
 
   // Stimulus knobs of the current spell
@@ -113,6 +114,7 @@ module uopq_spec_tb;
   int unsigned flush_percent;
   int unsigned decode_percent;
   bit          rate_mode;
+  bit          first_after_reset;
 
   // Draw from a splitmix64 stream, so both simulators see the same traffic
   function automatic bit [63:0] rng_next();
@@ -396,7 +398,7 @@ module uopq_spec_tb;
     for (int lane = 0; lane < UOPQ_IN_LANES; lane++) hit_uops[lane] = random_uop();
     if (pending.size() == 0) return;
     if (pending[0].cached) begin
-      if (!rate_mode && !chance(85)) return;
+      if (first_after_reset || (!rate_mode && !chance(85))) return;
       hit_valid = 1'b1;
       hit_count = UC_COUNT_W'(pending[0].count);
       foreach (pending[0].uops[lane]) begin
@@ -406,7 +408,7 @@ module uopq_spec_tb;
       hit_drop = flush_drops(pending[0].idx);
       if (hit_drop) cover_hit_drop++;
       if (pending[0].uops.size() < pending[0].count) cover_hit_cut++;
-    end else if (dec_ready_model() && (rate_mode || chance(decode_percent))) begin
+    end else if (dec_ready_model() && (rate_mode || first_after_reset || chance(decode_percent))) begin
       int unsigned lanes;
       int unsigned lane;
       lanes = rate_mode ? DECODE_WIDTH : 1 + below(DECODE_WIDTH);
@@ -484,25 +486,24 @@ module uopq_spec_tb;
     end
   endtask
 
-  // Hold reset with traffic offered, then give one idle cycle after it
+  // Hold reset with decode traffic offered, and offer a decode group in the first cycle after it.
+  // A cached block is kept back in that cycle, because its straight path would drive the bus.
   task automatic apply_reset(int unsigned length);
+    int unsigned count;
     if (bus_q.size() + queue_q.size() > 0) cover_reset_traffic++;
     @(negedge clk);
     #2 rst_n = 1'b0;
     clear_reference();
     top_up();
     repeat (length) run_cycle(1'b0);
-    @(negedge clk);
-    rst_n = 1'b1;
+    #2 rst_n = 1'b1;
     clear_reference();
-    dec_valid = '0;
-    hit_valid = 1'b0;
-    flush = '0;
-    #1;
-    checks++;
-    if (uop_valid !== '0) report("bus valid in the first cycle after reset");
-    @(posedge clk);
-    cycle++;
+    count = 1 + below(DECODE_WIDTH);
+    pending.push_back(new_block(1'b0, count, count));
+    first_after_reset = 1'b1;
+    run_cycle(1'b1);
+    if (dec_valid != '0) cover_first_access++;
+    first_after_reset = 1'b0;
   endtask
 
   // Offer two block sizes in turn, one block per cycle, and count the bus over the window
@@ -561,6 +562,7 @@ module uopq_spec_tb;
     next_idx = 0;
     serial = 1;
     rate_mode = 1'b0;
+    first_after_reset = 1'b0;
     new_spell();
 
     // Run the rate cases of the throughput table
@@ -598,6 +600,7 @@ module uopq_spec_tb;
     floor_check("uq_hit_drop", cover_hit_drop, 5);
     floor_check("uq_hit_cut", cover_hit_cut, 20);
     floor_check("uq_reset_traffic", cover_reset_traffic, 2);
+    floor_check("uq_first_cycle_access", cover_first_access, 4);
     floor_check("uq_rate", cover_rate_runs, 4);
     if (checks < 2 * cycles) report($sformatf("%0d checks, below the floor of %0d", checks, 2 * cycles));
     $display("uopq: %0d checks, %0d micro-ops taken, %0d errors", checks, taken_uops, errors);

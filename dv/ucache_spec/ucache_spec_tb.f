@@ -1,0 +1,2 @@
++incdir+rtl
+dv/ucache_spec/ucache_spec_tb.sv
