@@ -98,6 +98,8 @@ module ucache_spec_tb;
   int unsigned               hits;
   int unsigned               compares;
   int unsigned               writes;
+  int unsigned               trace_first;
+  int unsigned               trace_last;
 
   // Cover counts
   int unsigned               cover_hit_one;
@@ -118,6 +120,7 @@ module ucache_spec_tb;
   int unsigned               cover_read_after_write;
   int unsigned               cover_page_alias;
   int unsigned               cover_first_access;
+  int unsigned               cover_ignored;
 
   // Draw from a splitmix64 stream, so both simulators see the same traffic
   function automatic bit [63:0] rng_next();
@@ -170,7 +173,7 @@ module ucache_spec_tb;
     int unsigned entry;
     logic [PPN_W-1:0] pages[4];
     foreach (pages[index]) pages[index] = PPN_W'(rng_next());
-    foreach (sets[index]) sets[index] = (index == 0) ? 0 : below(UC_SETS);
+    foreach (sets[index]) sets[index] = (index == 0) ? 0 : (index == 1) ? UC_SETS - 1 : below(UC_SETS);
     entry = 0;
     foreach (sets[index]) begin
       int unsigned first;
@@ -180,6 +183,10 @@ module ucache_spec_tb;
           pool_start[entry] = pool_start[entry-1];
         end else begin
           pool_start[entry] = start_in_set(sets[index]);
+        end
+        if (block == 0) begin
+          pool_start[entry][11] = (index == 1);
+          pool_start[entry][4:1] = (index == 1) ? 4'(1 + below(15)) : '0;
         end
         pool_ppn[entry] = pages[below(4)];
         if (block > 0 && pool_start[entry] == pool_start[entry-1])
@@ -208,6 +215,15 @@ module ucache_spec_tb;
     return uc_uop_t'(bits);
   endfunction
 
+  function automatic bit crosses_page(logic [VADDR_W-1:0] start);
+    return start[11:5] == '1 && start[4:1] != '0;
+  endfunction
+
+  // The fetch side ignores a fill that crosses a page or takes a carry-in at a page start
+  function automatic bit ignored_fill(uc_fill_t value);
+    return crosses_page(value.start) || (value.carry_in && value.start[11:1] == '0);
+  endfunction
+
   // Build a decoded block that keeps the rules of the fill port
   function automatic uc_fill_t random_fill(int unsigned block);
     uc_fill_t value;
@@ -221,7 +237,7 @@ module ucache_spec_tb;
     value = '0;
     value.start = pool_start[block];
     value.ppn = pool_ppn[block];
-    value.carry_in = chance(25) && value.start[11:1] != '0;
+    value.carry_in = chance(25);
     end_offset = chance(50) ? PARCELS - 1 : below(PARCELS);
     value.end_offset = OFFSET_W'(end_offset);
     value.carry_out.valid = end_offset > 0 && chance(20);
@@ -439,7 +455,7 @@ module ucache_spec_tb;
     if (lookup && fill_wrote_before && uc_set_of(lookup_start) == written_set) cover_read_after_write++;
     read_before = read && !flush;
 
-    // Offer a fill of a pool block
+    // Offer a fill of a pool block that delivery could decode into the cache
     fill_valid = chance(fill_percent);
     fill = random_fill(below(POOL_SIZE));
 
@@ -539,7 +555,9 @@ module ucache_spec_tb;
       buffer_cycles++;
       if (fill_hold && buffer_cycles >= 1) cover_held++;
     end
-    if (fill_valid) begin
+    if (fill_valid && ignored_fill(fill)) begin
+      cover_ignored++;
+    end else if (fill_valid) begin
       if (fence_before) begin
         cover_drop_fence++;
       end else if (buffered) begin
@@ -566,6 +584,11 @@ module ucache_spec_tb;
     spell_left--;
     drive_inputs();
     #1;
+    if (cycle >= trace_first && cycle <= trace_last)
+      $display("trace %0d: rst %0d lookup %0d set %0d cmp %0d ok %0d first %0d | fill %0d set %0d count %0d hold %0d go %0d/%0d buffered %0d | fence %0d/%0d hit %0d",
+               cycle, rst_n, lookup, uc_set_of(lookup_start), cmp, cmp_ok, cmp_first, fill_valid,
+               uc_set_of(fill.start), fill.count, fill_hold, fill_go_model(), fill_go, buffered,
+               fence, fence_before, hit);
     check_outputs();
     @(posedge clk);
     cycle++;
@@ -618,6 +641,8 @@ module ucache_spec_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "ucache_spec";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 60_000;
+    if (!$value$plusargs("TRACE_FIRST=%d", trace_first)) trace_first = 1;
+    if (!$value$plusargs("TRACE_LAST=%d", trace_last)) trace_last = 0;
     rng_state = {32'(seed), 32'h7563_0001} ^ 64'h2545_f491_4f6c_dd1d;
     $display("ucache: seed %0d, %0d random cycles on %0d blocks in %0d sets", seed, cycles,
              POOL_SIZE, HOT_SETS);
@@ -664,6 +689,7 @@ module ucache_spec_tb;
     floor_check("ucs_page_alias", cover_page_alias, 10);
     floor_check("ucs_reset_traffic", cover_reset_traffic, 2);
     floor_check("ucs_first_cycle_access", cover_first_access, 3);
+    floor_check("ucs_fill_ignored", cover_ignored, 20);
     if (checks < cycles) report($sformatf("%0d checks, below the floor of %0d", checks, cycles));
     $display("ucache: %0d checks, %0d compares, %0d hits, %0d fills written, %0d errors", checks,
              compares, hits, writes, errors);
