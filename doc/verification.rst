@@ -598,6 +598,32 @@ Tests
        cycles of legal traffic.
      - The wrappers' assertions must report exactly these 22 accesses and
        nothing else.
+   * - ``uopq_spec``
+     - Micro-op queue testbench written from the documents alone
+       (``dv/uopq_spec``): the four cases of the delivery chapter's
+       Throughput section, then 100,000 cycles of decode groups of one to
+       six micro-ops that run across blocks and cached blocks of 1 to 16
+       micro-ops, some delivered short of their count. Rename readiness,
+       the share of cached blocks and the flush rate change in spells.
+       Flushes name any block in flight or use ``all``, and reset is
+       applied in traffic at least three times.
+     - The bus in every cycle, and the two readies, against a reference
+       of the bus register and the queue (see Micro-op queue and cache
+       references). Exactly eight micro-ops per cycle over 600 cycles in
+       each cached case and six in the decode case, and 14 cover points
+       with floors.
+   * - ``ucache_spec``
+     - Micro-op cache testbench written from the documents alone
+       (``dv/ucache_spec``): 60,000 cycles of lookups, compares and fills
+       over four hot sets of 16 blocks, which include starts shared
+       between two pages, blocks with the signature of another block of
+       their set, a page-crossing block and a block at a page start. Fences,
+       flush holds, page faults, ``cmp_first_i`` and wrong pages are drawn
+       at rates that change in spells, and reset is applied in traffic.
+     - ``hit_o`` and ``rec_o`` in every cycle after the first compare,
+       held results included, and ``fill_go_o`` in every cycle, against a
+       reference of the lines, valid bits, signatures, pointers and fill
+       buffer. 19 cover points with floors.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
@@ -704,6 +730,87 @@ the functions that choose the macro excluded. Most of each wrapper is
 continuous assignments and generate blocks, which Verilator does not
 count, so these figures say little about the packing and flop paths.
 Those are covered by the shapes and the checks above.
+
+Micro-op queue and cache references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``uopq_spec`` and ``ucache_spec`` were written from :doc:`deliver`,
+:doc:`fetch`, :doc:`units` and the package, with no RTL body read, so
+they check ``dif_uop_queue`` and ``dif_uop_cache`` independently of
+``uopq_unit`` and ``ucache_unit``. Each draws its stimulus from a
+generator of its own, so a seed gives the same traffic in the simulator
+and in Verilator, and each prints its progress, its cover counts and one
+``TEST PASSED`` or ``TEST FAILED`` line. A run fails on any mismatch, on a
+cover point below its floor, or with fewer checks than the floor (two per
+cycle for the queue and one per cycle for the cache). An error prints the
+seed, the cycle, and the expected and seen values.
+
+The queue reference holds the bus register and the queue as two lists of
+micro-ops, each with its source. In a cycle where the bus register is
+empty or rename takes it, the register is refilled with up to eight
+micro-ops, first from the queue and then from the input of the cycle, and
+the rest goes into the queue. A cached block that arrives while both are
+empty is on the bus in its own cycle. The flush of the cycle then drops
+every younger micro-op from both, and a flush with ``all`` empties both.
+``dec_ready_o`` is expected while the queue holds at most 18 micro-ops,
+and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 24. The
+bench keeps the rules of the queue's input ports. A decode group is
+contiguous and offered only while the reference says ready, a cached block
+is never offered with a group, is held until taken and has
+``hit_drop_i`` set exactly when the flush drops it.
+
+The cache reference keeps the lines, valid bits, signatures, pointers and
+the one-entry fill buffer of the Micro-op cache section of :doc:`fetch`. A
+lookup copies the set's lines and valid bits, and the compare of the next
+cycle applies the hit rule to that copy. A fill enters the buffer, chooses
+its ways in the next cycle and writes when it is not held, with the
+signature clear and the way order of the Fills section. A fence clears
+every valid bit at the end of the next cycle, drops the fills of that
+cycle, and hides every line from the lookups of both cycles. The bench
+drives the unit as the fetch side does. A lookup is made only in a cycle
+without ``fill_go_o``, a compare follows the lookup that was not flushed,
+and ``fill_hold_i`` is high from the cycle after each flush until a block
+is read with no flush, from reset to the first read, and in the cycle
+after a fence.
+
+Each comparison was checked by planting one fault at a time into a copy
+of a reference and running it against the unchanged RTL. Every fault
+failed the run: in the queue a decode ready threshold of 17, no straight
+path to the bus, a flush with ``all`` that leaves the bus group, and one
+lane of a cached block reported as decoded; in the cache the full-set
+victim at ``P+1``, a signature clear limited to the fill's own tag, a
+lookup after a fence that still sees its lines, an end offset that is not
+covered when a carry leaves, a write one cycle late, a pointer that
+advances by one for two lines, and a carry-in check limited to two-line
+blocks. Rows m021, m031 and m032 of the mutant table, run against
+``uopq_spec`` and ``ucache_spec`` seed 1 in place of their own tests, are
+all killed.
+
+Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
+Verilator. Neither bench has found a difference from the RTL. The
+documents leave these points open, and the benches do not check them:
+
+* The straight path of the queue puts a cached block on the bus while
+  ``rst_ni`` is low, when one is offered. :doc:`deliver` states only
+  that the side drives no valid output in reset, which holds because
+  ``dif_uop_issue`` offers nothing then. The bench offers no cached block
+  in reset or in the first cycle after it, and offers decode groups in
+  both.
+* :doc:`fetch` has ``dif_fetch`` ignore a fill that crosses a page or
+  takes a carry-in at a page start, and the unit's port table does not
+  say which of the two drops it. The bench expects the unit to ignore it,
+  so that it never enters the buffer.
+* ``fill_hold_i`` must be high in the cycle after a fence. The Fences and
+  reset section says so only for the traffic of ``dif_fetch``, not as a
+  rule of the port, and a write in that cycle would advance a pointer
+  although its lines are cleared.
+* A lookup in the cycle of a fence is never compared, because the flush of
+  the same redirect drops its block. The rule that it finds no valid line
+  cannot be seen at the unit.
+* The hit rule asks for a second line with the same tag. Whether carry-in,
+  end offset and count take part cannot be seen, because a fill clears
+  every line of its signature, so a set never holds two second lines of
+  one start and page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1553,6 +1660,58 @@ coverage``.
    * - ``ram_last_entry``
      - An access of the last entry
      - ``ram_unit``
+   * - ``uq_bus_straight``, ``uq_bus_straight_stalled``
+     - A cached block on the bus in its own cycle, and one that rename
+       does not take in that cycle
+     - ``uopq_spec``
+   * - ``uq_hit_wait``, ``uq_decode_wait``, ``uq_queue_full``
+     - A cached block that does not fit, a cycle with more than 18
+       micro-ops queued, and a queue of 24
+     - ``uopq_spec``
+   * - ``uq_mixed_group``, ``uq_three_blocks``
+     - A bus group with micro-ops of both paths, and one with three blocks
+     - ``uopq_spec``
+   * - ``uq_withdraw``, ``uq_flush_bus_part``
+     - A flush with ``all`` while rename holds the group, and a flush by
+       index that keeps part of the group
+     - ``uopq_spec``
+   * - ``uq_hit_drop``, ``uq_hit_cut``
+     - A cached block that the flush drops, and one delivered short of its
+       count
+     - ``uopq_spec``
+   * - ``uq_reset_traffic``, ``uq_first_cycle_access``, ``uq_rate``
+     - A reset with micro-ops queued, a decode group in the first cycle
+       after reset, and each of the four rate cases passed
+     - ``uopq_spec``
+   * - ``ucs_hit_one_line``, ``ucs_hit_two_lines``
+     - Hits of one and of two lines
+     - ``ucache_spec``
+   * - ``ucs_miss_page``, ``ucs_miss_second_line``, ``ucs_first_carry_in``,
+       ``ucs_fault``, ``ucs_page_alias``
+     - A miss on a line with the tag of another page, a missing second
+       line, a carry-in line against ``cmp_first_i``, a compare without a
+       page, and a hit beside a line of the same start in another page
+     - ``ucache_spec``
+   * - ``ucs_replace_full``, ``ucs_refill_clear``, ``ucs_twin_clear``
+     - A fill into a set with no invalid way, one that clears the old
+       lines of its block, and one that clears another block of the same
+       signature
+     - ``ucache_spec``
+   * - ``ucs_fill_drop_busy``, ``ucs_fill_drop_fence``, ``ucs_fill_held``,
+       ``ucs_fill_ignored``
+     - A fill that meets a full buffer, one dropped by a fence, a chosen
+       fill that waits on ``fill_hold_i``, and a fill that the unit
+       ignores
+     - ``ucache_spec``
+   * - ``ucs_fence_lookup``, ``ucs_result_held``, ``ucs_read_after_write``
+     - A lookup in the cycle after a fence of a set that holds its line, a
+       lookup without a compare after one, and a lookup of the set written
+       in the cycle before
+     - ``ucache_spec``
+   * - ``ucs_reset_traffic``, ``ucs_first_cycle_access``
+     - A reset after fills, and a lookup and a fill in the first cycle
+       after reset
+     - ``ucache_spec``
 
 Note that ``arbitration_sources`` does not show two sources competing in
 one cycle. The trace reports only the winner, so the monitor counts the

@@ -345,9 +345,14 @@ come from it. The test build lowers the useful-reset period of TAGE to
   trace does not show, and checks its end, direction and target only.
 - The micro-op `br_kind` of a coroutine swap reads `BR_ICALL`; only the
   predictor's own kind is `BR_SWAP`.
-- The unit benches of the micro-op cache, the fetch side, the issue stage
-  and the queue were written with their units, so only the top-level
-  models are independent of them.
+- The unit benches of the fetch side and the issue stage were written with
+  their units, and so were `ucache_unit` and `uopq_unit`. The micro-op
+  queue and the micro-op cache arrays also have benches written from the
+  documents alone (`uopq_spec`, `ucache_spec`), which agree with the RTL.
+  Five rules that these benches need are not stated at the units' ports
+  (the verification chapter, Micro-op queue and cache references), among
+  them that `fill_hold_i` must be high in the cycle after a fence, and
+  that the micro-op cache unit itself ignores a fill across a page.
 - Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
   clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
   `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
