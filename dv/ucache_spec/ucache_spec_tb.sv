@@ -71,7 +71,7 @@ module ucache_spec_tb;
   logic                      last_hit;
   uc_hit_t                   last_rec;
 
-  // Block pool: starts in a few sets, with pages and signature twins
+  // Block pool
   logic     [  VADDR_W-1:0]  pool_start  [POOL_SIZE];
   logic     [    PPN_W-1:0]  pool_ppn    [POOL_SIZE];
 
@@ -146,7 +146,7 @@ module ucache_spec_tb;
     if (errors <= REPORT_LIMIT) $display("ERROR ucache: seed %0d cycle %0d %s", seed, cycle, what);
   endfunction
 
-  // XOR of the eleven bytes of {3'b0, tag, ppn}
+  // Fold {3'b0, tag, ppn} into one byte
   function automatic sig_t signature_of(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn);
     logic [87:0] packed_key;
     sig_t value;
@@ -166,8 +166,8 @@ module ucache_spec_tb;
     return start;
   endfunction
 
-  // Fill the pool: a few sets, more blocks than ways, pages shared between starts,
-  // and blocks whose signature equals that of another block of the same set
+  // Fill the pool. Each hot set gets more blocks than ways, some starts in two pages, and two
+  // blocks with the signature of another block of the set.
   function automatic void build_pool();
     int unsigned sets[HOT_SETS];
     int unsigned entry;
@@ -345,7 +345,7 @@ module ucache_spec_tb;
     return buffered && buffer_cycles >= 1 && !fill_hold;
   endfunction
 
-  // Write the buffered fill: clear its signature, choose ways from the pointer, set the lines
+  // Write the buffered fill
   function automatic void write_fill();
     int unsigned set;
     int first_way;
@@ -430,7 +430,7 @@ module ucache_spec_tb;
     read_percent = 40 + below(60);
   endfunction
 
-  // Drive one cycle of fetch traffic by the rules of the fetch side
+  // Drive one cycle of fetch traffic
   function automatic void drive_inputs();
     bit flush;
     bit read;
@@ -455,7 +455,7 @@ module ucache_spec_tb;
     if (lookup && fill_wrote_before && uc_set_of(lookup_start) == written_set) cover_read_after_write++;
     read_before = read && !flush;
 
-    // Offer a fill of a pool block that delivery could decode into the cache
+    // Offer a fill of a pool block
     fill_valid = chance(fill_percent);
     fill = random_fill(below(POOL_SIZE));
 

@@ -71,7 +71,7 @@ module uopq_spec_tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Reference state: the bus register and the queue behind it
+  // Bus register and queue
   item_t       bus_q      [$];
   item_t       queue_q    [$];
 
@@ -177,7 +177,7 @@ module uopq_spec_tb;
     return block;
   endfunction
 
-  // Oldest FTQ index that still has a micro-op in the reference or to send
+  // Find the oldest block in flight
   function automatic int oldest_live();
     if (bus_q.size() > 0) return int'(bus_q[0].uop.ftq_idx);
     if (queue_q.size() > 0) return int'(queue_q[0].uop.ftq_idx);
@@ -222,7 +222,7 @@ module uopq_spec_tb;
     endcase
   endfunction
 
-  // Group visible on the bus in this cycle, with the straight path of a cached block
+  // Find the group on the bus in this cycle
   function automatic void visible_group(output item_t group[$], output bit bypass);
     group = {};
     bypass = 1'b0;
@@ -460,7 +460,7 @@ module uopq_spec_tb;
     pending = {};
   endfunction
 
-  // Run one cycle: drive, check after the inputs settle, then follow the edge
+  // Drive, check and follow one cycle
   task automatic run_cycle(bit out_of_reset);
     @(negedge clk);
     if (out_of_reset) begin
