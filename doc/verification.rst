@@ -606,7 +606,7 @@ Tests
        micro-ops, some delivered short of their count. Rename readiness,
        the share of cached blocks and the flush rate change in spells.
        Flushes name any block in flight or use ``all``, and reset is
-       applied in traffic at least three times.
+       applied in traffic several times.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
        references). Exactly eight micro-ops per cycle over 600 cycles in
@@ -618,8 +618,9 @@ Tests
        over four hot sets of 16 blocks, which include starts shared
        between two pages, blocks with the signature of another block of
        their set, a page-crossing block and a block at a page start. Fences,
-       flush holds, page faults, ``cmp_first_i`` and wrong pages are drawn
-       at rates that change in spells, and reset is applied in traffic.
+       fills and reads come at rates that change in spells, compares meet
+       page faults, ``cmp_first_i`` and wrong pages, and reset is applied
+       in traffic.
      - ``hit_o`` and ``rec_o`` in every cycle after the first compare,
        held results included, and ``fill_go_o`` in every cycle, against a
        reference of the lines, valid bits, signatures, pointers and fill
