@@ -2547,11 +2547,12 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run, in CI, ``make coverage`` passed all 134 runs of the test
-list under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 134. It took 384 s with
-eight jobs on 8 cores. On a machine shared with layout runs it has taken
-85 minutes.
+In its last run ``make coverage`` passed all 138 runs of the test list
+under Verilator, the program run included, with the exclusions of
+``lint/coverage_exclusions.txt``, and merged all 138. It took 61 minutes
+with two jobs on a machine shared with other runs. In CI the list of 134
+runs before the micro-op queue and cache benches took 384 s with eight
+jobs on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -2567,8 +2568,8 @@ eight jobs on 8 cores. On a machine shared with layout runs it has taken
      - 90%
      - 99.1% (1,798 of 1,815)
    * - Cover points reached
-     - 101
-     - 101
+     - 134
+     - 134
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
