@@ -39,6 +39,12 @@ export DIE_AREA         = 0 0 15 15
 export CORE_AREA        = 2 2 13 13
 endif
 
+# Repair hold with a margin in dif_bpu, whose repair checkpoint registers drive its ports with no
+# logic between, because at no margin its routed BC hold ended 0.5 ps short
+ifeq ($(DESIGN_NAME),dif_bpu)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Put pins on every track, because the decode and delivery units have more port bits than a die of
 # their area holds at the default spacing
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
