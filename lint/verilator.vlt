@@ -12,5 +12,5 @@ lint_off -rule UNUSEDPARAM -file "*/dif_pkg.sv"
 // Only F1 reads keep_next in a flush. The flush compares of F2 and of the
 // delivery side ignore it, because the block it spares is never there yet.
 lint_off -rule UNUSEDSIGNAL -file "*/dif_pkg.sv" -match "*'flush'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dif_fetch.sv" -match "*'flush'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dif_fetch_control.sv" -match "*'flush'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dif_ibuf.sv" -match "*'flush_i'*"

@@ -7,4 +7,5 @@ rtl/dif_icache_fill.sv
 rtl/dif_prefetch.sv
 rtl/dif_uop_cache_fill.sv
 rtl/dif_uop_cache.sv
+rtl/dif_fetch_control.sv
 rtl/dif_fetch.sv

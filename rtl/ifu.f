@@ -28,6 +28,7 @@ rtl/dif_icache_fill.sv
 rtl/dif_prefetch.sv
 rtl/dif_uop_cache_fill.sv
 rtl/dif_uop_cache.sv
+rtl/dif_fetch_control.sv
 rtl/dif_fetch.sv
 rtl/dif_rvc_expand.sv
 rtl/dif_decoder.sv
