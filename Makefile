@@ -628,11 +628,12 @@ synth:
 
 # Unit layout
 
-# Leaf units of prediction, fetch and delivery. The parents dif_predict, dif_fetch and
-# dif_deliver are too large for one layout, so their own logic is laid out in none.
+# Leaf units of prediction, fetch and delivery. The parents dif_predict and dif_deliver are too
+# large for one layout, so their own logic is laid out in none. dif_fetch only connects its units,
+# and its own logic is in dif_fetch_control.
 PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif_hist dif_ittage \
              dif_ittage_train dif_l0_btb dif_loop_pred dif_ras dif_sc dif_sc_train dif_tage dif_tage_train \
-             dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
+             dif_fetch_control dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
              dif_aligner dif_decode dif_ibuf dif_predecode dif_uop_fill dif_uop_issue dif_uop_queue
 # Units laid out at once, each with PNR_CORES threads
 PNR_JOBS  ?= 1

@@ -27,6 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # Leave channels between the small RAM macros, whose pins crowd the routing at higher figures
 export CORE_UTILIZATION  = 30
+# The fetch control passes the cache lines and fill buffer lines through its multiplexers, so it has
+# about 8,000 port bits, more than the edge of a die at 30% holds
+ifeq ($(DESIGN_NAME),dif_fetch_control)
+export CORE_UTILIZATION  = 10
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
