@@ -570,8 +570,11 @@ modules of prediction, fetch and delivery, each with the macros of its
 own tables. A unit sees its neighbours only through the port budgets of
 the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
-RAM unit or the L0 BTB and ``dif_bpu``. The logic that ``dif_predict``,
-``dif_fetch`` and ``dif_deliver`` hold themselves is laid out in no unit.
-Of the 28 units, 24 meet both corners, and every unit routes with no
-violation. Four miss setup at the slow corner on paths that end at a
-port or start at one (see the README's known issues).
+RAM unit or the L0 BTB and ``dif_bpu``. ``dif_fetch`` holds no logic of
+its own, and its F1 and F2 control is laid out as ``dif_fetch_control``,
+on a die at 10% utilization in place of 30% because its 7,988 port bits
+need the longer edge. The logic that ``dif_predict`` and ``dif_deliver``
+hold themselves is laid out in no unit. In ``make pnr``, 25 of the 29
+units meet both corners, and every unit routes with no violation. Four
+miss setup at the slow corner on paths that end at a port or start at one
+(see the README's known issues).

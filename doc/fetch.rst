@@ -26,6 +26,8 @@ F2. Only a fault in the first part lets the block go without the second.
    * - Module
      - Contents
    * - ``dif_fetch``
+     - Connections between the modules below
+   * - ``dif_fetch_control``
      - F1 and F2 control, array arbitration, response, events
    * - ``dif_itlb``
      - 48 entries, two lookup ports, miss port, SFENCE.VMA

@@ -20,8 +20,9 @@ the channels below. Each channel is a packed struct from ``dif_pkg``.
        ``dif_bpu_train``
      - Prediction P1 to P4, redirect arbitration, FTQ, training
    * - ``dif_fetch``
-     - ``dif_itlb``, ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``,
-       ``dif_uop_cache``, ``dif_uop_cache_fill``
+     - ``dif_fetch_control``, ``dif_itlb``, ``dif_icache``,
+       ``dif_icache_fill``, ``dif_prefetch``, ``dif_uop_cache``,
+       ``dif_uop_cache_fill``
      - F1 and F2: translation, tags, data, fills, prefetch, micro-op
        cache lookup and fills
    * - ``dif_deliver``
@@ -207,8 +208,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - out
      - logic, ``uc_hit_t``
      - Result of the compare while ``cmp_i`` is high, else the result of
-       the last compare. ``rec_o.no_fill`` is zero, and ``dif_fetch`` sets
-       it.
+       the last compare. ``rec_o.no_fill`` is zero, and
+       ``dif_fetch_control`` sets it.
    * - ``fill_valid_i``, ``fill_i``
      - in
      - logic, ``uc_fill_t``
@@ -216,8 +217,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``fill_hold_i``
      - in
      - logic
-     - The buffered fill may not write in this cycle. ``dif_fetch``
-       holds it from the cycle after a flush until the next block is
+     - The buffered fill may not write in this cycle.
+       ``dif_fetch_control`` holds it from the cycle after a flush until the next block is
        accepted in F1.
    * - ``fill_go_o``
      - out
@@ -247,6 +248,58 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - out
      - ``fetch_resp_t``
      - Gains ``parcels_valid`` and the lookup record ``uc``.
+
+Fetch control unit
+------------------
+
+``dif_fetch`` holds no logic of its own. It connects its units, and
+``dif_fetch_control`` holds the F1 and F2 control that sits between them:
+the F2 block and its two parts, the arbitration of the cache arrays and
+the ITLB's second port, the response to delivery and the fetch events. It
+takes the ports of ``dif_fetch`` on the FTQ, flush, redirect cause and
+delivery sides, and the groups below towards the other units. Their rules
+are those of :doc:`fetch`.
+
+.. list-table:: ``dif_fetch_control`` ports towards the fetch units
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Ports
+     - Unit
+     - Meaning
+   * - ``itlb_page_o``, ``itlb_result_i``, ``itlb_late_i``,
+       ``itlb_translate_i``
+     - ``dif_itlb``
+     - Pages of the two lookup ports in F1, and their results in F2
+   * - ``itlb_miss_valid_o``, ``itlb_miss_vpn_o``, ``itlb_miss_done_i``,
+       ``itlb_miss_xlat_i``
+     - ``dif_itlb``
+     - Miss request of the first waiting part, and its translation
+   * - ``fence_o``, ``sfence_o``, ``uc_fence_o``
+     - all
+     - FENCE.I and SFENCE.VMA accepted on the redirect port. The micro-op
+       cache takes either.
+   * - ``icache_rd_*_o``, ``icache_ppn_*_o``, ``icache_touch_o``,
+       ``icache_hit_*_i``, ``icache_half_*_i``
+     - ``dif_icache``
+     - Array read in F1 or in an F2 replay, the physical pages of the
+       compare, and the hits and half lines in F2
+   * - ``fill_req_*``, ``fill_done_*_i``, ``fill_fwd_*``
+     - ``dif_icache_fill``
+     - Buffer requests of the missing parts, the buffers that already hold
+       their lines, and the lines of the buffers that the parts wait on
+   * - ``fill_wr_req_i``, ``fill_go_o``, ``fill_issued_i``,
+       ``prefetch_issued_i``
+     - ``dif_icache_fill``
+     - Install request and its grant of the arrays, and the events of
+       issued fills and prefetches
+   * - ``f1_read_o``, ``probe_*``
+     - ``dif_prefetch``
+     - Block accepted in F1, and the probe of the arrays with its grant
+   * - ``uc_*``
+     - ``dif_uop_cache``
+     - Lookup in F1, compare in F2 with its page and first-block flag,
+       the hit record, and the hold and grant of the buffered fill
 
 Micro-op cache delivery units
 -----------------------------

@@ -1679,8 +1679,8 @@ A unit passes only when the proof completes. A difference, a run that gives
 no answer within its budget of 3,600 s, a missing netlist and a refused input
 each fail the unit, with the reason in the table that ``make equiv``
 prints, and the target fails if any unit fails. The glue logic of
-``dif_predict``, ``dif_fetch``, ``dif_deliver`` and ``dif_ifu_top`` is not
-laid out, so it is not covered, and neither is the layout itself against
+``dif_predict``, ``dif_deliver`` and ``dif_ifu_top`` is not laid out, so it
+is not covered, and neither is the layout itself against
 its netlist, because no layout-versus-schematic check is run.
 
 .. list-table:: Results of ``make equiv`` on the routed netlists of ``make pnr``
@@ -1772,6 +1772,11 @@ its netlist, because no layout-versus-schematic check is run.
      - 0
      - Equivalent
      - 3
+   * - ``dif_fetch_control``
+     - 16,488
+     - 0
+     - Equivalent
+     - 12
    * - ``dif_icache``
      - 38,011
      - 32
@@ -1833,9 +1838,10 @@ its netlist, because no layout-versus-schematic check is run.
      - Equivalent
      - 476
 
-All 28 units are equivalent, 1,155,130 cells in all, in 1,505 s with 3
-threads on a shared 8-core machine. ``dif_ftq`` and ``dif_uop_queue`` take
-most of that time. The six units laid out again on the final RTL
+All 29 units are equivalent. The 28 units of the first run took 1,505 s
+for 1,155,130 cells with 3 threads on a shared 8-core machine, and
+``dif_ftq`` and ``dif_uop_queue`` take most of that time.
+``dif_fetch_control`` was added later and proved alone in 12 s. The six units laid out again on the final RTL
 (``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
 and ``dif_uop_cache``) were proved again on their new netlists, and the
 table gives those runs.
@@ -2489,8 +2495,8 @@ Results
 ~~~~~~~
 
 The first 30 rows hold 17 control and 13 data lines. The micro-op cache
-and the units that it brought got five more rows from a later draw,
-described below, so the table now has 35 rows.
+and the units that it brought got five more rows, and the fetch control
+three, from later draws described below, so the table now has 38 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2547,7 +2553,7 @@ described below, so the table now has 35 rows.
      - ``prefetch_ahead`` 1
      - Killed by the prefetch check
    * - m010
-     - ``dif_fetch``
+     - ``dif_fetch_control``
      - off by one
      - ``reset_mid_traffic`` 1
      - Waived. The reset value of ``f2_fresh_q`` is never observed.
@@ -2679,8 +2685,24 @@ described below, so the table now has 35 rows.
      - stuck at zero
      - ``pdcorrect_unit`` 1
      - Killed by the bench's statement of the correction rule
+   * - m037
+     - ``dif_fetch_control``
+     - stuck at zero
+     - ``ftq_flush_storm`` 1
+     - Killed by the cost checker
+   * - m038
+     - ``dif_fetch_control``
+     - stuck at zero
+     - ``ftq_flush_storm`` 1
+     - Killed by the back-end model's progress check
+   * - m039
+     - ``dif_fetch_control``
+     - stuck at zero
+     - ``uop_cache_random`` 1
+     - Killed by ``UcFillAfterFlush_A`` and ``UcFirstReadLooks_A`` in the
+       unit
 
-In all, 33 rows are killed and 2 are waived. No row timed out or failed to
+In all, 36 rows are killed and 2 are waived. No row timed out or failed to
 build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -2804,6 +2826,22 @@ The micro-op cache monitor now counts carry-in blocks that come from the
 cache, and ``uop_cache_random`` requires at least one (it sees 70 or 71
 per seed). That check kills m034, which now names ``uop_cache_random``
 seed 1.
+
+The fetch control took the own logic of ``dif_fetch`` when that parent
+was reduced to its connections. Row m010 follows its statement into
+``dif_fetch_control``, and the new unit got three rows (m037 to m039) from
+a seventh draw, with m039 moved to ``uop_cache_random`` before the table
+was committed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --count 3 \
+     --draw-seed 7 --test ftq_flush_storm --seed 1 rtl/dif_fetch_control.sv
+
+These four rows were run from a copy of the table that holds only them,
+and the other rows were not run again. Row m039 never holds the micro-op cache
+fill after a flush. In its run only the unit's own assertions fail, and
+the cost checker and the models report no error.
 
 With four jobs on 8 cores, ``make mutants`` runs the 35 rows and their
 baselines in about five minutes.

@@ -154,8 +154,10 @@ layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
 pick. All units share one configuration (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`), which `make synth` uses too. The clock is
-2,604 ps, and every unit is timed after extraction at the slow (WC) and
+(`syn/constraints.sdc`), which `make synth` uses too. The configuration
+places `dif_fetch_control` at 10% utilization and every other unit at
+30%, because the unit's 7,988 port bits do not fit along the edge of the
+smaller die. The clock is 2,604 ps, and every unit is timed after extraction at the slow (WC) and
 fast (BC) corners. A unit passes when every net is routed, the router
 reports no DRC violation, and neither setup nor hold slack is negative at
 either corner. `make pnr-report` prints these figures for each unit from
@@ -168,10 +170,11 @@ that contain modules of their own are laid out with them: `dif_bpu` with
 the address generator, late prediction and repair, `dif_decode` with its
 six decoders and expanders, `dif_predecode` and `dif_uop_issue` with their
 predecode correction, `dif_icache` and `dif_uop_cache` with their arrays
-and fill logic. The own logic of `dif_predict`, `dif_fetch` and
-`dif_deliver`, and the wiring of `dif_ifu_top`, is in no unit layout,
-because each of these parents with its children is larger than one layout
-takes (see Known issues).
+and fill logic. `dif_fetch` only connects its units, and its F1 and F2
+control is laid out alone as `dif_fetch_control`. The own logic of
+`dif_predict` and `dif_deliver`, and the wiring of `dif_ifu_top`, is in
+no unit layout, because each of these parents with its children is larger
+than one layout takes (see Known issues).
 
 Unit ports are timed against a virtual clock (`core_io`) that stands for
 the registers of the neighbouring units and follows the unit's own clock
@@ -208,6 +211,7 @@ synthesis and layout.
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
 | `dif_tage` | 51,841 | 24,604 | 72 | 113.5 | 9.8 | 448.1 | 22.1 | 0 | 338 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
+| `dif_fetch_control` | 16,488 | 1,649 | 0 | 168.1 | 19.5 | 701.4 | 6.6 | 0 | 603 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
@@ -222,7 +226,7 @@ synthesis and layout.
 | `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-28 units. The units that fail are listed under Known issues.
+29 units. The units that fail are listed under Known issues.
 
 ## Measured results
 
@@ -251,16 +255,16 @@ The report finds no unrouted net and no router violation in any of the
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 33 of 35 killed, 2 waived (m001 and m010) | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 36 of 38 killed, 2 waived (m001 and m010); the three rows of `dif_fetch_control` and m010 were run from a copy of the table that holds only them | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 28 units | 24 of 28; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 29 units | 25 of 29; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), and 2,854 s for the six units laid out again (two at a time, 34 minutes) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 28 of 28 equivalent, 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells) | `make equiv`, which `make pnr` runs |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 603 s for `dif_fetch_control` alone | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 29 of 29 equivalent: 1,155,130 cells of 28 units in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), and `dif_fetch_control` (16,488 cells) in 12 s by its own run | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -348,7 +352,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - The unit benches of the micro-op cache, the fetch side, the issue stage
   and the queue were written with their units, so only the top-level
   models are independent of them.
-- Layout: Four of the 28 units fail `make pnr`. `dif_btb_l1` routes
+- Layout: Four of the 29 units fail `make pnr`. `dif_btb_l1` routes
   clean but misses setup by 2,949.8 ps at WC (2,710.8 ps at BC) from
   `sweep_i` to the write mask of one of its 36 `fakeregfile_64x64`
   macros, through one net whose wire takes 4,543 ps after a BUFx24 that
@@ -371,11 +375,23 @@ come from it. The test build lowers the useful-reset period of TAGE to
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
   write port, so the override logic has 15%. The path spans three units,
   and its budget was not derived from a timing of the whole design.
-- Layout: the logic that `dif_predict` (about 2,300 cells), `dif_fetch`
-  (about 8,900) and `dif_deliver` (about 2,000) hold themselves is in no
-  unit layout, because each of these parents with its children (about
-  320,000, 265,000 and 266,000 cells in a synthesis of the whole design)
-  is larger than one layout takes.
+- Layout: the logic that `dif_predict` (about 2,300 cells) and
+  `dif_deliver` (about 2,000) hold themselves is in no unit layout,
+  because each of these parents with its children (about 320,000 and
+  266,000 cells in a synthesis of the whole design) is larger than one
+  layout takes.
+- Layout: `dif_fetch_control` passes with the quarter budget on every
+  port, but its F2 paths continue through its neighbours in the same
+  cycle. The ITLB's lookup result selects the pages that the instruction
+  cache and the micro-op cache compare, and their hits decide the fill
+  buffer requests, whose grants return to the part state. Each of the
+  five units on this chain was laid out against a quarter of the period
+  on each side, so their shares add up to more than one period, and no
+  split of the period could be given to `dif_fetch_control` alone that
+  agrees with the layouts of `dif_itlb` and `dif_icache`. Inside
+  `dif_fetch_control` the slowest of these paths, from `icache_half_a_i`
+  and `uc_rec_i` to `resp_o`, keeps 650 ps of slack at WC against the
+  quarter budgets. Only `make synth` times the whole chain.
 - Layout: port budgets other than the P1 loop and the P2 reads assume a
   quarter of the period on the far side. Paths that pass combinationally
   through a neighbour, such as the FTQ's redirect index to its return-stack
@@ -420,7 +436,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   pipeline (cover point `arb_three_sources`), and the test-level checks of
   who wins take the due P2, P3 and P4 requests from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
-  not by a check at the ports.
+  not by a check at the ports. Mutant m039, which never holds the
+  micro-op cache fill after a flush, is likewise killed only by two
+  assertions of `dif_fetch_control`.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
