@@ -66,7 +66,7 @@ Units
    * - Fetch target queue
      - ``dif_ftq``
    * - Fetch pipeline, ITLB
-     - ``dif_fetch``, ``dif_itlb``
+     - ``dif_fetch``, ``dif_fetch_control``, ``dif_itlb``
    * - Instruction cache, fills, prefetch
      - ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
    * - Micro-op cache

@@ -530,8 +530,9 @@ rules in the table are checked by assertions.
 It never offers a block
 that has ``no_fill`` set, a block whose hit was used, a block that holds
 a page-fault or access-fault micro-op, or a carry-in block that starts on
-a page boundary. ``dif_fetch`` itself ignores a fill for a block that
-crosses a page or for a carry-in block that starts on a page boundary.
+a page boundary. ``dif_uop_cache_fill`` itself ignores a fill for a block
+that crosses a page or for a carry-in block that starts on a page
+boundary.
 
 The fill port is always ready and has a one-entry buffer, which takes a
 new fill in the cycle its fill writes, so it passes one fill every two
