@@ -25,14 +25,14 @@ module dif_fetch_control
     output fetch_resp_t resp_o,
 
     // ITLB lookup and miss port
-    output logic  [     1:0][XLEN-PAGE_OFFSET_W-1:0] itlb_page_o,
-    input  xlat_t [     1:0]                         itlb_result_i,
-    input  logic  [     1:0]                         itlb_late_i,
-    input  logic                                     itlb_translate_i,
-    output logic                                     itlb_miss_valid_o,
-    output logic  [VPN_W-1:0]                        itlb_miss_vpn_o,
-    input  logic                                     itlb_miss_done_i,
-    input  xlat_t                                    itlb_miss_xlat_i,
+    output logic  [      1:0][XLEN-PAGE_OFFSET_W-1:0] itlb_page_o,
+    input  xlat_t [      1:0]                         itlb_result_i,
+    input  logic  [      1:0]                         itlb_late_i,
+    input  logic                                      itlb_translate_i,
+    output logic                                      itlb_miss_valid_o,
+    output logic  [VPN_W-1:0]                         itlb_miss_vpn_o,
+    input  logic                                      itlb_miss_done_i,
+    input  xlat_t                                     itlb_miss_xlat_i,
 
     // Fences
     output logic fence_o,
@@ -46,7 +46,7 @@ module dif_fetch_control
     output logic                 icache_rd_odd_o,
     output logic [ IC_TAG_W-1:0] icache_ppn_lo_o,
     output logic [ IC_TAG_W-1:0] icache_ppn_hi_o,
-    output logic [        1:0]   icache_touch_o,
+    output logic [          1:0] icache_touch_o,
     input  logic                 icache_hit_lo_i,
     input  logic                 icache_hit_hi_i,
     input  logic [IC_HALF_W-1:0] icache_half_a_i,
@@ -81,15 +81,15 @@ module dif_fetch_control
     input  logic [          IC_TAG_W-1:0] probe_ppn_i,
 
     // Micro-op cache
-    output logic             uc_lookup_o,
-    output logic             uc_cmp_o,
-    output logic             uc_cmp_ok_o,
-    output logic [PPN_W-1:0] uc_cmp_ppn_o,
-    output logic             uc_first_o,
-    input  logic             uc_hit_i,
-    input  uc_hit_t          uc_rec_i,
-    output logic             uc_fill_hold_o,
-    input  logic             uc_fill_go_i,
+    output logic                uc_lookup_o,
+    output logic                uc_cmp_o,
+    output logic                uc_cmp_ok_o,
+    output logic    [PPN_W-1:0] uc_cmp_ppn_o,
+    output logic                uc_first_o,
+    input  logic                uc_hit_i,
+    input  uc_hit_t             uc_rec_i,
+    output logic                uc_fill_hold_o,
+    input  logic                uc_fill_go_i,
 
     // Performance events
     output perf_events_t events_o
@@ -641,8 +641,8 @@ module dif_fetch_control
   `DIF_ASSERT_NEVER(LookupAndProbe_A, f2_lookup_q && probe_check_i, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(FillWithFetch_A, fill_go_o && fetch_uses, clk_i, rst_ni)
   `DIF_ASSERT(AcceptOnOwnRead_A, f1_read_o |-> f1_owner, clk_i, rst_ni)
-  `DIF_ASSERT(PortOneForCross_A, f1_read_o && crosses_page(fetch_req_i.start) |-> !probe_port, clk_i,
-              rst_ni)
+  `DIF_ASSERT(PortOneForCross_A, f1_read_o && crosses_page(fetch_req_i.start) |-> !probe_port,
+              clk_i, rst_ni)
   `DIF_ASSERT_NEVER(ArraysAfterFlush_A, flush_q && (fill_go_o || probe_go_o), clk_i, rst_ni)
   `DIF_ASSERT(SecondPartIdle_A, f2_valid_q && !f2_second_q |-> part_state_q[Hi] == PART_DONE,
               clk_i, rst_ni)
