@@ -81,16 +81,13 @@ module dif_ifu_top
   logic         uc_fill_valid;
   uc_fill_t     uc_fill;
 
-  // Bus slots served by the micro-op cache, and the trace before they join it
+  // Bus slots served by the micro-op cache
   logic [BUS_SLOTS-1:0] uop_cached;
-  trace_t       predict_trace;
 
   // Events of each side
   perf_events_t predict_events;
   perf_events_t fetch_events;
   perf_events_t deliver_events;
-
-  assign redirect_accept = redirect_valid_i && redirect_ready_o;
 
   // Prediction, FTQ and training
   dif_predict #(
@@ -120,8 +117,9 @@ module dif_ifu_top
     .pd_info_i           (pd_info),
     .pd_redirect_valid_i (pd_redirect_valid),
     .pd_redirect_i       (pd_redirect),
+    .bus_cached_i        (uop_cached),
     .events_o            (predict_events),
-    .trace_o             (predict_trace)
+    .trace_o             (trace_o)
   );
 
   // ITLB, instruction cache, fills and prefetch
@@ -184,14 +182,18 @@ module dif_ifu_top
     .events_o            (deliver_events)
   );
 
-  // Add the bus source to the trace
-  always_comb begin
-    trace_o            = predict_trace;
-    trace_o.bus_cached = uop_cached;
-  end
-
-  // Merge event pulses
-  assign events_o = predict_events | fetch_events | deliver_events;
+  // Redirect accept and events
+  dif_side_join u_side_join (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .redirect_valid_i   (redirect_valid_i),
+    .redirect_ready_i   (redirect_ready_o),
+    .redirect_accept_o  (redirect_accept),
+    .predict_events_i   (predict_events),
+    .fetch_events_i     (fetch_events),
+    .deliver_events_i   (deliver_events),
+    .events_o           (events_o)
+  );
 
   // Interface checks
   `DIF_ASSERT_KNOWN(UopValidKnown_A, uop_valid_o, clk_i, rst_ni)

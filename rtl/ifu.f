@@ -21,6 +21,9 @@ rtl/dif_bpu_late.sv
 rtl/dif_bpu_repair.sv
 rtl/dif_bpu.sv
 rtl/dif_bpu_train.sv
+rtl/dif_ckpt_keep.sv
+rtl/dif_sweep_limit.sv
+rtl/dif_predict_trace.sv
 rtl/dif_predict.sv
 rtl/dif_itlb.sv
 rtl/dif_icache.sv
@@ -40,5 +43,7 @@ rtl/dif_decode.sv
 rtl/dif_uop_issue.sv
 rtl/dif_uop_fill.sv
 rtl/dif_uop_queue.sv
+rtl/dif_path_merge.sv
 rtl/dif_deliver.sv
+rtl/dif_side_join.sv
 rtl/dif_ifu_top.sv
