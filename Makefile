@@ -652,12 +652,11 @@ synth:
 
 # Unit layout
 
-# Leaf units of prediction, fetch, delivery and the top. dif_predict, dif_deliver and the top only
-# connect their units, and dif_predict_trace holds wiring only, so none of them is laid out. The
-# own logic of dif_fetch is laid out in no unit, because dif_fetch is too large for one layout.
+# Leaf units of prediction, fetch, delivery and the top. dif_predict, dif_fetch, dif_deliver and the
+# top only connect their units, and dif_predict_trace holds wiring only, so none of them is laid out.
 PNR_UNITS ?= dif_bimodal dif_bpu dif_bpu_train dif_btb_l1 dif_btb_l2 dif_ftq dif_hist dif_ittage \
              dif_ittage_train dif_l0_btb dif_loop_pred dif_ras dif_sc dif_sc_train dif_tage dif_tage_train \
-             dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
+             dif_fetch_control dif_icache dif_icache_fill dif_itlb dif_prefetch dif_uop_cache \
              dif_aligner dif_decode dif_ibuf dif_predecode dif_uop_fill dif_uop_issue dif_uop_queue \
              dif_path_merge dif_ckpt_keep dif_sweep_limit dif_side_join
 # Units laid out at once, each with PNR_CORES threads

@@ -67,7 +67,7 @@ Units
    * - Fetch target queue
      - ``dif_ftq``
    * - Fetch pipeline, ITLB
-     - ``dif_fetch``, ``dif_itlb``
+     - ``dif_fetch``, ``dif_fetch_control``, ``dif_itlb``
    * - Instruction cache, fills, prefetch
      - ``dif_icache``, ``dif_icache_fill``, ``dif_prefetch``
    * - Micro-op cache
@@ -599,19 +599,21 @@ modules of prediction, fetch and delivery, each with the macros of its
 own tables. A unit sees its neighbours only through the port budgets of
 the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
-RAM unit or the L0 BTB and ``dif_bpu``. ``dif_predict``, ``dif_deliver``
-and ``dif_ifu_top`` only connect their units, and the gates that join
-those units sit in the leaf units ``dif_ckpt_keep``, ``dif_sweep_limit``,
-``dif_path_merge`` and ``dif_side_join``, which are laid out like the
-others. Their paths mostly run from port to port into a neighbour, and
-they keep the quarter of the period on each side, so the whole path is
-timed only by ``make synth``. The logic that ``dif_fetch`` holds itself
-is laid out in no unit.
+RAM unit or the L0 BTB and ``dif_bpu``. ``dif_predict``, ``dif_fetch``,
+``dif_deliver`` and ``dif_ifu_top`` only connect their units. The F1 and
+F2 control of fetch sits in ``dif_fetch_control``, which is placed on a
+die at 10% utilization in place of 30% because its 7,988 port bits need
+the longer edge. The gates that join the other units sit in the leaf
+units ``dif_ckpt_keep``, ``dif_sweep_limit``, ``dif_path_merge`` and
+``dif_side_join``. All five are laid out like the others. Their paths
+mostly run from port to port into a neighbour, and they keep the quarter
+of the period on each side, so the whole path is timed only by
+``make synth``.
 
-Of the 32 units of ``make pnr``, 28 meet both corners, and every unit
+Of the 33 units of ``make pnr``, 29 meet both corners, and every unit
 routes with no violation. Four miss setup at the slow corner on paths that
-end at a port or start at one (see the README's known issues). The four
-joining units meet both corners in ``make pnr``. The closest is
-``dif_path_merge``, at +206.1 ps of setup slack at WC from ``ftq_head_i``
-to ``decode_count_o``, and ``make equiv`` proves all four equal to their
-RTL.
+end at a port or start at one (see the README's known issues). The five
+units that took the logic of the parents meet both corners in
+``make pnr``. The closest is ``dif_fetch_control``, at +168.1 ps of setup
+slack at WC from ``fetch_req_i`` to ``itlb_page_o``, and ``make equiv``
+proves all five equal to their RTL.

@@ -154,9 +154,11 @@ layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
 pick. All units share one configuration (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`), which `make synth` uses too. The clock is
-2,604 ps, and every unit is timed after extraction at the slow (WC) and
-fast (BC) corners. A unit passes when every net is routed, the router
+(`syn/constraints.sdc`), which `make synth` uses too. The configuration
+places `dif_fetch_control` at 10% utilization in place of 30%, because
+its 7,988 port bits do not fit along the edge of the smaller die. The
+clock is 2,604 ps, and every unit is timed after extraction at the slow
+(WC) and fast (BC) corners. A unit passes when every net is routed, the router
 reports no DRC violation, and neither setup nor hold slack is negative at
 either corner. `make pnr-report` prints these figures for each unit from
 the reports in `build/pnr`, and fails on a missing report or a line that
@@ -168,16 +170,15 @@ that contain modules of their own are laid out with them: `dif_bpu` with
 the address generator, late prediction and repair, `dif_decode` with its
 six decoders and expanders, `dif_predecode` and `dif_uop_issue` with their
 predecode correction, `dif_icache` and `dif_uop_cache` with their arrays
-and fill logic. `dif_predict`, `dif_deliver` and `dif_ifu_top` only
-connect their units. The gates that join those units are held in four
-small leaf units that are laid out like the others: `dif_ckpt_keep` (the
-repair checkpoint and its two registers), `dif_sweep_limit` (the sweep
-enables of the smaller tables), `dif_path_merge` (the order and merge of
-the two delivery paths) and `dif_side_join` (the redirect accept and the
-event merge). `dif_predict_trace` assembles the prediction events and the
-trace and contains wiring only, so it has no layout. The own logic of
-`dif_fetch` is in no unit layout, because `dif_fetch` with its children is
-larger than one layout takes (see Known issues).
+and fill logic. `dif_predict`, `dif_fetch`, `dif_deliver` and
+`dif_ifu_top` only connect their units. The logic that joins those units
+is held in leaf units that are laid out like the others:
+`dif_fetch_control` (the F1 and F2 control of fetch), `dif_ckpt_keep`
+(the repair checkpoint and its two registers), `dif_sweep_limit` (the
+sweep enables of the smaller tables), `dif_path_merge` (the order and
+merge of the two delivery paths) and `dif_side_join` (the redirect accept
+and the event merge). `dif_predict_trace` assembles the prediction events
+and the trace and contains wiring only, so it has no layout.
 
 Unit ports are timed against a virtual clock (`core_io`) that stands for
 the registers of the neighbouring units and follows the unit's own clock
@@ -216,6 +217,7 @@ synthesis and layout.
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
+| `dif_fetch_control` | 16,488 | 1,649 | 0 | 168.1 | 19.5 | 701.4 | 6.6 | 0 | 603 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
@@ -232,7 +234,7 @@ synthesis and layout.
 | `dif_side_join` | 104 | 10 | 0 | 1168.6 | 108.1 | 1227.5 | 71.0 | 0 | 851 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-32 units. The units that fail are listed under Known issues. The four
+33 units. The units that fail are listed under Known issues. The four
 joining units (`dif_ckpt_keep`, `dif_sweep_limit`, `dif_path_merge` and
 `dif_side_join`) were laid out later, one at a time by
 `make pnr-unit-UNIT` on a heavily loaded machine, so their run times are
@@ -267,16 +269,16 @@ their die is narrower than the power grid's straps.
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 41 of 43 killed, 2 waived (m001 and m010); the 11 rows in the new leaf units ran on a copy of the table that holds only them, and the other 32 were not run again after the split | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 44 of 46 killed, 2 waived (m001 and m010); the 15 rows in the new leaf units ran on copies of the table that hold only them, and the other 31 were not run again after the splits | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 32 units | 28 of 32; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 29 of 33; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 3,210 s for the four joining units (one at a time) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 32 of 32 equivalent: the first 28 with 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), and the four joining units with 6,027 cells in 43 s | `make equiv`, which `make pnr` runs |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), 603 s for `dif_fetch_control` alone, and 3,210 s for the four joining units (one at a time) | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the first 28 with 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), `dif_fetch_control` with 16,488 cells in 12 s, and the four joining units with 6,027 cells in 43 s | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -381,10 +383,18 @@ come from it. The test build lowers the useful-reset period of TAGE to
   gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
   write port, so the override logic has 15%. The path spans three units,
   and its budget was not derived from a timing of the whole design.
-- Layout: the logic that `dif_fetch` holds itself (about 8,900 cells) is
-  in no unit layout, because `dif_fetch` with its children (about 265,000
-  cells in a synthesis of the whole design) is larger than one layout
-  takes.
+- Layout: `dif_fetch_control` passes with the quarter budget on every
+  port, but its F2 paths continue through its neighbours in the same
+  cycle. The ITLB's lookup result selects the pages that the instruction
+  cache and the micro-op cache compare, and their hits decide the fill
+  buffer requests, whose grants return to the part state. Each of the
+  five units on this chain was laid out against a quarter of the period
+  on each side, so their shares add up to more than one period, and no
+  split of the period could be given to `dif_fetch_control` alone that
+  agrees with the layouts of `dif_itlb` and `dif_icache`. Inside
+  `dif_fetch_control` the slowest of these paths, from `icache_half_a_i`
+  and `uc_rec_i` to `resp_o`, keeps 650 ps of slack at WC against the
+  quarter budgets. Only `make synth` times the whole chain.
 - Layout: `dif_path_merge`, `dif_ckpt_keep`, `dif_sweep_limit` and
   `dif_side_join` join the units of a side, so most of their paths run
   from port to port and continue through a neighbour in the same cycle.
@@ -452,7 +462,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   pipeline (cover point `arb_three_sources`), and the test-level checks of
   who wins take the due P2, P3 and P4 requests from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
-  not by a check at the ports.
+  not by a check at the ports. Mutant m039, which never holds the
+  micro-op cache fill after a flush, is likewise killed only by two
+  assertions of `dif_fetch_control`.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
