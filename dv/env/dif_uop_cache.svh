@@ -73,6 +73,7 @@ class dif_uop_cache_monitor;
 
   // Deliveries by block start and fence epoch
   history_t        last_delivery[bit [VADDR_W:0]];
+  bit [ASID_W-1:0] carry_asid[bit [VADDR_W-1:0]];
   longint unsigned epoch;
   bit              hit_since_fence;
   bit              correct_seen[bit [VADDR_W-1:0]];
@@ -102,6 +103,7 @@ class dif_uop_cache_monitor;
   longint unsigned carry_to_miss;
   longint unsigned hit_after_wrong_path;
   longint unsigned carry_page_asid;
+  longint unsigned carry_page_asid_any;
   longint unsigned page_cross_again;
   longint unsigned fault_again;
   longint unsigned fence_from_cache;
@@ -140,6 +142,7 @@ class dif_uop_cache_monitor;
     any_alloc = 1'b0;
     epoch++;
     last_delivery.delete();
+    carry_asid.delete();
   endfunction
 
   // Some micro-op of the block came from the micro-op cache, as bus_cached shows
@@ -408,7 +411,7 @@ class dif_uop_cache_monitor;
           earlier.end_offset < b.end_offset)
         end_grows++;
     end
-    if (seen_before && page_carry && earlier.asid != b.asid) carry_page_asid++;
+    if (seen_before && page_carry && earlier.asid != b.asid) carry_page_asid_any++;
     if (seen_before && page_cross && earlier.epoch == epoch) page_cross_again++;
     if (seen_before && b.fault && earlier.fault && earlier.epoch == epoch) fault_again++;
     last_delivery[block_key] = '{cached ? PATH_CACHE : PATH_DECODE, b.end_offset, epoch, b.asid,
@@ -433,6 +436,14 @@ class dif_uop_cache_monitor;
       if (!correct_seen.exists(b.start) && from_cache(uop.ftq_idx)) hit_after_wrong_path++;
       correct_seen[b.start] = 1'b1;
       blocks[uop.ftq_idx].on_correct_path = 1'b1;
+    end
+
+    // Count carried instructions at a page start on the correct path under a new ASID. Wrong-path
+    // blocks are left out, because the oracle never checks their micro-ops.
+    if (b.start_known && uop.offset == 0 && uop.pc == b.start - VADDR_W'(2) &&
+        b.start[PAGE_OFFSET_W-1:0] == '0) begin
+      if (carry_asid.exists(b.start) && carry_asid[b.start] != b.asid) carry_page_asid++;
+      carry_asid[b.start] = b.asid;
     end
     if (!return_site) return;
     exit_returns++;
@@ -494,8 +505,8 @@ class dif_uop_cache_monitor;
       fail($sformatf("%0d carry-in blocks delivered from the micro-op cache, at least %0d expected",
                      carry_hits, cfg.uc_min_carry_hits));
     // Carry-in blocks at a page start under a new ASID
-    $display("uop_cache: %0d carry-in blocks at a page start delivered under another ASID than the last time",
-             carry_page_asid);
+    $display("uop_cache: %0d carry-in blocks at a page start delivered on the correct path under another ASID than the last time, %0d on any path",
+             carry_page_asid, carry_page_asid_any);
     if (carry_page_asid < longint'(cfg.uc_min_carry_asid))
       fail($sformatf("%0d carry-in blocks at a page start under a new ASID, at least %0d expected",
                      carry_page_asid, cfg.uc_min_carry_asid));
