@@ -18,6 +18,7 @@ class dif_backend;
   dif_axi_model axi;
   dif_tlb_model tlb;
   dif_uop_cache_monitor uc;
+  dif_cover cover_monitor;
 
   int errors;
   longint unsigned checked;
@@ -1294,6 +1295,7 @@ class dif_backend;
       commit.target = blocks[0].target;
       vif.commit <= commit;
       vif.commit_valid <= 1'b1;
+      if (cover_monitor != null) cover_monitor.note_commit(commit);
       if (full_phase == 4 && release_commit_cycle == 0) release_commit_cycle = vif.cycle + 1;
       void'(blocks.pop_front());
       commits++;

@@ -63,6 +63,7 @@ class dif_cfg;
   int w_biased_pairs = 0;
   int w_set_flood = 0;
   int w_flood_loop = 0;
+  int w_fault_branch = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -72,6 +73,7 @@ class dif_cfg;
   bit recursion_branches = 1'b0;
   int switch_trips = 12;
   bit fence_call = 1'b0;
+  int fault_branch_trips = 12;
 
   // Nested loops with fixed trip counts, and fences placed in their outer bodies
   int inner_trip_min = 3;
@@ -158,6 +160,12 @@ class dif_cfg;
   int min_l2_finals = 0;
   int min_l2_lost = 0;
   int min_p4_after_override = 0;
+  int min_p4_stale_after_override = 0;
+
+  // Blocks with branches behind a fetch fault: trained with the fault micro-op taken by rename,
+  // and with it withdrawn by an earlier redirect of the same block
+  int min_fault_branch_seen = 0;
+  int min_fault_branch_withdrawn = 0;
 
   // Predictor rule tests: segment weights and shapes
   int w_aligned_runs = 0;
@@ -170,6 +178,7 @@ class dif_cfg;
   int w_loop_pair = 0;
   int w_loop_alias = 0;
   int w_l2_alias = 0;
+  int w_l2_stale = 0;
   int aligned_runs = 4;
   int aligned_blocks = 96;
   int window_count = 24;
@@ -454,6 +463,20 @@ class dif_cfg;
         axi_error_lines = 4;
         add_regime(PRIV_U, SATP_SV39, 16'h44);
       end
+      "fault_branches": begin
+        instructions = 12000;
+        segments = 40;
+        rvc_percent = 70;
+        w_straight = 2;
+        w_cond = 1;
+        w_fault_branch = 4;
+        ready_mode = READY_RANDOM;
+        redirect_delay_max = 1;
+        inject_percent = 2;
+        min_fault_branch_seen = 20;
+        min_fault_branch_withdrawn = 20;
+        add_regime(PRIV_U, SATP_SV39, 16'h45);
+      end
       "faults_bare": begin
         instructions = 4000;
         w_straight = 4;
@@ -605,6 +628,19 @@ class dif_cfg;
         check_l2 = 1'b1;
         min_p4_overrides = 2000;
         min_p4_after_override = 500;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_stale": begin
+        instructions = 6000;
+        max_cycles = 400000;
+        segments = 1;
+        rvc_percent = 0;
+        w_straight = 0;
+        w_l2_stale = 1;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        commit_delay_max = 30;
+        min_p4_stale_after_override = 20;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "corrector": begin

@@ -198,6 +198,10 @@ class dif_cover;
   bit [FTQ_IDX_W-1:0] p4_due_idx;
   longint unsigned    p4_override;
   longint unsigned    p4_after_override;
+  longint unsigned    p4_stale_after_override;
+  longint unsigned    fault_branch_seen;
+  longint unsigned    fault_branch_withdrawn;
+  longint unsigned    fault_branch_short;
   longint unsigned    p4_lost;
   longint unsigned    p4_meets;
   longint unsigned    p4_due_count;
@@ -605,6 +609,32 @@ class dif_cover;
     return predictions_differ(pred.blocks[idx].p3, pred.blocks[idx].p2);
   endfunction
 
+  // Count the commits of blocks whose image holds a branch at or past their first fetch fault.
+  // The back end calls this as it drives the commit, before the model retires the block. A block
+  // whose exception micro-op an earlier redirect withdrew, and whose predecode reaches the fault,
+  // is the case that the model cannot learn from the bus.
+  function void note_commit(commit_t c);
+    block_record_t b;
+    bit branch_after;
+    if (pred == null || c.committed == '0) return;
+    b = pred.blocks[c.ftq_idx];
+    if (!b.valid || !b.scanned || b.fault_end >= PARCELS) return;
+    branch_after = 1'b0;
+    for (int n = b.fault_end; n < PARCELS; n++)
+      if (b.inst_end[n] && b.br_kind[n] != BR_NONE) branch_after = 1'b1;
+    if (!branch_after) return;
+    if (b.fault_seen) fault_branch_seen++;
+    else if (dif_pred_model::predecode_end(b) >= b.fault_end) fault_branch_withdrawn++;
+    else fault_branch_short++;
+  endfunction
+
+  // The L2 entry that a block found was last written by the block's own start, so a P4 override
+  // from it comes from a stale copy rather than from an aliased block
+  function bit l2_entry_own(bit [FTQ_IDX_W-1:0] idx);
+    if (pred == null || !pred.blocks[idx].valid || !pred.blocks[idx].l2_hit) return 1'b0;
+    return pred.blocks[idx].l2_writer == pred.blocks[idx].start;
+  endfunction
+
   // Some tracker is inside a run of its loop
   static function bit loop_mid_run(loop_ckpt_t trackers);
     for (int i = 0; i < LOOP_TRACKERS; i++)
@@ -678,7 +708,10 @@ class dif_cover;
       if (tr.redirect_src == RSRC_P3) p3_won[tr.redirect_idx] = 1'b1;
       if (tr.redirect_src == RSRC_P4) begin
         p4_override++;
-        if (p2_won[tr.redirect_idx] || p3_won[tr.redirect_idx]) p4_after_override++;
+        if (p2_won[tr.redirect_idx] || p3_won[tr.redirect_idx]) begin
+          p4_after_override++;
+          if (l2_entry_own(tr.redirect_idx)) p4_stale_after_override++;
+        end
       end
       first_due = tr.redirect_src == RSRC_BACKEND && !tr.sweep_busy;
       first_target = tr.redirect_target;
@@ -1222,7 +1255,14 @@ class dif_cover;
 
     $display("cover: p4_override %0d", p4_override);
     $display("cover: p4_after_override %0d", p4_after_override);
+    $display("cover: p4_stale_after_override %0d", p4_stale_after_override);
+    $display("stats: %0d P4 overrides of a block that P2 or P3 overrode came from an aliased L2 entry",
+             p4_after_override - p4_stale_after_override);
     $display("cover: p4_lost %0d", p4_lost);
+    $display("cover: fault_branch_seen %0d", fault_branch_seen);
+    $display("cover: fault_branch_withdrawn %0d", fault_branch_withdrawn);
+    $display("stats: %0d committed blocks with a branch behind a fetch fault ended before it",
+             fault_branch_short);
     $display("cover: p4_meets %0d", p4_meets);
     $display("cover: sc_override %0d", sc_override);
     $display("cover: loop_override %0d", loop_override);

@@ -90,6 +90,7 @@ class dif_env;
     tlb = new(vif, cfg, mem);
     backend = new(vif, cfg, oracle, mem, axi, tlb);
     pred = new(vif, mem);
+    pred.faults = oracle;
     pred.seed = cfg.seed;
     pred.u_reset_period = u_reset_period;
     pred.dump = cfg.dump_ftq;
@@ -104,6 +105,7 @@ class dif_env;
     uc.backend = backend;
     backend.uc = uc;
     cover_monitor.uc = uc;
+    backend.cover_monitor = cover_monitor;
     return 1'b1;
   endfunction
 
@@ -332,6 +334,15 @@ class dif_env;
       if (cover_monitor.p4_after_override < longint'(cfg.min_p4_after_override))
         fail($sformatf("%0d P4 overrides of a block that P2 or P3 overrode, at least %0d expected",
                        cover_monitor.p4_after_override, cfg.min_p4_after_override));
+      if (cover_monitor.p4_stale_after_override < longint'(cfg.min_p4_stale_after_override))
+        fail($sformatf("%0d P4 overrides from the block's own stale L2 entry after a P2 or P3 override, at least %0d expected",
+                       cover_monitor.p4_stale_after_override, cfg.min_p4_stale_after_override));
+      if (cover_monitor.fault_branch_seen < longint'(cfg.min_fault_branch_seen))
+        fail($sformatf("%0d blocks trained with a branch behind the fault micro-op that rename took, at least %0d expected",
+                       cover_monitor.fault_branch_seen, cfg.min_fault_branch_seen));
+      if (cover_monitor.fault_branch_withdrawn < longint'(cfg.min_fault_branch_withdrawn))
+        fail($sformatf("%0d blocks trained with a branch behind a withdrawn fetch fault, at least %0d expected",
+                       cover_monitor.fault_branch_withdrawn, cfg.min_fault_branch_withdrawn));
       if (count_of("prefetch_issued") < cfg.min_prefetches)
         fail($sformatf("%0d prefetch fills, at least %0d expected while fetch waits on long fills",
                        count_of("prefetch_issued"), cfg.min_prefetches));

@@ -95,6 +95,7 @@ package dif_env_pkg;
   `include "dif_axi_model.svh"
   `include "dif_tlb_model.svh"
   typedef class dif_rule_monitor;
+  typedef class dif_cover;
   `include "dif_uop_cache.svh"
   `include "dif_backend.svh"
   `include "dif_rule_monitor.svh"

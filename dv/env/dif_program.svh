@@ -1,6 +1,6 @@
 // Program generator and control-flow oracle
 
-class dif_program;
+class dif_program extends dif_fault_map;
 
   localparam bit [63:0] MAIN_BASE = 64'h0000_0000_0058_0000;
   localparam bit [63:0] FUNC_BASE = 64'h0000_0000_0060_0000;
@@ -9,6 +9,9 @@ class dif_program;
   localparam bit [63:0] HUGE_BASE = 64'h0000_0080_0000_0000;
   localparam int MAIN_PAGES = 128;
   localparam int PROBE_PAGES = 16;
+  localparam bit [63:0] FAULT_LINE_PAGE = PROBE_BASE + 64'h9000;
+  localparam int FAULT_PAGE_SITES = 3;
+  localparam int FAULT_LINE_SITES = 32;
   localparam int DECAY_SOURCES = 2;
   localparam int DECAY_PAIR_GAP = 10;
   localparam int DECAY_COPY_GAP = 600;
@@ -26,6 +29,9 @@ class dif_program;
   localparam bit [63:0] SHARED_PARTNER = 64'h0000_0000_0800_0802;
   localparam bit [63:0] SHARED_STRIDE = 64'h0000_0000_0000_2000;
   localparam int SHARED_BLOCKS = 9;
+  localparam bit [63:0] STALE_BASE = 64'h0000_0000_0074_0000;
+  localparam bit [63:0] STALE_STRIDE = 64'h0000_0000_0000_2000;
+  localparam int STALE_BLOCKS = 9;
 
   typedef enum int {
     FIX_B,
@@ -83,6 +89,8 @@ class dif_program;
   int next_pair;
   int next_flood;
   int loop_fences;
+  int next_fault_site;
+  bit stale_placed;
 
   // Code placed in the 1 MiB regions of the region-table test
   bit [63:0] region_cursor[TARGET_REGIONS];
@@ -1040,6 +1048,82 @@ class dif_program;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
+  // Loop through nine blocks 8 KiB apart in one L1 BTB set, each opened by an alternating
+  // branch over two instructions before its jump to the next block. A fence in the main loop
+  // patches each branch in turn to skip one instruction or two, so every block changes its
+  // entry once a pass. In the passes where the branches fall through, the blocks commit back to
+  // back, and a block's L2 update is dropped whenever the one before it was taken. On its next
+  // visit the branch is taken, the L0 entry that its last commit wrote gives one target and its
+  // stale L2 copy another, and P4 overrides the P2 override that the alternating branch brings.
+  // The fences also empty the instruction cache, so predecode comes after the P4 override cycle.
+  function void seg_l2_stale();
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] blocks[STALE_BLOCKS];
+    bit [63:0] fences[STALE_BLOCKS];
+    bit [63:0] targets[$];
+    if (stale_placed) begin
+      seg_l2_alias();
+      return;
+    end
+    stale_placed = 1'b1;
+    top = cursor;
+    foreach (blocks[k]) blocks[k] = STALE_BASE + STALE_STRIDE * k;
+
+    // Emit one fence for each patched branch, then enter the chain
+    foreach (fences[k]) begin
+      fences[k] = cursor;
+      emit32(32'h0000_100f);
+    end
+    targets = '{blocks[0]};
+    emit_indirect(targets, 1'b0, 1'b0);
+    main_cursor = cursor;
+
+    // Emit each block with its patched branch and its jump onwards
+    foreach (blocks[k]) begin
+      cond_rule_t rule;
+      patch_t patch;
+      bit [63:0] near;
+      bit [63:0] far;
+      bit [4:0] rs1;
+      bit [4:0] rs2;
+      cursor = blocks[k];
+      rule = fixed_rule(DIR_PATTERN, 1);
+      rule.pattern = 32'h5555_5555;
+      rule.period = 2;
+      cond_rules[cursor] = rule;
+      patch.pc = cursor;
+      cursor += 4;
+      emit32(dif_isa::random_plain32());
+      near = cursor;
+      emit16(dif_isa::random_plain16());
+      far = cursor;
+      if (k + 1 < STALE_BLOCKS) begin
+        offset = blocks[k + 1] - cursor;
+        emit32(dif_isa::enc_jal(5'd0, offset[20:0]));
+      end else begin
+        targets = '{main_cursor};
+        emit_indirect(targets, 1'b0, 1'b0);
+      end
+      rs1 = 5'($urandom_range(8, 31));
+      rs2 = 5'($urandom_range(0, 31));
+      patch.variants[0] = dif_isa::enc_b(3'b001, rs1, rs2, 13'(near - patch.pc));
+      patch.variants[1] = dif_isa::enc_b(3'b001, rs1, rs2, 13'(far - patch.pc));
+      patch.current = 0;
+      fence_patch[fences[k]] = patches.size();
+      patches.push_back(patch);
+      put32(patch.pc, patch.variants[0]);
+    end
+
+    // Return to the main loop and close it
+    cursor = main_cursor;
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.flood_passes);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
   // A hop whose next 32 bytes hold a switch. When the hop misses the L1 and L0 BTBs, its P3
   // prediction falls through into the switch, whose ITTAGE target can differ from its BTB
   // target, so the switch's P3 override falls due in the cycle of the hop's P4 override. On
@@ -1337,14 +1421,126 @@ class dif_program;
     emit_plains($urandom_range(1, 3));
   endfunction
 
+  // Run a block whose first part holds a branch of random outcome and whose second part, a
+  // page without execute permission, a page that the walker faults or an L2 error line, holds
+  // branches that fetch never sees. The branch goes back to the main loop, and so does the
+  // fault. Most plain instructions are compressed, so that the fault micro-op often comes in a
+  // later bus group than the branch and a mispredict of the branch withdraws it.
+  function void seg_fault_branch();
+    bit [63:0] boundary;
+    bit [63:0] start;
+    bit [63:0] top;
+    bit [63:0] site;
+    bit [63:0] resume;
+    bit [63:0] offset;
+    bit [63:0] targets[$];
+    cond_rule_t rule;
+    int good_parcels;
+    int branch_parcel;
+    int back;
+
+    // Take the next boundary from a good part into a faulting one
+    if (next_fault_site < FAULT_PAGE_SITES)
+      boundary = PROBE_BASE + 64'h1000 * (11 + 2 * next_fault_site);
+    else if (next_fault_site < FAULT_PAGE_SITES + FAULT_LINE_SITES)
+      boundary = FAULT_LINE_PAGE + 64'h80 * (next_fault_site - FAULT_PAGE_SITES) + 64'h40;
+    else begin
+      seg_cond();
+      return;
+    end
+    next_fault_site++;
+    good_parcels = $urandom_range(2, 15);
+    start = boundary - 2 * good_parcels;
+
+    // Jump into the block from the main loop, which resumes after the jump
+    top = cursor;
+    emit_plains($urandom_range(0, 2));
+    site = cursor;
+    targets = '{start};
+    emit_indirect(targets, 1'b0, 1'b0);
+    resume = cursor;
+    resume_after[site] = resume;
+
+    // Return from the taken branch through an indirect jump at the start of the good line
+    cursor = boundary - 64;
+    back = new_label();
+    place(back);
+    targets = '{resume};
+    emit_indirect(targets, 1'b0, 1'b0);
+
+    // Emit the good part with its branch
+    cursor = start;
+    branch_parcel = $urandom_range(0, good_parcels - 1);
+    while (cursor + 4 <= start + 2 * branch_parcel && $urandom_range(0, 99) >= cfg.rvc_percent)
+      emit32(dif_isa::random_plain32());
+    while (cursor < start + 2 * branch_parcel) emit16(dif_isa::random_plain16());
+    rule = random_cond_rule();
+    if (rule.rule inside {DIR_ALWAYS, DIR_NEVER}) begin
+      rule.rule = DIR_BIAS;
+      rule.bias = $urandom_range(30, 70);
+    end
+    cond_rules[cursor] = rule;
+    if (cursor + 4 > boundary || $urandom_range(0, 1))
+      emit_ref(back, FIX_CB, 32'(dif_isa::enc_cb($urandom_range(0, 1), 3'($urandom), 9'd0)));
+    else
+      emit_ref(back, FIX_B, dif_isa::enc_b(3'b001, 5'($urandom_range(8, 31)),
+                                           5'($urandom_range(0, 31)), 13'd0));
+    while (cursor + 4 <= boundary) begin
+      if ($urandom_range(0, 99) < cfg.rvc_percent) emit16(dif_isa::random_plain16());
+      else emit32(dif_isa::random_plain32());
+    end
+
+    // End the good part with a compressed instruction, or one whose second half faults
+    if (cursor < boundary) begin
+      if ($urandom_range(0, 1)) emit16(dif_isa::random_plain16());
+      else emit32(dif_isa::random_plain32());
+    end
+
+    // Fill the faulting part with branches, which only the image holds
+    while (cursor < start + 64) emit_unfetched_branch();
+
+    // Close the loop in the main code
+    cursor = resume;
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.fault_branch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // One instruction of a faulting part, most of them transfers with arbitrary targets
+  function void emit_unfetched_branch();
+    bit [63:0] offset;
+    offset = 64'(2 * $urandom_range(0, 200)) - 64'd200;
+    case ($urandom_range(0, 6))
+      0: emit32(dif_isa::enc_b(3'b000, 5'($urandom_range(8, 31)), 5'($urandom_range(0, 31)),
+                               offset[12:0]));
+      1: emit16(dif_isa::enc_cb($urandom_range(0, 1), 3'($urandom), offset[8:0]));
+      2: emit32(dif_isa::enc_jal($urandom_range(0, 1) ? 5'd1 : 5'd0, offset[20:0]));
+      3: emit16(dif_isa::enc_cj(offset[11:0]));
+      4: emit32(dif_isa::enc_jalr($urandom_range(0, 1) ? 5'd1 : 5'd0, 5'($urandom_range(6, 15)),
+                                  12'd0));
+      5: emit16(dif_isa::enc_cjr(5'($urandom_range(6, 15)), 1'b0));
+      default: emit16(dif_isa::random_plain16());
+    endcase
+  endfunction
+
   // Probe pages: 0 unmapped, 1 no execute, 2 wrong user bit, 3 walker page fault,
   // 4 walker access fault, 5 good page ending where page 6 (unmapped) begins,
   // 8 good page whose lines are L2 errors
   function void setup_probes(bit user, bit translated);
     for (int i = 0; i < PROBE_PAGES && translated; i++) begin
       bit [63:0] va;
+      int kind;
       va = PROBE_BASE + 64'h1000 * i;
-      case (i)
+      kind = i;
+      if (cfg.w_fault_branch > 0)
+        case (i)
+          11: kind = 1;
+          13: kind = 3;
+          15: kind = 4;
+          default: ;
+        endcase
+      case (kind)
         0, 6: ;
         1: mem.map_page(va, alloc_page(), 0, 1'b0, user, 1'b0);
         2: mem.map_page(va, alloc_page(), 0, 1'b1, !user, 1'b0);
@@ -1364,6 +1560,9 @@ class dif_program;
     for (int i = 0; i < 8; i++) bad_lines[line_of(code_pa(PROBE_BASE + 64'h8000 + 64'h40 * i))] = 1'b1;
     bad_lines[line_of(code_pa(PROBE_BASE + 64'h8040))] = 1'b1;
     bad_lines.delete(line_of(code_pa(PROBE_BASE + 64'h8000)));
+    if (cfg.w_fault_branch > 0)
+      for (int j = 1; j < 64; j += 2)
+        bad_lines[line_of(code_pa(FAULT_LINE_PAGE + 64'h40 * j))] = 1'b1;
     put16(PROBE_BASE + 64'h803e, 16'h0013);
   endfunction
 
@@ -1449,7 +1648,7 @@ class dif_program;
   endfunction
 
   function int pick_segment();
-    int weights[40];
+    int weights[42];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1461,7 +1660,7 @@ class dif_program;
                 cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop, cfg.w_aligned_runs,
                 cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
                 cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
-                cfg.w_l2_alias};
+                cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1545,7 +1744,9 @@ class dif_program;
         36: seg_itt_same_offset($urandom_range(0, 1));
         37: seg_loop_pair();
         38: seg_loop_alias();
-        default: seg_l2_alias();
+        39: seg_l2_alias();
+        40: seg_fault_branch();
+        default: seg_l2_stale();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
@@ -1638,6 +1839,17 @@ class dif_program;
     void'(mem.to_pa(va, pa));
     cause = EXC_FETCH_ACCESS;
     return bad_line(pa);
+  endfunction
+
+  // First faulting parcel of a block for the predictor model. Check the block start and the
+  // start of its second line, because a fault covers a whole line or page.
+  virtual function int first_fault(bit [63:0] start);
+    exc_cause_e cause;
+    int split;
+    if (fetch_fault(start, cause)) return 0;
+    split = (64 - int'(start[5:0])) / 2;
+    if (split < PARCELS && fetch_fault(start + 64'(2 * split), cause)) return split;
+    return PARCELS;
   endfunction
 
   function bit cond_taken(bit [63:0] at, output int trip);

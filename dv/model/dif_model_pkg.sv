@@ -327,12 +327,15 @@ package dif_model_pkg;
     bit                 l2_hit;
     int                 l2_way;
     model_entry_t       l2_entry;
+    logic [VADDR_W-1:0] l2_writer;
     int                 fault_end;
+    bit                 fault_seen;
     bit                 to_p4;
     block_pred_t        p4;
     int                 p4_it_provider;
     bit                 from_l2;
     cost_class_e        p3_cause;
+    bit                 early_seen;
     int                 early_end;
     bit                 early_taken;
     logic [VADDR_W-1:0] early_target;
@@ -360,6 +363,12 @@ package dif_model_pkg;
     return int'({20'b0, start[12:1] ^ start[24:13]});
   endfunction
 
+
+  // First faulting parcel of a block under the regime in force, PARCELS when none faults, which
+  // the environment gives from its memory and page tables
+  virtual class dif_fault_map;
+    pure virtual function int first_fault(bit [63:0] start);
+  endclass
 
   `include "dif_decode_model.svh"
   `include "dif_pred_model.svh"

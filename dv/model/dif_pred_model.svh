@@ -4,6 +4,7 @@ class dif_pred_model;
 
   virtual dif_ifu_if vif;
   dif_mem_pkg::dif_mem_image mem;
+  dif_fault_map faults;
 
   int errors;
   int max_messages = 40;
@@ -84,6 +85,7 @@ class dif_pred_model;
   bit                l2_round[L2_SETS][L2_WAYS];
   bit [L2_TAG_W-1:0] l2_tag_pred[L2_SETS][L2_WAYS];
   model_entry_t      l2_entry_pred[L2_SETS][L2_WAYS];
+  bit [VADDR_W-1:0]  l2_writer_pred[L2_SETS][L2_WAYS];
   l2_update_t        l2_updates[$];
   l2_update_t        l2_forward[$];
   bit                l2_accepted_any;
@@ -362,6 +364,7 @@ class dif_pred_model;
         l2_valid_pred[set][way] = 0;
         l2_tag_pred[set][way] = '0;
         l2_entry_pred[set][way] = '0;
+        l2_writer_pred[set][way] = '0;
         l2_round[set][way] = 0;
       end
     end
@@ -1248,12 +1251,14 @@ class dif_pred_model;
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
+    b.l2_writer = '0;
     if (b.l2_lost) return;
     for (int way = 0; way < L2_WAYS; way++) begin
       if (l2_valid_pred[set][way] && l2_tag_pred[set][way] == tag) begin
         b.l2_hit = 1;
         b.l2_way = way;
         b.l2_entry = l2_entry_pred[set][way];
+        b.l2_writer = l2_writer_pred[set][way];
         break;
       end
     end
@@ -1428,7 +1433,10 @@ class dif_pred_model;
     b.l2_hit = 0;
     b.l2_way = 0;
     b.l2_entry = '0;
+    b.l2_writer = '0;
     b.fault_end = PARCELS;
+    b.fault_seen = 0;
+    b.early_seen = 0;
     b.early_end = -1;
     b.early_taken = 0;
     b.early_target = '0;
@@ -1449,8 +1457,8 @@ class dif_pred_model;
     p = b.final_seen;
     final_end = int'(p.end_offset);
 
-    // Find the first error in parcel order
-    for (int e = 0; e <= final_end; e++) begin
+    // Find the first error in parcel order, before the first fetch fault
+    for (int e = 0; e <= final_end && e < b.fault_end; e++) begin
       br_kind_e decoded;
       int slot;
       decoded = b.inst_end[e] ? b.br_kind[e] : BR_NONE;
@@ -1469,7 +1477,8 @@ class dif_pred_model;
         keeps_taken = p.taken && final_end > e && taken_slot_passes(b, p);
         for (int n = e + 1; n < PARCELS; n++) begin
           if (keeps_taken && n > final_end) return final_end;
-          if (b.inst_end[n] && b.br_kind[n] inside {BR_JUMP, BR_CALL}) return n;
+          if (n < b.fault_end && b.inst_end[n] && b.br_kind[n] inside {BR_JUMP, BR_CALL})
+            return n;
         end
         if (keeps_taken) return final_end;
         return PARCELS - 1;
@@ -1504,7 +1513,7 @@ class dif_pred_model;
     fixed = p;
     fixed.btb_src = SRC_PREDECODE;
     final_end = int'(p.end_offset);
-    for (int e = 0; e <= final_end; e++) begin
+    for (int e = 0; e <= final_end && e < b.fault_end; e++) begin
       br_kind_e decoded;
       int slot;
       decoded = b.inst_end[e] ? b.br_kind[e] : BR_NONE;
@@ -1582,6 +1591,27 @@ class dif_pred_model;
     return !b.early_taken && b.early_target == fixed.target;
   endfunction
 
+  // An early hit of more than eight micro-ops is corrected while its last micro-op still waits
+  // behind the first bus group. Take its end from the corrected target then, as an instruction
+  // end before the final end that ends taken at a direct jump or call or runs on not taken. The
+  // back-end model checks the block's last micro-op against the same correction.
+  static function automatic void early_end_from_target(ref block_record_t b,
+                                                       input bit [VADDR_W-1:0] target);
+    block_pred_t p;
+    if (b.early_end >= 0 || !b.early_seen) return;
+    p = b.final_seen;
+    for (int e = 0; e < int'(p.end_offset); e++) begin
+      if (!b.inst_end[e]) continue;
+      if (b.br_kind[e] inside {BR_JUMP, BR_CALL} ? b.br_target[e] == target :
+                                                   b.start + VADDR_W'(2 * (e + 1)) == target) begin
+        b.early_end = e;
+        b.early_taken = b.br_kind[e] inside {BR_JUMP, BR_CALL};
+        b.early_target = target;
+        return;
+      end
+    end
+  endfunction
+
   // End taken at the jump in offset e, which takes the slot after the conditional slots before
   // it. With two of those, the second has no slot left and adds no history.
   static function automatic void cut_taken(ref block_pred_t fixed, input block_record_t b,
@@ -1631,7 +1661,7 @@ class dif_pred_model;
         target = kept_target(b, p);
         break;
       end
-      if (b.inst_end[k] && b.br_kind[k] inside {BR_JUMP, BR_CALL}) begin
+      if (k < b.fault_end && b.inst_end[k] && b.br_kind[k] inside {BR_JUMP, BR_CALL}) begin
         new_end = k;
         ends_taken = 1;
         target = b.br_target[k];
@@ -1770,6 +1800,7 @@ class dif_pred_model;
     l2_valid_pred[u.set][u.way] = 1;
     l2_tag_pred[u.set][u.way] = u.tag;
     l2_entry_pred[u.set][u.way] = u.entry;
+    l2_writer_pred[u.set][u.way] = u.start;
     if (replace) l2_round[u.set][u.way] = !l2_round[u.set][u.way];
     l2_writes++;
     if (verbose)
@@ -1907,6 +1938,7 @@ class dif_pred_model;
       fail(cycle, $sformatf("alloc idx %0d start %h (expected/seen):%s", b.idx, b.start, text));
 
     scan_block(b);
+    limit_to_fault(b);
     blocks[b.idx] = b;
     last_block = b;
     have_last = 1;
@@ -2287,6 +2319,7 @@ class dif_pred_model;
       end
       RSRC_PREDECODE: begin
         block_pred_t fixed;
+        if (blocks[idx].final_got) early_end_from_target(blocks[idx], tr.redirect_target);
         if (!blocks[idx].final_got) begin
           fail(cycle, $sformatf("predecode redirect of idx %0d start %h before its final prediction",
                                 idx, blocks[idx].start));
@@ -3492,7 +3525,21 @@ class dif_pred_model;
     if (vif.commit_valid) on_commit(cycle, vif.commit);
   endfunction
 
-  // Predecode information stops at a block's first fetch fault. Take its offset from the exception
+  // Predecode treats a faulting part as zero, so its information stops at the block's first fetch
+  // fault whether or not the exception micro-op reaches rename. Take the fault from the memory
+  // when the block is allocated, because an earlier redirect of the block can withdraw the
+  // micro-op.
+  function void limit_to_fault(ref block_record_t b);
+    int first;
+    if (faults == null) return;
+    first = faults.first_fault(full_address(b.start));
+    if (first >= b.fault_end) return;
+    for (int n = first; n < b.fault_end; n++)
+      if (b.inst_end[n] && b.br_kind[n] != BR_NONE) faulted_branches++;
+    b.fault_end = first;
+  endfunction
+
+  // Take a fault that the memory does not show, such as an injected L2 error, from the exception
   // micro-op that rename accepts, which the back-end model checks against the program oracle.
   function void note_fetch_faults();
     if (!vif.uop_ready) return;
@@ -3504,25 +3551,27 @@ class dif_pred_model;
       if (!uop.exc_valid || !(uop.exc_cause inside {EXC_FETCH_ACCESS, EXC_FETCH_PAGE})) continue;
       idx = int'(uop.ftq_idx);
       if (!blocks[idx].valid) continue;
+      if (!blocks[idx].fault_seen) fetch_faults++;
+      blocks[idx].fault_seen = 1;
       if (int'(uop.offset) >= blocks[idx].fault_end) continue;
-      fetch_faults++;
       for (int n = int'(uop.offset); n < blocks[idx].fault_end; n++)
         if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
       blocks[idx].fault_end = int'(uop.offset);
     end
   endfunction
 
-  // Record where a block from the micro-op cache ends on the bus
+  // Record where a block from the micro-op cache ends on the bus. Take it while rename stalls as
+  // well, because the correction of an early hit follows its first cycle on the bus.
   function void note_cached_ends(trace_t tr);
-    if (!vif.uop_ready) return;
     for (int i = 0; i < BUS_SLOTS; i++) begin
       uop_t uop;
       int idx;
       if (!vif.uop_valid[i] || !tr.bus_cached[i]) continue;
       uop = vif.uop[i];
-      if (!uop.block_last || uop.exc_valid) continue;
       idx = int'(uop.ftq_idx);
       if (!blocks[idx].valid) continue;
+      blocks[idx].early_seen = 1;
+      if (!uop.block_last || uop.exc_valid) continue;
       blocks[idx].early_end = int'(uop.offset);
       blocks[idx].early_taken = uop.pred_taken;
       blocks[idx].early_target = uop.pred_target;
@@ -3681,7 +3730,7 @@ class dif_pred_model;
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
     $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
-    $display("pred_model: %0d fetch faults on the bus, %0d branches dropped behind them",
+    $display("pred_model: %0d blocks with a fetch fault on the bus, %0d branches dropped behind fetch faults",
              fetch_faults, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
