@@ -58,11 +58,14 @@ Testbench
        their training and forwarding, and decides each L2 update request
        and its way as the L2 BTB does. It also checks that every commit
        with a taken transfer ends at it. The model finds branches from the
-       program image. It learns where a block's fetch fault lies from the
-       exception micro-op that rename takes, which the back-end model
-       checks against the program oracle, and leaves the branches from
-       that offset on out of training, because predecode information stops
-       at the first faulting instruction.
+       program image. It takes the first faulting parcel of each block
+       from the test's memory and page tables when the block is allocated,
+       because an earlier redirect of the block can withdraw the exception
+       micro-op before rename takes it. A fault that the memory does not
+       show, such as an injected L2 error, is taken from the exception
+       micro-op that rename takes. Predecode treats a faulting part as
+       zero, so the model leaves the branches from the fault on out of
+       training and out of its predecode check.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
        difference. P3 overrides are classed by cause (ITTAGE, corrector,
@@ -270,6 +273,18 @@ Tests
      - Faults, illegal encodings and system instructions in M mode.
      - Access faults for addresses with bits 63 to 48 set,
        illegal-instruction ``tval``.
+   * - ``fault_branches``
+     - Loops of 12 passes into a block whose first part holds a branch of
+       random outcome back to the loop, and whose second part is a page
+       without execute permission, a page that the walker faults, a page
+       with a walker access fault or an L2 error line. The second part
+       holds branches that only the image shows. Most plain instructions
+       are compressed, so the fault micro-op often comes in a later bus
+       group than the branch. In U mode under Sv39, with random rename
+       backpressure and 2% injected redirects, for 12,000 instructions.
+     - At least 20 commits of such a block whose fault micro-op rename
+       took, and 20 whose fault micro-op an earlier redirect of the block
+       withdrew while its predecode reached the fault (cover points).
    * - ``backpressure``
      - Rename ready held low for long stretches and toggled every cycle.
      - Groups held while stalled and withdrawn by redirects.
@@ -406,6 +421,16 @@ Tests
        compressed code, for 30,000 instructions.
      - At least 2,000 P4 overrides and 500 P4 overrides of a block whose
        P2 or P3 override won. The final-cycle and L2 checks below.
+   * - ``l2_stale``
+     - A loop of 16 passes through nine blocks 8 KiB apart in one L1 BTB
+       set, each opened by an alternating branch over two instructions
+       and ended by a jump to the next block. Nine FENCE.I in the main
+       loop patch each branch in turn to skip one instruction or two.
+       Commits wait up to 30 cycles, so they come in bursts. In M mode,
+       without compressed code, for 6,000 instructions.
+     - At least 20 P4 overrides of a block whose P2 or P3 override won,
+       from an L2 entry that the block itself wrote. The final-cycle and
+       L2 checks below.
    * - ``corrector``
      - Loops of 24 passes around 6 to 12 forward branches, for 150,000
        instructions. Three in four
@@ -1024,18 +1049,29 @@ overridden in P2 or P3, and whose L2 hit predicts otherwise than that L0
 entry. Every commit that writes a BTB entry writes the L0 and L1 and asks
 for an L2 update wherever the L2 could predict differently (see
 :doc:`predictors`, L2 BTB), so the L2 copy of a block lags its L0 entry
-only after a dropped update request. No test arranges such a drop for a
-block whose entry changed, and that case is not known to be reached. The P4 prediction must also pass
-predecode's check of the block, because a predecode redirect of the same
-block in the P4 override cycle wins over the override. The set flood of
-``late_predictors`` was written when the L1 set was taken from the low
-bits of the start. Its six blocks no longer share a set under the hashed
-index, and with merged slots their entries no longer change, so that
-test stopped reaching the point. ``l2_alias`` reaches it by construction
-instead. A block and its partner share one L2 entry, so each often finds
-the other's entry in the L2, and the nine blocks overflow one instruction
-cache set, which delays each block's predecode past its P4 override
-cycle.
+only after a dropped update request, or when another block shares its L2
+entry. The P4 prediction must also pass predecode's check of the block,
+because a predecode redirect of the same block in the P4 override cycle
+wins over the override. The set flood of ``late_predictors`` was written
+when the L1 set was taken from the low bits of the start. Its six blocks
+no longer share a set under the hashed index, and with merged slots their
+entries no longer change, so that test stopped reaching the point.
+
+Two tests reach it by construction. In ``l2_alias`` a block and its
+partner share one L2 entry, so each often finds the other's entry in the
+L2, and the nine blocks overflow one instruction cache set, which delays
+each block's predecode past its P4 override cycle. In ``l2_stale`` every
+block finds its own entry. A block's update request is dropped when the
+block committed in the cycle before had its request accepted, and the
+block then keeps its old L2 copy while its L0 entry holds the new branch
+target. The test patches the branch of slot 0 and not the jump of slot 1,
+because a commit that ends at a taken branch merges slot 1 from the entry
+that the block used, which is the stale L2 copy itself. The predictor model
+keeps the start that wrote each L2 entry, and the monitor counts a P4
+override of a block whose P2 or P3 override won as
+``p4_stale_after_override`` when the entry that hit was written by the
+block's own start. The others came from an aliased entry and are printed
+on a ``stats:`` line.
 
 In a run of ``make test`` in the simulator with the corrector, the loop
 predictor and the L2 BTB in place, all 82 runs passed, and the four tests
@@ -1105,6 +1141,41 @@ back-end causes included, won at least once while a tracker counted in
 both seeds of ``loop_repair``. The runs are
 short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
+
+``fault_branches`` and ``l2_stale`` were added later. Both seeds of each
+pass in the simulator, and they measured the following. They run for
+about 30,000 and 63,000 cycles, where ``l2_alias`` runs for 104,000.
+Three at a time on a machine with a load average near 90, each run took
+68 to 104 s, the build of the simulation included in one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Test
+     - Seeds
+     - Measured
+   * - ``fault_branches``
+     - 1, 17
+     - 693 and 718 commits of a block with a branch behind its fetch fault
+       whose fault micro-op rename took, 46 and 33 whose fault micro-op an
+       earlier redirect of the block withdrew, and 417 and 410 that ended
+       before the fault
+   * - ``l2_stale``
+     - 1, 17
+     - 133 and 130 P4 overrides, 133 and 128 of them of a block whose P2
+       override won, all from the block's own L2 entry. ``l2_alias``
+       seed 1 gave 2,312 such overrides, all from an aliased entry.
+
+Before the predictor model took fetch faults from the memory,
+``fault_branches`` failed at seed 1 in cycle 4,492. A block at
+``0x90cfec``, whose second part lies in a page that the walker faults,
+had committed with its fault micro-op withdrawn, and the model had
+trained a branch of that page as slot 1. It expected the block to end
+taken at offset 12, while the design ended it at 15 not taken, as the
+rule that predecode treats a faulting part as zero requires. The same
+test then showed that the model missed early-hit corrections made while
+rename stalled, or before the hit's last micro-op was on the bus.
 
 
 Predictor rule checks
@@ -1325,6 +1396,12 @@ coverage``.
    * - ``exception_causes``
      - Each exception micro-op cause
      - ``faults``, ``faults_bare``
+   * - ``fault_branch_seen``, ``fault_branch_withdrawn``
+     - A commit of a block whose image holds a branch at or after its
+       first fetch fault, whose fault micro-op rename took, and one whose
+       fault micro-op an earlier redirect of the block withdrew while its
+       predecode reached the fault
+     - ``fault_branches``
    * - ``bus_withdrawn``
      - A stalled group withdrawn by a redirect
      - ``backpressure``
@@ -1442,6 +1519,10 @@ coverage``.
    * - ``p4_after_override``
      - A P4 override of a block whose P2 or P3 override also won
      - ``l2_alias``
+   * - ``p4_stale_after_override``
+     - Such a P4 override from an L2 entry that the block's own start
+       wrote, not from an aliased one
+     - ``l2_stale``
    * - ``p4_lost``
      - A back-end or predecode redirect wins in the cycle of a due P4
        override
@@ -1514,8 +1595,10 @@ coverage``.
      - A block with a hit whose start was never on the correct path before
      - ``uop_cache_loop``
    * - ``uc_carry_page_asid``
-     - A carry-in block at a page start delivered under another ASID than
-       the last time
+     - The carried instruction of a carry-in block at a page start taken
+       on the correct path under another ASID than its last correct-path
+       delivery. A run also prints the count over every block that rename
+       takes, the wrong path included
      - ``uop_cache_pages``
    * - ``uc_page_cross_again``, ``uc_fault_again``
      - A block across a page, and one with a fetch fault, delivered again
@@ -1909,7 +1992,7 @@ model.
      - smtbmc with Bitwuzla, k-induction
      - 2
      - pass
-     - about 5 min of processor time
+     - 210 s
 
 The properties hold after reset in every cycle, as follows.
 
@@ -1961,17 +2044,21 @@ as an assertion on the testbench.
      - Reset is asserted in the first cycle. It may also come at any time
        later.
    * - ``KnownSource_M``
-     - A winner comes from the back end, predecode, P2 or the reset. The
-       Fetch target queue chapter does not say what a P3 or P4
-       winner does, so those are left out.
+     - A winner comes from the back end, predecode, P2, P3, P4 or the
+       reset.
    * - ``WinnerHeld_M``
      - A back-end or predecode winner names a held entry when the queue is
        not empty.
    * - ``KnownCause_M``
      - A back-end cut carries one of the six defined causes.
-   * - ``OverrideYoungest_M``
-     - A P2 override names the youngest entry or the one before it, and
-       never meets an empty queue.
+   * - ``OverrideYoungest_M``, ``Override3Young_M``, ``Override4Young_M``
+     - A P2 override names one of the two youngest entries, a P3 override
+       one of the three youngest and a P4 override one of the four
+       youngest, and none meets an empty queue.
+   * - ``OverrideDue_M``, ``OverrideDueIdx_M``, ``OverrideHeld_M``
+     - ``override_due_i`` follows an override winner in every cycle that a
+       back-end redirect does not win, names the winner's entry then, and
+       always names a held entry.
 
 Commits are not constrained. A commit that names any other entry, an
 index past the last entry included, must be ignored, and the proof covers
@@ -1983,7 +2070,10 @@ two history tasks below, about 3 minutes in all.
 The ``full`` task proves the same properties at the shipped size of 65
 entries and is left out of the default run and of CI because of its time.
 You can run it with ``make formal FORMAL_TASKS=full``. At 65 entries abc pdr
-did not finish in 15 minutes.
+did not finish in 15 minutes. The last such run, after the FTQ's
+allocation began to follow the due override, proved the 65-entry task in
+210 s, and the history, return stack and loop tracker tasks that the same
+command runs passed in 493 s more.
 
 The folded histories are proved on ``dif_hist`` at a reduced size, set by
 the ``DIF_HIST_FORMAL`` define: a 32-bit buffer and three lengths (6, 9

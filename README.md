@@ -247,7 +247,7 @@ The report finds no unrouted net and no router violation in any of the
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 134 of 134 in the simulator and 134 of 134 in Verilator, the program run included | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 384 s on 8 cores | `make coverage` |
-| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
+| FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 210 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
@@ -337,12 +337,16 @@ come from it. The test build lowers the useful-reset period of TAGE to
   when slot 1 is already trained. Repeated over four runs, such a loss can
   still confirm a wrong trip. A new entry's first learned run also costs
   it one age step.
-- The predictor model learns a block's fetch fault only from an exception
-  micro-op that rename takes, so a fault withdrawn by an earlier redirect
-  with a branch after it could make the model and the RTL train different
-  entries. No test places a branch after a fetch fault in one block. The
-  model cannot compare the slots of an early-hit correction, which the
-  trace does not show, and checks its end, direction and target only.
+- The predictor model takes a block's fetch faults from the test's memory
+  and page tables, and a fault that only the L2 injects from the exception
+  micro-op that rename takes. A block whose injected fault an earlier
+  redirect withdraws, with a branch behind it, is therefore still not
+  followed exactly, and no test places branches behind injected L2
+  errors. The model cannot compare the slots of an early-hit correction,
+  which the trace does not show, and checks its end, direction and target
+  only. When the correction comes before the hit's last micro-op is on the
+  bus, the model takes that end from the corrected target, and only the
+  back-end model's check of that micro-op ties it to the bus.
 - The micro-op `br_kind` of a coroutine swap reads `BR_ICALL`; only the
   predictor's own kind is `BR_SWAP`.
 - The unit benches of the micro-op cache, the fetch side, the issue stage
