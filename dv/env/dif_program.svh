@@ -1052,10 +1052,11 @@ class dif_program extends dif_fault_map;
   // branch over two instructions before its jump to the next block. A fence in the main loop
   // patches each branch in turn to skip one instruction or two, so every block changes its
   // entry once a pass. In the passes where the branches fall through, the blocks commit back to
-  // back, and a block's L2 update is dropped whenever the one before it was taken. On its next
-  // visit the branch is taken, the L0 entry that its last commit wrote gives one target and its
-  // stale L2 copy another, and P4 overrides the P2 override that the alternating branch brings.
-  // The fences also empty the instruction cache, so predecode comes after the P4 override cycle.
+  // back, and a block's L2 update is dropped whenever the one before it was accepted. On its
+  // next visit the branch is taken, the L0 entry that its last commit wrote gives one target and
+  // its stale L2 copy another, and P4 overrides the P2 override that the alternating branch
+  // brings. The fences also empty the instruction cache, so predecode comes after the P4
+  // override cycle.
   function void seg_l2_stale();
     bit [63:0] top;
     bit [63:0] offset;
