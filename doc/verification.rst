@@ -1143,7 +1143,9 @@ short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
 
 ``fault_branches`` and ``l2_stale`` were added later. Both seeds of each
-pass in the simulator, and they measured the following. They run for
+pass in the simulator and in Verilator, and in the simulator they measured
+the following. In Verilator the four runs gave 58 and 53 withdrawn
+faults, and 135 and 117 P4 overrides from the block's own entry. They run for
 about 30,000 and 63,000 cycles, where ``l2_alias`` runs for 104,000.
 Three at a time on a machine with a load average near 90, each run took
 68 to 104 s, the build of the simulation included in one of them.
