@@ -1143,12 +1143,11 @@ short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
 
 ``fault_branches`` and ``l2_stale`` were added later. Both seeds of each
-pass in the simulator and in Verilator, and in the simulator they measured
-the following. In Verilator the four runs gave 58 and 53 withdrawn
-faults, and 135 and 117 P4 overrides from the block's own entry. They run for
-about 30,000 and 63,000 cycles, where ``l2_alias`` runs for 104,000.
-Three at a time on a machine with a load average near 90, each run took
-68 to 104 s, the build of the simulation included in one of them.
+pass in the simulator and in Verilator. They run for about 30,000 and
+63,000 cycles, where ``l2_alias`` runs for 104,000. Three at a time on a
+machine with a load average near 90, each run took 68 to 104 s in the
+simulator, the build of the simulation included in one of them. In the
+simulator they measured the following.
 
 .. list-table::
    :header-rows: 1
@@ -1166,8 +1165,12 @@ Three at a time on a machine with a load average near 90, each run took
    * - ``l2_stale``
      - 1, 17
      - 133 and 130 P4 overrides, 133 and 128 of them of a block whose P2
-       override won, all from the block's own L2 entry. ``l2_alias``
+       or P3 override won, all from the block's own L2 entry. ``l2_alias``
        seed 1 gave 2,312 such overrides, all from an aliased entry.
+
+In Verilator the same seeds gave 58 and 53 withdrawn faults in
+``fault_branches``, and 135 and 117 P4 overrides from the block's own
+entry in ``l2_stale``.
 
 Before the predictor model took fetch faults from the memory,
 ``fault_branches`` failed at seed 1 in cycle 4,492. A block at
