@@ -1143,7 +1143,8 @@ short enough to fit the test list. Four at a time on a shared machine,
 each took 12 to 29 s in the simulator.
 
 ``fault_branches`` and ``l2_stale`` were added later. Both seeds of each
-pass in the simulator and in Verilator. They run for about 30,000 and
+pass in the simulator and in Verilator, and with them the whole list of
+138 runs passed in Verilator. They run for about 30,000 and
 63,000 cycles, where ``l2_alias`` runs for 104,000. Three at a time on a
 machine with a load average near 90, each run took 68 to 104 s in the
 simulator, the build of the simulation included in one of them. In the
