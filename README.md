@@ -245,7 +245,7 @@ The report finds no unrouted net and no router violation in any of the
 | Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 138 of 138 in Verilator, the program run included (1,101 s at `-j3` with the builds, on a shared machine). In the simulator 136 of 136 passed on an earlier state of the testbench without `l2_stale`, and on the final one the four new runs and the 34 others that the last model change reaches pass; the whole list was not rerun there | `make test`, `make coverage` |
+| Tests passing | all | 138 of 138 in Verilator, the program run included (1,101 s at `-j3` with the builds, on a shared machine). In the simulator 136 of 136 passed on an earlier state of the testbench without `l2_stale`, and on the final one the four new runs and the 34 others that the last model change reaches pass. The whole list was not rerun there | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 384 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 210 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
