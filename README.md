@@ -264,7 +264,7 @@ their die is narrower than the power grid's straps.
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 134 of 134 in the simulator and 134 of 134 in Verilator, the program run included. After the leaf units took the own logic of prediction, delivery and the top, the simulator list passed 134 of 134 again, and the Verilator list was not run | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 384 s on 8 cores, before the own logic of prediction, delivery and the top moved into leaf units (not run since) | `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,292 of 4,309), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, on the design after the leaf units took the parents' logic, in about 19 minutes with 3 jobs on a shared machine (384 s on 8 cores before), before the own logic of prediction, delivery and the top moved into leaf units (not run since) | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries; the 2-induction at 65 entries was not rerun on this design | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
