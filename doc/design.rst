@@ -599,7 +599,32 @@ modules of prediction, fetch and delivery, each with the macros of its
 own tables. A unit sees its neighbours only through the port budgets of
 the SDC. Each port is given a quarter of the period outside the unit,
 except on the P1 loop and the P2 reads, whose period is split between the
-RAM unit or the L0 BTB and ``dif_bpu``. ``dif_predict``, ``dif_fetch``,
+RAM unit or the L0 BTB and ``dif_bpu``. On the P2 reads the FTQ keeps a
+quarter of the period at its write port, and each RAM unit gets the share
+that its own read path needs, as the table shows. ``dif_bpu`` has the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - P2 ports of ``dif_bpu``
+     - RAM unit
+     - ``dif_bpu``
+     - FTQ write
+   * - ``l1_lines_i``, ``l1_valid_i`` (L1 BTB)
+     - 47%
+     - 28%
+     - 25%
+   * - ``tage_taken_i``, ``tage_dir_src_i`` (TAGE)
+     - 56%
+     - 19%
+     - 25%
+   * - Bimodal counters, corrector sums and the TAGE metadata
+     - 60%
+     - 15%
+     - 25%
+
+``dif_predict``, ``dif_fetch``,
 ``dif_deliver`` and ``dif_ifu_top`` only connect their units. The F1 and
 F2 control of fetch sits in ``dif_fetch_control``, which is placed on a
 die at 10% utilization in place of 30% because its 7,988 port bits need
@@ -610,10 +635,24 @@ mostly run from port to port into a neighbour, and they keep the quarter
 of the period on each side, so the whole path is timed only by
 ``make synth``.
 
-Of the 33 units of ``make pnr``, 29 meet both corners, and every unit
-routes with no violation. Four miss setup at the slow corner on paths that
-end at a port or start at one (see the README's known issues). The five
+Of the 33 units of ``make pnr``, 32 meet both corners, and every unit
+routes with no violation. ``dif_uop_issue`` misses setup at the slow corner
+by 4.3 ps on a path from port to port, from the FTQ's final read to the
+micro-op queue (see the README's known issues). The five
 units that took the logic of the parents meet both corners in
 ``make pnr``. The closest is ``dif_fetch_control``, at +168.1 ps of setup
 slack at WC from ``fetch_req_i`` to ``itlb_page_o``, and ``make equiv``
 proves all five equal to their RTL.
+
+The micro-op cache selects its lines in F2 by tag from the way RAMs alone,
+and the physical page compare only gates the hit record at its end,
+because the ITLB result reaches the unit late in F2. Its worst path runs
+from ``cmp_ppn_i`` through the compare and the fan-out of that gate to
+``rec_o``, port to port against a quarter of the period on each side. It
+meets the slow corner with 58.2 ps to spare in ``make pnr``, where the
+earlier lookup, with the page compare in front of the way select, missed
+by 125.5 ps.
+
+The P2 override also loads the next start of P1 in the same cycle, a path
+that no unit layout times across the RAM units. The override's target and
+decision drive only the last select of that register (``u_fag.start_q``).

@@ -1957,20 +1957,20 @@ run.
      - Equivalent
      - 1
    * - ``dif_bpu``
-     - 23,834
+     - 26,720
      - 0
      - Equivalent
-     - 15
+     - 37
    * - ``dif_bpu_train``
      - 11,095
      - 0
      - Equivalent
      - 10
    * - ``dif_btb_l1``
-     - 13,500
+     - 14,377
      - 36
      - Equivalent
-     - 68
+     - 4
    * - ``dif_btb_l2``
      - 21,447
      - 128
@@ -2022,10 +2022,10 @@ run.
      - Equivalent
      - 5
    * - ``dif_tage``
-     - 51,841
+     - 52,593
      - 72
      - Equivalent
-     - 29
+     - 90
    * - ``dif_tage_train``
      - 10,814
      - 0
@@ -2057,10 +2057,10 @@ run.
      - Equivalent
      - 3
    * - ``dif_uop_cache``
-     - 212,723
+     - 160,870
      - 40
      - Equivalent
-     - 43
+     - 103
    * - ``dif_aligner``
      - 18,436
      - 0
@@ -2077,7 +2077,7 @@ run.
      - Equivalent
      - 33
    * - ``dif_predecode``
-     - 46,789
+     - 46,761
      - 0
      - Equivalent
      - 14
@@ -2087,10 +2087,10 @@ run.
      - Equivalent
      - 18
    * - ``dif_uop_issue``
-     - 62,094
+     - 59,782
      - 0
      - Equivalent
-     - 22
+     - 27
    * - ``dif_uop_queue``
      - 162,284
      - 0
@@ -2100,32 +2100,30 @@ run.
      - 4,164
      - 0
      - Equivalent
-     - 11
+     - 4
    * - ``dif_sweep_limit``
      - 12
      - 0
      - Equivalent
-     - 11
+     - 3
    * - ``dif_path_merge``
      - 1,747
      - 0
      - Equivalent
-     - 13
+     - 4
    * - ``dif_side_join``
      - 104
      - 0
      - Equivalent
-     - 8
+     - 3
 
-All 33 units are equivalent. The first 28 took 1,505 s for 1,155,130
-cells with 3 threads on a shared 8-core machine, and ``dif_ftq`` and
-``dif_uop_queue`` take most of that time. ``dif_fetch_control`` was proved
-alone in 12 s, and the four joining units, proved later in one call, took
-43 s. The six units laid out again on the final RTL
-(``dif_bimodal``, ``dif_sc``, ``dif_ittage``, ``dif_btb_l1``, ``dif_tage``
-and ``dif_uop_cache``) were proved again on their new netlists, and the
-table gives those runs. ``dif_btb_l1`` was proved once more after its
-ways were split into three RAMs each.
+All 33 units are equivalent, with 3 threads on a shared 8-core machine.
+The 22 units whose RTL did not change since their proof took 1,370 s for
+743,864 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 11 units laid out last
+(``dif_bpu``, ``dif_btb_l1``, ``dif_tage``, ``dif_uop_cache``,
+``dif_uop_issue``, ``dif_predecode`` and the five units that hold the
+parents' logic) were proved on their final netlists against the RTL as
+it stands, 383,618 cells in 301 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two

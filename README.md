@@ -156,7 +156,8 @@ stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
 pick. All units share one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`), which `make synth` uses too. The configuration
 places `dif_fetch_control` at 10% utilization in place of 30%, because
-its 7,988 port bits do not fit along the edge of the smaller die. The
+its 7,988 port bits do not fit along the edge of the smaller die, and
+has `dif_bpu` repair hold with a margin of 10 ps. The
 clock is 2,604 ps, and every unit is timed after extraction at the slow
 (WC) and fast (BC) corners. A unit passes when every net is routed, the router
 reports no DRC violation, and neither setup nor hold slack is negative at
@@ -200,9 +201,9 @@ synthesis and layout.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
-| `dif_bpu` | 26,090 | 2,890 | 0 | 18.8 | 19.2 | 209.0 | -0.5 | 0 | 926 | failed |
+| `dif_bpu` | 26,720 | 2,967 | 0 | 17.5 | 23.7 | 207.8 | 9.1 | 0 | 159 | passed |
 | `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
-| `dif_btb_l1` | 13,500 | 10,349 | 36 | 414.7 | 27.1 | 804.3 | 15.3 | 0 | 289 | passed |
+| `dif_btb_l1` | 14,377 | 10,416 | 36 | 367.7 | 40.5 | 782.4 | 17.8 | 0 | 312 | passed |
 | `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
 | `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
@@ -226,7 +227,7 @@ synthesis and layout.
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
-| `dif_predecode` | 46,789 | 5,095 | 0 | 81.2 | 30.0 | 649.4 | 14.0 | 0 | 251 | passed |
+| `dif_predecode` | 46,761 | 5,059 | 0 | 89.5 | 30.0 | 649.5 | 13.0 | 0 | 374 | passed |
 | `dif_uop_fill` | 39,378 | 5,306 | 0 | 474.0 | 27.6 | 1142.3 | 10.3 | 0 | 485 | passed |
 | `dif_uop_issue` | 59,782 | 6,904 | 0 | -4.3 | 25.9 | 590.4 | 10.8 | 0 | 3,738 | failed |
 | `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
@@ -234,7 +235,7 @@ synthesis and layout.
 | `dif_side_join` | 104 | 10 | 0 | 1168.6 | 108.1 | 1227.5 | 71.0 | 0 | 851 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-33 units. The units that fail are listed under Known issues. The four
+33 units. The unit that fails is listed under Known issues. The four
 joining units (`dif_ckpt_keep`, `dif_sweep_limit`, `dif_path_merge` and
 `dif_side_join`) were laid out later, one at a time by
 `make pnr-unit-UNIT` on a heavily loaded machine, so their run times are
@@ -274,11 +275,11 @@ their die is narrower than the power grid's straps.
 | Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 29 of 33; every unit routes with no violation, and four miss setup at WC (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +48.0 ps at WC (`dif_bpu_train`) and +448.1 ps at BC (`dif_tage`); the failing units reach -2,949.8 ps at WC (`dif_btb_l1`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +5.6 ps at WC (`dif_ftq`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), 603 s for `dif_fetch_control` alone, and 3,210 s for the four joining units (one at a time) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the first 28 with 1,155,130 cells in 1,505 s, 636 s for the longest (`dif_ftq`, 167,423 cells), `dif_fetch_control` with 16,488 cells in 12 s, and the four joining units with 6,027 cells in 43 s | `make equiv`, which `make pnr` runs |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_uop_issue` misses setup at WC by 4.3 ps (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing unit reaches -4.3 ps at WC (`dif_uop_issue`) | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.9 ps at BC (`dif_uop_cache`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 12,332 s over the 11 units laid out last, one or two at a time on a machine loaded by the test lists (3,738 s for the longest, `dif_uop_issue`) | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 22 units unchanged since their proof with 743,864 cells in 1,370 s (most of it `dif_ftq` and `dif_uop_queue`), and the 11 units laid out last with 383,618 cells in 301 s | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -378,15 +379,34 @@ come from it. The test build lowers the useful-reset period of TAGE to
   (the verification chapter, Micro-op queue and cache references), among
   them that `fill_hold_i` must be high in the cycle after a fence, and
   that the micro-op cache unit itself ignores a fill across a page.
-- Layout: Three of the 28 units fail `make pnr`. `dif_uop_issue` misses setup at WC by 224.3 ps from the final
-  prediction read (`final_rd_i`) to its predecode information
-  (`pd_info_o`), a path that passes through the unit from port to port
-  against a quarter of the period on each side. It was laid out once.
-- Layout: `dif_bpu` misses setup at WC by 191.6 ps on the P2 path from the
-  L1 BTB lines (`l1_lines_i`) to the FTQ's P2 write (`p2_pred_o`). The SDC
-  gives the L1 BTB 60% of the cycle, and the FTQ keeps a quarter on the
-  write port, so the override logic has 15%. The path spans three units,
-  and its budget was not derived from a timing of the whole design.
+- Layout: `dif_uop_issue` is the one unit of the 33 that fails
+  `make pnr`. It misses setup at WC by 4.3 ps from the final prediction
+  read (`final_rd_i`, the offset of slot 0) to the lane targets of its
+  micro-op queue port (`queue_uops_o`, lane 15). The path runs from the
+  FTQ's final read through the issue stage into the micro-op queue in one
+  cycle, from port to port against a quarter of the period on each side.
+  The first layout missed by 224.3 ps, to the predecode information
+  (`pd_info_o`). The second, after the cut end, lane mask and carry were
+  tabulated per corrected end and the checked prediction was taken
+  straight from the correction, missed by 4.3 ps. A third run of the same
+  RTL with a 20 ps setup margin for timing repair missed by 43.1 ps and
+  was not kept. A change of the micro-op queue that takes the final
+  prediction off its write enables and its bus data select is not in this
+  design, because the queue was not laid out again with it.
+- Layout: the P2 shares of the SDC (the L1 BTB 47% of the cycle, TAGE's
+  directions 56%, the other reads 60%, and a quarter for the FTQ at its
+  write port) come from the unit layouts of the L1 BTB and TAGE, not from
+  a timing of the whole design. `dif_ftq` times its P2 write port with the
+  default input delay, so its share is not checked. Two chains have no
+  share: the bimodal counters enter `dif_tage` at the default quarter
+  although the bimodal read is given 60%, and the L1 read feeds the loop
+  key into `dif_loop_pred` and back into the P3 registers of `dif_bpu`.
+  `dif_bpu` repairs hold with a 10 ps margin, because its repair
+  checkpoint registers drive its ports directly and its routed BC hold
+  ended at -0.5 ps without one. Its earlier layouts on the P2 path missed
+  setup by 191.6 ps with the old shares (60% to every RAM unit), by
+  227.9 ps with the reordered P2 select alone, and by 61.6 ps with the L1
+  BTB at 50%.
 - Layout: `dif_fetch_control` passes with the quarter budget on every
   port, but its F2 paths continue through its neighbours in the same
   cycle. The ITLB's lookup result selects the pages that the instruction
@@ -419,21 +439,28 @@ come from it. The test build lowers the useful-reset period of TAGE to
   in `dif_fetch`, which gates the record again, and the stored-kind logic
   of `dif_uop_issue` to the F3 registers.
   The virtual clock of the ports has one latency for both corners, so port
-  paths read worse than they are at the fast corner.
+  paths read worse than they are at the fast corner. On a path from port
+  to port it is also charged a longer latency at the launch than at the
+  capture (193.8 ps against 103.9 ps in `dif_uop_issue`, 455 ps against
+  232 ps in `dif_uop_cache`), which takes that difference from the path.
 - Layout: the figures come from the units of `make pnr` run in several
-  batches at once, not from one call. `dif_bimodal`, `dif_sc`,
-  `dif_ittage`, `dif_btb_l1`, `dif_tage` and `dif_uop_cache` were laid out
-  again on the final RTL, the first five because their tables left
-  `fakeregfile_128x64`. `dif_btb_l1` was laid out once more, alone, after
-  its ways were split into three RAMs each (`make pnr-unit-dif_btb_l1`,
-  `make pnr-report` and `make equiv` for that unit, 289 s of synthesis
-  and layout on a shared machine). The other units' RTL is the same as in their runs
-  but for the numbering of the two-port wrapper's macro choice. The
-  equivalence check ran on the routed netlists by `make equiv`, and the
-  `make synth` and gate-level steps ran by their own targets. The hold
-  repair with the larger buffer cap was added after some units had met
-  hold without it, and these were not rerun. `dif_tage` and `dif_bpu`
-  were laid out again on the P2 shares of the SDC, one at a time.
+  batches, not from one call. The units whose RTL or P2 share changed last
+  (`dif_bpu`, `dif_btb_l1`, `dif_tage`, `dif_uop_cache`, `dif_uop_issue`,
+  `dif_predecode` and the five joining units) were laid out one or two at
+  a time by `make pnr-unit-UNIT` on a shared machine, often heavily
+  loaded, so their run times are long for their size. Every other unit's
+  RTL is the same as in its run but for the numbering of the two-port
+  wrapper's macro choice. The equivalence check ran on the routed
+  netlists by `make equiv`, and the `make synth` and gate-level steps ran
+  by their own targets. The hold repair with the larger buffer cap was
+  added after some units had met hold without it, and these were not
+  rerun.
+- Layout: `dif_btb_l1` keeps its write mask nets apart only through a
+  registered copy of the sweep per RAM, marked to be kept. A synthesis
+  that merges equal registers would bring back the one mask net that
+  spans all 36 macros, and only a layout would show it. Its sweep writes
+  land one cycle after the request, which is safe because the L1 rows are
+  swept in the first 256 of the 4,096 sweep cycles.
 - Timing: `make synth` gives a worst slack of -1,021 ps by ideal clocks
   before buffering, from the P3 loop key through the final read into the
   micro-op queue's entries. The P2 override into the next start
