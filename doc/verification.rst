@@ -1894,13 +1894,13 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 768,473 cells and 381 macros
+     - 756,103 cells and 381 macros
    * - X-start bench
-     - Passed in 68 s. No control output was unknown in the 6,000
+     - Passed in 91 s. No control output was unknown in the 6,000
        cycles, the redirect was taken in the first cycle, and the back end
        took 11,144 micro-ops and committed 1,393 blocks from 6 fills.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 196 s. 16,009 instructions in 24,216 cycles, with 730
+     - Passed in 193 s. 16,009 instructions in 24,216 cycles, with 730
        mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
        FENCE.I and 65 SFENCE.VMA redirects.
 

@@ -149,7 +149,7 @@ the constraints in `syn/`.
 
 ## Layout
 
-The design holds about 830,000 cells and 300 RAM macros, far more than one
+The design holds about 760,000 cells and 381 RAM macros, far more than one
 layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
@@ -271,10 +271,10 @@ their die is narrower than the power grid's straps.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 44 of 46 killed, 2 waived (m001 and m010); the 15 rows in the new leaf units ran on copies of the table that hold only them, and the other 31 were not run again after the splits | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -996 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 323 ps (see Known issues) | `make synth` |
-| Cells and area | none | 768,854 cells, 283,761 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -490 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 49 ps (see Known issues) | `make synth` |
+| Cells and area | none | 756,484 cells, 282,231 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 768,473 cells and 381 macros | `make gate-test` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 756,103 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_uop_issue` misses setup at WC by 4.3 ps (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing unit reaches -4.3 ps at WC (`dif_uop_issue`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.9 ps at BC (`dif_uop_cache`) | `make pnr` |
@@ -461,22 +461,21 @@ come from it. The test build lowers the useful-reset period of TAGE to
   spans all 36 macros, and only a layout would show it. Its sweep writes
   land one cycle after the request, which is safe because the L1 rows are
   swept in the first 256 of the 4,096 sweep cycles.
-- Timing: `make synth` gives a worst slack of -1,021 ps by ideal clocks
-  before buffering, from the P3 loop key through the final read into the
-  micro-op queue's entries. The P2 override into the next start
-  (`u_fag.start_q`) misses by 151 ps, from the read row of the L1 BTB's
-  RAM wrapper through the way select (241.9 ps before the P2 select was
-  reordered, from the TAGE wrapper). The loop chain above misses by
-  213 ps (387 ps before). The estimate of the layout misses the clock by
-  375 ps, from the P3 loop key through the final read to the FTQ's
-  prefetch pointer. Before the P2 change it missed by 323 ps, from the F3
-  block's registers through the final read and the coverage check to the
-  micro-op bus of a block that the micro-op cache issues in its F3 cycle. The design overview, Physical design, gives the
-  paths that the redirect port was taken off and the figures of the
-  remaining paths, measured before the RAM wrappers and the cache tags
-  changed. The micro-op cache's own F2 path reached its hit at 1.71 ns in
-  a synthesis of the fetch side alone before those changes, and was not
-  measured again.
+- Timing: `make synth` gives a worst slack of -490 ps by ideal clocks
+  before buffering, from the P4 override register of `dif_bpu` to the
+  address pins of the instruction cache's data macros, a path through
+  three units that no unit layout sees whole. Its estimate of the layout
+  misses the clock by 49 ps, from the F3 block's registers in predecode to
+  the micro-op bus. Before the changes to the P2 select, the issue stage
+  and the L1 BTB, these figures were -996 ps (from the P3 loop key through
+  the final read into the micro-op queue) and 323 ps. The P2 override into
+  the next start (`u_fag.start_q`, -151 ps) and the loop chain into the P3
+  registers of `dif_bpu` (-213 ps) were measured on the P2 change alone
+  with added path reports, and not on this design. The design overview,
+  Physical design, gives the paths that the redirect port was taken off.
+  The micro-op cache's own F2 path reached its hit at 1.71 ns in a
+  synthesis of the fetch side alone before the RAM and tag changes, and
+  was not measured again.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
