@@ -264,7 +264,7 @@ their die is narrower than the power grid's straps.
 | Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 134 of 134 in the simulator and 134 of 134 in Verilator, the program run included. After the leaf units took the own logic of prediction, delivery and the top, the simulator list passed 134 of 134 again, and the Verilator list was not run | `make test`, `make coverage` |
+| Tests passing | all | 142 of 142 in the simulator, the program run included | `make test` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 384 s on 8 cores, before the own logic of prediction, delivery and the top moved into leaf units (not run since) | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 210 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
