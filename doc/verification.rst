@@ -813,13 +813,7 @@ blocks. Rows m021, m031 and m032 of the mutant table, run against
 all killed.
 
 Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
-Verilator. The cache signature later left out the physical page (Fills
-section of :doc:`fetch`), and the cache reference follows that rule, so a
-set never holds one start on two pages. ``ucache_spec`` then ran again at
-seeds 1 and 17 in both simulators, and the cover point of a hit beside a
-line of the same start on another page, which the rule makes unreachable,
-gave way to ``ucs_page_replace``. Neither bench has found a difference
-from the RTL. The
+Verilator. Neither bench has found a difference from the RTL. The
 documents leave these points open, and the benches do not check them:
 
 * The straight path of the queue puts a cached block on the bus while
@@ -842,7 +836,7 @@ documents leave these points open, and the benches do not check them:
 * The hit rule asks for a second line with the same tag. Whether carry-in,
   end offset and count take part cannot be seen, because a fill clears
   every line of its signature, so a set never holds two second lines of
-  one start.
+  one start and page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1783,16 +1777,14 @@ coverage``.
      - Hits of one and of two lines
      - ``ucache_spec``
    * - ``ucs_miss_page``, ``ucs_miss_second_line``, ``ucs_first_carry_in``,
-       ``ucs_fault``
+       ``ucs_fault``, ``ucs_page_alias``
      - A miss on a line with the tag of another page, a missing second
-       line, a carry-in line against ``cmp_first_i``, and a compare without
-       a page
+       line, a carry-in line against ``cmp_first_i``, a compare without a
+       page, and a hit beside a line of the same start in another page
      - ``ucache_spec``
-   * - ``ucs_replace_full``, ``ucs_refill_clear``, ``ucs_page_replace``,
-       ``ucs_twin_clear``
+   * - ``ucs_replace_full``, ``ucs_refill_clear``, ``ucs_twin_clear``
      - A fill into a set with no invalid way, one that clears the old
-       lines of its block, one that clears the lines of its start on
-       another page, and one that clears another block of the same
+       lines of its block, and one that clears another block of the same
        signature
      - ``ucache_spec``
    * - ``ucs_fill_drop_busy``, ``ucs_fill_drop_fence``, ``ucs_fill_held``,
@@ -2057,10 +2049,10 @@ run.
      - Equivalent
      - 3
    * - ``dif_uop_cache``
-     - 160,870
+     - 212,723
      - 40
      - Equivalent
-     - 103
+     - 43
    * - ``dif_aligner``
      - 18,436
      - 0
@@ -2118,12 +2110,12 @@ run.
      - 3
 
 All 33 units are equivalent, with 3 threads on a shared 8-core machine.
-The 22 units whose RTL did not change since their proof took 1,370 s for
-743,864 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 11 units laid out last
-(``dif_bpu``, ``dif_btb_l1``, ``dif_tage``, ``dif_uop_cache``,
+The 23 units whose RTL did not change since their proof took 1,413 s for
+956,587 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 10
+units laid out last (``dif_bpu``, ``dif_btb_l1``, ``dif_tage``,
 ``dif_uop_issue``, ``dif_predecode`` and the five units that hold the
 parents' logic) were proved on their final netlists against the RTL as
-it stands, 383,618 cells in 301 s.
+it stands, 222,748 cells in 198 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two

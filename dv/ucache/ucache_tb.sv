@@ -108,12 +108,13 @@ module ucache_tb;
     return PPN_W'({$urandom(), $urandom()});
   endfunction
 
-  // Change the second tag byte of a start so that its signature equals a given one
-  function automatic logic [VADDR_W-1:0] start_with_sig(logic [VADDR_W-1:0] start,
-                                                        logic [7:0] sig);
-    start[22:15] = 8'h00;
-    start[22:15] = model.signature(start) ^ sig;
-    return start;
+  // Pick a page whose signature with this start equals a given one
+  function automatic logic [PPN_W-1:0] ppn_with_sig(logic [VADDR_W-1:0] start, logic [7:0] sig);
+    logic [PPN_W-1:0] ppn;
+    ppn = random_ppn();
+    ppn[7:0] = 8'h00;
+    ppn[7:0] = model.signature(start, ppn) ^ sig;
+    return ppn;
   endfunction
 
   function automatic void make_blocks();
@@ -128,7 +129,8 @@ module ucache_tb;
         block.carry_in = $urandom_range(3) == 0;
         // Collide with the first block of the set
         if (index >= 1 && index <= 2) begin
-          block.start = start_with_sig(block.start, model.signature(blocks[hot][0].start));
+          block.ppn[0] = ppn_with_sig(block.start,
+                                      model.signature(blocks[hot][0].start, blocks[hot][0].ppn[0]));
         end
         // Same start as the first block, other carry-in
         if (index == 3) begin

@@ -223,7 +223,7 @@ synthesis and layout.
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
-| `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 1,816 | passed |
+| `dif_uop_cache` | 212,723 | 86,627 | 40 | -125.5 | 45.7 | 390.5 | 9.2 | 0 | 1,479 | failed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
@@ -235,7 +235,7 @@ synthesis and layout.
 | `dif_side_join` | 104 | 10 | 0 | 1168.6 | 108.1 | 1227.5 | 71.0 | 0 | 851 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-33 units. The unit that fails is listed under Known issues. The four
+33 units. The units that fail are listed under Known issues. The four
 joining units (`dif_ckpt_keep`, `dif_sweep_limit`, `dif_path_merge` and
 `dif_side_join`) were laid out later, one at a time by
 `make pnr-unit-UNIT` on a heavily loaded machine, so their run times are
@@ -275,11 +275,11 @@ their die is narrower than the power grid's straps.
 | Cells and area | none | 756,484 cells, 282,231 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 756,103 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_uop_issue` misses setup at WC by 4.3 ps (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing unit reaches -4.3 ps at WC (`dif_uop_issue`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.9 ps at BC (`dif_uop_cache`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 12,332 s over the 11 units laid out last, one or two at a time on a machine loaded by the test lists (3,738 s for the longest, `dif_uop_issue`) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 22 units unchanged since their proof with 743,864 cells in 1,370 s (most of it `dif_ftq` and `dif_uop_queue`), and the 11 units laid out last with 383,618 cells in 301 s | `make equiv`, which `make pnr` runs |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 31 of 33; every unit routes with no violation, and `dif_uop_issue` and `dif_uop_cache` miss setup at WC (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing units reach -4.3 ps (`dif_uop_issue`) and -125.5 ps (`dif_uop_cache`) at WC | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 10,516 s over the 10 units laid out last, one or two at a time on a machine loaded by the test lists (3,738 s for the longest, `dif_uop_issue`) | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 23 units unchanged since their proof with 956,587 cells in 1,413 s (most of it `dif_ftq` and `dif_uop_queue`), and the 10 units laid out last with 222,748 cells in 198 s | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -323,10 +323,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - Only two fill collectors follow decode, so a block that passes while
   both are busy is not filled, and a fill that meets a busy fill buffer
   is dropped. A fill clears any line of its set with the same 8-bit
-  signature, so a signature collision can evict an unrelated block. The
-  signature is taken from the tag alone, so a block decoded on another
-  page replaces the copy of the old page, and two address spaces that
-  run one virtual start from different pages evict each other.
+  signature, so a signature collision can evict an unrelated block.
   Micro-ops after an illegal instruction are not stored, so a hit whose
   slot lies there goes through decode.
 - A fill is held off the arrays from a flush until the first block after
@@ -379,8 +376,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   (the verification chapter, Micro-op queue and cache references), among
   them that `fill_hold_i` must be high in the cycle after a fence, and
   that the micro-op cache unit itself ignores a fill across a page.
-- Layout: `dif_uop_issue` is the one unit of the 33 that fails
-  `make pnr`. It misses setup at WC by 4.3 ps from the final prediction
+- Layout: `dif_uop_issue` misses setup at WC by 4.3 ps from the final prediction
   read (`final_rd_i`, the offset of slot 0) to the lane targets of its
   micro-op queue port (`queue_uops_o`, lane 15). The path runs from the
   FTQ's final read through the issue stage into the micro-op queue in one
@@ -393,6 +389,20 @@ come from it. The test build lowers the useful-reset period of TAGE to
   was not kept. A change of the micro-op queue that takes the final
   prediction off its write enables and its bus data select is not in this
   design, because the queue was not laid out again with it.
+- Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
+  page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
+  against a quarter of the period on each side. The path starts at the
+  ITLB's hit register, passes the page compare in front of the way select
+  of about 2,100 record bits, and continues in the same cycle through the
+  withdraw in `dif_fetch` and the stored-kind logic of `dif_uop_issue` to
+  the F3 registers. The first layout also missed hold at BC by 42.7 ps and
+  setup by 92.9 ps, and the second, with the larger buffer cap of hold
+  repair, met hold and missed setup by 125.5 ps. A third design selected
+  the lines by tag alone, let the page compare gate only the record and
+  left the page out of the fill signature. It met both corners (+58.2 ps
+  at WC) but failed `loop_repair` seed 1 in Verilator, where a cached
+  micro-op carried another target than its block's final prediction, so
+  it is not in this design.
 - Layout: the P2 shares of the SDC (the L1 BTB 47% of the cycle, TAGE's
   directions 56%, the other reads 60%, and a quarter for the FTQ at its
   write port) come from the unit layouts of the L1 BTB and TAGE, not from
@@ -433,20 +443,16 @@ come from it. The test build lowers the useful-reset period of TAGE to
   through a neighbour, such as the FTQ's redirect index to its return-stack
   operation and the return stack's checkpoint to its top, are timed against
   that quarter on each side, which no run of the whole design has checked.
-  The worst path of `dif_uop_cache` is of this kind. It starts at the
-  ITLB's hit register, passes the page compare, which gates all 2,112 bits
-  of the hit record, and continues in the same cycle through the withdraw
-  in `dif_fetch`, which gates the record again, and the stored-kind logic
-  of `dif_uop_issue` to the F3 registers.
   The virtual clock of the ports has one latency for both corners, so port
   paths read worse than they are at the fast corner. On a path from port
   to port it is also charged a longer latency at the launch than at the
   capture (193.8 ps against 103.9 ps in `dif_uop_issue`, 455 ps against
-  232 ps in `dif_uop_cache`), which takes that difference from the path.
+  232 ps in a layout of `dif_uop_cache`), which takes that difference from
+  the path.
 - Layout: the figures come from the units of `make pnr` run in several
   batches, not from one call. The units whose RTL or P2 share changed last
-  (`dif_bpu`, `dif_btb_l1`, `dif_tage`, `dif_uop_cache`, `dif_uop_issue`,
-  `dif_predecode` and the five joining units) were laid out one or two at
+  (`dif_bpu`, `dif_btb_l1`, `dif_tage`, `dif_uop_issue`, `dif_predecode`
+  and the five joining units) were laid out one or two at
   a time by `make pnr-unit-UNIT` on a shared machine, often heavily
   loaded, so their run times are long for their size. Every other unit's
   RTL is the same as in its run but for the numbering of the two-port
