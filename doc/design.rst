@@ -543,10 +543,10 @@ added in F2 by a carry-select sum and placed at their parcels in F3.
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -490 ps by ideal clocks, from the P4 override register of
-``dif_bpu`` to the address pins of the instruction cache's data macros. The
-estimate misses the clock by 49 ps, from the F3 block's registers in
-predecode to the micro-op bus. The
+worst slack is -978 ps by ideal clocks, from the P3 loop key of
+``dif_bpu`` through the FTQ's final read into the micro-op queue's entries.
+The estimate misses the clock by 188 ps, from the same loop key to the
+FTQ's prefetch pointer. The
 table gives the paths as measured before the RAM wrappers weighed macro
 area and the cache tags moved into macros, when the worst slack was
 -1,330 ps and the estimate missed by 616 ps. The estimate lists only the four

@@ -1886,13 +1886,13 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 756,103 cells and 381 macros
+     - 769,591 cells and 381 macros
    * - X-start bench
-     - Passed in 91 s. No control output was unknown in the 6,000
+     - Passed in 226 s. No control output was unknown in the 6,000
        cycles, the redirect was taken in the first cycle, and the back end
        took 11,144 micro-ops and committed 1,393 blocks from 6 fills.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 193 s. 16,009 instructions in 24,216 cycles, with 730
+     - Passed in 319 s. 16,009 instructions in 24,216 cycles, with 730
        mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
        FENCE.I and 65 SFENCE.VMA redirects.
 
@@ -2671,12 +2671,10 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run ``make coverage`` passed all 138 runs of the test list
+In its last run ``make coverage`` passed all 142 runs of the test list
 under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 138. It took 61 minutes
-with two jobs on a machine shared with other runs. In CI the list of 134
-runs before the micro-op queue and cache benches took 384 s with eight
-jobs on 8 cores.
+``lint/coverage_exclusions.txt``, and merged all 142. It took 559 s with
+eight jobs on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -2687,13 +2685,13 @@ jobs on 8 cores.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.6% (4,293 of 4,310)
+     - 99.6% (4,394 of 4,411)
    * - Branches of the RTL
      - 90%
-     - 99.1% (1,798 of 1,815)
+     - 99.1% (1,816 of 1,833)
    * - Cover points reached
-     - 134
-     - 134
+     - 137
+     - 137
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
@@ -3192,12 +3190,11 @@ Row m042 stops the sweep of the L2 BTB. It survived ``swept_entries``
 seed 1, which was first named for it, because that test does not predict
 from an L2 entry that was written before a reset. ``reset_mid_traffic``
 seed 1 and ``l2_btb`` seed 1 both kill it, and the row now names the
-first. These 11 rows were run by ``scripts/mutants_run.py`` on a copy of
-the table that holds only them. The other rows were not run again after
-the split, because their files did not change.
+first.
 
-With four jobs on 8 cores, ``make mutants`` runs the 35 rows of the
-earlier table and their baselines in about five minutes.
+With four jobs on 8 cores, ``make mutants`` runs the 46 rows and their
+baselines in 264 s. In its last run 44 rows were killed, m001 and m010
+were waived, and none survived.
 
 Targets
 -------

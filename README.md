@@ -149,7 +149,7 @@ the constraints in `syn/`.
 
 ## Layout
 
-The design holds about 760,000 cells and 381 RAM macros, far more than one
+The design holds about 770,000 cells and 381 RAM macros, far more than one
 layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
@@ -264,17 +264,17 @@ their die is narrower than the power grid's straps.
 | Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 142 of 142 in the simulator, the program run included | `make test` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,293 of 4,310), 99.1% of branches (1,798 of 1,815), 101 of 101 cover points, in 384 s on 8 cores, before the own logic of prediction, delivery and the top moved into leaf units (not run since) | `make coverage` |
+| Tests passing | all | 142 of 142 in the simulator and 142 of 142 in Verilator, the program run included | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 210 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 44 of 46 killed, 2 waived (m001 and m010); the 15 rows in the new leaf units ran on copies of the table that hold only them, and the other 31 were not run again after the splits | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -490 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 49 ps (see Known issues) | `make synth` |
-| Cells and area | none | 756,484 cells, 282,231 um2 | `make synth` |
+| Mutants killed | 30, at most 2 waived | 44 of 46 killed, 2 waived (m001 and m010), 0 survived, in 264 s | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -978 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 188 ps (see Known issues) | `make synth` |
+| Cells and area | none | 769,972 cells, 283,768 um2 | `make synth` |
 | RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 756,103 cells and 381 macros | `make gate-test` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 769,591 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 31 of 33; every unit routes with no violation, and `dif_uop_issue` and `dif_uop_cache` miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing units reach -4.3 ps (`dif_uop_issue`) and -125.5 ps (`dif_uop_cache`) at WC | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
@@ -467,21 +467,21 @@ come from it. The test build lowers the useful-reset period of TAGE to
   spans all 36 macros, and only a layout would show it. Its sweep writes
   land one cycle after the request, which is safe because the L1 rows are
   swept in the first 256 of the 4,096 sweep cycles.
-- Timing: `make synth` gives a worst slack of -490 ps by ideal clocks
-  before buffering, from the P4 override register of `dif_bpu` to the
-  address pins of the instruction cache's data macros, a path through
-  three units that no unit layout sees whole. Its estimate of the layout
-  misses the clock by 49 ps, from the F3 block's registers in predecode to
-  the micro-op bus. Before the changes to the P2 select, the issue stage
-  and the L1 BTB, these figures were -996 ps (from the P3 loop key through
-  the final read into the micro-op queue) and 323 ps. The P2 override into
-  the next start (`u_fag.start_q`, -151 ps) and the loop chain into the P3
-  registers of `dif_bpu` (-213 ps) were measured on the P2 change alone
-  with added path reports, and not on this design. The design overview,
-  Physical design, gives the paths that the redirect port was taken off.
-  The micro-op cache's own F2 path reached its hit at 1.71 ns in a
-  synthesis of the fetch side alone before the RAM and tag changes, and
-  was not measured again.
+- Timing: `make synth` gives a worst slack of -978 ps by ideal clocks
+  before buffering, from the P3 loop key of `dif_bpu` through the FTQ's
+  final read into the micro-op queue's entries, a path through four units
+  that no unit layout sees whole. Its estimate of the layout misses the
+  clock by 188 ps, from the same loop key to the FTQ's prefetch pointer.
+  Before the changes to the P2 select, the issue stage and the L1 BTB,
+  these figures were -996 ps and 323 ps (then from the F3 block's
+  registers to the micro-op bus). The P2 override into the next start
+  (`u_fag.start_q`, -151 ps) and the loop chain into the P3 registers of
+  `dif_bpu` (-213 ps) were measured on the P2 change alone with added path
+  reports, and not on this design. The design overview, Physical design,
+  gives the paths that the redirect port was taken off. The micro-op
+  cache's own F2 path reached its hit at 1.71 ns in a synthesis of the
+  fetch side alone before the RAM and tag changes, and was not measured
+  again.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
