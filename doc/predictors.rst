@@ -221,7 +221,7 @@ Training
 Training takes the committed block in the cycle of its commit, ``c``, and
 its writes become visible to every prediction whose P1 is in cycle
 ``c + 3`` or later, and to no earlier one. The L2 BTB is the exception,
-with ``c + 4`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
+with ``c + 5`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
 which it takes its FTQ entry. A block with an empty committed
 mask, or whose predecode information never arrived, trains nothing,
 except for the loop predictor (see Loop training).
@@ -1097,8 +1097,8 @@ when the block missed the L1 BTB (see P3 and P4). Two blocks get no L2
 result for their prediction:
 
 * the block that takes its FTQ entry in a cycle in which an L2 update
-  holds the port (its read or its write cycle, below), which loses its
-  read and is counted (``l2_read_lost``),
+  holds the port (its read cycle, or its write cycle when it writes, see
+  Updates), which loses its read and is counted (``l2_read_lost``),
 * the first block after a back-end redirect, whose lookup serves training
   only, so that the redirect keeps its stated cost.
 
@@ -1123,7 +1123,7 @@ field outside the mask. The L0 and L1 entries still take the commit's
 target, as every P1 and P2 prediction follows them.
 
 Every committed block that writes a BTB entry is checked, with ``F`` the
-newest of the last 8 accepted updates (below) that named its set and tag:
+newest update in the window (see Updates) that names its set and tag:
 
 .. list-table::
    :header-rows: 1
@@ -1134,8 +1134,8 @@ newest of the last 8 accepted updates (below) that named its set and tag:
    * - ``F`` exists
      - ``F``'s entry does not match ``N``.
    * - The read was lost
-     - The L1 does not hold ``N``: the block neither hit the L1 at
-       prediction nor found a forwarded L1 write of its set and tag, or
+     - The L1 held the block and its entry changed: the block hit the L1
+       at prediction or found a forwarded L1 write of its set and tag, and
        ``O`` does not match ``N``.
    * - The lookup missed
      - Always.
@@ -1145,7 +1145,11 @@ newest of the last 8 accepted updates (below) that named its set and tag:
        ``N`` does not match ``U``.
 
 The mask is that of the block being checked. An empty slot of an entry
-that training built is all zeros. The common cases come out as follows.
+that training built is all zeros. A lost read tells nothing about the L2,
+because the port was taken by another update, so a lost read alone never
+starts an update. A block that lost its read and missed the L1 requests
+nothing, and a later commit of the block with a lookup decides. The
+common cases come out as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1159,7 +1163,9 @@ that training built is all zeros. The common cases come out as follows.
      - Requests, and the entry is written.
    * - Block that hits the L1 while its L2 entry is stale
      - Requests, and the entry is written.
-   * - Block that lost its read while the L1 does not hold its entry
+   * - Block that lost its read and missed the L1
+     - No request.
+   * - Block that lost its read while its L1 entry changed
      - Requests, and the update's own read decides.
    * - Taken indirect jump or call whose target changed while ITTAGE had
        one
@@ -1173,39 +1179,52 @@ Updates
 ~~~~~~~
 
 The request of the commit of cycle ``c`` is accepted in cycle ``c + 1``
-unless a request was accepted in cycle ``c``. A request that is not
-accepted is dropped, and the block requests again on a later commit for
-as long as its L2 copy differs. An accepted update takes the port for two
-cycles:
+unless an update was accepted in cycle ``c``, or an update accepted in
+cycle ``c - 1`` writes (its compare is in cycle ``c + 1``). A request that
+is not accepted is dropped, and the block requests again on a later
+commit for as long as its L2 copy differs. An update accepted in cycle
+``c + 1`` goes through three cycles:
 
-#. In cycle ``c + 2`` it reads all eight words of the set.
-#. In cycle ``c + 3`` it compares their tags with the block's tag. When a
-   way hits and its entry matches ``N`` under the block's mask, nothing is
-   written. Otherwise it
-   writes the way that hits, else the lowest invalid way, else the way
-   that the pointer names. The word written has its valid bit set, the
+#. In cycle ``c + 2`` it holds the port and reads all eight words of the
+   set.
+#. In cycle ``c + 3`` it compares their tags with the block's tag, and
+   the port is free. When a way hits and its entry matches ``N`` under
+   the block's mask, nothing is written. Otherwise the update writes the
+   way that hits, else the lowest invalid way, else the way that the
+   pointer names.
+#. In cycle ``c + 4`` it holds the port and writes that way, when the
+   compare asked for a write. The word written has its valid bit set, the
    block's tag, ``N`` and the round bit given above. The trace's
-   ``l2_write`` is set in this cycle when the write is made.
+   ``l2_write`` is set in this cycle. An update that writes nothing
+   leaves the port free in this cycle.
 
-The port is held in both cycles whether or not the write is made, so the
-blocks whose P1 is in cycle ``c + 2`` or ``c + 3`` lose their reads. A
-prediction whose P1 is in cycle ``c + 4`` or later sees the update, one
-cycle later than the writes of the other tables. Updates never overlap,
-and each one reads its set after the write of the one before, so an
-update always sees the L2 as it is: a tag is never written into a second
-way, and a way that was replaced after the block's lookup is never
+The block whose P1 is in cycle ``c + 2`` therefore always loses its read,
+and the block whose P1 is in cycle ``c + 4`` loses it only when the update
+writes. The lookup of cycle ``c + 3`` reads the set as it was before the
+write. A prediction whose P1 is in cycle ``c + 5`` or later sees the
+write, two cycles later than the writes of the other tables. The next
+update reads its set in cycle ``c + 4`` at the earliest when this one
+writes nothing, and in cycle ``c + 5`` when it writes, so every update
+reads its set after the write of the one before. An update therefore
+always sees the L2 as it is: a tag is never written into a second way,
+and a way that was replaced after the block's lookup is never
 overwritten with the block's entry.
 
-The last 8 accepted updates are kept for the ``F`` rule as set, tag and
-``N``, whether or not their write was made, because the L2 holds an entry
-that matches ``N`` under that tag after either outcome. An entry that a later update of the
-same set replaced within those 8 is still taken as present, so such a
-block makes its request only once the update has left the 8.
+The window of the ``F`` rule holds the last 8 accepted updates, each as
+set, tag and ``N``, whether or not its write was made, because the L2
+holds an entry that matches ``N`` under that tag after either outcome. An
+update is found by the requests checked after its accept cycle. A write
+into the way that the pointer names replaces the tag that the way held,
+and it drops from the window every update accepted before its write cycle
+that names the same set and the replaced tag. The drop takes effect at
+the end of the write cycle, so a request checked in the write cycle still
+finds the update and one checked later does not. A dropped update keeps
+its place among the 8 until it leaves them.
 
-Every block that writes the L1 also writes the L2 unless the L2 is known
-to hold its entry, so an entry that the L1 replaces is normally still in
-the L2. A block that hit in the L2 and missed in the L1 fills the L1
-through the ordinary L1 training write.
+Every block with a lookup writes the L2 when the L2 may lack its entry,
+so an entry that the L1 replaces is normally still in the L2. A block
+that hit in the L2 and missed in the L1 fills the L1 through the ordinary
+L1 training write.
 
 Overrides with the later predictors
 -----------------------------------
@@ -1327,11 +1346,11 @@ The fields of the later predictors in ``trace_t`` are:
        ``c`` is a push, a pop or a swap, with the operation, whether or not
        the pop finds the committed stack empty.
    * - ``l2_write``
-     - Set in the cycle that an L2 update writes the RAM, cycle ``c + 3``
+     - Set in the cycle that an L2 update writes the RAM, cycle ``c + 4``
        for the commit of cycle ``c``.
    * - ``l2_busy``
-     - Set in the two cycles that an accepted L2 update holds the port,
-       ``c + 2`` and ``c + 3``.
+     - Set in the cycles that an accepted L2 update holds the port: its
+       read cycle ``c + 2``, and its write cycle ``c + 4`` when it writes.
    * - ``alloc_l2_lost``
      - The block on ``alloc_*`` lost its L2 read. It equals ``l2_busy``
        in every cycle that reports a block on ``alloc_*``.

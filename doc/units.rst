@@ -935,7 +935,8 @@ flops.
 
 ``dif_btb_l2`` holds the eight way RAMs of the L2 (``dif_ram_1rw``), whose
 words carry the valid and round bits, the update requests with their
-buffer of accepted updates, and the read and write of each update.
+window of accepted updates, and the read, compare and write of each
+update.
 
 .. list-table::
    :header-rows: 1
@@ -953,9 +954,9 @@ buffer of accepted updates, and the read and write of each update.
    * - ``rd_lost_o``
      - out
      - logic
-     - An update holds the port in this cycle (its read or its write
-       cycle), so the P1 block gets no lookup. It comes from registers and
-       does not depend on ``rd_en_i``.
+     - An update holds the port in this cycle (its read cycle, or its
+       write cycle when it writes), so the P1 block gets no lookup. It
+       comes from registers and does not depend on ``rd_en_i``.
    * - ``p2_hit_o``, ``p2_way_o``, ``p2_entry_o``
      - out
      - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
@@ -966,15 +967,16 @@ buffer of accepted updates, and the read and write of each update.
      - ``l2_train_t``
      - The block committed in the previous cycle, from ``dif_bpu_train``
        in its T2 stage. ``mask`` names the indirect slot whose target
-       ITTAGE owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
-       or forwarded L1 write, and ``O`` matching the new entry), and
+       ITTAGE owns, ``l1_found`` is set when the block hit the L1 or found
+       a forwarded L1 write, ``l1_holds`` when in addition ``O`` matches
+       the new entry, and
        ``l2_same`` is set when the L2 entry that hit matches the entry
        that the block used, under ``mask``, from the final record's
        ``l2_same`` and ``l2_same_but``.
    * - ``write_o``
      - out
      - logic
-     - An update writes the RAM in this cycle, cycle ``c + 3``.
+     - An update writes the RAM in this cycle, cycle ``c + 4``.
    * - ``sweep_i``, ``sweep_set_i``
      - in
      - logic, ``[L2_SET_W-1:0]``
