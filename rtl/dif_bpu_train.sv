@@ -334,8 +334,8 @@ module dif_bpu_train
   assign l2_train_o.start = retire_i.start;
   assign l2_train_o.meta = retire_i.meta.l2;
   assign l2_train_o.mask = itt_owned;
-  assign l2_train_o.l1_holds = (l1_forward_hit || retire_i.meta.l1_hit) &&
-      btb_match(old_entry, new_entry, itt_owned);
+  assign l2_train_o.l1_found = l1_forward_hit || retire_i.meta.l1_hit;
+  assign l2_train_o.l1_holds = l2_train_o.l1_found && btb_match(old_entry, new_entry, itt_owned);
   assign l2_train_o.l2_same = (itt_owned == '0) ? retire_i.final_meta.l2_same :
       |(itt_owned & retire_i.final_meta.l2_same_but);
   assign l2_train_o.used = used_entry;

@@ -16,7 +16,7 @@ module dif_btb_l2
     output logic       [L2_WAY_W-1:0] p2_way_o,
     output btb_entry_t                p2_entry_o,
 
-    // Request in T2, read in T3, write in T4
+    // Request in T2, read in T3, compare in T4, write in T5
     input  l2_train_t train_i,
     output logic      write_o,
 
@@ -34,7 +34,9 @@ module dif_btb_l2
 
   l2_recent_t [L2_FWD_DEPTH-1:0] recent_q;
   logic       [L2_FWD_DEPTH-1:0] recent_valid_q;
+  logic       [L2_FWD_DEPTH-1:0] recent_drop;
   logic                          read_q;
+  logic                          compare_q;
   logic                          write_q;
   logic       [    L2_SET_W-1:0] update_set_q;
   logic       [    L2_TAG_W-1:0] update_tag_q;
@@ -73,7 +75,7 @@ module dif_btb_l2
       if (recent_hit) begin
         request = !btb_match(recent_entry, train_i.entry, train_i.mask);
       end else if (train_i.meta.lost) begin
-        request = !train_i.l1_holds;
+        request = train_i.l1_found && !train_i.l1_holds;
       end else if (!train_i.meta.hit) begin
         request = 1'b1;
       end else begin
@@ -82,19 +84,27 @@ module dif_btb_l2
     end
   end
 
-  // Drop a request that meets the read of the update before it
-  assign accept = request && !read_q;
+  // Drop a request that would read before the write of the update ahead. In
+  // the compare cycle this waits for the compare, which ends in registers and
+  // never reaches the RAM enables in the same cycle.
+  logic write_needed;
+
+  assign accept = request && !read_q && !(compare_q && write_needed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
+      compare_q      <= 1'b0;
       write_q        <= 1'b0;
       recent_valid_q <= '0;
     end else begin
-      read_q  <= accept;
-      write_q <= read_q;
+      read_q    <= accept;
+      compare_q <= read_q;
+      write_q   <= compare_q && write_needed;
       if (accept) begin
-        recent_valid_q <= {recent_valid_q[L2_FWD_DEPTH-2:0], 1'b1};
+        recent_valid_q <= {recent_valid_q[L2_FWD_DEPTH-2:0] & ~recent_drop[L2_FWD_DEPTH-2:0], 1'b1};
+      end else begin
+        recent_valid_q <= recent_valid_q & ~recent_drop;
       end
     end
   end
@@ -112,7 +122,7 @@ module dif_btb_l2
     end
   end
 
-  // Check the set as read in the cycle before the write
+  // Compare the set as read in the cycle before
   logic [L2_WAYS-1:0] update_hit;
   logic [L2_WAYS-1:0] update_same;
   logic [L2_WAYS-1:0] update_invalid;
@@ -129,7 +139,6 @@ module dif_btb_l2
   logic                found_way;
   logic                use_pointer;
   logic                same_entry;
-  logic                write;
   logic                write_round;
 
   always_comb begin
@@ -160,10 +169,41 @@ module dif_btb_l2
     end
   end
 
-  assign use_pointer = !found_way;
-  assign write       = write_q && !same_entry;
-  assign write_round = lines[write_way].round ^ use_pointer;
-  assign write_o     = write;
+  assign use_pointer  = !found_way;
+  assign write_needed = !same_entry;
+  assign write_round  = lines[write_way].round ^ use_pointer;
+
+  // Hold the chosen way for the write in the next cycle
+  logic [L2_WAY_W-1:0] write_way_q;
+  logic                write_round_q;
+  logic                replace_q;
+  logic [L2_TAG_W-1:0] replaced_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_way_q   <= '0;
+      write_round_q <= 1'b0;
+      replace_q     <= 1'b0;
+    end else if (compare_q) begin
+      write_way_q   <= write_way;
+      write_round_q <= write_round;
+      replace_q     <= use_pointer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compare_q) begin
+      replaced_tag_q <= lines[pointer].tag;
+    end
+  end
+
+  assign write_o = write_q;
+
+  // Drop the updates whose tag this write replaces
+  for (genvar index = 0; index < L2_FWD_DEPTH; index++) begin : gen_drop
+    assign recent_drop[index] = write_q && replace_q && (recent_q[index].set == update_set_q) &&
+        (recent_q[index].tag == replaced_tag_q);
+  end
 
   // Read in P1 unless an update or the sweep holds the port
   logic                read;
@@ -196,14 +236,12 @@ module dif_btb_l2
     logic     [L2_SET_W-1:0] address;
     l2_line_t                write_data;
 
-    // Enable every way in the write cycle, so that only the write enables
-    // wait for the tag compare.
-    assign write_here = sweep_i || (write && (write_way == L2_WAY_W'(way)));
-    assign enable = sweep_i || read || rd_lost_o;
+    assign write_here = sweep_i || (write_q && (write_way_q == L2_WAY_W'(way)));
+    assign enable = sweep_i || read || read_q || write_here;
     assign address = sweep_i ? sweep_set_i : (rd_lost_o ? update_set_q : read_set);
     assign write_data = sweep_i ? '0 : l2_line_t'{
             valid: 1'b1,
-            round: write_round,
+            round: write_round_q,
             tag: update_tag_q,
             entry: update_entry_q
         };
@@ -241,21 +279,26 @@ module dif_btb_l2
     end
   end
 
-  `DIF_ASSERT_NEVER(SweepAndUpdate_A, sweep_i && (read_q || write_q), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(SweepAndUpdate_A, sweep_i && (read_q || compare_q || write_q), clk_i, rst_ni)
   `DIF_ASSERT_NEVER(TrainInSweep_A, sweep_i && train_i.valid, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(UpdatesOverlap_A, read_q && write_q, clk_i, rst_ni)
+  `DIF_ASSERT(UpdatesOverlap_A, $onehot0({read_q, compare_q, write_q}), clk_i, rst_ni)
+  `DIF_ASSERT(WriteAfterCompare_A, write_q |-> $past(compare_q), clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(TrainValidKnown_A, train_i.valid, clk_i, rst_ni)
-  `DIF_ASSERT_KNOWN(UpdateKnown_A, {read_q, write_q}, clk_i, rst_ni)
-  `DIF_ASSERT(WriteWayKnown_A, write_q |-> !$isunknown({write, write_way}), clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(UpdateKnown_A, {read_q, compare_q, write_q}, clk_i, rst_ni)
+  `DIF_ASSERT(WriteWayKnown_A, compare_q |-> !$isunknown({write_needed, write_way}), clk_i, rst_ni)
   `DIF_ASSERT(ReadStartKnown_A, rd_en_i |-> !$isunknown(rd_start_i), clk_i, rst_ni)
   `DIF_ASSERT(LostHasNoHit_A, train_i.valid && train_i.meta.lost |-> !train_i.meta.hit, clk_i,
               rst_ni)
+  `DIF_ASSERT(HoldsImpliesFound_A, train_i.valid && train_i.l1_holds |-> train_i.l1_found, clk_i,
+              rst_ni)
   `DIF_ASSERT(P2Known_A, p2_read_q |-> !$isunknown({p2_hit_o, p2_way_o}), clk_i, rst_ni)
   `DIF_ASSERT(OneTagPerSet_A, p2_read_q |-> $onehot0(p2_hits), clk_i, rst_ni)
-  `DIF_ASSERT(UpdateOneHit_A, write_q |-> $onehot0(update_hit), clk_i, rst_ni)
-  `DIF_COVER(UpdateSame_C, write_q && !write, clk_i, rst_ni)
-  `DIF_COVER(UpdateHitWrite_C, write && |update_hit, clk_i, rst_ni)
-  `DIF_COVER(PointerReplace_C, write && use_pointer, clk_i, rst_ni)
+  `DIF_ASSERT(UpdateOneHit_A, compare_q |-> $onehot0(update_hit), clk_i, rst_ni)
+  `DIF_COVER(UpdateSame_C, compare_q && !write_needed, clk_i, rst_ni)
+  `DIF_COVER(UpdateHitWrite_C, compare_q && write_needed && |update_hit, clk_i, rst_ni)
+  `DIF_COVER(PointerReplace_C, write_q && replace_q, clk_i, rst_ni)
+  `DIF_COVER(RecentDrop_C, |(recent_drop & recent_valid_q), clk_i, rst_ni)
+  `DIF_COVER(AcceptInCompare_C, accept && compare_q, clk_i, rst_ni)
   `DIF_COVER(RequestDropped_C, request && !accept, clk_i, rst_ni)
   `DIF_COVER(RecentSkip_C, train_i.valid && recent_hit && !request, clk_i, rst_ni)
   `DIF_COVER(LostRequest_C, accept && train_i.meta.lost, clk_i, rst_ni)

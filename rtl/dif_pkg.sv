@@ -1215,7 +1215,7 @@ package dif_pkg;
   } l2_line_t;
 
   // L2 lookup of a block, kept for training. lost is set when the block got
-  // no lookup because a training write took the port.
+  // no lookup because an update took the port.
   typedef struct packed {
     logic                lost;
     logic                hit;
@@ -1224,13 +1224,15 @@ package dif_pkg;
 
   // Committed block handed to L2 training. used is the entry the block was
   // predicted with (L1, L0 or L2), entry the new one. mask names the slot
-  // whose target ITTAGE owns, l1_holds is set when the L1 holds the new
-  // entry, and l2_same when the L2 lookup hit an entry that matches used.
+  // whose target ITTAGE owns, l1_found is set when the block hit the L1 or
+  // a forwarded L1 write, l1_holds when that entry also matches the new one,
+  // and l2_same when the L2 lookup hit an entry that matches used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
     l2_meta_t           meta;
     logic [SLOTS-1:0]   mask;
+    logic               l1_found;
     logic               l1_holds;
     logic               l2_same;
     btb_entry_t         used;

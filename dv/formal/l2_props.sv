@@ -30,11 +30,13 @@ module l2_props (
 
   // The single port takes a read or a write in a cycle, never both
   `DIF_ASSERT_NEVER(ReadWithWrite_A, read && (write_o || sweep_i || rd_lost_o), clk_i, rst_ni)
-  `DIF_ASSERT(WriteHoldsPort_A, write_o |-> rd_lost_o && $past(rd_lost_o), clk_i, rst_ni)
+  `DIF_ASSERT(WriteHoldsPort_A, write_o |-> rd_lost_o, clk_i, rst_ni)
   `DIF_ASSERT(EnabledReadIssued_A, rd_en_i && !rd_lost_o && !sweep_i |-> read, clk_i, rst_ni)
 
-  // An update holds the port for its read and its write cycle
-  `DIF_ASSERT(HeldTwoCycles_A, rd_lost_o && !$past(rd_lost_o) |=> rd_lost_o, clk_i, rst_ni)
+  // An update reads, leaves the port free to compare, then writes if needed
+  `DIF_ASSERT(CompareFree_A, rd_lost_o && !write_o |=> !rd_lost_o, clk_i, rst_ni)
+  `DIF_ASSERT(WriteAfterRead_A, write_o |-> !$past(rd_lost_o) && $past(rd_lost_o && !write_o, 2),
+              clk_i, rst_ni)
 
   // A block that lost its read gets no L2 result
   `DIF_ASSERT(LostReadNoHit_A, rd_lost_o || sweep_i |=> !p2_hit_o, clk_i, rst_ni)
@@ -42,8 +44,9 @@ module l2_props (
   `DIF_COVER(LostLookup_C, rd_en_i && rd_lost_o, clk_i, rst_ni)
 
   final begin
-    $display("l2_props: %0d lookups, %0d lost in %0d cycles of updates with %0d writes in %m",
-             lookups, lost, held, writes);
+    $display(
+        "l2_props: %0d lookups, %0d lost in %0d cycles that updates held with %0d writes in %m",
+        lookups, lost, held, writes);
   end
 
 endmodule
