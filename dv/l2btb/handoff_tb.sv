@@ -83,6 +83,7 @@ module handoff_tb;
   // What the bench expects of a retired block
   typedef struct {
     bit                               writes;
+    bit                               l1_found;
     bit                               l1_holds;
     logic [SLOTS-1:0]                 mask;
     btb_entry_t                       entry;
@@ -131,6 +132,7 @@ module handoff_tb;
   int unsigned kept_ends;
   int unsigned kept_indirect;
   int unsigned held_by_l1;
+  int unsigned missed_l1;
   int unsigned tagged_terms;
   int unsigned base_terms;
 
@@ -404,7 +406,8 @@ module handoff_tb;
           masked_new.slots[slot].target = '0;
         end
       end
-      result.l1_holds = (forward >= 0 || record.meta.l1_hit) && masked_old == masked_new;
+      result.l1_found = forward >= 0 || record.meta.l1_hit;
+      result.l1_holds = result.l1_found && masked_old == masked_new;
     end
 
     // Slots that TAGE, the corrector and the loop predictor train
@@ -464,6 +467,8 @@ module handoff_tb;
             "l2_train.used %h, expected %h", l2_train.used, want.used));
       check(l2_train.entry === want.entry, $sformatf(
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
+      check(l2_train.l1_found === want.l1_found, $sformatf(
+            "l2_train.l1_found %b, expected %b", l2_train.l1_found, want.l1_found));
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
       check(l2_train.l2_same === ((want.mask == '0) ? pending_record.final_meta.l2_same :
@@ -472,6 +477,7 @@ module handoff_tb;
       check(l2_train.mask === want.mask, $sformatf(
             "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;
+      if (!want.l1_found) missed_l1++;
     end
     check(sc_train.valid === 1'b1, "sc_train.valid clear for a retired block");
     check(sc_train.train === want.train, $sformatf(
@@ -632,15 +638,16 @@ module handoff_tb;
         "handoff_tb: wrong final directions %0d, indirect targets from the L2 entry %0d, from a forwarded L1 write %0d, tagged terms %0d, base terms %0d",
         wrong_slots, from_l2_indirect, forwarded_indirect, tagged_terms, base_terms);
     $display(
-        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d",
-        merged_slots, kept_ends, kept_indirect, held_by_l1);
+        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d, blocks the L1 missed %0d",
+        merged_slots, kept_ends, kept_indirect, held_by_l1, missed_l1);
 
     // Fail a run that missed a case it is meant to reach
     if (writes == 0 || trained_slots == 0 || wrong_slots == 0) fail("no write or no trained slot");
     if (from_l2_indirect == 0 || forwarded_indirect == 0) fail("indirect target rule not reached");
     if (tagged_terms == 0 || base_terms == 0) fail("corrector sum of one kind not reached");
-    if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0) begin
-      fail("merge, kept end, kept indirect target or L1-held entry not reached");
+    if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0 ||
+        missed_l1 == 0) begin
+      fail("merge, kept end, kept indirect target, L1-held entry or L1 miss not reached");
     end
 
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);

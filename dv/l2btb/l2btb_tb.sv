@@ -192,7 +192,8 @@ module l2btb_tb;
       block.mask[slot] = 1'b1;
       if ($urandom_range(1)) block.entry.slots[slot].target = random_entry().slots[slot].target;
     end
-    block.l1_holds = block.used == block.entry && $urandom_range(3) != 0;
+    block.l1_found = $urandom_range(3) != 0;
+    block.l1_holds = block.l1_found && block.used == block.entry && $urandom_range(3) != 0;
     return block;
   endfunction
 
@@ -268,6 +269,7 @@ module l2btb_tb;
       @(negedge clk);
       cycle++;
       made = model.write_cycle(unused_update);
+      model.compare_cycle();
       model.step(1'b0);
       drive_idle();
       sweep = row < Sets;
@@ -320,6 +322,7 @@ module l2btb_tb;
     reading = model.read_q;
     made = model.write_cycle(update);
     if (reading) update = model.update_q;
+    model.compare_cycle();
     drive_idle();
 
     rd_en = $urandom_range(19) != 0;
@@ -423,10 +426,12 @@ module l2btb_tb;
     $display("l2btb_tb: %0d checks, %0d hits, %0d lost reads, %0d reads dropped in the sweep",
              checks, hits, lost_reads, dropped_sweep_reads);
     $display(
-        "l2btb_tb: requests after a recent update %0d (%0d equal), lost %0d (%0d held by the L1), missed %0d, hit %0d (%0d equal), dropped %0d",
+        "l2btb_tb: requests after a recent update %0d (%0d equal), lost %0d (%0d held by the L1, %0d missing from the L1), missed %0d, hit %0d (%0d equal), dropped %0d",
         decisions[DecideRecentRequest], decisions[DecideRecentSame], decisions[DecideLostRequest],
-        decisions[DecideLostHeld], decisions[DecideMissRequest], decisions[DecideHitRequest],
-        decisions[DecideHitSame], model.dropped);
+        decisions[DecideLostHeld], decisions[DecideLostMissed], decisions[DecideMissRequest],
+        decisions[DecideHitRequest], decisions[DecideHitSame], model.dropped);
+    $display("l2btb_tb: %0d updates accepted in the compare cycle before them, %0d window entries dropped by a replacement",
+             model.compare_accepts, model.window_drops);
     $display(
         "l2btb_tb: updates already holding the entry %0d, to the hit way %0d, to an invalid way %0d, to the pointer's way %0d",
         model.outcomes[UpdateSame], model.outcomes[UpdateHitWay], model.outcomes[UpdateInvalidWay],
@@ -440,6 +445,8 @@ module l2btb_tb;
       if (model.outcomes[kind] == 0) fail($sformatf("no update outcome of kind %0d", kind));
     end
     if (model.dropped == 0) fail("no request dropped");
+    if (model.compare_accepts == 0) fail("no update accepted in a compare cycle");
+    if (model.window_drops == 0) fail("no window entry dropped");
     if (hits == 0 || lost_reads == 0) fail("no hit or no lost read");
     if (dropped_sweep_reads == 0 || sweeps_checked < 2) fail("sweep not checked twice");
     if (resets_checked == 0) fail("no reset in traffic");

@@ -7,7 +7,7 @@ package l2btb_tb_pkg;
   localparam int unsigned Ways = 8;
   localparam int unsigned Recent = 8;
 
-  // One accepted update, and the write it made
+  // One accepted update, the write its compare chose, and its place in the window
   typedef struct {
     int unsigned set;
     logic [15:0] tag;
@@ -16,6 +16,9 @@ package l2btb_tb_pkg;
     bit          made;
     int unsigned way;
     bit          round;
+    bit          replace;
+    bit          dropping;
+    bit          dropped;
   } update_t;
 
   // Result of one lookup as the RAM stood in its P1 cycle
@@ -31,6 +34,7 @@ package l2btb_tb_pkg;
     DecideRecentSame,
     DecideLostRequest,
     DecideLostHeld,
+    DecideLostMissed,
     DecideMissRequest,
     DecideHitRequest,
     DecideHitSame,
@@ -47,16 +51,20 @@ package l2btb_tb_pkg;
   } update_e;
 
   class l2btb_ref;
-    bit                 valid_q  [Sets] [Ways];
-    bit                 round_q  [Sets] [Ways];
-    logic        [15:0] tag_q    [Sets] [Ways];
-    btb_entry_t         entry_q  [Sets] [Ways];
-    update_t            recent_q [   $];
+    bit                 valid_q         [Sets] [Ways];
+    bit                 round_q         [Sets] [Ways];
+    logic        [15:0] tag_q           [Sets] [Ways];
+    btb_entry_t         entry_q         [Sets] [Ways];
+    update_t            recent_q        [   $];
     bit                 read_q;
+    bit                 compare_q;
     bit                 write_q;
     update_t            update_q;
-    int unsigned        outcomes [UpdateCount];
+    update_t            write_update_q;
+    int unsigned        outcomes        [UpdateCount];
     int unsigned        dropped;
+    int unsigned        window_drops;
+    int unsigned        compare_accepts;
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
       return int'(start[14:5] ^ {start[4:1], 6'd0});
@@ -69,8 +77,9 @@ package l2btb_tb_pkg;
     // Reset drops the updates in flight and the recent list, not the RAM
     function void reset();
       recent_q.delete();
-      read_q  = 1'b0;
-      write_q = 1'b0;
+      read_q    = 1'b0;
+      compare_q = 1'b0;
+      write_q   = 1'b0;
     endfunction
 
     function void sweep_set(int unsigned set);
@@ -127,12 +136,13 @@ package l2btb_tb_pkg;
       return 0;
     endfunction
 
-    // Write cycle of the update accepted two cycles back
-    function bit write_cycle(output update_t made);
+    // Compare cycle of the update accepted two cycles back: choose the way
+    // from the set as it stands, and write nothing yet
+    function void compare_cycle();
       int unsigned set;
       int          way;
       update_e     outcome;
-      if (!write_q) return 1'b0;
+      if (!compare_q) return;
       set = update_q.set;
       way = -1;
       for (int unsigned index = 0; index < Ways; index++) begin
@@ -154,22 +164,38 @@ package l2btb_tb_pkg;
       end
       outcomes[outcome]++;
       update_q.made = outcome != UpdateSame;
-      if (outcome == UpdatePointerWay) begin
-        way = pointer_of(set);
-        round_q[set][way] = !round_q[set][way];
-      end
+      update_q.replace = outcome == UpdatePointerWay;
+      if (update_q.replace) way = pointer_of(set);
       update_q.way = way;
-      update_q.round = round_q[set][way];
-      if (update_q.made) begin
-        valid_q[set][way] = 1'b1;
-        tag_q[set][way]   = update_q.tag;
-        entry_q[set][way] = update_q.entry;
-      end
-      made = update_q;
-      return update_q.made;
+      update_q.round = round_q[set][way] ^ update_q.replace;
     endfunction
 
-    // Request of a committed block, accepted unless an update reads now
+    // Write cycle of the update accepted three cycles back. The updates of the
+    // replaced tag leave the window after this cycle's request.
+    function bit write_cycle(output update_t made);
+      int unsigned set;
+      int unsigned way;
+      made = write_update_q;
+      if (!write_q) return 1'b0;
+      set = write_update_q.set;
+      way = write_update_q.way;
+      if (write_update_q.replace) begin
+        foreach (recent_q[index]) begin
+          if (!recent_q[index].dropped && recent_q[index].set == set &&
+              recent_q[index].tag == tag_q[set][way]) begin
+            recent_q[index].dropping = 1'b1;
+          end
+        end
+      end
+      valid_q[set][way] = 1'b1;
+      round_q[set][way] = write_update_q.round;
+      tag_q[set][way]   = write_update_q.tag;
+      entry_q[set][way] = write_update_q.entry;
+      return 1'b1;
+    endfunction
+
+    // Request of a committed block, accepted unless an update reads now or
+    // compares now and will write
     function decide_e decide(l2_train_t train, output bit accepted);
       int unsigned        set = set_of(train.start);
       logic        [15:0] tag = tag_of(train.start);
@@ -178,7 +204,8 @@ package l2btb_tb_pkg;
       decide_e            result;
 
       foreach (recent_q[index]) begin
-        if (recent_q[index].set == set && recent_q[index].tag == tag) begin
+        if (!recent_q[index].dropped && recent_q[index].set == set &&
+            recent_q[index].tag == tag) begin
           found = index;
           break;
         end
@@ -188,8 +215,9 @@ package l2btb_tb_pkg;
         request = !same(recent_q[found].entry, train.entry, train.mask);
         result  = request ? DecideRecentRequest : DecideRecentSame;
       end else if (train.meta.lost) begin
-        request = !train.l1_holds;
-        result  = request ? DecideLostRequest : DecideLostHeld;
+        request = train.l1_found && !train.l1_holds;
+        result  = !train.l1_found ? DecideLostMissed :
+                  (request ? DecideLostRequest : DecideLostHeld);
       end else if (!train.meta.hit) begin
         request = 1'b1;
         result  = DecideMissRequest;
@@ -198,8 +226,9 @@ package l2btb_tb_pkg;
         result  = request ? DecideHitRequest : DecideHitSame;
       end
 
-      accepted = request && !read_q;
+      accepted = request && !read_q && !(compare_q && update_q.made);
       if (request && !accepted) dropped++;
+      if (accepted && compare_q) compare_accepts++;
       if (accepted) begin
         update_q = '{
             set: set,
@@ -208,7 +237,10 @@ package l2btb_tb_pkg;
             mask: train.mask,
             made: 1'b0,
             way: 0,
-            round: 1'b0
+            round: 1'b0,
+            replace: 1'b0,
+            dropping: 1'b0,
+            dropped: 1'b0
         };
         recent_q.push_front(update_q);
         if (recent_q.size() > Recent) void'(recent_q.pop_back());
@@ -218,8 +250,17 @@ package l2btb_tb_pkg;
 
     // Move the updates on by one cycle
     function void step(bit accepted);
-      write_q = read_q;
-      read_q  = accepted;
+      foreach (recent_q[index]) begin
+        if (recent_q[index].dropping) begin
+          recent_q[index].dropping = 1'b0;
+          recent_q[index].dropped  = 1'b1;
+          window_drops++;
+        end
+      end
+      if (compare_q && update_q.made) write_update_q = update_q;
+      write_q   = compare_q && update_q.made;
+      compare_q = read_q;
+      read_q    = accepted;
     endfunction
   endclass
 
