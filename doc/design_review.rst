@@ -718,15 +718,23 @@ finished, and the reviewer worked cases through them without the RTL.
        L2 prediction. The first block after a back-end redirect that
        misses the L1 and hits the L2 also requests an update whenever its
        own last update has left the window of 8, because ``U`` is then
-       empty and ``l2_same`` is clear.
+       empty and ``l2_same`` is clear. Separately, an accepted update
+       whose way a later update replaces within the next 8 still counts as
+       present, so its block is not written again while it stays among
+       the 8.
      - medium
-     - Not fixed. An accepted update holds the port for its read and its
-       write cycle whether or not it writes, and a block that lost its
-       read requests an update unless the L1 holds its entry, so such
-       chains remain possible. The README lists this with the lost reads
-       measured.
-     - ``l2_coherence`` counts the lost reads (17,547 at seed 1), and
-       ``make run`` gives them for the six programs
+     - An update reads its set, compares in the next cycle with the port
+       free, and takes the port for a write a cycle later only when the
+       entry differs, so an update that finds its entry costs one lost
+       read. A block that lost its read requests an update only when the
+       L1 held it and its entry changed, so a lost read alone never starts
+       an update. A write into the pointer's way drops the updates of the
+       replaced tag from the window.
+     - ``l2_coherence``, whose predictor model checks every update and
+       lost read (at seed 1 every accepted update writes, and the lost
+       reads fall from 17,789 to 12,027), and ``l2btb_unit`` (the compare
+       cycle, the window drop and the lost-read rule against the unit's
+       reference)
    * - 57
      - The ITTAGE rules say that a stored target whose region has been
        replaced never equals ``T``. An entry stored with pointer 3 while
