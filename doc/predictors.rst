@@ -791,46 +791,50 @@ is in P3 in the repair cycle of a back-end or predecode redirect.
 Loop training
 ~~~~~~~~~~~~~
 
-At commit, loop training takes the conditional slots of the prediction
-that the block's FTQ entry holds then (the final prediction, as a later
-predecode or back-end redirect rewrote it) that end at or before ``L``,
-slot 0 first. These are the slots that add the block's bits to the
-repaired history, and the trackers count the same instances. Loop
-training needs no predecode information, so it also takes a block whose
-predecode information never arrived, but a block with an empty committed
-mask trains nothing. Each slot looks up the entry of its key with outcome
-``t``, taken when the commit's taken mask has the slot's offset. The
-slot's direction was wrong when its predicted direction differs from
-``t``.
+At commit, loop training updates every valid entry whose key is the end
+of a committed instruction of the block, that is ``A = S + 2 * o`` for an
+offset ``o`` whose bit is set in the commit's committed mask. The
+outcome ``t`` of such a hit is taken when the commit's taken mask has
+``o``. Hits need no slot and no predecode information, so every committed
+instance of a branch that holds an entry is trained, also where the BTB
+missed the branch or the block's two slots hold other branches. A block
+with an empty committed mask trains nothing. The entries that one block
+hits are distinct, because their keys differ, and each is updated on its
+own:
 
-A taken transfer at ``L`` that no valid slot of the held prediction ends
-at (a branch that the BTB missed) is also trained, as a last slot with
-key ``S + 2 * L``, outcome taken and a direction that was not wrong, when
-slot 1 is not trained. It updates a hit like any slot and allocates
-nothing on a miss. Without it, a loop whose iterations keep losing one
-instance to a BTB miss confirms a short ``trip``, and the first run that
-the trackers then count whole exits early.
-
-* On a hit with ``t == dir``, ``count`` is incremented (saturating). When it
+* With ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
   reaches 1,023, ``trip`` and ``conf`` are cleared, so a loop of 1,023 or
   more iterations is never predicted.
-* On a hit with ``t != dir``, when ``count`` equals a nonzero ``trip``,
-  ``conf`` is incremented (saturating) and ``age`` set to 7. Otherwise the
-  run has failed: ``trip`` takes ``count`` and ``conf`` is cleared. A failed
-  run of an entry that was not confident before this update also ages it.
-  Its ``age`` is decremented, and when it was already 0 the entry is
-  invalidated instead. ``count`` is then cleared in every case.
-* On a miss, when the slot's direction was wrong, the lowest way of
-  the set that is invalid or has ``age`` 0 is written with ``tag``, ``dir =
-  not t``, ``trip`` 0, ``count`` 0, ``conf`` 0 and ``age`` 3. With no such
-  way, the ``age`` of every way of the set is decremented, saturating at 0.
+* With ``t != dir``, when ``count`` equals a nonzero ``trip``, ``conf`` is
+  incremented (saturating) and ``age`` set to 7. Otherwise the run has
+  failed: ``trip`` takes ``count`` and ``conf`` is cleared. A failed run
+  also ages the entry when the entry was not confident before this update
+  and the run is not its first learned run (``trip`` 0 and ``count``
+  above 0). Its ``age`` is decremented, and when it was already 0 the
+  entry is invalidated instead. ``count`` is then cleared in every case.
+
+Only a conditional slot allocates. Training takes the conditional slots
+of the prediction that the block's FTQ entry holds at commit (the final
+prediction, as a later predecode or back-end redirect rewrote it) whose
+offset has a committed bit, slot 0 first. A slot's direction was wrong
+when its predicted direction differs from its outcome ``t``. A slot whose
+direction was wrong and whose key no valid entry held before this block's
+training allocates. The lowest way of the set that is invalid or has
+``age`` 0 is written with ``tag``, ``dir = not t``, ``trip`` 0, ``count``
+0, ``conf`` 0 and ``age`` 3. With no such way, the ``age`` of every way
+of the set is decremented, saturating at 0. The allocation sees the set
+as the hits of the same block and the allocation of slot 0 left it.
 
 An entry allocated on a mispredicted iteration rather than on the exit of
-its loop has the wrong ``dir``. It fails on nearly every later iteration,
-so four failed runs invalidate it, and the next mispredicted exit
-allocates it again with the right ``dir``. The first run of a new entry
-also counts as failed, because its ``trip`` is still 0.
+its loop has the wrong ``dir``. It fails on nearly every later iteration
+with a ``count`` of 0, so four failed runs invalidate it, and the next
+mispredicted exit allocates it again with the right ``dir``. The first
+run of a new entry counts as failed, because its ``trip`` is still 0, but
+it does not age the entry. Training sees instances that the trackers do
+not count, those of a branch that no slot of the P3 prediction held, so
+a loop whose branch the BTB keeps missing is trained whole but can still
+be predicted late.
 
 The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
 cycle ``c``, and the write is made in that cycle. The P2 lookup of a block
@@ -920,16 +924,17 @@ writes: an update made for a commit in cycle ``c`` is seen by the blocks
 whose P1 is in cycle ``c + 3`` or later.
 
 Two stored targets are equal when their pointers and offsets are equal.
-A stored target equals the committed target ``T`` when its offset equals
-``T[19:1]`` and the region entry that its pointer names is valid and holds
-``T[47:20]``. The region table used is the one that every earlier update
-left, before this update's own region write, so this update's own
-region write never makes a stored target equal ``T``. An earlier update
-can, however, have given the entry that a stored pointer names ``T``'s
-region, and the stored target then equals ``T`` although the address that
-it predicted was another. ITTAGE's
-prediction was right when it gave the block a target and that target, the
-full address formed in P2, equals ``T``.
+Training judges a stored target by the full address that it gives, never
+by its pointer. The full address of a target that the block read is the
+one formed in P2 from the region entry that its pointer named then,
+whatever that entry's valid bit, and the FTQ keeps that entry's
+``target[47:20]`` for the provider with the block. The full address of a
+target taken from a forwarded write (see below) is the committed target
+of the update that made the write. A region write made after the
+prediction therefore never makes the provider's target right. The
+provider's target is right when its full address equals ``T``. ITTAGE's
+prediction was right when it gave the block a target and that target,
+the full address formed in P2, equals ``T``.
 
 Training uses the values that the block read at prediction, each
 replaced by the newest forwarded write of the same table, row and field
@@ -944,13 +949,14 @@ BTB entry's taken slot is ``BR_IJUMP`` or ``BR_ICALL``, with the commit's
 target ``T``:
 
 * The provider, or the base entry without one, is updated: when its target
-  equals ``T`` its ``ctr`` is incremented (saturating at 3), else when
+  is right its ``ctr`` is incremented (saturating at 3), else when
   ``ctr`` is above 0 it is decremented, else its target is replaced by
-  ``T``. A base entry is also made valid. An invalid base entry never
-  equals ``T``, so its first update writes ``T``.
+  ``T``. A base entry is also made valid. The target of a base entry that
+  is not valid for training is never right, so its first update writes
+  ``T``.
 * When there is no altpred, or the provider's target and altpred's
   target are not equal as stored targets, the provider's ``u`` is set when
-  the provider's target equals ``T`` and cleared otherwise.
+  the provider's target is right and cleared otherwise.
 * When ITTAGE's prediction was not right, including when ITTAGE had no
   target, and the provider is not I6, one table above the provider (any
   table without a provider) whose entry had ``u`` 0 is allocated with the
