@@ -589,7 +589,9 @@ module handoff_tb;
       commit_t     unused_commit;
       ftq_retire_t record;
       start_pool[index] = random_address();
-      random_block(unused_commit, record);
+
+      // Draw again when the block took this start, whose predecode record is not set yet
+      do random_block(unused_commit, record); while (record.start == start_pool[index]);
       pool_info[index] = record.pd_info;
 
       // Give two starts a branch followed by an indirect slot, which keeps an old target
