@@ -670,8 +670,9 @@ hashes rows and tags in P1 and prepares the target in P2.
    * - ``p2_meta_o``
      - out
      - ``itt_meta_t``
-     - Rows, tags, hits, useful bits, provider entry and target used, for
-       the FTQ metadata.
+     - Rows, tags, hits, useful bits, provider entry, the region that the
+       provider's pointer names in P2 (``provider_high``) and target used,
+       for the FTQ metadata.
    * - ``wr_i``
      - in
      - ``itt_write_t [ITTAGE_TABLES:0]``
@@ -682,7 +683,10 @@ hashes rows and tags in P1 and prepares the target in P2.
      - Post-reset sweep writing every table's row to zero.
 
 ``dif_ittage_train`` computes the ITTAGE update of one committed block per
-cycle, and keeps the forwarding buffers and the region table.
+cycle, and keeps the forwarding buffers and the region table. Each
+buffered write also keeps the region of the committed target that it
+stored, so a forwarded target is judged by the address that it was
+written with.
 
 .. list-table::
    :header-rows: 1

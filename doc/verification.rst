@@ -527,8 +527,10 @@ Tests
        stack step of BTB training.
      - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
-       runs must reach a stored pointer to the region that the update
-       replaces, and an ``alt_differs`` that a forwarded target changes.
+       runs must reach a pointer that names the committed region but gave
+       another address at prediction, a pointer whose region was replaced
+       after it gave the committed address, and an ``alt_differs`` that a
+       forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``

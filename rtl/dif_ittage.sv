@@ -299,6 +299,7 @@ module dif_ittage
   assign p2_meta_o.provider = provider_src;
   assign p2_meta_o.base_valid = p2_entry[0].valid;
   assign p2_meta_o.provider_entry = provider_entry;
+  assign p2_meta_o.provider_high = regions_i[provider_entry.target.region].high;
   assign p2_meta_o.alt = provider_alt;
   assign p2_meta_o.alt_target = provider_alt_target;
   assign p2_meta_o.used = used;

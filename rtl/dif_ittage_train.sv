@@ -34,6 +34,7 @@ module dif_ittage_train
     logic                    ctr_we;
     logic                    u_we;
     itt_target_t             target;
+    logic [REGION_W-1:0]     high;
     logic [ITTAGE_CTR_W-1:0] ctr;
     logic                    u;
   } itt_forward_t;
@@ -64,6 +65,7 @@ module dif_ittage_train
 
   // T3 registers
   itt_write_t [ITTAGE_TABLES:0] wr_q;
+  logic [REGION_W-1:0] write_high_q;
   logic [ITTAGE_SRC_W-1:0] alloc_q;
   logic train_valid_q;
 
@@ -112,6 +114,7 @@ module dif_ittage_train
       forward[table_index][0].ctr_we    = wr_q[table_index].ctr_we;
       forward[table_index][0].u_we      = wr_q[table_index].u_we;
       forward[table_index][0].target    = wr_q[table_index].data.target;
+      forward[table_index][0].high      = write_high_q;
       forward[table_index][0].ctr       = wr_q[table_index].data.ctr;
       forward[table_index][0].u         = wr_q[table_index].data.u;
       for (int unsigned depth = 1; depth <= TRAIN_FWD_DEPTH; depth++) begin
@@ -140,6 +143,7 @@ module dif_ittage_train
 
   // Forward the newest write of each table, row and field
   itt_target_t [ITTAGE_TABLES:0] target_read;
+  logic [ITTAGE_TABLES:0][REGION_W-1:0] high_read;
   logic [ITTAGE_TABLES:0][ITTAGE_CTR_W-1:0] ctr_read;
   logic [ITTAGE_TABLES:1] u_read;
   logic base_valid_read;
@@ -151,6 +155,7 @@ module dif_ittage_train
       logic u_value;
       target_read[table_index] = (ITTAGE_SRC_W'(table_index) == provider_table) ?
           train_i.meta.provider_entry.target : train_i.meta.alt_target;
+      high_read[table_index] = train_i.meta.provider_high;
       ctr_read[table_index] = train_i.meta.provider_entry.ctr;
       u_value = (table_index == 0) ? 1'b0 : train_i.meta.u[table_index];
       for (int depth = TRAIN_FWD_DEPTH; depth >= 0; depth--) begin
@@ -161,6 +166,7 @@ module dif_ittage_train
                     (entry.row == train_i.meta.row[table_index]);
         if (row_match && entry.target_we) begin
           target_read[table_index] = entry.target;
+          high_read[table_index]   = entry.high;
         end
         if (row_match && entry.ctr_we) begin
           ctr_read[table_index] = entry.ctr;
@@ -187,6 +193,7 @@ module dif_ittage_train
 
   // Update the provider's target and confidence
   itt_target_t provider_target;
+  logic [REGION_W-1:0] provider_high;
   logic [ITTAGE_CTR_W-1:0] provider_ctr;
   logic provider_right;
   logic provider_ctr_we;
@@ -196,20 +203,23 @@ module dif_ittage_train
 
   always_comb begin
     provider_target = target_read[0];
+    provider_high   = high_read[0];
     provider_ctr    = ctr_read[0];
     for (int unsigned table_index = 1; table_index <= ITTAGE_TABLES; table_index++) begin
       if (provider_table == ITTAGE_SRC_W'(table_index)) begin
         provider_target = target_read[table_index];
+        provider_high   = high_read[table_index];
         provider_ctr    = ctr_read[table_index];
       end
     end
   end
 
-  // Compare full targets. A pointer into the region that this update replaces
-  // must not match, so the committed region has to be present already. An
-  // invalid base entry is never right, so its first update writes the target
-  // and the valid bit.
-  assign provider_right = region_hit && (provider_target.region == region_index) &&
+  // Compare the full address that the target gave, with the region as the
+  // block read it or as the forwarded write stored it. The region table of
+  // training may have given the pointer another region since. An invalid base
+  // entry is never right, so its first update writes the target and the valid
+  // bit.
+  assign provider_right = (provider_high == region_high) &&
                           (provider_target.offset == committed.offset) &&
                           (has_provider || base_valid_read);
 
@@ -365,6 +375,13 @@ module dif_ittage_train
       wr_q          <= wr_d;
       alloc_q       <= alloc_table;
       train_valid_q <= train;
+    end
+  end
+
+  // Keep the committed region of the T3 write for the forwarding compare
+  always_ff @(posedge clk_i) begin
+    if (train) begin
+      write_high_q <= region_high;
     end
   end
 

@@ -998,6 +998,7 @@ package dif_pkg;
   // What a block read from ITTAGE at prediction, kept for training.
   // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
   // lower hit below the provider, else the base table whatever its valid bit.
+  // provider_high is the region that the provider's pointer named in P2.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
@@ -1006,6 +1007,7 @@ package dif_pkg;
     logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
+    logic [REGION_W-1:0]                          provider_high;
     logic [ITTAGE_SRC_W-1:0]                      alt;
     itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;

@@ -159,6 +159,7 @@ module ittage_tb;
   // Compare every P2 output with the reference
   function automatic void check_p2();
     logic [ITTAGE_SRC_W-1:0] src;
+    logic [     VADDR_W-1:0] provider_address;
     checks++;
     if (!pending) begin
       idle_checks++;
@@ -205,6 +206,11 @@ module ittage_tb;
     if (p2_meta.provider_entry !== expected.provider_entry) begin
       fail($sformatf(
            "provider entry %h, expected %h", p2_meta.provider_entry, expected.provider_entry));
+    end
+    provider_address = expand(expected.provider_entry.target);
+    if (p2_meta.provider_high !== provider_address[VADDR_W-1:REGION_LOW]) begin
+      fail($sformatf("provider region %h, expected %h", p2_meta.provider_high,
+                     provider_address[VADDR_W-1:REGION_LOW]));
     end
     if (p2_meta.base_valid !== expected.base_valid) begin
       fail($sformatf("base valid %b, expected %b", p2_meta.base_valid, expected.base_valid));

@@ -23,6 +23,7 @@ module itttrain_tb;
     bit                      ctr_we;
     bit                      u_we;
     itt_target_t             target;
+    logic [REGION_W-1:0]     high;
     logic [ITTAGE_CTR_W-1:0] ctr;
     logic                    u;
   } buffered_t;
@@ -47,11 +48,12 @@ module itttrain_tb;
     EVENT_DRAW_THIRD,
     EVENT_RESET,
     EVENT_SWEEP,
-    EVENT_STALE_POINTER,
+    EVENT_ALIASED_WRONG,
+    EVENT_REPLACED_RIGHT,
     EVENT_ALT_FORWARDED
   } event_e;
 
-  localparam int EVENTS = 21;
+  localparam int EVENTS = 22;
 
   logic clk;
   logic rst_n;
@@ -183,6 +185,18 @@ module itttrain_tb;
     return read;
   endfunction
 
+  // Region of the newest buffered target, or the one the block formed in P2
+  function automatic logic [REGION_W-1:0] newest_high(int table_index,
+                                                      logic [ITTAGE_ROW_W-1:0] row,
+                                                      logic [REGION_W-1:0] read);
+    for (int index = 0; index < buffers[table_index].size(); index++) begin
+      if (buffers[table_index][index].row == row && buffers[table_index][index].target_we) begin
+        return buffers[table_index][index].high;
+      end
+    end
+    return read;
+  endfunction
+
   function automatic logic [ITTAGE_CTR_W-1:0] newest_ctr(
       int table_index, logic [ITTAGE_ROW_W-1:0] row, logic [ITTAGE_CTR_W-1:0] read);
     for (int index = 0; index < buffers[table_index].size(); index++) begin
@@ -220,6 +234,7 @@ module itttrain_tb;
     itt_target_t                    target;
     int                             provider;
     itt_target_t                    provider_target;
+    logic        [    REGION_W-1:0] provider_high;
     logic        [ITTAGE_CTR_W-1:0] provider_ctr;
     bit                             base_valid;
     int                             alt;
@@ -259,14 +274,17 @@ module itttrain_tb;
     if (provider == 0) events[EVENT_BASE]++;
     provider_target =
         newest_target(provider, block.meta.row[provider], block.meta.provider_entry.target);
+    provider_high = newest_high(provider, block.meta.row[provider], block.meta.provider_high);
     provider_ctr = newest_ctr(provider, block.meta.row[provider], block.meta.provider_entry.ctr);
     base_valid = block.meta.base_valid || base_written(block.meta.row[0]);
 
-    // Compare full targets. A pointer to the slot that this update fills with
-    // the committed region names the old region, so it is not right.
-    right = hit && provider_target == target && (provider != 0 || base_valid);
-    if (!hit && provider_target == target && (provider != 0 || base_valid))
-      events[EVENT_STALE_POINTER]++;
+    // Compare the full address that the target gave, whatever region its
+    // pointer names in the table now
+    right = {provider_high, provider_target.offset} == block.target[VADDR_W-1:1] &&
+        (provider != 0 || base_valid);
+    if (hit && provider_target == target && !right && (provider != 0 || base_valid))
+      events[EVENT_ALIASED_WRONG]++;
+    if (right && !(hit && provider_target.region == pointer)) events[EVENT_REPLACED_RIGHT]++;
     expected_wr[provider].valid = 1'b1;
     expected_wr[provider].data.valid = provider == 0;
     if (right) begin
@@ -343,6 +361,7 @@ module itttrain_tb;
         entry.ctr_we    = expected_wr[table_index].ctr_we;
         entry.u_we      = expected_wr[table_index].u_we;
         entry.target    = expected_wr[table_index].data.target;
+        entry.high      = block.target[VADDR_W-1:REGION_LOW];
         entry.ctr       = expected_wr[table_index].data.ctr;
         entry.u         = expected_wr[table_index].data.u;
         buffers[table_index].push_front(entry);
@@ -364,6 +383,7 @@ module itttrain_tb;
     bit          keep;
     int unsigned pick;
     itt_target_t other;
+    logic [REGION_W-1:0] other_high;
 
     block = '0;
     if (!chance(busy)) return block;
@@ -410,6 +430,14 @@ module itttrain_tb;
     other = random_stored();
     block.meta.provider_entry.target = keep ? stored_form(block.target) : other;
     block.meta.provider_entry.ctr = ITTAGE_CTR_W'(random32());
+
+    // Give the provider the region that its pointer names now, the committed
+    // region, or another one that the pointer named at prediction
+    pick = below(10);
+    other_high = region_highs[below(REGION_POOL)];
+    if (pick < 6) block.meta.provider_high = ref_regions[block.meta.provider_entry.target.region].high;
+    else if (pick < 8) block.meta.provider_high = block.target[VADDR_W-1:REGION_LOW];
+    else block.meta.provider_high = other_high;
     pick = below(3);
     other = random_stored();
     if (pick == 0) block.meta.alt_target = stored_form(block.target);
@@ -575,7 +603,8 @@ module itttrain_tb;
       "third candidate drawn",
       "reset in traffic",
       "sweep in traffic",
-      "pointer to a replaced region trained as wrong",
+      "pointer to the committed region trained as wrong after a region change",
+      "pointer to a since replaced region trained as right",
       "alt_differs changed by a forwarded target"
   };
 
