@@ -541,9 +541,14 @@ Tests
        against a reference of the specification.
    * - ``loop_unit``
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
-       updates, repairs from recorded checkpoints, and training.
-     - Every output and the trackers after each repair, entry for entry,
-       and failed runs that age an entry and invalidate it.
+       updates, repairs from recorded checkpoints, and training on blocks
+       around loop branches, some nested in pairs that share a block, with
+       committed ends that no slot holds.
+     - Every output and the trackers after each repair, entry for entry.
+       The runs must reach failed runs that age an entry and invalidate
+       it, first learned runs that do not, blocks that train several
+       entries, entries past the 32-byte boundary of the block and
+       entries trained at an end without a slot.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second

@@ -342,52 +342,31 @@ module dif_bpu_train
   assign l2_train_o.entry = new_entry;
 
   // Delay loop training to c+3, when the loop entries are looked up
-  logic                             t3_loop_valid_q;
-  logic                             t4_loop_valid_q;
-  logic [SLOTS-1:0]                 t3_loop_train_q;
-  logic [SLOTS-1:0]                 t4_loop_train_q;
-  logic [SLOTS-1:0]                 t3_loop_outcome_q;
-  logic [SLOTS-1:0]                 t4_loop_outcome_q;
-  logic [SLOTS-1:0]                 t3_loop_wrong_q;
-  logic [SLOTS-1:0]                 t4_loop_wrong_q;
-  logic [SLOTS-1:0][LOOP_KEY_W-1:0] t3_loop_key_q;
-  logic [SLOTS-1:0][LOOP_KEY_W-1:0] t4_loop_key_q;
-  logic [SLOTS-1:0]                 loop_train;
-  logic [SLOTS-1:0]                 loop_outcome;
-  logic [SLOTS-1:0]                 loop_wrong;
-  logic [SLOTS-1:0][LOOP_KEY_W-1:0] loop_keys;
+  logic        t3_loop_valid_q;
+  logic        t4_loop_valid_q;
+  loop_train_t loop_train;
+  loop_train_t t3_loop_q;
+  loop_train_t t4_loop_q;
+  logic [SLOTS-1:0] loop_slot_end;
 
-  logic                             unlisted_taken;
-  logic                             unlisted_free;
-  logic                             unlisted_train;
-
-  // Count the slots that the trackers count: the conditional slots of the held
-  // prediction up to the last committed parcel. These need no predecode
-  // information.
+  // Pass the committed ends, so that every entry of the block trains whether a
+  // slot holds its branch or not. Only the conditional slots of the held
+  // prediction that end at a committed instruction can allocate. None of this
+  // needs predecode information.
   always_comb begin
-    unlisted_taken = t2_valid_q && (t2_committed_q != '0) && t2_taken_q[last];
+    loop_train           = '0;
+    loop_train.valid     = t2_valid_q;
+    loop_train.start     = loop_key(retire_i.start, '0);
+    loop_train.committed = t2_committed_q;
+    loop_train.taken     = t2_taken_q;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      loop_train[slot] = t2_valid_q && (t2_committed_q != '0) && retire_i.slots[slot].valid &&
-                         (retire_i.slots[slot].kind == BR_COND) &&
-                         (retire_i.slots[slot].offset <= last);
-      loop_outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
-      loop_wrong[slot] = retire_i.slots[slot].taken != loop_outcome[slot];
-      loop_keys[slot] = loop_key(retire_i.start, retire_i.slots[slot].offset);
-      if (retire_i.slots[slot].valid && (retire_i.slots[slot].offset == last)) begin
-        unlisted_taken = 1'b0;
-      end
-    end
-
-    // Count a taken branch that no slot holds in the last lane, so that an
-    // entry does not confirm a trip from a run that lost an iteration. It
-    // allocates nothing on a miss.
-    unlisted_free  = !loop_train[SLOTS-1];
-    unlisted_train = unlisted_taken && unlisted_free;
-    if (unlisted_train) begin
-      loop_train[SLOTS-1]   = 1'b1;
-      loop_outcome[SLOTS-1] = 1'b1;
-      loop_wrong[SLOTS-1]   = 1'b0;
-      loop_keys[SLOTS-1]    = loop_key(retire_i.start, last);
+      loop_train.outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
+      loop_train.key[slot]     = loop_key(retire_i.start, retire_i.slots[slot].offset);
+      loop_slot_end[slot]      = t2_valid_q && retire_i.slots[slot].valid &&
+                                 (retire_i.slots[slot].kind == BR_COND) &&
+                                 t2_committed_q[retire_i.slots[slot].offset];
+      loop_train.wrong[slot]   = loop_slot_end[slot] &&
+                                 (retire_i.slots[slot].taken != loop_train.outcome[slot]);
     end
   end
 
@@ -403,24 +382,17 @@ module dif_bpu_train
 
   always_ff @(posedge clk_i) begin
     if (t2_valid_q) begin
-      t3_loop_train_q   <= loop_train;
-      t3_loop_outcome_q <= loop_outcome;
-      t3_loop_wrong_q   <= loop_wrong;
-      t3_loop_key_q     <= loop_keys;
+      t3_loop_q <= loop_train;
     end
     if (t3_loop_valid_q) begin
-      t4_loop_train_q   <= t3_loop_train_q;
-      t4_loop_outcome_q <= t3_loop_outcome_q;
-      t4_loop_wrong_q   <= t3_loop_wrong_q;
-      t4_loop_key_q     <= t3_loop_key_q;
+      t4_loop_q <= t3_loop_q;
     end
   end
 
-  assign loop_train_o.valid   = t4_loop_valid_q;
-  assign loop_train_o.train   = t4_loop_train_q;
-  assign loop_train_o.outcome = t4_loop_outcome_q;
-  assign loop_train_o.wrong   = t4_loop_wrong_q;
-  assign loop_train_o.key     = t4_loop_key_q;
+  always_comb begin
+    loop_train_o       = t4_loop_q;
+    loop_train_o.valid = t4_loop_valid_q;
+  end
 
   // Find the taken slot of the new entry
   logic     taken_found;
@@ -549,7 +521,7 @@ module dif_bpu_train
   `DIF_ASSERT(RetireFollowsCommit_A, retire_valid_i == t2_valid_q, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(CommitInSweep_A, commit_fire_i && sweep_busy_q, clk_i, rst_ni)
   `DIF_ASSERT(SlotOrder_A, branch[1] |-> found[1].offset > found[0].offset, clk_i, rst_ni)
-  `DIF_ASSERT(HeldSlotOrder_A, &loop_train && !unlisted_train |->
+  `DIF_ASSERT(HeldSlotOrder_A, &loop_slot_end |->
               retire_i.slots[1].offset > retire_i.slots[0].offset, clk_i, rst_ni)
   `DIF_ASSERT(WritesTogether_A, t3_t0_valid_q |-> t3_l1_valid_q, clk_i, rst_ni)
   `DIF_ASSERT(OneOwnedTarget_A, $onehot0(itt_owned), clk_i, rst_ni)

@@ -87,71 +87,70 @@ module dif_loop_pred
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Train one slot on its row
-  function automatic row_t train_row(row_t row, key_t key, logic taken, logic wrong);
-    ways_t       match;
+  // Count one committed outcome in an entry that holds its key
+  function automatic loop_entry_t train_hit(loop_entry_t entry, logic taken);
+    logic first_run;
+
+    if (taken == entry.dir) begin
+      if (entry.count != CountMax) begin
+        entry.count = entry.count + count_t'(1);
+      end
+      if ((entry.trip != '0) && (entry.count > entry.trip)) begin
+        entry.conf = '0;
+      end
+
+      // Forget the trip of a loop that saturates the count, which could never be predicted
+      if (entry.count == CountMax) begin
+        entry.trip = '0;
+        entry.conf = '0;
+      end
+    end else begin
+      first_run = (entry.trip == '0) && (entry.count != '0);
+      if ((entry.trip != '0) && (entry.count == entry.trip)) begin
+        if (entry.conf != ConfMax) begin
+          entry.conf = entry.conf + conf_t'(1);
+        end
+        entry.age = AgeConfirmed;
+      end else begin
+        // Age an entry that keeps failing, such as one allocated with the
+        // wrong direction on a mispredicted iteration, until it frees its way.
+        // The first run that an entry learns has nothing to fail against.
+        if ((entry.conf != ConfConfident) && !first_run) begin
+          if (entry.age == '0) begin
+            entry.valid = 1'b0;
+          end else begin
+            entry.age = entry.age - age_t'(1);
+          end
+        end
+        entry.trip = entry.count;
+        entry.conf = '0;
+      end
+      entry.count = '0;
+    end
+    return entry;
+  endfunction
+
+  // Allocate for a mispredicted slot, or age the whole row when no way is free
+  function automatic row_t allocate_row(row_t row, key_t key, logic taken);
     ways_t       free;
-    way_t        way;
     loop_entry_t entry;
 
-    match = tag_match(row, loop_tag(key));
-    way   = lowest_way(match);
-    entry = row[way];
-
-    if (|match) begin
-      if (taken == entry.dir) begin
-        if (entry.count != CountMax) begin
-          entry.count = entry.count + count_t'(1);
-        end
-        if ((entry.trip != '0) && (entry.count > entry.trip)) begin
-          entry.conf = '0;
-        end
-
-        // Forget the trip of a loop that saturates the count, which could never be predicted
-        if (entry.count == CountMax) begin
-          entry.trip = '0;
-          entry.conf = '0;
-        end
-      end else begin
-        if ((entry.trip != '0) && (entry.count == entry.trip)) begin
-          if (entry.conf != ConfMax) begin
-            entry.conf = entry.conf + conf_t'(1);
-          end
-          entry.age = AgeConfirmed;
-        end else begin
-          // Age an entry that keeps failing, such as one allocated with the
-          // wrong direction on a mispredicted iteration, until it frees its way
-          if (entry.conf != ConfConfident) begin
-            if (entry.age == '0) begin
-              entry.valid = 1'b0;
-            end else begin
-              entry.age = entry.age - age_t'(1);
-            end
-          end
-          entry.trip = entry.count;
-          entry.conf = '0;
-        end
-        entry.count = '0;
-      end
-      row[way] = entry;
-    end else if (wrong) begin
+    for (int index = 0; index < LOOP_WAYS; index++) begin
+      free[index] = !row[index].valid || (row[index].age == '0);
+    end
+    if (|free) begin
+      entry.valid = 1'b1;
+      entry.tag = loop_tag(key);
+      entry.dir = !taken;
+      entry.trip = '0;
+      entry.count = '0;
+      entry.conf = '0;
+      entry.age = AgeAllocated;
+      row[lowest_way(free)] = entry;
+    end else begin
+      // Age every way, none of which is at zero here
       for (int index = 0; index < LOOP_WAYS; index++) begin
-        free[index] = !row[index].valid || (row[index].age == '0);
-      end
-      if (|free) begin
-        entry.valid = 1'b1;
-        entry.tag = loop_tag(key);
-        entry.dir = !taken;
-        entry.trip = '0;
-        entry.count = '0;
-        entry.conf = '0;
-        entry.age = AgeAllocated;
-        row[lowest_way(free)] = entry;
-      end else begin
-        // Age every way, none of which is at zero here
-        for (int index = 0; index < LOOP_WAYS; index++) begin
-          row[index].age = row[index].age - age_t'(1);
-        end
+        row[index].age = row[index].age - age_t'(1);
       end
     end
     return row;
@@ -283,38 +282,97 @@ module dif_loop_pred
   end
 
   // Training
-  set_t [SLOTS-1:0] train_set;
-  logic [SLOTS-1:0] train_write;
-  row_t [SLOTS-1:0] train_after;
+  tag_t near_tag;
+  tag_t far_tag;
+  logic [LOOP_SET_W-1:0] start_low;
 
-  // Slot 1 trains on slot 0's result when both name one set
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_train
-    assign train_set[slot]   = loop_set(train_i.key[slot]);
-    assign train_write[slot] = train_i.valid && train_i.train[slot];
+  // Split the block's keys at the 32-byte boundary. Keys past it carry into
+  // the tag, and in either half each set holds at most one key.
+  assign near_tag  = loop_tag(train_i.start);
+  assign far_tag   = near_tag + tag_t'(1);
+  assign start_low = train_i.start[LOOP_SET_W-1:0];
 
+  // Update every entry whose key is a committed end of the block
+  row_t [LOOP_SETS-1:0] hit_rows;
+  ways_t [LOOP_SETS-1:0] hit_ways;
+
+  for (genvar set = 0; set < LOOP_SETS; set++) begin : gen_hits
+    logic [LOOP_SET_W-1:0] near_low;
+    logic [LOOP_SET_W-1:0] far_low;
+    logic [LOOP_SET_W-1:0] near_offset;
+    logic [LOOP_SET_W-1:0] far_offset;
+    logic near_end;
+    logic far_end;
+
+    assign near_low    = LOOP_SET_W'(set) ^ near_tag[LOOP_SET_W-1:0];
+    assign far_low     = LOOP_SET_W'(set) ^ far_tag[LOOP_SET_W-1:0];
+    assign near_offset = near_low - start_low;
+    assign far_offset  = far_low - start_low;
+    assign near_end    = (near_low >= start_low) && train_i.committed[near_offset];
+    assign far_end     = (far_low < start_low) && train_i.committed[far_offset];
+
+    for (genvar way = 0; way < LOOP_WAYS; way++) begin : gen_ways
+      logic near_hit;
+      logic far_hit;
+
+      assign near_hit = rows[set][way].valid && (rows[set][way].tag == near_tag) && near_end;
+      assign far_hit  = rows[set][way].valid && (rows[set][way].tag == far_tag) && far_end;
+      assign hit_ways[set][way] = train_i.valid && (near_hit || far_hit);
+      assign hit_rows[set][way] = hit_ways[set][way] ? train_hit(
+          rows[set][way], near_hit ? train_i.taken[near_offset] : train_i.taken[far_offset]
+      ) : rows[set][way];
+    end
+  end
+
+  // Allocate for mispredicted slots that no entry held, slot 0 first
+  set_t [SLOTS-1:0] alloc_set;
+  logic [SLOTS-1:0] alloc;
+  row_t [SLOTS-1:0] alloc_rows;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_alloc
     row_t base;
     row_t after;
 
+    assign alloc_set[slot] = loop_set(train_i.key[slot]);
+    assign alloc[slot] = train_i.valid && train_i.wrong[slot] &&
+        !(|tag_match(rows[alloc_set[slot]], loop_tag(train_i.key[slot])));
+
     if (slot == 0) begin : gen_first
-      assign base = rows[train_set[slot]];
+      assign base = hit_rows[alloc_set[slot]];
     end else begin : gen_later
-      assign base = (train_write[slot-1] && (train_set[slot-1] == train_set[slot])) ?
-          gen_train[slot-1].after : rows[train_set[slot]];
+      assign base = (alloc[slot-1] && (alloc_set[slot-1] == alloc_set[slot])) ?
+          gen_alloc[slot-1].after : hit_rows[alloc_set[slot]];
     end
 
-    assign after = train_row(base, train_i.key[slot], train_i.outcome[slot], train_i.wrong[slot]);
-    assign train_after[slot] = after;
+    assign after = allocate_row(base, train_i.key[slot], train_i.outcome[slot]);
+    assign alloc_rows[slot] = after;
   end
 
-  // Write the trained rows, the later slot last
+  // Merge the trained rows, the later slot last
+  row_t [LOOP_SETS-1:0] train_rows;
+  logic [LOOP_SETS-1:0] train_write;
+
+  always_comb begin
+    for (int set = 0; set < LOOP_SETS; set++) begin
+      train_rows[set]  = hit_rows[set];
+      train_write[set] = |hit_ways[set];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (alloc[slot] && (alloc_set[slot] == set_t'(set))) begin
+          train_rows[set]  = alloc_rows[slot];
+          train_write[set] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (train_write[slot]) begin
+      for (int set = 0; set < LOOP_SETS; set++) begin
+        if (train_write[set]) begin
           for (int way = 0; way < LOOP_WAYS; way++) begin
-            valid_q[train_set[slot]][way] <= train_after[slot][way].valid;
+            valid_q[set][way] <= train_rows[set][way].valid;
           end
         end
       end
@@ -322,9 +380,9 @@ module dif_loop_pred
   end
 
   always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (train_write[slot]) begin
-        entry_q[train_set[slot]] <= train_after[slot];
+    for (int set = 0; set < LOOP_SETS; set++) begin
+      if (train_write[set]) begin
+        entry_q[set] <= train_rows[set];
       end
     end
   end
@@ -333,6 +391,9 @@ module dif_loop_pred
 `ifndef SYNTHESIS
   // Slot 1 reads only slot 0's row, which covers every pair of two slots
   `DIF_ASSERT_INIT(TwoSlots_A, SLOTS == 2)
+
+  // Offset arithmetic runs on the low key bits that pick the set
+  `DIF_ASSERT_INIT(BlockSpansSets_A, PARCELS == LOOP_SETS)
 
   logic tracker_key_twice;
   logic row_tag_twice;
@@ -373,7 +434,39 @@ module dif_loop_pred
                repair_ckpt_i, repair_outcome_i[slot].key), clk_i, rst_ni)
   end
 
-  `DIF_COVER(TrainSameSet_C, &train_write && (train_set[0] == train_set[SLOTS-1]), clk_i, rst_ni)
+  localparam int unsigned HitCountW = $clog2(LOOP_ENTRIES + 1);
+
+  logic [HitCountW-1:0] hit_count;
+
+  always_comb begin
+    hit_count = '0;
+    for (int set = 0; set < LOOP_SETS; set++) begin
+      for (int way = 0; way < LOOP_WAYS; way++) begin
+        hit_count += HitCountW'(hit_ways[set][way]);
+      end
+    end
+  end
+
+  // A set holds at most one key of each half of the block
+  for (genvar set = 0; set < LOOP_SETS; set++) begin : gen_set_checks
+    `DIF_ASSERT(TrainTwoPerSet_A, $countones(hit_ways[set]) <= 2, clk_i, rst_ni)
+  end
+
+  // A mispredicted slot lies at a committed end, so an entry holding its key is trained
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_checks
+    ways_t held;
+
+    assign held = tag_match(rows[alloc_set[slot]], loop_tag(train_i.key[slot]));
+
+    `DIF_ASSERT(TrainSlotHits_A, train_i.valid && train_i.wrong[slot] && (held != '0)
+                |-> ((hit_ways[alloc_set[slot]] & held) == held), clk_i, rst_ni)
+  end
+
+  `DIF_ASSERT(TrainEmptyNoHit_A, train_i.valid && (train_i.committed == '0) |-> (hit_count == '0),
+              clk_i, rst_ni)
+  `DIF_COVER(TrainSameSet_C, &alloc && (alloc_set[0] == alloc_set[SLOTS-1]), clk_i, rst_ni)
+  `DIF_COVER(TrainManyHits_C, hit_count > 2, clk_i, rst_ni)
+  `DIF_COVER(TrainAllocBesideHit_C, alloc[0] && (|hit_ways[alloc_set[0]]), clk_i, rst_ni)
 `endif
 
 endmodule

@@ -1170,12 +1170,15 @@ package dif_pkg;
     logic                  taken;
   } loop_outcome_t;
 
-  // Committed block handed to loop training
+  // Committed block handed to loop training. start is the key of offset 0,
+  // and wrong marks a conditional slot at a committed end that was mispredicted.
   typedef struct packed {
     logic                              valid;
-    logic [SLOTS-1:0]                  train;
-    logic [SLOTS-1:0]                  outcome;
+    logic [LOOP_KEY_W-1:0]             start;
+    logic [PARCELS-1:0]                committed;
+    logic [PARCELS-1:0]                taken;
     logic [SLOTS-1:0]                  wrong;
+    logic [SLOTS-1:0]                  outcome;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0]  key;
   } loop_train_t;
 

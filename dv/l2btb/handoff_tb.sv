@@ -91,7 +91,10 @@ module handoff_tb;
     logic [SLOTS-1:0]                 outcome;
     logic [SLOTS-1:0]                 wrong;
     int                               sums[SLOTS];
-    logic [SLOTS-1:0]                 loop_train;
+    logic [LOOP_KEY_W-1:0]            loop_start;
+    logic [PARCELS-1:0]               loop_committed;
+    logic [PARCELS-1:0]               loop_taken;
+    logic [SLOTS-1:0]                 loop_slot;
     logic [SLOTS-1:0]                 loop_outcome;
     logic [SLOTS-1:0]                 loop_wrong;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0] key;
@@ -418,29 +421,19 @@ module handoff_tb;
       result.sums[slot] = corrector_sum(record, slot);
     end
 
-    // Loop training counts the conditional slots that the entry holds, up to the committed end
+    // Loop training takes the committed ends, and a conditional slot of the
+    // held prediction at a committed end is marked when it was mispredicted
+    result.loop_start = 18'(record.start >> 1);
+    result.loop_committed = block_commit.committed;
+    result.loop_taken = block_commit.taken;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_pred_t held;
       held = record.slots[slot];
-      result.loop_train[slot] = last >= 0 && held.valid && held.kind == BR_COND &&
-          int'(held.offset) <= last;
+      result.loop_slot[slot] = held.valid && held.kind == BR_COND &&
+          block_commit.committed[held.offset];
       result.loop_outcome[slot] = block_commit.taken[held.offset];
-      result.loop_wrong[slot] = held.taken != result.loop_outcome[slot];
+      result.loop_wrong[slot] = result.loop_slot[slot] && held.taken != result.loop_outcome[slot];
       result.key[slot] = 18'((record.start + 2 * held.offset) >> 1);
-    end
-
-    // Count a taken transfer that no slot ends at in the last lane, when that lane is free
-    begin
-      bit unlisted;
-      unlisted = last >= 0 && block_commit.taken[last];
-      for (int unsigned slot = 0; slot < SLOTS; slot++)
-        if (record.slots[slot].valid && int'(record.slots[slot].offset) == last) unlisted = 0;
-      if (unlisted && !result.loop_train[SLOTS-1]) begin
-        result.loop_train[SLOTS-1] = 1'b1;
-        result.loop_outcome[SLOTS-1] = 1'b1;
-        result.loop_wrong[SLOTS-1] = 1'b0;
-        result.key[SLOTS-1] = 18'((record.start + 2 * last) >> 1);
-      end
     end
 
     // Record this block's L1 write for later blocks
@@ -502,10 +495,15 @@ module handoff_tb;
     check(loop_train.valid === valid, $sformatf(
           "loop_train.valid %b, expected %b", loop_train.valid, valid));
     if (!valid) return;
-    check(loop_train.train === want.loop_train, $sformatf(
-          "loop_train.train %b, expected %b", loop_train.train, want.loop_train));
+    check(loop_train.start === want.loop_start, $sformatf(
+          "loop_train.start %h, expected %h", loop_train.start, want.loop_start));
+    check(loop_train.committed === want.loop_committed && loop_train.taken === want.loop_taken,
+          $sformatf("loop_train committed %h taken %h, expected %h %h", loop_train.committed,
+                    loop_train.taken, want.loop_committed, want.loop_taken));
+    check(loop_train.wrong === want.loop_wrong, $sformatf(
+          "loop_train.wrong %b, expected %b", loop_train.wrong, want.loop_wrong));
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (!want.loop_train[slot]) continue;
+      if (!want.loop_slot[slot]) continue;
       if (want.loop_wrong[slot]) wrong_slots++;
       check(
           loop_train.outcome[slot] === want.loop_outcome[slot] &&

@@ -10,7 +10,9 @@ module loop_tb;
   localparam int HOT_SETS = 4;
   localparam int KEYS_PER_SET = 6;
   localparam int SPREAD_LOOPS = 10;
-  localparam int LOOPS = 1 + HOT_SETS * KEYS_PER_SET + SPREAD_LOOPS;
+  localparam int CLUSTER_LOOPS = 6;
+  localparam int FIRST_CLUSTER = 1 + HOT_SETS * KEYS_PER_SET + SPREAD_LOOPS;
+  localparam int LOOPS = FIRST_CLUSTER + CLUSTER_LOOPS;
   localparam int LONG_LOOP = 0;
   localparam int LONG_TRIP = 1100;
   localparam int LONG_FIRST_TRIP = 6;
@@ -109,6 +111,8 @@ module loop_tb;
   int unsigned     repairs;
   int unsigned     plain_restores;
   int unsigned     trains;
+  int unsigned     unslotted_hits;
+  int              train_slots;
   int unsigned     resets;
   int unsigned     first_cycle_accesses;
 
@@ -243,7 +247,7 @@ module loop_tb;
     repair         = 1'b0;
     repair_ckpt    = {random32(), random32(), random32(), random32()};
     repair_outcome = {random32(), random32()};
-    train          = {random32(), random32()};
+    train          = {random32(), random32(), random32()};
     train.valid    = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       p3_outcome[slot].valid     = 1'b0;
@@ -288,6 +292,17 @@ module loop_tb;
       loop_trip[index] = below(14);
       index++;
     end
+
+    // Nest loops in pairs whose branches share a block
+    for (int pair = 0; pair < CLUSTER_LOOPS / 2; pair++) begin
+      loop_key[index]    = random_key();
+      loop_key[index+1]  = (loop_key[index] + 1 + int'(below(14))) & 'h3ffff;
+      loop_dir[index]    = 1'b1;
+      loop_dir[index+1]  = 1'b1;
+      loop_trip[index]   = 1 + below(6);
+      loop_trip[index+1] = 1 + below(6);
+      index += 2;
+    end
   endtask
 
   function automatic void add_profile(string name, int unsigned active_loops,
@@ -307,6 +322,8 @@ module loop_tb;
     if (profile.name == "long") begin
       active.push_back(LONG_LOOP);
       loop_trip[LONG_LOOP] = LONG_FIRST_TRIP;
+    end else if (profile.name == "cluster") begin
+      for (int index = FIRST_CLUSTER; index < LOOPS; index++) active.push_back(index);
     end else if (profile.name == "one_set") begin
       int first = 1 + int'(below(HOT_SETS)) * KEYS_PER_SET;
       for (int key = 0; key < KEYS_PER_SET; key++) active.push_back(first + key);
@@ -464,35 +481,57 @@ module loop_tb;
       end
     end
 
-    // Choose the training of an earlier commit
+    // Choose the training of an earlier commit: a block around a loop
+    // branch, its committed ends and the slots that its prediction held
     if (force_traffic || chance(profile.train_pct)) begin
-      train.valid = 1'b1;
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      int primary;
+      int primary_offset;
+      int start;
+      int slot_count;
+      bit stop;
+      primary        = (profile.name == "long") ? LONG_LOOP : (chance(90) ? pick_loop() : -1);
+      primary_offset = below(16);
+      start          = (primary >= 0) ? (loop_key[primary] - primary_offset) & 'h3ffff : random_key();
+      slot_count     = 0;
+      stop           = 0;
+      train.valid    = 1'b1;
+      train.start    = LOOP_KEY_W'(start);
+      train.committed = '0;
+      train.taken    = '0;
+      train.wrong    = '0;
+      for (int offset = 0; offset < 16 && !stop && !chance(2); offset++) begin
+        int key;
         int index;
-        train.train[slot] = force_traffic || chance(75);
-        if (profile.name == "long" && slot == 0) index = LONG_LOOP;
-        else index = chance(90) ? pick_loop() : -1;
-        // Mark most exits as mispredicted, as TAGE would miss them
+        bit outcome;
+        key   = (start + offset) & 'h3ffff;
+        index = loop_of(key);
+        if (!((index >= 0 && (index == primary || chance(85))) || (index < 0 && chance(30))))
+          continue;
         if (index >= 0) begin
-          train.key[slot]     = LOOP_KEY_W'(loop_key[index]);
-          train.outcome[slot] = train.train[slot] ? next_train_outcome(index) : chance(50);
-          if (profile.name != "long" && chance(2)) train.outcome[slot] = !train.outcome[slot];
-          train.wrong[slot] = (train.outcome[slot] != loop_dir[index]) ? chance(90) :
-              chance(profile.wrong_pct);
+          outcome = next_train_outcome(index);
+          if (profile.name != "long" && chance(2)) outcome = !outcome;
         end else begin
-          train.key[slot]     = LOOP_KEY_W'(random_key());
-          train.outcome[slot] = chance(50);
-          train.wrong[slot]   = chance(50);
+          outcome = (primary < 0 || offset > primary_offset) && chance(8);
+        end
+        train.committed[offset] = 1'b1;
+        train.taken[offset]     = outcome;
+        stop                    = outcome;
+
+        // Give the end a slot, most often a loop branch. Mark most exits as
+        // mispredicted, as TAGE would miss them.
+        if (slot_count < SLOTS && chance(index >= 0 ? 70 : 25)) begin
+          train.key[slot_count]     = LOOP_KEY_W'(key);
+          train.outcome[slot_count] = outcome;
+          if (index >= 0) begin
+            train.wrong[slot_count] = (outcome != loop_dir[index]) ? chance(90) :
+                chance(profile.wrong_pct);
+          end else begin
+            train.wrong[slot_count] = chance(50);
+          end
+          slot_count++;
         end
       end
-      // Put both slots in one set now and then
-      if (chance(15)) begin
-        int index = loop_of(int'(train.key[0]));
-        if (index > 0 && index <= HOT_SETS * KEYS_PER_SET) begin
-          int first = 1 + (index - 1) / KEYS_PER_SET * KEYS_PER_SET;
-          train.key[1] = LOOP_KEY_W'(loop_key[first+int'(below(KEYS_PER_SET))]);
-        end
-      end
+      train_slots = slot_count;
     end
 
     #1;
@@ -531,18 +570,28 @@ module loop_tb;
       end
     end
 
-    // Train the entries, slot 0 first
+    // Train the block's entries, then allocate for its slots
     if (train.valid) begin
-      if (train.train[0] && train.train[1] && set_of(
-              int'(train.key[0])
-          ) == set_of(
-              int'(train.key[1])
-          ))
-        model.events.same_set_trains++;
+      bit committed[16];
+      bit taken    [16];
+      bit wrong    [2];
+      bit outcome  [2];
+      int key      [2];
+      int hit_keys [$];
+      for (int offset = 0; offset < 16; offset++) begin
+        committed[offset] = train.committed[offset];
+        taken[offset]     = train.taken[offset];
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (train.train[slot]) begin
-          model.train(int'(train.key[slot]), train.outcome[slot], train.wrong[slot]);
-        end
+        wrong[slot]   = train.wrong[slot];
+        outcome[slot] = train.outcome[slot];
+        key[slot]     = int'(train.key[slot]);
+      end
+      model.train_block(int'(train.start), committed, taken, wrong, outcome, key, hit_keys);
+      foreach (hit_keys[index]) begin
+        bit slotted = 0;
+        for (int slot = 0; slot < train_slots; slot++) slotted |= key[slot] == hit_keys[index];
+        if (!slotted) unslotted_hits++;
       end
       trains++;
     end
@@ -594,6 +643,7 @@ module loop_tb;
     add_profile("repair_storm", 6, 60, 15, 50, 45, 20, 600);
     add_profile("made_up", 8, 60, 15, 70, 10, 70, 600);
     add_profile("long", 1, 95, 0, 95, 0, 0, 6000);
+    add_profile("cluster", CLUSTER_LOOPS, 85, 10, 70, 5, 10, 1200);
 
     rst_n = 1'b0;
     idle_inputs();
@@ -652,7 +702,12 @@ module loop_tb;
     require("confidence dropped", model.events.conf_dropped);
     require("entry counts saturated", model.events.entry_saturated);
     require("trips forgotten at a saturated count", model.events.trip_forgotten);
-    require("two slots trained in one set", model.events.same_set_trains);
+    require("two allocations in one set", model.events.same_set_allocs);
+    require("allocations beside a trained entry of the set", model.events.alloc_beside_hit);
+    require("blocks that trained several entries", model.events.multi_hit_blocks);
+    require("entries trained past the 32-byte boundary", model.events.far_hits);
+    require("entries trained at an end without a slot", unslotted_hits);
+    require("first learned runs that did not age", model.events.first_runs_kept);
     require("failed runs that aged an entry", model.events.failed_runs_aged);
     require("entries aged out by failed runs", model.events.entries_aged_out);
     require("resets in traffic", resets);

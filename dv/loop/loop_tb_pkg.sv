@@ -77,9 +77,13 @@ package loop_tb_pkg;
     int unsigned tracker_begun;
     int unsigned repair_applied;
     int unsigned repair_no_tracker;
-    int unsigned same_set_trains;
+    int unsigned same_set_allocs;
     int unsigned failed_runs_aged;
     int unsigned entries_aged_out;
+    int unsigned first_runs_kept;
+    int unsigned multi_hit_blocks;
+    int unsigned far_hits;
+    int unsigned alloc_beside_hit;
   endclass
 
   class loop_ref;
@@ -186,51 +190,52 @@ package loop_tb_pkg;
       end
     endfunction
 
-    function void train(int key, bit taken, bit wrong);
-      int set = set_of(key);
-      int way = find(key);
-
-      if (way >= 0) begin
-        ref_entry_t entry = entries[set][way];
-        if (taken == entry.dir) begin
-          if (entry.count < CountLimit) entry.count++;
-          else events.entry_saturated++;
-          if (entry.trip != 0 && entry.count > entry.trip) begin
-            if (entry.conf != 0) events.conf_dropped++;
-            entry.conf = 0;
-          end
-          if (entry.count == CountLimit) begin
-            if (entry.trip != 0 || entry.conf != 0) events.trip_forgotten++;
-            entry.trip = 0;
-            entry.conf = 0;
-          end
-        end else if (entry.trip != 0 && entry.count == entry.trip) begin
-          if (entry.conf < ConfLimit) entry.conf++;
-          entry.age   = AgeConfirmed;
-          entry.count = 0;
-          events.conf_raised++;
-          if (entry.conf == ConfLimit) events.conf_full++;
-        end else begin
-          // A failed run ages an entry that was not confident, down to invalid
-          if (entry.conf != ConfLimit) begin
-            if (entry.age == 0) begin
-              entry.valid = 0;
-              events.entries_aged_out++;
-            end else begin
-              entry.age--;
-              events.failed_runs_aged++;
-            end
-          end
-          entry.trip  = entry.count;
-          entry.conf  = 0;
-          entry.count = 0;
-          events.trip_learned++;
+    // Count one committed outcome in the entry that holds its key
+    function void train_hit(int set, int way, bit taken);
+      ref_entry_t entry = entries[set][way];
+      if (taken == entry.dir) begin
+        if (entry.count < CountLimit) entry.count++;
+        else events.entry_saturated++;
+        if (entry.trip != 0 && entry.count > entry.trip) begin
+          if (entry.conf != 0) events.conf_dropped++;
+          entry.conf = 0;
         end
-        entries[set][way] = entry;
-        return;
+        if (entry.count == CountLimit) begin
+          if (entry.trip != 0 || entry.conf != 0) events.trip_forgotten++;
+          entry.trip = 0;
+          entry.conf = 0;
+        end
+      end else if (entry.trip != 0 && entry.count == entry.trip) begin
+        if (entry.conf < ConfLimit) entry.conf++;
+        entry.age   = AgeConfirmed;
+        entry.count = 0;
+        events.conf_raised++;
+        if (entry.conf == ConfLimit) events.conf_full++;
+      end else begin
+        // A failed run ages an entry that was not confident, down to invalid,
+        // except the first run that the entry learns
+        if (entry.conf != ConfLimit && entry.trip == 0 && entry.count != 0) begin
+          events.first_runs_kept++;
+        end else if (entry.conf != ConfLimit) begin
+          if (entry.age == 0) begin
+            entry.valid = 0;
+            events.entries_aged_out++;
+          end else begin
+            entry.age--;
+            events.failed_runs_aged++;
+          end
+        end
+        entry.trip  = entry.count;
+        entry.conf  = 0;
+        entry.count = 0;
+        events.trip_learned++;
       end
+      entries[set][way] = entry;
+    endfunction
 
-      if (!wrong) return;
+    // Allocate for a mispredicted slot, or age every way of its set
+    function void allocate(int key, bit taken);
+      int set = set_of(key);
       for (int candidate = 0; candidate < Ways; candidate++) begin
         if (!entries[set][candidate].valid || entries[set][candidate].age == 0) begin
           entries[set][candidate] = '{
@@ -250,6 +255,41 @@ package loop_tb_pkg;
         if (entries[set][candidate].age > 0) entries[set][candidate].age--;
       end
       events.age_decays++;
+    endfunction
+
+    // Train every entry whose key is a committed end of the block, then let
+    // the mispredicted slots that no entry held allocate, slot 0 first.
+    // Returns the keys that hit.
+    function void train_block(int start, bit committed[16], bit taken[16], bit wrong[2],
+                              bit outcome[2], int key[2], ref int hit_keys[$]);
+      bit held     [2];
+      int hit_sets [$];
+      bit allocated[2];
+
+      hit_keys.delete();
+      foreach (held[slot]) held[slot] = find(key[slot]) >= 0;
+      for (int offset = 0; offset < 16; offset++) begin
+        int end_key;
+        int way;
+        if (!committed[offset]) continue;
+        end_key = (start + offset) & 'h3ffff;
+        way = find(end_key);
+        if (way < 0) continue;
+        if ((start & 15) + offset >= 16) events.far_hits++;
+        train_hit(set_of(end_key), way, taken[offset]);
+        hit_keys.push_back(end_key);
+        hit_sets.push_back(set_of(end_key));
+      end
+      if (hit_keys.size() > 1) events.multi_hit_blocks++;
+
+      for (int slot = 0; slot < 2; slot++) begin
+        allocated[slot] = wrong[slot] && !held[slot];
+        if (!allocated[slot]) continue;
+        foreach (hit_sets[index]) if (hit_sets[index] == set_of(key[slot])) events.alloc_beside_hit++;
+        allocate(key[slot], outcome[slot]);
+      end
+      if (allocated[0] && allocated[1] && set_of(key[0]) == set_of(key[1]))
+        events.same_set_allocs++;
     endfunction
   endclass
 
