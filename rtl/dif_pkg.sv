@@ -998,6 +998,7 @@ package dif_pkg;
   // What a block read from ITTAGE at prediction, kept for training.
   // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
   // lower hit below the provider, else the base table whatever its valid bit.
+  // provider_high is the region that the provider's pointer named in P2.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
@@ -1006,6 +1007,7 @@ package dif_pkg;
     logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
+    logic [REGION_W-1:0]                          provider_high;
     logic [ITTAGE_SRC_W-1:0]                      alt;
     itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;
@@ -1168,12 +1170,15 @@ package dif_pkg;
     logic                  taken;
   } loop_outcome_t;
 
-  // Committed block handed to loop training
+  // Committed block handed to loop training. start is the key of offset 0,
+  // and wrong marks a conditional slot at a committed end that was mispredicted.
   typedef struct packed {
     logic                              valid;
-    logic [SLOTS-1:0]                  train;
-    logic [SLOTS-1:0]                  outcome;
+    logic [LOOP_KEY_W-1:0]             start;
+    logic [PARCELS-1:0]                committed;
+    logic [PARCELS-1:0]                taken;
     logic [SLOTS-1:0]                  wrong;
+    logic [SLOTS-1:0]                  outcome;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0]  key;
   } loop_train_t;
 
