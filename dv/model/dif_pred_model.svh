@@ -831,8 +831,8 @@ class dif_pred_model;
     int length;
     length = k + ITTAGE_FIRST_LENGTH - 1;
     mask = ITTAGE_TAG_MAX_W'((1 << ittage_tag_w(k - 1)) - 1);
-    tag = ITTAGE_TAG_MAX_W'(start >> 10) ^ ckpt.folds[length].tag ^
-          {ckpt.folds[length].tag_short, 1'b0};
+    tag = ITTAGE_TAG_MAX_W'(start >> 10) ^ ITTAGE_TAG_MAX_W'({start[8:1], start[9]}) ^
+          ckpt.folds[length].tag ^ {ckpt.folds[length].tag_short, 1'b0};
     return int'(tag & mask);
   endfunction
 
