@@ -901,7 +901,17 @@ allocation, and no other write changes a valid bit. Rows and tags, with
 
    row_base = S[9:1] ^ S[18:10]
    row_k    = S[9:1] ^ S[18:10] ^ fold_9(L) ^ P[8:0]
-   tag_k    = (S[V+9:10] ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
+   tag_k    = (S[V+9:10] ^ {S[8:1], S[9]} ^ fold_V(L) ^ (fold_(V-1)(L) << 1))[V-1:0]
+
+The term ``{S[8:1], S[9]}`` is ``S[9:1]`` rotated left by one. It is
+zero-extended to ``V`` bits, so it reaches tag bits 8 to 0 only. The path
+bits can cancel the low start bits in the row. Two blocks with the same
+history and the same ``S[47:10]``, whose ``S[9:1]`` differ by exactly the
+difference of their ``P[8:0]``, share a row, and only this term gives them
+different tags. It is rotated so that the tag does not repeat the row's
+``S[9:1] ^ S[18:10]``. With equal history and path bits, two starts
+therefore share both row and tag only when every bit of ``S[18:1]``
+differs between them.
 
 A tagged entry hits when it is valid and its tag equals ``tag_k``, so a
 swept entry never hits. The provider is the highest hitting table, and
