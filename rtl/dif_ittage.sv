@@ -64,6 +64,10 @@ module dif_ittage
 
   assign rd_row[0] = rd_start_i[ITTAGE_ROW_W:1] ^ rd_start_i[2*ITTAGE_ROW_W:ITTAGE_ROW_W+1];
 
+  // Rotate the low start bits for the tags
+  logic [ITTAGE_TAG_MAX_W-1:0] tag_start;
+  assign tag_start = ITTAGE_TAG_MAX_W'({rd_start_i[ITTAGE_ROW_W-1:1], rd_start_i[ITTAGE_ROW_W]});
+
   // Build the base write
   always_comb begin
     base_wr_data.valid  = wr_i[0].data.valid;
@@ -128,6 +132,7 @@ module dif_ittage
         ^ rd_hist_i.folds[Length].index_small
         ^ rd_hist_i.path[ITTAGE_ROW_W-1:0];
     assign tag_hash = rd_start_i[TagW+ITTAGE_ROW_W:ITTAGE_ROW_W+1]
+        ^ tag_start[TagW-1:0]
         ^ rd_hist_i.folds[Length].tag[TagW-1:0]
         ^ {rd_hist_i.folds[Length].tag_short[TagW-2:0], 1'b0};
 
