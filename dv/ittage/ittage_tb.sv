@@ -325,6 +325,49 @@ module ittage_tb;
     traffic_cycle(1'b1);
   endtask
 
+  // Look up two jumps of one 1 KiB region whose path bits cancel their row difference
+  task automatic check_region_pair();
+    logic [VADDR_W-1:0] start[2];
+    hist_ckpt_t hist[2];
+    itt_meta_t seen[2];
+
+    $display("ittage_tb: cycle %0d, two starts of one region that share their rows", cycle);
+    start[0] = VADDR_W'(48'h0000_8000_00b0);
+    start[1] = VADDR_W'(48'h0000_8000_019a);
+    hist[0] = random_hist();
+    hist[1] = hist[0];
+    hist[1].path[8:0] = hist[1].path[8:0] ^ start[0][9:1] ^ start[1][9:1];
+
+    // Read both in turn and keep each P2 result
+    for (int unsigned i = 0; i < 3; i++) begin
+      @(negedge clk);
+      cycle++;
+      drive_idle();
+      if (i < 2) begin
+        rd_en = 1'b1;
+        rd_start = start[i];
+        rd_hist = hist[i];
+      end
+      #1;
+      check_p2();
+      if (i > 0) seen[i-1] = p2_meta;
+      @(posedge clk);
+      pending = i < 2;
+      if (i < 2) expected = model.lookup(start[i], hist[i]);
+    end
+    for (int unsigned t = 0; t <= 6; t++) last_written[t] = 1'b0;
+
+    // Require equal rows and different tags in every tagged table
+    for (int unsigned k = 1; k <= 6; k++) begin
+      if (seen[0].row[k] !== seen[1].row[k]) begin
+        fail($sformatf("region pair rows of I%0d differ", k));
+      end
+      if (seen[0].tag[k] === seen[1].tag[k]) begin
+        fail($sformatf("region pair shares tag %h in I%0d", seen[0].tag[k], k));
+      end
+    end
+  endtask
+
   initial begin
     seed = 1;
     test_name = "ittage_unit";
@@ -359,6 +402,7 @@ module ittage_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_sweep();
+    check_region_pair();
 
     // Random traffic, with a reset and a second sweep halfway
     while (cycle < cycles) begin

@@ -43,9 +43,10 @@ package ittage_tb_pkg;
       int unsigned width = TagWidth[k];
       logic [10:0] mask = 11'((1 << width) - 1);
       logic [10:0] start_bits = 11'(start >> 10);
+      logic [10:0] start_rotated = 11'({start[8:1], start[9]});
       logic [10:0] fold_tag = hist.folds[FoldIndex[k]].tag;
       logic [10:0] fold_short = 11'(hist.folds[FoldIndex[k]].tag_short) & (mask >> 1);
-      return (start_bits ^ fold_tag ^ (fold_short << 1)) & mask;
+      return (start_bits ^ start_rotated ^ fold_tag ^ (fold_short << 1)) & mask;
     endfunction
 
     function void sweep_row(int unsigned row);
