@@ -954,6 +954,18 @@ reported no error in either.
 No ITTAGE target fell in a region written 0 to 2 cycles before the block's
 P1.
 
+Every run also splits the final ITTAGE targets of the committed blocks
+that end at their indirect jump by the training that their prediction
+could see. A target counts as not yet seen when the last ITTAGE update of
+the same block start belongs to a commit in cycle ``c`` and ``c + 3`` is
+later than the block's P1 cycle, so that the update was hidden from it
+(see :doc:`predictors`, Training). The predictor model also keeps the
+block start that last wrote the target of each ITTAGE entry, and counts a
+wrong target as aliased when another start wrote the entry that gave it.
+The figures are printed under the MPKI by predictor and are not checked.
+They show how many wrong targets are a cost of training at commit, and how
+many come from entries that two block starts share.
+
 Micro-op cache tests
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -309,6 +309,7 @@ package dif_model_pkg;
     bit                 ras_top_valid;
     bit [VADDR_W-1:0]   ras_top;
     itt_read_t          itt;
+    logic [VADDR_W-1:0] itt_writer;
     block_pred_t        p3;
     int                 it_provider;
     btb_src_e           p2_src;

@@ -55,9 +55,10 @@ class dif_pred_model;
   ras_ckpt_t           ras_spec;
   ras_commit_t         ras_commits[$];
 
-  // ITTAGE as predictions see it
-  itt_entry_t  itt_pred[ITT_TABLES][ITT_ROW_COUNT];
-  itt_region_t regions_pred[REGIONS];
+  // ITTAGE as predictions see it, with the start that wrote each target
+  itt_entry_t       itt_pred[ITT_TABLES][ITT_ROW_COUNT];
+  bit [VADDR_W-1:0] itt_writer_pred[ITT_TABLES][ITT_ROW_COUNT];
+  itt_region_t      regions_pred[REGIONS];
 
   // Training state of ITTAGE
   itt_region_t    regions_train[REGIONS];
@@ -65,6 +66,7 @@ class dif_pred_model;
   itt_row_write_t itt_forward[ITT_TABLES][$];
   itt_update_t    itt_pending[$];
   itt_update_t    itt_expected[$];
+  longint unsigned itt_last_update[bit [VADDR_W-1:0]];
 
   // Corrector as predictions see it, and its training state
   byte           sc_pred[SC_TABLES][SC_ROWS][SLOTS];
@@ -165,6 +167,9 @@ class dif_pred_model;
   longint unsigned returns_wrong[3];
   longint unsigned indirects_committed;
   longint unsigned indirects_wrong[3];
+  longint unsigned itt_timed[2];
+  longint unsigned itt_timed_wrong[2];
+  longint unsigned itt_aliased_wrong;
   longint unsigned targets_wrong_other;
   longint unsigned mispredicts_by_src[5];
   longint unsigned overrides_p4;
@@ -237,6 +242,9 @@ class dif_pred_model;
     foreach (itt_allocs[i]) itt_allocs[i] = 0;
     foreach (returns_wrong[i]) returns_wrong[i] = 0;
     foreach (indirects_wrong[i]) indirects_wrong[i] = 0;
+    foreach (itt_timed[i]) itt_timed[i] = 0;
+    foreach (itt_timed_wrong[i]) itt_timed_wrong[i] = 0;
+    itt_aliased_wrong = 0;
     foreach (repairs[i]) repairs[i] = 0;
     foreach (tage_allocs[i]) tage_allocs[i] = 0;
     foreach (mispredicts_by_src[i]) mispredicts_by_src[i] = 0;
@@ -324,9 +332,13 @@ class dif_pred_model;
 
     // Swept ITTAGE tables and cleared region table
     for (int t = 0; t < ITT_TABLES; t++) begin
-      for (int r = 0; r < ITT_ROW_COUNT; r++) itt_pred[t][r] = '0;
+      for (int r = 0; r < ITT_ROW_COUNT; r++) begin
+        itt_pred[t][r] = '0;
+        itt_writer_pred[t][r] = '0;
+      end
       itt_forward[t].delete();
     end
+    itt_last_update.delete();
     foreach (regions_pred[i]) begin
       regions_pred[i] = '0;
       regions_train[i] = '0;
@@ -870,6 +882,7 @@ class dif_pred_model;
     r.used_target = r.used >= 0 ? r.entry[r.used].target : '0;
     r.target = r.used >= 0 ? itt_address(r.used_target) : '0;
     b.itt = r;
+    b.itt_writer = r.used >= 0 ? itt_writer_pred[r.used][r.row[r.used]] : '0;
   endfunction
 
   // ITTAGE's target at an indirect jump or call that ends the prediction
@@ -1434,6 +1447,7 @@ class dif_pred_model;
     b.l2_way = 0;
     b.l2_entry = '0;
     b.l2_writer = '0;
+    b.itt_writer = '0;
     b.fault_end = PARCELS;
     b.fault_seen = 0;
     b.early_seen = 0;
@@ -3315,6 +3329,7 @@ class dif_pred_model;
       if (itt_forward[t].size() > ITT_FORWARD_DEPTH) void'(itt_forward[t].pop_front());
     end
     itt_updates++;
+    itt_last_update[b.start] = cycle;
     if (verbose)
       $display("pred_itt %0d idx %0d start %h target %h region %0d provider %0d used %0d right %0d wrong %0d alloc %0d lfsr %h",
                cycle, b.idx, b.start, target, pointer, p, b.itt.used, right, wrong, update.alloc,
@@ -3334,7 +3349,10 @@ class dif_pred_model;
         itt_pred[t][w.row].tag = w.data.tag;
         itt_pred[t][w.row].valid = 1;
       end
-      if (w.target_we) itt_pred[t][w.row].target = w.data.target;
+      if (w.target_we) begin
+        itt_pred[t][w.row].target = w.data.target;
+        itt_writer_pred[t][w.row] = update.start;
+      end
       if (w.ctr_we) itt_pred[t][w.row].ctr = w.data.ctr;
       if (w.u_we) itt_pred[t][w.row].u = w.data.u;
       if (t == 0 && (w.target_we || w.ctr_we)) itt_pred[t][w.row].valid = 1;
@@ -3451,6 +3469,8 @@ class dif_pred_model;
       kind = taken_kind(p);
       if (kind inside {BR_RET, BR_SWAP}) returns_committed++;
       if (kind inside {BR_IJUMP, BR_ICALL}) indirects_committed++;
+      if (kind inside {BR_IJUMP, BR_ICALL} && p.tgt_src == TGT_ITTAGE)
+        count_itt_timing(b, p.target == c.target);
       if (p.target == c.target) return;
       if (p.btb_src == SRC_L2 && p.tgt_src == TGT_BTB) l2_targets_wrong++;
       if (kind inside {BR_RET, BR_SWAP}) returns_wrong[p.tgt_src]++;
@@ -3460,6 +3480,17 @@ class dif_pred_model;
     end
     if (actual_taken != p.taken || (actual_taken && p.end_offset != OFFSET_W'(last_parcel)))
       mispredicts_by_src[p.btb_src]++;
+  endfunction
+
+  // Split ITTAGE targets by whether their P1 saw the last update of the same start, and count
+  // the wrong ones whose entry another start wrote
+  function void count_itt_timing(block_record_t b, bit right);
+    bit hidden;
+    hidden = itt_last_update.exists(b.start) && itt_last_update[b.start] + 3 > b.p1_cycle;
+    itt_timed[hidden]++;
+    if (right) return;
+    itt_timed_wrong[hidden]++;
+    if (b.itt_writer != b.start) itt_aliased_wrong++;
   endfunction
 
   // Sample every cycle
@@ -3754,6 +3785,9 @@ class dif_pred_model;
              indirects_wrong[TGT_ITTAGE] + indirects_wrong[TGT_BTB], indirects_committed,
              mpki(indirects_wrong[TGT_ITTAGE] + indirects_wrong[TGT_BTB]),
              indirects_wrong[TGT_ITTAGE], indirects_wrong[TGT_BTB]);
+    $display("stats:     ITTAGE targets %0d of %0d wrong with the last update of their start seen at P1, %0d of %0d with it not yet seen, %0d wrong from an entry that another start wrote",
+             itt_timed_wrong[0], itt_timed[0], itt_timed_wrong[1], itt_timed[1],
+             itt_aliased_wrong);
     if (targets_wrong_other != 0)
       $display("stats:   other targets %0d wrong, %6.2f MPKI", targets_wrong_other,
                mpki(targets_wrong_other));
