@@ -516,11 +516,14 @@ Tests
      - ITTAGE testbench (``dv/ittage``): lookups from a pool of repeating
        starts and histories, random region tables, random field writes,
        30% of them to the row read in the same cycle, and a reset with a
-       second sweep.
+       second sweep. After the first sweep it looks up the starts
+       ``0x800000b0`` and ``0x8000019a`` with path bits that cancel their
+       row difference.
      - Every P2 output every cycle against a model of the tables, and each
        source, the yield rule, both same-cycle and next-cycle row
        collisions, and lookups whose tag hash is 0 on a swept entry
-       reached.
+       reached. The two starts must share their row and differ in tag in
+       every tagged table.
    * - ``itttrain_unit``, ``itttrain_commit``
      - ITTAGE training testbench (``dv/itttrain``) with random committed
        blocks and forwarding, and a testbench of the ITTAGE hand-off and
