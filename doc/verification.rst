@@ -516,11 +516,14 @@ Tests
      - ITTAGE testbench (``dv/ittage``): lookups from a pool of repeating
        starts and histories, random region tables, random field writes,
        30% of them to the row read in the same cycle, and a reset with a
-       second sweep.
+       second sweep. After the first sweep it looks up the starts
+       ``0x800000b0`` and ``0x8000019a`` with path bits that cancel their
+       row difference.
      - Every P2 output every cycle against a model of the tables, and each
        source, the yield rule, both same-cycle and next-cycle row
        collisions, and lookups whose tag hash is 0 on a swept entry
-       reached.
+       reached. The two starts must share their row and differ in tag in
+       every tagged table.
    * - ``itttrain_unit``, ``itttrain_commit``
      - ITTAGE training testbench (``dv/itttrain``) with random committed
        blocks and forwarding, and a testbench of the ITTAGE hand-off and
@@ -960,6 +963,18 @@ reported no error in either.
 
 No ITTAGE target fell in a region written 0 to 2 cycles before the block's
 P1.
+
+Every run also splits the final ITTAGE targets of the committed blocks
+that end at their indirect jump by the training that their prediction
+could see. A target counts as not yet seen when the last ITTAGE update of
+the same block start belongs to a commit in cycle ``c`` and ``c + 3`` is
+later than the block's P1 cycle, so that the update was hidden from it
+(see :doc:`predictors`, Training). The predictor model also keeps the
+block start that last wrote the target of each ITTAGE entry, and counts a
+wrong target as aliased when another start wrote the entry that gave it.
+The figures are printed under the MPKI by predictor and are not checked.
+They show how many wrong targets are a cost of training at commit, and how
+many come from entries that two block starts share.
 
 Micro-op cache tests
 ~~~~~~~~~~~~~~~~~~~~
