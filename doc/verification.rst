@@ -31,6 +31,8 @@ Testbench
        It sends a mispredict redirect when a correct-path micro-op's
        ``pred_target`` is wrong, injects redirects of the other causes,
        commits one block per cycle at most and drives rename backpressure.
+       A test can pause commits now and then while fewer than 48 blocks
+       are held, so that they come in bursts.
        A micro-op from the micro-op cache whose end disagrees with the
        final prediction is checked in the next cycle against the predecode
        redirect of its block, because a corrected early hit sends that
@@ -330,6 +332,15 @@ Tests
        ``tage_alloc``.
      - Decays on ``train_decay`` (cover point), each one checked by the
        predictor model.
+   * - ``tage_reset_alloc``
+     - Two segments, each with two random branches, a copy of each 10
+       history bits after it and a copy of the second 12 bits after that,
+       so that the last copy's four contexts share one T3 row and bank
+       (see below). Commits pause for 100 to 200 cycles at a rate of 2%
+       per cycle, for 200,000 instructions at the test period.
+     - At least 40 useful resets, 10 allocations whose table the epoch
+       rule decided and 4 whose table the stale rule decided (cover
+       points).
    * - ``call_return_mispredict``
      - A call and a return in one 32-byte window, in either address order,
        with a random branch before each of them in the window and one after
@@ -687,6 +698,31 @@ With a single random branch and its copy, the far copy has two contexts.
 T8 then holds one context, and T7 trains only in the other one because T8
 provides in the first, so T7 learns it. A run of that form reached no
 decay, and the second random branch is there to break it.
+
+``tage_reset_alloc`` builds the same shape at the length of T3. In each
+segment the last copy sees the two random outcomes and their near copies
+at history bits 12, 13, 22 and 23, behind a fixed filler of 12 bits and
+with a fixed filler of 4 bits before the first random branch. T2 sees none
+of them, and in the 10-bit row fold of T3 each pair cancels, while its tag
+folds keep the four contexts apart. T3 holds one context in that row and
+bank and gains ``u`` whenever T2 is wrong about it. The other contexts
+mispredict with T2 or below as provider and allocate above T3 while its
+``u`` is set. The rules decide the table of such an allocation in two
+ways:
+
+* A block predicted before a useful reset and trained after it reads the
+  old ``u`` of T3. When no forwarded write covers the row, the epoch rule
+  clears it, T3 joins the front of the candidate list, and the LFSR's
+  pick falls on another table.
+* When the newest forwarded write of the row was made before the reset,
+  the stale rule clears its ``u`` in the same way.
+
+The predictor model counts an allocation as placed by a rule when the
+table chosen with the rule differs from the one chosen with the cleared
+``u`` put back, or when there would be no candidate without it. Commit
+pauses hold many blocks across each reset, and two segments leave T3 few
+enough other writes that the row is often still in the forwarding buffer
+at the next visit, so that both cases occur.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -1567,6 +1603,10 @@ coverage``.
      - Slots reported with ``train_decay``, when a mispredicting slot finds
        every table above its provider useful
      - ``tage_decay``
+   * - ``tage_alloc_by_epoch``, ``tage_alloc_by_stale``
+     - TAGE allocations whose table the epoch rule, and the stale rule,
+       decided, as the predictor model counts them
+     - ``tage_reset_alloc``
    * - ``p3_override``
      - A P3 override wins
      - ``indirect_history``

@@ -87,6 +87,7 @@ class dif_backend;
   bit [FTQ_IDX_W-1:0] full_first_idx;
   longint unsigned full_release_cycle;
   bit commit_hold;
+  longint unsigned commit_pause_end;
   longint unsigned release_commit_cycle;
 
   int regime_index;
@@ -237,6 +238,7 @@ class dif_backend;
     full_phase = 0;
     full_next_start = 600;
     commit_hold = 1'b0;
+    commit_pause_end = 0;
     release_commit_cycle = 0;
     repeating = 1'b0;
     tage_updates = 0;
@@ -1279,13 +1281,18 @@ class dif_backend;
     if (driving) vif.redirect <= request;
 
     // Commit the oldest finished block. The block that a redirect names may commit in the
-    // redirect's own cycle, but only while the FTQ has room, so that ready stays high.
+    // redirect's own cycle, but only while the FTQ has room, so that ready stays high. Pauses
+    // make the commits come in bursts.
     vif.commit_valid <= 1'b0;
     same_cycle_commit = cfg.same_cycle_commit && driving && cut_final && !frees_block &&
                         blocks.size() > 0 && blocks[0].idx == request.ftq_idx &&
                         vif.redirect_ready && int'(ftq_age(youngest, vif.trace.head)) < 60 &&
                         $urandom_range(0, 1);
+    if (cfg.commit_pause_max > 0 && vif.cycle >= commit_pause_end &&
+        $urandom_range(0, 999) < cfg.commit_pause_permille)
+      commit_pause_end = vif.cycle + $urandom_range(cfg.commit_pause_max / 2, cfg.commit_pause_max);
     if (blocks.size() > 0 && (blocks[0].complete || same_cycle_commit) && !commit_hold &&
+        (vif.cycle >= commit_pause_end || ftq_age(youngest, vif.trace.head) >= 48) &&
         (!(pending && blocks[0].idx == request.ftq_idx) || same_cycle_commit) &&
         vif.cycle >= blocks[0].complete_cycle + $urandom_range(0, cfg.commit_delay_max)) begin
       commit_t commit;

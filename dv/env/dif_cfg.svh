@@ -64,6 +64,7 @@ class dif_cfg;
   int w_set_flood = 0;
   int w_flood_loop = 0;
   int w_fault_branch = 0;
+  int w_useful_alias = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -104,6 +105,8 @@ class dif_cfg;
   int inject_percent = 0;
   int inject_mispredict_percent = 0;
   int commit_delay_max = 4;
+  int commit_pause_max = 0;
+  int commit_pause_permille = 0;
   bit ftq_full_mode = 1'b0;
   bit same_cycle_commit = 1'b0;
   int sfence_wait_tlb = 0;
@@ -126,6 +129,8 @@ class dif_cfg;
 
   // Predictor checks of the TAGE tests
   int min_u_resets = 0;
+  int min_epoch_allocs = 0;
+  int min_stale_allocs = 0;
   bit check_long_tables = 1'b0;
   int copy_warmup_percent = 50;
   int copy_bound_percent = 10;
@@ -549,6 +554,19 @@ class dif_cfg;
         w_straight = 0;
         w_decay = 1;
         chain_iterations = 300;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "tage_reset_alloc": begin
+        instructions = 200000;
+        max_cycles = 1000000;
+        segments = 2;
+        w_straight = 0;
+        w_useful_alias = 1;
+        commit_pause_max = 200;
+        commit_pause_permille = 20;
+        min_u_resets = 40;
+        min_epoch_allocs = 10;
+        min_stale_allocs = 4;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loop_repair": begin

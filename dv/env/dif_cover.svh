@@ -1221,6 +1221,8 @@ class dif_cover;
       $display("cover: alloc_long_tables %0d", fewest);
     end
     $display("cover: tage_decay %0d", tage_decays);
+    $display("cover: tage_alloc_by_epoch %0d", pred != null ? pred.epoch_allocs : 0);
+    $display("cover: tage_alloc_by_stale %0d", pred != null ? pred.stale_allocs : 0);
     $display("cover: p3_override %0d", p3_override);
     $display("cover: p3_after_p2 %0d", p3_after_p2);
     $display("cover: p3_lost %0d", p3_lost);

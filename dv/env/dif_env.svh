@@ -343,6 +343,12 @@ class dif_env;
       if (cover_monitor.fault_branch_withdrawn < longint'(cfg.min_fault_branch_withdrawn))
         fail($sformatf("%0d blocks trained with a branch behind a withdrawn fetch fault, at least %0d expected",
                        cover_monitor.fault_branch_withdrawn, cfg.min_fault_branch_withdrawn));
+      if (pred.epoch_allocs < longint'(cfg.min_epoch_allocs))
+        fail($sformatf("%0d TAGE allocations placed by the block epoch, at least %0d expected",
+                       pred.epoch_allocs, cfg.min_epoch_allocs));
+      if (pred.stale_allocs < longint'(cfg.min_stale_allocs))
+        fail($sformatf("%0d TAGE allocations placed by a stale forwarded write, at least %0d expected",
+                       pred.stale_allocs, cfg.min_stale_allocs));
       if (count_of("prefetch_issued") < cfg.min_prefetches)
         fail($sformatf("%0d prefetch fills, at least %0d expected while fetch waits on long fills",
                        count_of("prefetch_issued"), cfg.min_prefetches));

@@ -383,6 +383,33 @@ class dif_program extends dif_fault_map;
     emit_window_branch(rule);
   endfunction
 
+  // Two random branches 22 and 23 history bits before a copy of the second one, and copies of
+  // both 12 and 13 bits before it. T3 is the shortest table that sees them, and in its 10-bit row
+  // fold each pair cancels, so the four contexts of the copy share one T3 row and bank under four
+  // tags. T3 holds one context and gains useful counters while T2 guesses the others, which then
+  // allocate above T3 until a useful reset frees the row. The filler in front keeps bits 24 to 27
+  // of the copy's history fixed.
+  function void seg_useful_alias();
+    cond_rule_t rule;
+    bit [63:0] sources[2];
+    fill_to((cursor + 31) & ~64'd31);
+    emit_filler(4);
+    foreach (sources[i]) begin
+      sources[i] = cursor;
+      rule = fixed_rule(DIR_BIAS, 1);
+      rule.bias = 50;
+      emit_window_branch(rule);
+    end
+    emit_filler(8);
+    foreach (sources[i]) begin
+      rule = fixed_rule(DIR_COPY, 1);
+      rule.source = sources[i];
+      emit_window_branch(rule);
+    end
+    emit_filler(12);
+    emit_window_branch(rule);
+  endfunction
+
   function void seg_loop();
     cond_rule_t rule;
     bit [63:0] top;
@@ -1649,7 +1676,7 @@ class dif_program extends dif_fault_map;
   endfunction
 
   function int pick_segment();
-    int weights[42];
+    int weights[43];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1661,7 +1688,7 @@ class dif_program extends dif_fault_map;
                 cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop, cfg.w_aligned_runs,
                 cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
                 cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
-                cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale};
+                cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale, cfg.w_useful_alias};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1747,7 +1774,8 @@ class dif_program extends dif_fault_map;
         38: seg_loop_alias();
         39: seg_l2_alias();
         40: seg_fault_branch();
-        default: seg_l2_stale();
+        41: seg_l2_stale();
+        default: seg_useful_alias();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end

@@ -143,6 +143,8 @@ class dif_pred_model;
   longint unsigned useful_resets;
   longint unsigned epoch_u_cleared;
   longint unsigned stale_u_cleared;
+  longint unsigned epoch_allocs;
+  longint unsigned stale_allocs;
   longint unsigned overrides_p3;
   longint unsigned overrides_p3_dropped;
   longint unsigned overrides_p2_lost;
@@ -215,6 +217,8 @@ class dif_pred_model;
     useful_resets = 0;
     epoch_u_cleared = 0;
     stale_u_cleared = 0;
+    epoch_allocs = 0;
+    stale_allocs = 0;
     overrides_p3 = 0;
     overrides_p3_dropped = 0;
     overrides_p2_lost = 0;
@@ -3033,6 +3037,23 @@ class dif_pred_model;
     return value < low ? low : (value > high ? high : value);
   endfunction
 
+  // Table that an allocation attempt above provider p takes with LFSR bits z, -1 for none
+  static function automatic int tage_alloc_table(int p, int z, int u[TAGE_TABLES]);
+    int candidates[TAGE_TABLES];
+    int count;
+    int pick;
+    count = 0;
+    for (int k = p + 1; k < TAGE_TABLES; k++) begin
+      if (u[k] != 0) continue;
+      candidates[count] = k;
+      count++;
+    end
+    if (count == 0) return -1;
+    pick = z < 2 ? 0 : z - 1;
+    if (pick > count - 1) pick = count - 1;
+    return candidates[pick];
+  endfunction
+
   // TAGE update of one committed block
   function bit tage_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
                           bit [SLOTS-1:0] outcome, bit [1:0] t0_ctr[SLOTS]);
@@ -3053,6 +3074,8 @@ class dif_pred_model;
       tage_slot_read_t r;
       int ctr[TAGE_TABLES];
       int u[TAGE_TABLES];
+      int u_no_epoch[TAGE_TABLES];
+      int u_no_stale[TAGE_TABLES];
       int p, a;
       bit t;
       bit provider_taken, alt_taken;
@@ -3074,9 +3097,13 @@ class dif_pred_model;
         if (n >= 0) begin
           u[k] = tage_forward[k][n].stale ? 0 : tage_forward[k][n].u[s];
           if (tage_forward[k][n].stale && tage_forward[k][n].u[s] != 0) stale_u_cleared++;
+          u_no_epoch[k] = u[k];
+          u_no_stale[k] = tage_forward[k][n].u[s];
         end else begin
           u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
           if (b.tage_epoch != epoch_train && r.u[k] != 0) epoch_u_cleared++;
+          u_no_epoch[k] = r.u[k];
+          u_no_stale[k] = u[k];
         end
       end
       alt_taken = a >= 0 ? ctr[a] >= 0 : t0_ctr[s] >= 2;
@@ -3097,15 +3124,17 @@ class dif_pred_model;
 
       // Allocate above the provider on a wrong TAGE direction
       if (r.taken != t && p < int'(TAGE_TABLES) - 1) begin
-        int candidates[$];
+        int z;
+        int chosen;
         attempt = 1;
-        for (int k = p + 1; k < TAGE_TABLES; k++) if (u[k] == 0) candidates.push_back(k);
-        if (candidates.size() > 0) begin
-          int z, pick, chosen;
-          z = s == 0 ? int'(lfsr[1:0]) : int'(lfsr[3:2]);
-          pick = z < 2 ? 0 : z - 1;
-          if (pick > candidates.size() - 1) pick = candidates.size() - 1;
-          chosen = candidates[pick];
+        z = s == 0 ? int'(lfsr[1:0]) : int'(lfsr[3:2]);
+        chosen = tage_alloc_table(p, z, u);
+
+        // Count the allocations that would go elsewhere, or nowhere, without each reset rule
+        if (chosen >= 0 && chosen != tage_alloc_table(p, z, u_no_epoch)) epoch_allocs++;
+        if (chosen >= 0 && chosen != tage_alloc_table(p, z, u_no_stale)) stale_allocs++;
+
+        if (chosen >= 0) begin
           update.writes[chosen].valid = 1;
           update.writes[chosen].ctr_we[s] = 1;
           update.writes[chosen].tag_we[s] = 1;
@@ -3709,6 +3738,8 @@ class dif_pred_model;
              useful_resets);
     $display("pred_model: nonzero useful counters cleared at training: %0d by the block epoch, %0d by a stale forwarded write",
              epoch_u_cleared, stale_u_cleared);
+    $display("pred_model: allocations placed by the reset rules: %0d by the block epoch, %0d by a stale forwarded write",
+             epoch_allocs, stale_allocs);
     $display("pred_model: %0d P3 overrides (%0d dropped, %0d right after the block's own P2 override), %0d P2 overrides lost to a P3 override",
              overrides_p3, overrides_p3_dropped, overrides_p3_after_p2, overrides_p2_lost);
     $display("pred_model: return stack %0d pushes, %0d pops, %0d swaps, %0d pops of an empty stack, %0d cycles full",
