@@ -39,8 +39,10 @@ Testbench
        redirect one cycle after its micro-ops.
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
-       interleaved beats and injected SLVERR and DECERR. It checks the
-       rules of the AXI4 read master.
+       interleaved beats and injected SLVERR and DECERR. A test can name
+       error sites, whose demand fills get an error at a set rate while
+       their prefetches stay good. It checks the rules of the AXI4 read
+       master.
    * - Page-table model
      - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes,
        with chosen page and access faults and random latency. It checks
@@ -65,9 +67,19 @@ Testbench
        because an earlier redirect of the block can withdraw the exception
        micro-op before rename takes it. A fault that the memory does not
        show, such as an injected L2 error, is taken from the exception
-       micro-op that rename takes. Predecode treats a faulting part as
-       zero, so the model leaves the branches from the fault on out of
-       training and out of its predecode check.
+       micro-op that rename takes, and from the AXI port: a demand fill
+       whose beat has SLVERR or DECERR serves the part that waits on it,
+       which belongs to the oldest block in flight with a part in that
+       line and no micro-op on the bus yet, because fetch takes blocks in
+       FTQ order and holds later blocks while a part waits. A prefetch or
+       a burst that a FENCE.I discarded serves no part, and the AXI model
+       sends no error to an error site in the 16 cycles after a FENCE.I,
+       because a discarded buffer can still send its address then and
+       the port does not show it. Predecode
+       treats a faulting part as zero, so the model leaves the branches
+       from the fault on out of training and out of its predecode check,
+       and counts every parcel from the fault to the corrected end as the
+       end of an instruction.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
        difference. P3 overrides are classed by cause (ITTAGE, corrector,
@@ -287,6 +299,19 @@ Tests
      - At least 20 commits of such a block whose fault micro-op rename
        took, and 20 whose fault micro-op an earlier redirect of the block
        withdrew while its predecode reached the fault (cover points).
+   * - ``l2_error_branches``
+     - Loops of 12 passes into blocks as in ``fault_branches``, whose good
+       part holds 10 to 15 parcels with a random branch in its first four,
+       and whose second line holds good code with short forward branches.
+       Demand fills of these lines get SLVERR or DECERR 90% of the time,
+       and FENCE.I segments in the main loop make them miss again. In U
+       mode under Sv39, with random rename backpressure and 6% injected
+       redirects, for 30,000 instructions.
+     - The predictor model on blocks whose predecode met an injected L2
+       error. At least 20 commits of such a block with a branch behind the
+       error whose fault micro-op rename took, and 20 whose fault micro-op
+       an earlier redirect of the block withdrew while its predecode
+       reached the error (cover points).
    * - ``backpressure``
      - Rename ready held low for long stretches and toggled every cycle.
      - Groups held while stalled and withdrawn by redirects.
@@ -1552,6 +1577,10 @@ coverage``.
        fault micro-op an earlier redirect of the block withdrew while its
        predecode reached the fault
      - ``fault_branches``
+   * - ``l2_fault_branch_seen``, ``l2_fault_branch_withdrawn``
+     - The same two commits for a block whose fault came from an injected
+       L2 error, as the predictor model placed it from the AXI port
+     - ``l2_error_branches``
    * - ``bus_withdrawn``
      - A stalled group withdrawn by a redirect
      - ``backpressure``

@@ -9,6 +9,8 @@ class dif_axi_model;
     int                beat;
     bit [1:0]          resp;
     int                error_beat;
+    bit                injected;
+    longint unsigned   taken_cycle;
   } burst_t;
 
   virtual dif_ifu_if vif;
@@ -20,7 +22,8 @@ class dif_axi_model;
   burst_t bursts[$];
   bit id_busy[1 << AXI_ID_W];
   bit transient_lines[bit [PADDR_W-1:0]];
-  bit failed_lines[bit [PADDR_W-1:0]];
+  // Injected errors sent on each line and not yet seen by the back end
+  int failed_lines[bit [PADDR_W-1:0]];
 
   // Beat on the R channel, held until taken
   bit r_driving;
@@ -29,6 +32,9 @@ class dif_axi_model;
   // Previous AR request for the stability check
   bit ar_waiting;
   axi_ar_t ar_previous;
+
+  // Cycle after the newest FENCE.I that the design accepted
+  longint unsigned fence_end;
 
   int bursts_taken;
   int beats_sent;
@@ -83,6 +89,15 @@ class dif_axi_model;
     if (id_busy[ar.id]) fail($sformatf("second burst on id %0d", ar.id));
   endfunction
 
+  // Answer a demand fill of an error site's line with an error now and then. Prefetches are left
+  // good, because a prefetch with an error serves no block, and so are the bursts of the first
+  // 16 cycles after a FENCE.I, which can still come from buffers that it discarded.
+  function bit site_error(bit [PADDR_W-1:0] line);
+    if (!oracle.l2_error_lines.exists(line) || vif.events.prefetch_issued) return 1'b0;
+    if (vif.cycle < fence_end + 16) return 1'b0;
+    return $urandom_range(0, 99) < cfg.l2_error_percent;
+  endfunction
+
   function void accept_request(axi_ar_t ar);
     burst_t burst;
     bit [PADDR_W-1:0] line;
@@ -94,12 +109,14 @@ class dif_axi_model;
     burst.beat = 0;
     burst.resp = AXI_RESP_OKAY;
     burst.error_beat = -1;
-    if (oracle.bad_line(line) || transient_lines.exists(line)) begin
+    burst.injected = 1'b0;
+    burst.taken_cycle = vif.cycle;
+    if (oracle.bad_line(line) || transient_lines.exists(line) || site_error(line)) begin
       burst.resp = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
       burst.error_beat = $urandom_range(0, 1);
-      if (transient_lines.exists(line)) begin
+      if (!oracle.bad_line(line)) begin
         transient_lines.delete(line);
-        failed_lines[line] = 1'b1;
+        burst.injected = 1'b1;
       end
       error_responses++;
     end
@@ -139,6 +156,11 @@ class dif_axi_model;
         beats_sent++;
         bursts[r_burst].beat++;
         if (bursts[r_burst].beat == 2) begin
+          // Count the errors that reach a part, which a FENCE.I since the address prevents
+          if (bursts[r_burst].injected && fence_end < bursts[r_burst].taken_cycle) begin
+            if (!failed_lines.exists(bursts[r_burst].addr)) failed_lines[bursts[r_burst].addr] = 0;
+            failed_lines[bursts[r_burst].addr]++;
+          end
           id_busy[bursts[r_burst].id] = 1'b0;
           bursts.delete(r_burst);
         end
@@ -147,6 +169,8 @@ class dif_axi_model;
     end
 
     // Check and take the address request
+    if (vif.redirect_valid && vif.redirect_ready && vif.redirect.cause == CAUSE_FENCE_I)
+      fence_end = vif.cycle;
     if (ar_waiting && vif.axi_ar_valid && vif.axi_ar != ar_previous)
       fail("AR payload changed while waiting");
     if (vif.axi_ar_valid && vif.axi_ar_ready) accept_request(vif.axi_ar);

@@ -422,7 +422,8 @@ class dif_backend;
     if (!mem.to_pa(address, pa)) return 1'b0;
     line = dif_program::line_of(pa);
     if (!axi.failed_lines.exists(line)) return 1'b0;
-    axi.failed_lines.delete(line);
+    axi.failed_lines[line]--;
+    if (axi.failed_lines[line] == 0) axi.failed_lines.delete(line);
     return 1'b1;
   endfunction
 

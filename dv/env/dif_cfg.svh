@@ -65,6 +65,7 @@ class dif_cfg;
   int w_flood_loop = 0;
   int w_fault_branch = 0;
   int w_useful_alias = 0;
+  int w_l2_error_branch = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -117,6 +118,7 @@ class dif_cfg;
   int axi_latency_max = 20;
   int axi_ar_ready_percent = 80;
   int axi_error_lines = 0;
+  int l2_error_percent = 0;
   int tlb_latency_min = 2;
   int tlb_latency_max = 12;
   int tlb_ready_percent = 80;
@@ -171,6 +173,8 @@ class dif_cfg;
   // and with it withdrawn by an earlier redirect of the same block
   int min_fault_branch_seen = 0;
   int min_fault_branch_withdrawn = 0;
+  int min_l2_fault_branch_seen = 0;
+  int min_l2_fault_branch_withdrawn = 0;
 
   // Predictor rule tests: segment weights and shapes
   int w_aligned_runs = 0;
@@ -481,6 +485,22 @@ class dif_cfg;
         min_fault_branch_seen = 20;
         min_fault_branch_withdrawn = 20;
         add_regime(PRIV_U, SATP_SV39, 16'h45);
+      end
+      "l2_error_branches": begin
+        instructions = 30000;
+        segments = 40;
+        rvc_percent = 70;
+        w_straight = 2;
+        w_cond = 1;
+        w_fence_i = 2;
+        w_l2_error_branch = 4;
+        l2_error_percent = 90;
+        ready_mode = READY_RANDOM;
+        redirect_delay_max = 1;
+        inject_percent = 6;
+        min_l2_fault_branch_seen = 20;
+        min_l2_fault_branch_withdrawn = 20;
+        add_regime(PRIV_U, SATP_SV39, 16'h46);
       end
       "faults_bare": begin
         instructions = 4000;

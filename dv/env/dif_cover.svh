@@ -201,6 +201,8 @@ class dif_cover;
   longint unsigned    p4_stale_after_override;
   longint unsigned    fault_branch_seen;
   longint unsigned    fault_branch_withdrawn;
+  longint unsigned    l2_fault_branch_seen;
+  longint unsigned    l2_fault_branch_withdrawn;
   longint unsigned    fault_branch_short;
   longint unsigned    p4_lost;
   longint unsigned    p4_meets;
@@ -626,6 +628,8 @@ class dif_cover;
     if (b.fault_seen) fault_branch_seen++;
     else if (dif_pred_model::predecode_end(b) >= b.fault_end) fault_branch_withdrawn++;
     else fault_branch_short++;
+    if (b.l2_fault && b.fault_seen) l2_fault_branch_seen++;
+    else if (b.l2_fault && dif_pred_model::predecode_end(b) >= b.fault_end) l2_fault_branch_withdrawn++;
   endfunction
 
   // The L2 entry that a block found was last written by the block's own start, so a P4 override
@@ -1263,6 +1267,8 @@ class dif_cover;
     $display("cover: p4_lost %0d", p4_lost);
     $display("cover: fault_branch_seen %0d", fault_branch_seen);
     $display("cover: fault_branch_withdrawn %0d", fault_branch_withdrawn);
+    $display("cover: l2_fault_branch_seen %0d", l2_fault_branch_seen);
+    $display("cover: l2_fault_branch_withdrawn %0d", l2_fault_branch_withdrawn);
     $display("stats: %0d committed blocks with a branch behind a fetch fault ended before it",
              fault_branch_short);
     $display("cover: p4_meets %0d", p4_meets);

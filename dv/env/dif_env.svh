@@ -343,6 +343,12 @@ class dif_env;
       if (cover_monitor.fault_branch_withdrawn < longint'(cfg.min_fault_branch_withdrawn))
         fail($sformatf("%0d blocks trained with a branch behind a withdrawn fetch fault, at least %0d expected",
                        cover_monitor.fault_branch_withdrawn, cfg.min_fault_branch_withdrawn));
+      if (cover_monitor.l2_fault_branch_seen < longint'(cfg.min_l2_fault_branch_seen))
+        fail($sformatf("%0d blocks trained with a branch behind an L2 error whose fault micro-op rename took, at least %0d expected",
+                       cover_monitor.l2_fault_branch_seen, cfg.min_l2_fault_branch_seen));
+      if (cover_monitor.l2_fault_branch_withdrawn < longint'(cfg.min_l2_fault_branch_withdrawn))
+        fail($sformatf("%0d blocks trained with a branch behind a withdrawn L2 error, at least %0d expected",
+                       cover_monitor.l2_fault_branch_withdrawn, cfg.min_l2_fault_branch_withdrawn));
       if (pred.epoch_allocs < longint'(cfg.min_epoch_allocs))
         fail($sformatf("%0d TAGE allocations placed by the block epoch, at least %0d expected",
                        pred.epoch_allocs, cfg.min_epoch_allocs));

@@ -12,6 +12,8 @@ class dif_program extends dif_fault_map;
   localparam bit [63:0] FAULT_LINE_PAGE = PROBE_BASE + 64'h9000;
   localparam int FAULT_PAGE_SITES = 3;
   localparam int FAULT_LINE_SITES = 32;
+  localparam bit [63:0] L2_ERROR_PAGE = PROBE_BASE + 64'hc000;
+  localparam int L2_ERROR_SITES = 32;
   localparam int DECAY_SOURCES = 2;
   localparam int DECAY_PAIR_GAP = 10;
   localparam int DECAY_COPY_GAP = 600;
@@ -63,6 +65,7 @@ class dif_program extends dif_fault_map;
   patch_t patches[$];
   int fence_patch[bit [63:0]];
   bit bad_lines[bit [PADDR_W-1:0]];
+  bit l2_error_lines[bit [PADDR_W-1:0]];
 
   // Labels and forward references
   bit [63:0] labels[int];
@@ -90,6 +93,7 @@ class dif_program extends dif_fault_map;
   int next_flood;
   int loop_fences;
   int next_fault_site;
+  int next_l2_error_site;
   bit stale_placed;
 
   // Code placed in the 1 MiB regions of the region-table test
@@ -1535,6 +1539,90 @@ class dif_program extends dif_fault_map;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
+  // A block as in seg_fault_branch whose second line is good code that the L2 answers with an
+  // error now and then. The second line holds branches that run whenever the line arrives whole,
+  // and both paths out of the block go back to the loop. The random branch lies early in a long
+  // good part, so that the fault micro-op often comes in a later bus group and the branch's
+  // mispredicts withdraw it.
+  function void seg_l2_error_branch();
+    bit [63:0] boundary;
+    bit [63:0] start;
+    bit [63:0] top;
+    bit [63:0] site;
+    bit [63:0] resume;
+    bit [63:0] offset;
+    bit [63:0] targets[$];
+    cond_rule_t rule;
+    int good_parcels;
+    int branch_parcel;
+    int back;
+
+    // Take the next line of the error page
+    if (next_l2_error_site >= L2_ERROR_SITES) begin
+      seg_cond();
+      return;
+    end
+    boundary = L2_ERROR_PAGE + 64'h80 * next_l2_error_site + 64'h40;
+    next_l2_error_site++;
+    l2_error_lines[line_of(code_pa(boundary))] = 1'b1;
+    good_parcels = $urandom_range(10, 15);
+    start = boundary - 2 * good_parcels;
+
+    // Jump into the block from the main loop, which resumes after the jump
+    top = cursor;
+    emit_plains($urandom_range(0, 2));
+    site = cursor;
+    targets = '{start};
+    emit_indirect(targets, 1'b0, 1'b0);
+    resume = cursor;
+    resume_after[site] = resume;
+
+    // Return from the taken branch through an indirect jump at the start of the good line
+    cursor = boundary - 64;
+    back = new_label();
+    place(back);
+    targets = '{resume};
+    emit_indirect(targets, 1'b0, 1'b0);
+
+    // Emit the good part with its branch
+    cursor = start;
+    branch_parcel = $urandom_range(0, 3);
+    while (cursor + 4 <= start + 2 * branch_parcel && $urandom_range(0, 99) >= cfg.rvc_percent)
+      emit32(dif_isa::random_plain32());
+    while (cursor < start + 2 * branch_parcel) emit16(dif_isa::random_plain16());
+    rule = fixed_rule(DIR_BIAS, 1);
+    rule.bias = 50;
+    cond_rules[cursor] = rule;
+    if (cursor + 4 > boundary || $urandom_range(0, 1))
+      emit_ref(back, FIX_CB, 32'(dif_isa::enc_cb($urandom_range(0, 1), 3'($urandom), 9'd0)));
+    else
+      emit_ref(back, FIX_B, dif_isa::enc_b(3'b001, 5'($urandom_range(8, 31)),
+                                           5'($urandom_range(0, 31)), 13'd0));
+    while (cursor < boundary) begin
+      if (cursor + 4 <= boundary && $urandom_range(0, 99) >= cfg.rvc_percent)
+        emit32(dif_isa::random_plain32());
+      else emit16(dif_isa::random_plain16());
+    end
+
+    // Fill the rest of the block with short forward branches, then go back to the loop
+    while (cursor < start + 32) begin
+      int skip;
+      skip = new_label();
+      emit_cond_forward(skip, random_cond_rule(), 1'b1);
+      emit_plains($urandom_range(0, 2));
+      place(skip);
+    end
+    targets = '{resume};
+    emit_indirect(targets, 1'b0, 1'b0);
+
+    // Close the loop in the main code
+    cursor = resume;
+    emit_plains($urandom_range(1, 2));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.fault_branch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
   // One instruction of a faulting part, most of them transfers with arbitrary targets
   function void emit_unfetched_branch();
     bit [63:0] offset;
@@ -1676,7 +1764,7 @@ class dif_program extends dif_fault_map;
   endfunction
 
   function int pick_segment();
-    int weights[43];
+    int weights[44];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1688,7 +1776,8 @@ class dif_program extends dif_fault_map;
                 cfg.w_biased_pairs, cfg.w_set_flood, cfg.w_flood_loop, cfg.w_aligned_runs,
                 cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
                 cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
-                cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale, cfg.w_useful_alias};
+                cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale, cfg.w_useful_alias,
+                cfg.w_l2_error_branch};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1775,7 +1864,8 @@ class dif_program extends dif_fault_map;
         39: seg_l2_alias();
         40: seg_fault_branch();
         41: seg_l2_stale();
-        default: seg_useful_alias();
+        42: seg_useful_alias();
+        default: seg_l2_error_branch();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end

@@ -330,6 +330,8 @@ package dif_model_pkg;
     logic [VADDR_W-1:0] l2_writer;
     int                 fault_end;
     bit                 fault_seen;
+    bit                 l2_fault;
+    bit                 bus_seen;
     bit                 to_p4;
     block_pred_t        p4;
     int                 p4_it_provider;

@@ -129,6 +129,13 @@ class dif_pred_model;
   // Committed blocks waiting to be printed
   dump_entry_t dumps[$];
 
+  // L2 bursts by AXI ID
+  bit [PADDR_W-1:0] burst_line[1 << AXI_ID_W];
+  bit               burst_open[1 << AXI_ID_W];
+  bit               burst_error[1 << AXI_ID_W];
+  bit               burst_prefetch[1 << AXI_ID_W];
+  bit               burst_discarded[1 << AXI_ID_W];
+
   // Statistics
   longint unsigned blocks_predicted;
   longint unsigned blocks_final;
@@ -159,6 +166,7 @@ class dif_pred_model;
   longint unsigned fetch_faults;
   longint unsigned early_corrections;
   longint unsigned faulted_branches;
+  longint unsigned l2_error_blocks;
   longint unsigned itt_updates;
   longint unsigned itt_allocs[ITT_TABLES];
   longint unsigned itt_decays;
@@ -232,6 +240,7 @@ class dif_pred_model;
     ras_swaps = 0;
     fetch_faults = 0;
     faulted_branches = 0;
+    l2_error_blocks = 0;
     itt_updates = 0;
     itt_decays = 0;
     region_replacements = 0;
@@ -270,6 +279,12 @@ class dif_pred_model;
   endfunction
 
   function void reset_state();
+    foreach (burst_open[i]) begin
+      burst_open[i] = 0;
+      burst_error[i] = 0;
+      burst_prefetch[i] = 0;
+      burst_discarded[i] = 0;
+    end
     foreach (l0_pred[i]) begin
       l0_pred[i] = '0;
       l0_train[i] = '0;
@@ -1440,6 +1455,8 @@ class dif_pred_model;
     b.l2_writer = '0;
     b.fault_end = PARCELS;
     b.fault_seen = 0;
+    b.l2_fault = 0;
+    b.bus_seen = 0;
     b.early_seen = 0;
     b.early_end = -1;
     b.early_taken = 0;
@@ -2490,6 +2507,7 @@ class dif_pred_model;
     int last_parcel;
     int pd_last, pd_count;
     int pd_first[SLOTS];
+    int seen_end;
     bit merged;
     bit [SLOTS-1:0] committed_slot;
     model_entry_t old_entry, new_entry;
@@ -2537,8 +2555,10 @@ class dif_pred_model;
     count_mispredicts(b, c, last_parcel);
     loop_train(cycle, b, c, last_parcel);
 
-    // Predecode information up to the corrected end and the first fetch fault
+    // Predecode information up to the corrected end and the first fetch fault. The zeroed parcels
+    // from the fault on read as compressed instructions, so inst_end runs on to the corrected end.
     pd_last = predecode_end(b);
+    seen_end = b.fault_end <= pd_last ? pd_last : last_inst_end(b, pd_last);
     if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
     pd_count = 0;
     for (int n = 0; n <= pd_last; n++) begin
@@ -2572,7 +2592,7 @@ class dif_pred_model;
       end else if (old_entry.slots[0].valid && old_entry.slots[1].valid &&
                    old_entry.slots[0].offset == new_entry.slots[0].offset &&
                    old_entry.slots[0].kind == new_entry.slots[0].kind &&
-                   int'(old_entry.slots[1].offset) > last_inst_end(b, pd_last)) begin
+                   int'(old_entry.slots[1].offset) > seen_end) begin
         new_entry.slots[1] = old_entry.slots[1];
         merged = 1;
         slots_merged++;
@@ -3540,8 +3560,9 @@ class dif_pred_model;
     end
     ras_commit_due(cycle);
 
-    // Fetch faults on the bus limit the predecode information of their blocks
+    // Fetch faults on the bus and from the L2 limit the predecode information of their blocks
     note_fetch_faults();
+    note_l2_errors(tr);
     note_cached_ends(tr);
 
     // Training sees the commit in the cycle it is taken
@@ -3587,6 +3608,75 @@ class dif_pred_model;
         if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
       blocks[idx].fault_end = int'(uop.offset);
     end
+  endfunction
+
+  // Take a fault that the L2 injects from the AXI port. A line with SLVERR or DECERR goes to the
+  // part that waits on it, and fetch takes blocks in FTQ order and holds the later ones while a
+  // part waits, so that part belongs to the oldest block in flight that uses the line and has put
+  // no micro-op on the bus yet. A prefetch with an error serves no part, and neither does a burst
+  // that a FENCE.I discarded. A buffer that had not sent its address by the FENCE.I is discarded
+  // too but cannot be told apart here, so the L2 model leaves the bursts right after a FENCE.I
+  // without errors on the lines of its error sites.
+  function void note_l2_errors(trace_t tr);
+    axi_r_t beat;
+    for (int i = 0; i < BUS_SLOTS; i++)
+      if (vif.uop_valid[i] && blocks[int'(vif.uop[i].ftq_idx)].valid)
+        blocks[int'(vif.uop[i].ftq_idx)].bus_seen = 1;
+
+    // Follow each burst from its address to its last beat
+    beat = vif.axi_r;
+    if (vif.axi_r_valid && vif.axi_r_ready) begin
+      if (beat.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}) burst_error[beat.id] = 1;
+      if (beat.last) begin
+        burst_open[beat.id] = 0;
+        if (burst_error[beat.id] && !burst_prefetch[beat.id] && !burst_discarded[beat.id])
+          take_l2_error(tr, burst_line[beat.id]);
+      end
+    end
+    if (vif.axi_ar_valid && vif.axi_ar_ready) begin
+      burst_line[vif.axi_ar.id] = {vif.axi_ar.addr[PADDR_W-1:6], 6'd0};
+      burst_open[vif.axi_ar.id] = 1;
+      burst_error[vif.axi_ar.id] = 0;
+      burst_prefetch[vif.axi_ar.id] = vif.events.prefetch_issued;
+      burst_discarded[vif.axi_ar.id] = 0;
+    end
+
+    // Discard the open bursts at a FENCE.I
+    if (vif.redirect_valid && vif.redirect_ready && vif.redirect.cause == CAUSE_FENCE_I)
+      foreach (burst_open[i]) if (burst_open[i]) burst_discarded[i] = 1;
+  endfunction
+
+  function void take_l2_error(trace_t tr, bit [PADDR_W-1:0] line);
+    for (int n = 0; n < FTQ_ENTRIES; n++) begin
+      int idx;
+      int part;
+      idx = (int'(tr.head) + n) % FTQ_ENTRIES;
+      if (!blocks[idx].valid || blocks[idx].bus_seen) continue;
+      part = part_on_line(blocks[idx].start, line);
+      if (part < 0) continue;
+      if (verbose)
+        $display("pred_l2_error %0d idx %0d start %h line %h part %0d", vif.cycle, idx,
+                 blocks[idx].start, line, part);
+      l2_error_blocks++;
+      if (part >= blocks[idx].fault_end) return;
+      for (int k = part; k < blocks[idx].fault_end; k++)
+        if (blocks[idx].inst_end[k] && blocks[idx].br_kind[k] != BR_NONE) faulted_branches++;
+      blocks[idx].fault_end = part;
+      blocks[idx].l2_fault = 1;
+      return;
+    end
+  endfunction
+
+  // First parcel of the block's part in a physical line, -1 when neither part is in it
+  function automatic int part_on_line(bit [VADDR_W-1:0] start, bit [PADDR_W-1:0] line);
+    bit [PADDR_W-1:0] pa;
+    bit [VADDR_W-1:0] second;
+    if (mem.to_pa(full_address(start), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6]) return 0;
+    if (!start[5] || start[4:1] == 0) return -1;
+    second = {start[VADDR_W-1:6], 6'd0} + VADDR_W'(64);
+    if (mem.to_pa(full_address(second), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6])
+      return PARCELS - int'(start[4:1]);
+    return -1;
   endfunction
 
   // Record where a block from the micro-op cache ends on the bus. Take it while rename stalls as
@@ -3761,8 +3851,8 @@ class dif_pred_model;
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
     $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
-    $display("pred_model: %0d blocks with a fetch fault on the bus, %0d branches dropped behind fetch faults",
-             fetch_faults, faulted_branches);
+    $display("pred_model: %0d blocks with a fetch fault on the bus, %0d blocks served an L2 error, %0d branches dropped behind fetch faults",
+             fetch_faults, l2_error_blocks, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
