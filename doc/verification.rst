@@ -319,7 +319,8 @@ Tests
      - Two resets in mid-traffic, each asserted while blocks are in flight
        and an AXI burst is open, with AXI latency of 20 to 80 cycles. A
        redirect is sent in the first cycle after each reset ends.
-     - Ports quiet during reset, the redirect replaces the reset vector.
+     - Ports quiet during reset and the rename bus empty in the first
+       cycle after it, the redirect replaces the reset vector.
    * - ``history_repair``
      - Conditional branches alone and in pairs within one window, loops,
        calls, indirect jumps, FENCE.I and SFENCE.VMA. The back end injects
@@ -667,11 +668,13 @@ Tests
        micro-ops, some delivered short of their count. Rename readiness,
        the share of cached blocks and the flush rate change in spells.
        Flushes name any block in flight or use ``all``, and reset is
-       applied in traffic several times.
+       applied in traffic several times, with decode groups and cached
+       blocks offered in reset and one of the two in the first cycle after
+       it.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
        references). Exactly eight micro-ops per cycle over 600 cycles in
-       each cached case and six in the decode case, and 14 cover points
+       each cached case and six in the decode case, and 16 cover points
        with floors.
    * - ``ucache_spec``
      - Micro-op cache testbench written from the documents alone
@@ -844,7 +847,10 @@ and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 24. The
 bench keeps the rules of the queue's input ports. A decode group is
 contiguous and offered only while the reference says ready, a cached block
 is never offered with a group, is held until taken and has
-``hit_drop_i`` set exactly when the flush drops it.
+``hit_drop_i`` set exactly when the flush drops it. While ``rst_ni`` is
+low, and in the first cycle after it rises, the reference expects an
+empty bus and ``hit_ready_o`` low whatever is offered, and it takes a
+decode group offered in that first cycle as in any other cycle.
 
 The cache reference keeps the lines, valid bits, signatures, pointers and
 the one-entry fill buffer of the Micro-op cache section of :doc:`fetch`. A
@@ -1841,6 +1847,10 @@ coverage``.
    * - ``uq_reset_traffic``, ``uq_first_cycle_access``, ``uq_rate``
      - A reset with micro-ops queued, a decode group in the first cycle
        after reset, and each of the four rate cases passed
+     - ``uopq_spec``
+   * - ``uq_reset_hit_offered``, ``uq_first_cycle_hit``
+     - A cached block offered while ``rst_ni`` is low, and one offered in
+       the first cycle after it
      - ``uopq_spec``
    * - ``ucs_hit_one_line``, ``ucs_hit_two_lines``
      - Hits of one and of two lines

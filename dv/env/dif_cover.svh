@@ -99,6 +99,8 @@ class dif_cover;
   longint unsigned bus_withdrawn;
   longint unsigned resets_with_blocks;
   longint unsigned reset_in_traffic;
+  longint unsigned reset_on_cached_bus;
+  bit              cached_on_bus;
   longint unsigned redirect_last_parcel;
   int              last_parcel_bubble_min;
   int              last_parcel_bubble_max;
@@ -294,6 +296,8 @@ class dif_cover;
 
     // Count a reset that lands on blocks in flight and open bursts
     if (!vif.rst_n) begin
+      if (!was_in_reset && cached_on_bus) reset_on_cached_bus++;
+      cached_on_bus = 1'b0;
       if (!was_in_reset && held_any) begin
         resets_with_blocks++;
         foreach (burst_open[i])
@@ -308,6 +312,7 @@ class dif_cover;
     end
     was_in_reset = 1'b0;
     tr = vif.trace;
+    cached_on_bus = (vif.uop_valid & tr.bus_cached) != '0;
 
     if (verbose) print_cycle(tr);
     watch_bus();
@@ -1201,6 +1206,7 @@ class dif_cover;
     $display("cover: exception_causes %0d", causes);
     $display("cover: bus_withdrawn %0d", bus_withdrawn);
     $display("cover: reset_in_traffic %0d", reset_in_traffic);
+    $display("cover: reset_on_cached_bus %0d", reset_on_cached_bus);
     $display("cover: redirect_last_parcel %0d", redirect_last_parcel);
     $display("cover: repair_mispredict %0d", repaired_cause[CAUSE_MISPREDICT]);
     $display("cover: repair_exception %0d", repaired_cause[CAUSE_EXCEPTION]);

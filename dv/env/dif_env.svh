@@ -141,7 +141,7 @@ class dif_env;
 
   // Outputs that must stay low while the block is in reset
   function void check_quiet();
-    if (vif.uop_valid != '0) fail("uop_valid high in reset");
+    if (vif.uop_valid !== '0) fail($sformatf("uop_valid %b in reset", vif.uop_valid));
     if (vif.redirect_ready !== 1'b0) fail("redirect_ready not low in reset");
     if (vif.axi_ar_valid !== 1'b0) fail("axi_ar_valid not low in reset");
     if (vif.axi_r_ready !== 1'b0) fail("axi_r_ready not low in reset");
@@ -261,6 +261,9 @@ class dif_env;
     finished = 1'b0;
     while (!finished) begin
       @(posedge vif.clk);
+      // Check that the rename bus stays empty in the first cycle after reset
+      if (reset_sampled && vif.rst_n && vif.uop_valid !== '0)
+        fail($sformatf("uop_valid %b in the first cycle after reset", vif.uop_valid));
       reset_sampled = !vif.rst_n;
       if (reset_sampled) check_quiet();
       else count_events();

@@ -105,6 +105,8 @@ module uopq_spec_tb;
   int unsigned cover_hit_cut;
   int unsigned cover_reset_traffic;
   int unsigned cover_first_access;
+  int unsigned cover_reset_hit;
+  int unsigned cover_first_hit;
   int unsigned cover_rate_runs;
 
   // Stimulus knobs of the current spell
@@ -115,6 +117,8 @@ module uopq_spec_tb;
   int unsigned decode_percent;
   bit          rate_mode;
   bit          first_after_reset;
+  bit          in_reset;
+  int unsigned resets_applied;
 
   // Draw from a splitmix64 stream, so both simulators see the same traffic
   `include "bench_random.svh"
@@ -223,7 +227,9 @@ module uopq_spec_tb;
     return queue_q.size() <= UOPQ_ENTRIES - DECODE_WIDTH;
   endfunction
 
+  // Take no cached block in reset or in the first cycle after it
   function automatic bit hit_ready_model();
+    if (in_reset || first_after_reset) return 1'b0;
     return queue_q.size() + int'(hit_count) <= UOPQ_ENTRIES;
   endfunction
 
@@ -240,7 +246,12 @@ module uopq_spec_tb;
     logic [BUS_SLOTS-1:0] expected_valid;
     if (!out_of_reset) begin
       checks++;
-      if (uop_valid !== '0) report($sformatf("bus valid %b in or right after reset", uop_valid));
+      if (uop_valid !== '0) report($sformatf("bus valid %b in reset", uop_valid));
+      if (hit_valid) begin
+        checks++;
+        cover_reset_hit++;
+        if (hit_ready !== 1'b0) report($sformatf("hit ready %0d in reset", hit_ready));
+      end
       return;
     end
     visible_group(group, bypass);
@@ -382,7 +393,7 @@ module uopq_spec_tb;
     for (int lane = 0; lane < UOPQ_IN_LANES; lane++) hit_uops[lane] = random_uop();
     if (pending.size() == 0) return;
     if (pending[0].cached) begin
-      if (first_after_reset || (!rate_mode && !chance(85))) return;
+      if (!first_after_reset && !rate_mode && !chance(85)) return;
       hit_valid = 1'b1;
       hit_count = UC_COUNT_W'(pending[0].count);
       foreach (pending[0].uops[lane]) begin
@@ -455,7 +466,6 @@ module uopq_spec_tb;
     end else begin
       flush = '0;
       drive_inputs();
-      hit_valid = 1'b0;
     end
     ftq_head = FTQ_IDX_W'(head);
     uop_ready = rate_mode ? 1'b1 : rename_ready();
@@ -470,23 +480,34 @@ module uopq_spec_tb;
     end
   endtask
 
-  // Hold reset with decode traffic offered, and offer a decode group in the first cycle after it.
-  // A cached block is kept back in that cycle, because its straight path would drive the bus.
+  // Hold reset with traffic offered, decode groups and cached blocks, and offer a decode group or a
+  // cached block in the first cycle after it. The bus stays empty in both, a cached block waits
+  // until the second cycle, and a decode group is taken as in any other cycle.
   task automatic apply_reset(int unsigned length);
     int unsigned count;
+    int unsigned spell_cached;
+    bit cached;
     if (bus_q.size() + queue_q.size() > 0) cover_reset_traffic++;
     @(negedge clk);
     #2 rst_n = 1'b0;
+    in_reset = 1'b1;
     clear_reference();
+    spell_cached = cached_percent;
+    cached_percent = 50;
     top_up();
     repeat (length) run_cycle(1'b0);
+    cached_percent = spell_cached;
     #2 rst_n = 1'b1;
+    in_reset = 1'b0;
     clear_reference();
-    count = 1 + below(DECODE_WIDTH);
-    pending.push_back(new_block(1'b0, count, count));
+    cached = resets_applied % 2 == 1;
+    resets_applied++;
+    count = 1 + below(cached ? 16 : DECODE_WIDTH);
+    pending.push_back(new_block(cached, count, count));
     first_after_reset = 1'b1;
     run_cycle(1'b1);
     if (dec_valid != '0) cover_first_access++;
+    if (hit_valid) cover_first_hit++;
     first_after_reset = 1'b0;
   endtask
 
@@ -547,6 +568,8 @@ module uopq_spec_tb;
     serial = 1;
     rate_mode = 1'b0;
     first_after_reset = 1'b0;
+    in_reset = 1'b0;
+    resets_applied = 0;
     new_spell();
 
     // Run the rate cases of the throughput table
@@ -585,6 +608,8 @@ module uopq_spec_tb;
     floor_check("uq_hit_cut", cover_hit_cut, 20);
     floor_check("uq_reset_traffic", cover_reset_traffic, 2);
     floor_check("uq_first_cycle_access", cover_first_access, 4);
+    floor_check("uq_reset_hit_offered", cover_reset_hit, 2);
+    floor_check("uq_first_cycle_hit", cover_first_hit, 2);
     floor_check("uq_rate", cover_rate_runs, 4);
     if (checks < 2 * cycles) report($sformatf("%0d checks, below the floor of %0d", checks, 2 * cycles));
     $display("uopq: %0d checks, %0d micro-ops taken, %0d errors", checks, taken_uops, errors);
