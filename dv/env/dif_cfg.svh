@@ -209,6 +209,7 @@ class dif_cfg;
   bit check_swept = 1'b0;
   bit check_decided = 1'b0;
   int min_swaps = 100;
+  int min_cached_swaps = 0;
   int min_decided_exits = 10;
 
   // Rate measurement

@@ -77,6 +77,7 @@ class dif_rule_monitor;
   longint unsigned swaps_known;
   longint unsigned swaps_from_stack;
   longint unsigned swaps_first;
+  longint unsigned swaps_cached;
   int              swaps_since_winner;
   bit              run_dirty[bit [63:0]];
   longint unsigned clean_exits[bit [63:0]];
@@ -446,6 +447,7 @@ class dif_rule_monitor;
     first = swaps_since_winner == 0;
     swaps_since_winner++;
     swaps++;
+    if (backend.uop_cached) swaps_cached++;
     if (!backend.kept_final_known[uop.ftq_idx] || !uop.block_last) return;
     prediction = backend.kept_final[uop.ftq_idx];
     if (!prediction.taken || prediction.end_offset != uop.offset) return;
@@ -595,7 +597,10 @@ class dif_rule_monitor;
     if (cfg.check_windows) $display("cover: alternating_slot_merged %0d", alternating_merged);
     if (cfg.check_churn) $display("cover: ittage_target_no_l2_write %0d", churn_commits - churn_writes);
     if (cfg.check_l2_first_write) $display("cover: l2_lost_then_written %0d", lost_then_written);
-    if (cfg.check_swaps) $display("cover: swap_after_winner %0d", swaps_first);
+    if (cfg.check_swaps) begin
+      $display("cover: swap_after_winner %0d", swaps_first);
+      $display("cover: swap_from_uop_cache %0d", swaps_cached);
+    end
     if (cfg.check_decided) $display("cover: loop_exit_decided %0d", decided);
   endfunction
 
@@ -621,11 +626,14 @@ class dif_rule_monitor;
     end
     if (cfg.check_l2_first_write) report_unwritten();
     if (cfg.check_swaps) begin
-      $display("rules: %0d coroutine swaps, %0d known to the BTB, %0d predicted from the stack, %0d first after a winner",
-               swaps, swaps_known, swaps_from_stack, swaps_first);
+      $display("rules: %0d coroutine swaps, %0d known to the BTB, %0d predicted from the stack, %0d first after a winner, %0d from the micro-op cache",
+               swaps, swaps_known, swaps_from_stack, swaps_first, swaps_cached);
       if (swaps_known < cfg.min_swaps || swaps_first < 20)
         fail($sformatf("%0d known swaps and %0d first swaps after a winner, %0d and 20 needed",
                        swaps_known, swaps_first, cfg.min_swaps));
+      if (swaps_cached < cfg.min_cached_swaps)
+        fail($sformatf("%0d coroutine swaps from the micro-op cache, at least %0d needed",
+                       swaps_cached, cfg.min_cached_swaps));
     end
     if (cfg.check_decided) begin
       int sites;

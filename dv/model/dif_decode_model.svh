@@ -382,12 +382,13 @@ class dif_decode_model;
     if (rs2_t == REG_NONE) d.rs2 = '0;
     if (rs3_t == REG_NONE) d.rs3 = '0;
 
-    // Name the control transfer from its link registers
+    // Name the control transfer by the link-register hints of the ISA
     d.br_kind = BR_NONE;
     if (kind == K_BRANCH) d.br_kind = BR_COND;
     if (kind == K_JAL) d.br_kind = is_link(d.rd) ? BR_CALL : BR_JUMP;
     if (kind == K_JALR) begin
-      if (is_link(d.rd)) d.br_kind = BR_ICALL;
+      if (is_link(d.rd) && is_link(d.rs1) && d.rd != d.rs1) d.br_kind = BR_SWAP;
+      else if (is_link(d.rd)) d.br_kind = BR_ICALL;
       else if (is_link(d.rs1)) d.br_kind = BR_RET;
       else d.br_kind = BR_IJUMP;
     end

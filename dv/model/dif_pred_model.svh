@@ -1339,24 +1339,10 @@ class dif_pred_model;
     br_kind_e kind;
     bit [VADDR_W-1:0] target;
     dif_decode_model::branch_info(raw, rvc, pc, kind, target);
-    if (kind == BR_ICALL && swaps_links(raw, rvc)) kind = BR_SWAP;
     b.inst_end[end_parcel] = 1;
     b.br_kind[end_parcel] = kind;
     b.br_rvc[end_parcel] = rvc;
     b.br_target[end_parcel] = target;
-  endfunction
-
-  // JALR with both link registers, different ones, and C.JALR through x5 swap coroutines
-  static function automatic bit swaps_links(bit [31:0] raw, bit rvc);
-    bit [4:0] rd, rs1;
-    if (rvc) begin
-      rd = 5'd1;
-      rs1 = raw[11:7];
-    end else begin
-      rd = raw[11:7];
-      rs1 = raw[19:15];
-    end
-    return rd inside {5'd1, 5'd5} && rs1 inside {5'd1, 5'd5} && rd != rs1;
   endfunction
 
   // A block continues the previous one when it starts right after its end and
