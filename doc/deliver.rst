@@ -491,7 +491,8 @@ illegal instruction, and that redirect flushes everything.
 
 Every register is reset by ``rst_ni``. While it is low, and in the first
 cycle after it rises, ``fetch_resp_ready_o`` is low, and no valid output is
-high.
+high. The micro-op queue keeps the rename bus empty in these cycles by
+itself and takes no cached block then, whatever the issue stage offers.
 
 Assertions
 ----------

@@ -14,9 +14,10 @@ The block has one clock, ``clk_i``, at 384 MHz, and one active-low
 asynchronous reset, ``rst_ni``, which is released synchronously to
 ``clk_i`` by the integrator. While ``rst_ni`` is low every control register
 is held in its reset state, every valid and ready output is low, and no
-input transfer is taken. The AXI partner, the TLB and the back end must be
-reset together with the block. The hart ID and the reset vector must be
-stable while ``rst_ni`` is high.
+input transfer is taken. The rename bus also stays empty in the first
+cycle after ``rst_ni`` rises. The AXI partner, the TLB and the back end
+must be reset together with the block. The hart ID and the reset vector
+must be stable while ``rst_ni`` is high.
 
 After reset the prediction side writes every predictor table to its reset
 value (the sweep, see :doc:`predictors`). Fetch starts at ``reset_vector_i``

@@ -236,7 +236,9 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - logic
      - The first F2 cycle of a block, and whether its lookup was made and
        its first page has a physical page without a fault, from the ITLB
-       or from the start when fetch does not translate.
+       or from the start when fetch does not translate. A lookup made in
+       the cycle of ``fence_i`` is never compared, because the flush of
+       the same redirect drops its block.
    * - ``cmp_ppn_i``
      - in
      - ``PPN_W`` bits
@@ -255,13 +257,17 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``fill_valid_i``, ``fill_i``
      - in
      - logic, ``uc_fill_t``
-     - Fill from delivery, always accepted.
+     - Fill from delivery, always accepted. The unit itself ignores a
+       fill for a block that crosses a page or for a carry-in block that
+       starts on a page boundary, so such a fill never enters the buffer.
    * - ``fill_hold_i``
      - in
      - logic
      - The buffered fill may not write in this cycle.
-       ``dif_fetch_control`` holds it from the cycle after a flush until the next block is
-       accepted in F1.
+       ``dif_fetch_control`` holds it from the cycle after a flush until
+       the next block is accepted in F1. It must be high in the cycle
+       after ``fence_i``, because a write in that cycle would advance its
+       set's pointer although the fence clears its lines.
    * - ``fill_go_o``
      - out
      - logic
@@ -272,6 +278,8 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - logic
      - FENCE.I or SFENCE.VMA accepted. Every valid bit is cleared at the
        end of the next cycle, and the fills of that cycle are dropped.
+       Lookups made in the cycle of ``fence_i`` and in the next find no
+       valid line.
 
 .. list-table:: ``dif_fetch`` ports added for the micro-op cache
    :header-rows: 1
@@ -448,18 +456,24 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - in, in, out
      - ``[5:0]``, ``uop_t [5:0]``, logic
      - Decode group, contiguous from lane 0. Ready while the queue holds
-       at most 18 micro-ops.
+       at most 18 micro-ops. A group offered while ``rst_ni`` is low is
+       discarded, and one offered in the first cycle after it rises is
+       taken as in any other cycle.
    * - ``hit_valid_i``, ``hit_drop_i``, ``hit_mask_i``, ``hit_uops_i``,
        ``hit_count_i``, ``hit_ready_o``
      - in, in, in, in, in, out
      - see ``dif_uop_issue``
      - Cached block, with the micro-op count of its lines, which is at
        least the number of lanes set. Ready while the queue's micro-ops
-       and that count fit in 24. Never valid together with a decode group.
+       and that count fit in 24, except that ready is low while ``rst_ni``
+       is low and in the first cycle after it rises. Never valid together
+       with a decode group.
    * - ``uop_valid_o``, ``uop_o``, ``uop_ready_i``, ``uop_cached_o``
      - out, out, in, out
      - bus
-     - Rename bus, and the slots that came from the micro-op cache.
+     - Rename bus, and the slots that came from the micro-op cache. Every
+       valid bit is low while ``rst_ni`` is low and in the first cycle
+       after it rises, whatever is offered on the inputs.
 
 History and TAGE units
 ----------------------

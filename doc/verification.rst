@@ -813,30 +813,16 @@ blocks. Rows m021, m031 and m032 of the mutant table, run against
 all killed.
 
 Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
-Verilator. Neither bench has found a difference from the RTL. The
-documents leave these points open, and the benches do not check them:
-
-* The straight path of the queue puts a cached block on the bus while
-  ``rst_ni`` is low, when one is offered. :doc:`deliver` states only
-  that the side drives no valid output in reset, which holds because
-  ``dif_uop_issue`` offers nothing then. The bench offers no cached block
-  in reset or in the first cycle after it, and offers decode groups in
-  both.
-* :doc:`fetch` has ``dif_fetch`` ignore a fill that crosses a page or
-  takes a carry-in at a page start, and the unit's port table does not
-  say which of the two drops it. The bench expects the unit to ignore it,
-  so that it never enters the buffer.
-* ``fill_hold_i`` must be high in the cycle after a fence. The Fences and
-  reset section says so only for the traffic of ``dif_fetch``, not as a
-  rule of the port, and a write in that cycle would advance a pointer
-  although its lines are cleared.
-* A lookup in the cycle of a fence is never compared, because the flush of
-  the same redirect drops its block. The rule that it finds no valid line
-  cannot be seen at the unit.
-* The hit rule asks for a second line with the same tag. Whether carry-in,
-  end offset and count take part cannot be seen, because a fill clears
-  every line of its signature, so a set never holds two second lines of
-  one start and page.
+Verilator. Neither bench has found a difference from the RTL. The port
+tables of :doc:`units` give the rules of the units' ports that the benches
+rely on, among them the queue in reset, ``fill_hold_i`` in the cycle after
+a fence, the lookup in the cycle of a fence and a fill across a page. The
+queue bench offers no cached block in reset or in the first cycle after
+it, so it does not test the rule of the queue in reset. One point is left open, and the cache bench does not check it. The hit
+rule asks for a second line with the same tag, and whether carry-in, end
+offset and count take part cannot be seen, because a fill clears every
+line of its signature, so a set never holds two second lines of one start
+and page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
