@@ -234,9 +234,9 @@ Jumps). C.JR counts as JALR with rd x0, and C.JALR as JALR with rd x1.
      - The other link
      - ``BR_SWAP``, pop then push (a coroutine swap)
 
-These kinds go into the BTB slots and ``pd_info``. The micro-op's
-``br_kind`` follows :doc:`interface`, which reports a swap as
-``BR_ICALL``.
+These kinds go into the BTB slots and ``pd_info``. Decode gives every
+instruction the same kind in the micro-op's ``br_kind``, so the micro-op
+cache stores it too.
 
 Corrections
 -----------
@@ -311,8 +311,7 @@ The errors are found from the lines alone. Every stored micro-op carries
 its offset, branch kind and immediate, so the kind and the direct target
 (``pc`` plus the immediate) of the instruction that ends at each parcel
 are known, and only parcels up to the lines' ``end_offset`` are checked.
-Decode marks a JALR between two different link registers as an indirect
-call, so its kind is taken as the swap that predecode gives it. These
+The stored kind is the one that predecode gives, a swap included. These
 values are worked out from the lookup result in F2 and registered
 with the block, so F3 only compares them with the final prediction, as
 predecode does with its own decoded values. A block on the cache path is

@@ -304,9 +304,15 @@ branches, FENCE, FENCE.I, ECALL, EBREAK, MRET, SRET, WFI and SFENCE.VMA.
      - ``FU_NONE``
 
 Branch kinds: conditional branches are ``BR_COND``. JAL is ``BR_CALL``
-when rd is x1 or x5 and ``BR_JUMP`` otherwise. JALR is ``BR_ICALL`` when
-rd is x1 or x5, else ``BR_RET`` when rs1 is x1 or x5, else ``BR_IJUMP``.
-Every other instruction is ``BR_NONE``.
+when rd is x1 or x5 and ``BR_JUMP`` otherwise. JALR follows the
+return-address stack hints of *The RISC-V Instruction Set Manual, Volume I:
+Unprivileged Architecture*, section 2.5.1 (Unconditional Jumps), with x1
+and x5 as the link registers. It is ``BR_SWAP`` when rd and rs1 are
+different link registers (a coroutine swap), else ``BR_ICALL`` when rd is
+a link register, else ``BR_RET`` when rs1 is a link register, else
+``BR_IJUMP``. Every other instruction is ``BR_NONE``. These are the kinds
+that the predictor uses for the same instruction, and a micro-op gives the
+same kind whether it was decoded or came from the micro-op cache.
 
 Illegal encodings give an exception micro-op with ``EXC_ILLEGAL`` and the
 encoding in ``exc_tval`` (zero-extended, 16 bits for a compressed one).
@@ -331,7 +337,6 @@ These encodings are illegal:
 
 FENCE and FENCE.I ignore their reserved fields, so those forms are legal.
 Hints that the ISA defines are legal and decode as their base instruction.
-JALR with a link register in both rd and rs1 is ``BR_ICALL``.
 
 An exception micro-op has ``op`` ``OP_EXCEPTION``, ``fu`` ``FU_NONE``,
 every register type ``REG_NONE``, ``imm`` zero, ``br_kind`` ``BR_NONE`` and
