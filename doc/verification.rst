@@ -580,11 +580,15 @@ Tests
    * - ``uopq_unit``
      - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
        cached blocks of 1 to 16 micro-ops, random rename backpressure and
-       flushes, then loops of cached blocks of 16 and 1, 12 and 5, and 8
-       and 8 micro-ops with rename always ready.
+       flushes, four resets in mid-traffic with a cached block offered in
+       every reset cycle and a decode group in the first cycle after it,
+       then loops of cached blocks of 16 and 1, 12 and 5, and 8 and 8
+       micro-ops with rename always ready.
      - Every micro-op that rename takes, in order and with its source,
-       against a list model, and exactly eight micro-ops per cycle over
-       600 cycles of each loop.
+       against a list model, an empty bus and ``hit_ready_o`` low in reset
+       and in the first cycle after it, the decode group taken in that
+       cycle, and exactly eight micro-ops per cycle over 600 cycles of
+       each loop.
    * - ``uissue_unit``
      - ``dif_uop_issue`` driven through directed cases on two stored
        blocks, with and without their bytes: an aliased slot on an ADDI,
@@ -818,7 +822,8 @@ tables of :doc:`units` give the rules of the units' ports that the benches
 rely on, among them the queue in reset, ``fill_hold_i`` in the cycle after
 a fence, the lookup in the cycle of a fence and a fill across a page. The
 queue bench offers no cached block in reset or in the first cycle after
-it, so it does not test the rule of the queue in reset. One point is left open, and the cache bench does not check it. The hit
+it, so the rule of the queue in reset is tested by ``uopq_unit``. One
+point is left open, and the cache bench does not check it. The hit
 rule asks for a second line with the same tag, and whether carry-in, end
 offset and count take part cannot be seen, because a fill clears every
 line of its signature, so a set never holds two second lines of one start

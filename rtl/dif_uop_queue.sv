@@ -43,11 +43,24 @@ module dif_uop_queue
   uop_t [   BUS_SLOTS-1:0] out_q;
   logic [   BUS_SLOTS-1:0] out_cached_q;
 
+  // Hold off cached blocks in reset and in the cycle after it. A block taken then would reach
+  // the bus on the straight path below, which no register stops, so a flag that reset clears
+  // gates it here.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Take a decode group while one fits, and a cached block while its own micro-ops fit.
   // The block's count comes from its record, not from the masked lanes, which keeps the
   // final prediction out of this path.
   assign dec_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
-  assign hit_ready_o = (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
+  assign hit_ready_o = active_q && (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
                        (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES);
 
   // Show a cached block on an empty bus in its F3 cycle. Its valid mask comes
@@ -228,6 +241,7 @@ module dif_uop_queue
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
   `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)
   `DIF_ASSERT(InputContiguous_A, ((in_keep + 1'b1) & in_keep) == '0, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(BusIdleAfterReset_A, !active_q && |uop_valid_o, clk_i, rst_ni)
   `DIF_ASSERT(BusContiguous_A, ((uop_valid_o + 1'b1) & uop_valid_o) == '0, clk_i, rst_ni)
   `DIF_ASSERT(BusInOrder_A, &in_order, clk_i, rst_ni)
   `DIF_ASSERT(BusHeld_A, |uop_valid_o && !uop_ready_i && !flush_i.valid |=> uop_valid_o == $past

@@ -11,6 +11,7 @@ module uopq_tb;
   localparam int DRAIN_LIMIT = 200;
   localparam int MIX_WARMUP = 40;
   localparam int MIX_CYCLES = 600;
+  localparam int RESET_STEP = 10_000;
 
   logic                             clk;
   logic                             rst_n;
@@ -89,6 +90,8 @@ module uopq_tb;
   int                     mix_sizes      [2];
   int unsigned            mix_blocks;
   int unsigned            taken_now;
+  int unsigned            resets;
+  int unsigned            reset_checks;
 
   function automatic void report(string text);
     errors++;
@@ -263,6 +266,64 @@ module uopq_tb;
     if (model.size() != 0) report($sformatf("%0d micro-ops never reached the bus", model.size()));
   endtask
 
+  // Reset in mid-traffic with a cached block offered in every reset cycle, then offer a decode
+  // block in the first cycle after reset. Neither the bus nor the cached input may be active
+  // before the second cycle, and the decode block must be taken.
+  task automatic reset_in_traffic();
+    int length;
+    length = $urandom_range(1, 3);
+    resets++;
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int cycle = 0; cycle <= length; cycle++) begin
+      if (cycle > 0) @(negedge clk);
+      dec_valid = '0;
+      dec_uops  = '0;
+      flush     = '0;
+      hit_valid = 1'b0;
+      hit_drop  = 1'b0;
+      hit_mask  = '0;
+      hit_uops  = '0;
+      hit_count = '0;
+      uop_ready = $urandom_range(0, 1);
+      if (cycle < length) begin
+        hit_valid = 1'b1;
+        hit_count = UC_COUNT_W'(UC_BLOCK_UOPS);
+        for (int k = 0; k < UC_BLOCK_UOPS; k++) begin
+          hit_mask[k] = 1'b1;
+          hit_uops[k] = make_uop(next_idx, k, next_serial + k);
+        end
+      end else begin
+        // Release reset and start over from an empty reference
+        rst_n = 1'b1;
+        model.delete();
+        flight.delete();
+        current.idx = next_idx;
+        current.size = $urandom_range(1, DECODE_WIDTH);
+        current.sent = 0;
+        current.cached = 1'b0;
+        current_valid = 1'b1;
+        flight.push_back(next_idx);
+        next_idx = ftq_next(next_idx);
+        head = current.idx;
+        for (int k = 0; k < current.size; k++) begin
+          dec_valid[k] = 1'b1;
+          dec_uops[k]  = make_uop(current.idx, k, next_serial + k);
+        end
+      end
+      #4;
+      reset_checks++;
+      if (uop_valid != '0)
+        report($sformatf("bus valid %b %0d cycles after reset began", uop_valid, cycle));
+      if (hit_ready)
+        report($sformatf("cached block ready %0d cycles after reset began", cycle));
+      if (cycle == length) begin
+        if (!dec_ready) report("decode group not ready in the first cycle after reset");
+        sample();
+      end
+    end
+  endtask
+
   // Offer two block sizes in turn with rename always ready, and require a full bus once warm
   task automatic run_mix(int first, int second);
     int unsigned window_uops;
@@ -310,6 +371,10 @@ module uopq_tb;
     @(negedge clk) rst_n = 1'b1;
 
     for (int cycle = 1; cycle <= CYCLES; cycle++) begin
+      if (cycle % RESET_STEP == RESET_STEP / 2) begin
+        reset_in_traffic();
+        continue;
+      end
       @(negedge clk);
       drive();
       #4 sample();
@@ -324,12 +389,14 @@ module uopq_tb;
     run_mix(12, 5);
     run_mix(8, 8);
     if (checked == 0 || direct_groups == 0 || cached_uops == 0 || holes == 0 || flushes == 0 ||
-        offered_drops == 0)
-      report($sformatf("traffic missed a case: %0d checked, %0d direct groups, %0d cached, %0d holes, %0d flushes, %0d offered blocks dropped",
-                       checked, direct_groups, cached_uops, holes, flushes, offered_drops));
+        offered_drops == 0 || resets == 0)
+      report($sformatf("traffic missed a case: %0d checked, %0d direct groups, %0d cached, %0d holes, %0d flushes, %0d offered blocks dropped, %0d resets",
+                       checked, direct_groups, cached_uops, holes, flushes, offered_drops, resets));
 
     $display("uopq: %0d micro-ops checked, %0d from cached blocks, %0d groups straight to the bus, %0d decode holes, %0d flushes, %0d offered blocks dropped, %0d stalled cycles",
              checked, cached_uops, direct_groups, holes, flushes, offered_drops, stalls);
+    $display("uopq: %0d resets in traffic, %0d cycles checked in or right after them", resets,
+             reset_checks);
     if (errors == 0) begin
       $display("TEST PASSED uopq_unit seed %0d (%0d checks)", seed, checked);
       $finish;
