@@ -531,12 +531,12 @@ Assertions
      - A fill has its predecode information and 1 to 16 micro-ops, and two
        collectors never track one block.
    * - ``dif_uop_queue``
-     - No overflow, decode input only while ready, a cached block's lanes
-       within its ``count``, one input per cycle,
-       contiguous input lanes, an empty queue behind an empty bus register,
-       an empty bus in the first cycle after reset, valid slots contiguous
-       from slot 0 and in FTQ order, and the group and its payload held
-       while rename is not ready.
+     - No overflow, a head within the 24 entries, decode input only while
+       ready, a cached block's lanes within its ``count``, one input per
+       cycle, contiguous input lanes, an empty queue behind an empty bus
+       register, an empty bus in the first cycle after reset, valid slots
+       contiguous from slot 0 and in FTQ order, and the group and its
+       payload held while rename is not ready.
    * - ``dif_path_merge``
      - The two paths never write ``pd_info`` or ``pd_redirect`` in the same
        cycle.

@@ -141,6 +141,20 @@ module dif_uop_queue
     end
   end
 
+  // Repeat the first entries past the end of the ring, so that the head plus a slot indexes a
+  // full power-of-two array and no read can fall outside it
+  localparam int unsigned ReadSlots = 2 ** UOPQ_PTR_W;
+
+  uop_t [ReadSlots-1:0] read_mem;
+  logic [ReadSlots-1:0] read_cached;
+
+  always_comb begin
+    for (int r = 0; r < ReadSlots; r++) begin
+      read_mem[r]    = mem_q[r%UOPQ_ENTRIES];
+      read_cached[r] = mem_cached_q[r%UOPQ_ENTRIES];
+    end
+  end
+
   // Refill the bus group from the queue, then from the incoming lanes
   logic                 load;
   logic [ UOPQ_CNT_W:0] total;
@@ -154,7 +168,8 @@ module dif_uop_queue
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
   always_comb begin
-    logic [UOPQ_CNT_W:0] lane;
+    logic [  UOPQ_CNT_W:0] lane;
+    logic [UOPQ_PTR_W-1:0] slot;
     out_valid_d  = out_keep;
     out_d        = out_q;
     out_cached_d = out_cached_q;
@@ -165,9 +180,10 @@ module dif_uop_queue
         lane            = (UOPQ_CNT_W + 1)'(j) - (UOPQ_CNT_W + 1)'(kept);
         out_d[j]        = '0;
         out_cached_d[j] = 1'b0;
+        slot            = head_q + UOPQ_PTR_W'(j);
         if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j]        = mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
-          out_cached_d[j] = mem_cached_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
+          out_d[j]        = read_mem[slot];
+          out_cached_d[j] = read_cached[slot];
         end else if (lane < (UOPQ_CNT_W + 1)'(BUS_SLOTS)) begin
           out_d[j]        = in_uops[lane[BUS_CNT_W-2:0]];
           out_cached_d[j] = in_cached;
@@ -232,6 +248,8 @@ module dif_uop_queue
     in_order[BUS_SLOTS-1] = 1'b1;
   end
 
+  `DIF_ASSERT_INIT(ReadSlotsCoverBus_A, UOPQ_ENTRIES + BUS_SLOTS - 1 <= ReadSlots)
+  `DIF_ASSERT(HeadInRange_A, head_q < UOPQ_PTR_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueInOnlyWhenReady_A, |dec_valid_i |-> dec_ready_o, clk_i, rst_ni)
