@@ -590,15 +590,17 @@ Tests
        cycle, and exactly eight micro-ops per cycle over 600 cycles of
        each loop.
    * - ``uissue_unit``
-     - ``dif_uop_issue`` driven through directed cases on two stored
+     - ``dif_uop_issue`` driven through directed cases on three stored
        blocks, with and without their bytes: an aliased slot on an ADDI,
        a jump missed by a block predicted past the lines, stale jump and
        branch targets, an end inside an instruction, a block that runs
-       past its lines, and correct predictions.
+       past its lines, correct predictions, and a block that ends at a
+       coroutine swap (JALR x1, 0(x5)) stored as ``BR_SWAP``, predicted
+       with a swap slot or with an indirect call slot at the same parcel.
      - The path taken, the delivered micro-ops with ``block_last``,
-       ``pred_taken`` and ``pred_target``, and the correction on
-       ``pd_redirect``, against outcomes worked out by hand from the rule
-       in :doc:`deliver`.
+       ``pred_taken``, ``pred_target``, ``br_kind``, ``rd`` and ``rs1``,
+       and the correction on ``pd_redirect``, against outcomes worked out
+       by hand from the rule in :doc:`deliver`.
    * - ``pdcorrect_unit``
      - ``dif_pd_correct`` driven through directed cases, among them
        aliased entries with both slots wrong, a conditional slot on a

@@ -620,7 +620,9 @@ module dif_decoder
       OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU: br_kind = BR_COND;
       OP_JAL: br_kind = is_link(rd) ? BR_CALL : BR_JUMP;
       OP_JALR: begin
-        if (is_link(rd)) begin
+        if (is_link(rd) && is_link(rs1) && rd != rs1) begin
+          br_kind = BR_SWAP;
+        end else if (is_link(rd)) begin
           br_kind = BR_ICALL;
         end else if (is_link(rs1)) begin
           br_kind = BR_RET;

@@ -73,17 +73,6 @@ module dif_uop_issue
   logic     [      PARCELS-1:0][VADDR_W-1:0] stored_target;
   logic     [      PARCELS-1:0]              stored_rvc_q;
 
-  // Give a JALR between two different link registers the swap kind that predecode gives it,
-  // because decode marks it as an indirect call
-  function automatic br_kind_e predecode_kind(br_kind_e kind, logic [4:0] rd, logic [4:0] rs1);
-    logic rd_link;
-    logic rs1_link;
-    rd_link  = rd == 5'd1 || rd == 5'd5;
-    rs1_link = rs1 == 5'd1 || rs1 == 5'd5;
-    if (kind == BR_ICALL && rd_link && rs1_link && rd != rs1) return BR_SWAP;
-    return kind;
-  endfunction
-
   // Add the start, immediate and parcel offset of a lane as one carry-save row pair and a
   // carry-select sum of 8-bit groups, because the record reaches F2 late and a rippled sum of three
   // rows left too little of the cycle.
@@ -134,8 +123,7 @@ module dif_uop_issue
         stored = resp_i.uc.uops[k];
         here = lane_ends(UC_COUNT_W'(k), resp_i.uc.count, stored.offset, stored.illegal,
                          OFFSET_W'(e));
-        stored_kind_d[e] = stored_kind_d[e] |
-            (here ? predecode_kind(stored.br_kind, stored.rd, stored.rs1) : '0);
+        stored_kind_d[e] = stored_kind_d[e] | (here ? stored.br_kind : '0);
         stored_rvc_d[e] = stored_rvc_d[e] | (here && stored.rvc);
       end
     end

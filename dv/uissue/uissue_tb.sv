@@ -76,6 +76,8 @@ module uissue_tb;
     bit       rvc;
     br_kind_e kind;
     int       imm;
+    int       rd;
+    int       rs1;
   } inst_t;
 
   // Outcome that the correction rule gives
@@ -127,6 +129,8 @@ module uissue_tb;
       value.uc.uops[k].rvc     = lines[k].rvc;
       value.uc.uops[k].br_kind = lines[k].kind;
       value.uc.uops[k].imm     = 32'(lines[k].imm);
+      value.uc.uops[k].rd      = 5'(lines[k].rd);
+      value.uc.uops[k].rs1     = 5'(lines[k].rs1);
       value.uc.uops[k].raw     = 32'(k + 1);
       value.uc.covered[lines[k].offset] = 1'b1;
       value.uc.pd_info.inst_end[lines[k].offset] = 1'b1;
@@ -199,6 +203,11 @@ module uissue_tb;
         if (!queue_mask[k]) continue;
         delivered++;
         last = k;
+        if (queue_uops[k].br_kind != lines[k].kind || queue_uops[k].rd != 5'(lines[k].rd) ||
+            queue_uops[k].rs1 != 5'(lines[k].rs1))
+          report($sformatf("%s: lane %0d kind %s rd x%0d rs1 x%0d, expected %s x%0d x%0d", name, k,
+                           queue_uops[k].br_kind.name(), queue_uops[k].rd, queue_uops[k].rs1,
+                           lines[k].kind.name(), lines[k].rd, lines[k].rs1));
         if (queue_uops[k].block_last != (queue_uops[k].offset == OFFSET_W'(expected.end_offset)))
           report($sformatf("%s: block_last %0b at offset %0d", name, queue_uops[k].block_last,
                            queue_uops[k].offset));
@@ -273,12 +282,12 @@ module uissue_tb;
 
     // Line with an ADDI ending at 5, a BEQ at 7 and a JAL at 9
     lines = '{
-        '{offset: 1, rvc: 1'b0, kind: BR_NONE, imm: 4},
-        '{offset: 2, rvc: 1'b1, kind: BR_NONE, imm: 1},
-        '{offset: 4, rvc: 1'b0, kind: BR_NONE, imm: 8},
-        '{offset: 5, rvc: 1'b1, kind: BR_NONE, imm: 0},
-        '{offset: 7, rvc: 1'b0, kind: BR_COND, imm: 'h40},
-        '{offset: 9, rvc: 1'b0, kind: BR_JUMP, imm: -'h20}
+        '{offset: 1, rvc: 1'b0, kind: BR_NONE, imm: 4, default: 0},
+        '{offset: 2, rvc: 1'b1, kind: BR_NONE, imm: 1, default: 0},
+        '{offset: 4, rvc: 1'b0, kind: BR_NONE, imm: 8, default: 0},
+        '{offset: 5, rvc: 1'b1, kind: BR_NONE, imm: 0, default: 0},
+        '{offset: 7, rvc: 1'b0, kind: BR_COND, imm: 'h40, default: 0},
+        '{offset: 9, rvc: 1'b0, kind: BR_JUMP, imm: -'h20, default: 0}
     };
     line_end = 9;
     branch = lines[4];
@@ -332,9 +341,26 @@ module uissue_tb;
     run_case("end inside an instruction early", 1'b0, pred,
              outcome(1'b1, 1'b1, 9, 1'b1, inst_target(jump)));
 
+    // Coroutine swap JALR x1, 0(x5) ending at 4, behind two ADDIs. Decode stores it as a swap,
+    // so a swap slot is kept and an indirect call slot at the same parcel is removed.
+    lines = '{
+        '{offset: 1, rvc: 1'b0, kind: BR_NONE, imm: 4, rd: 10, rs1: 10},
+        '{offset: 2, rvc: 1'b1, kind: BR_NONE, imm: 1, rd: 11, rs1: 11},
+        '{offset: 4, rvc: 1'b0, kind: BR_SWAP, imm: 0, rd: 1, rs1: 5}
+    };
+    line_end = 4;
+    wrong = START + VADDR_W'('h300);
+    pred = prediction(4, 1'b1, wrong, slot(BR_SWAP, 4, 1'b0, 1'b1), none);
+    run_case("swap early", 1'b0, pred, outcome(1'b1, 1'b0, 4, 1'b1, wrong));
+    run_case("swap with bytes", 1'b1, pred, outcome(1'b1, 1'b0, 4, 1'b1, wrong));
+    pred = prediction(4, 1'b1, wrong, slot(BR_ICALL, 4, 1'b0, 1'b1), none);
+    run_case("swap predicted as an indirect call early", 1'b0, pred,
+             outcome(1'b1, 1'b1, 4, 1'b0, next_parcel(4)));
+
     // Line of twelve compressed instructions without a transfer
     lines.delete();
-    for (int k = 0; k < 12; k++) lines.push_back('{offset: k, rvc: 1'b1, kind: BR_NONE, imm: 0});
+    for (int k = 0; k < 12; k++)
+      lines.push_back('{offset: k, rvc: 1'b1, kind: BR_NONE, imm: 0, default: 0});
     line_end = 11;
     pred = prediction(15, 1'b0, START + VADDR_W'(BLOCK_BYTES), none, none);
     run_case("past the lines early", 1'b0, pred, outcome(1'b1, 1'b1, 11, 1'b0, next_parcel(11)));
