@@ -174,6 +174,7 @@ module dif_uop_queue
     out_d        = out_q;
     out_cached_d = out_cached_q;
     lane         = '0;
+    slot         = '0;
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
         out_valid_d[j]  = BUS_CNT_W'(j) < fill;
