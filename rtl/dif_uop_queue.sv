@@ -43,11 +43,24 @@ module dif_uop_queue
   uop_t [   BUS_SLOTS-1:0] out_q;
   logic [   BUS_SLOTS-1:0] out_cached_q;
 
+  // Hold off cached blocks in reset and in the cycle after it. A block taken then would reach
+  // the bus on the straight path below, which no register stops, so a flag that reset clears
+  // gates it here.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Take a decode group while one fits, and a cached block while its own micro-ops fit.
   // The block's count comes from its record, not from the masked lanes, which keeps the
   // final prediction out of this path.
   assign dec_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
-  assign hit_ready_o = (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
+  assign hit_ready_o = active_q && (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
                        (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES);
 
   // Show a cached block on an empty bus in its F3 cycle. Its valid mask comes
@@ -128,6 +141,20 @@ module dif_uop_queue
     end
   end
 
+  // Repeat the first entries past the end of the ring, so that the head plus a slot indexes a
+  // full power-of-two array and no read can fall outside it
+  localparam int unsigned ReadSlots = 2 ** UOPQ_PTR_W;
+
+  uop_t [ReadSlots-1:0] read_mem;
+  logic [ReadSlots-1:0] read_cached;
+
+  always_comb begin
+    for (int r = 0; r < ReadSlots; r++) begin
+      read_mem[r]    = mem_q[r%UOPQ_ENTRIES];
+      read_cached[r] = mem_cached_q[r%UOPQ_ENTRIES];
+    end
+  end
+
   // Refill the bus group from the queue, then from the incoming lanes
   logic                 load;
   logic [ UOPQ_CNT_W:0] total;
@@ -141,20 +168,23 @@ module dif_uop_queue
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
   always_comb begin
-    logic [UOPQ_CNT_W:0] lane;
+    logic [  UOPQ_CNT_W:0] lane;
+    logic [UOPQ_PTR_W-1:0] slot;
     out_valid_d  = out_keep;
     out_d        = out_q;
     out_cached_d = out_cached_q;
     lane         = '0;
+    slot         = '0;
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
         out_valid_d[j]  = BUS_CNT_W'(j) < fill;
         lane            = (UOPQ_CNT_W + 1)'(j) - (UOPQ_CNT_W + 1)'(kept);
         out_d[j]        = '0;
         out_cached_d[j] = 1'b0;
+        slot            = head_q + UOPQ_PTR_W'(j);
         if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j]        = mem_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
-          out_cached_d[j] = mem_cached_q[wrap({1'b0, head_q}+(UOPQ_PTR_W+1)'(j))];
+          out_d[j]        = read_mem[slot];
+          out_cached_d[j] = read_cached[slot];
         end else if (lane < (UOPQ_CNT_W + 1)'(BUS_SLOTS)) begin
           out_d[j]        = in_uops[lane[BUS_CNT_W-2:0]];
           out_cached_d[j] = in_cached;
@@ -219,6 +249,8 @@ module dif_uop_queue
     in_order[BUS_SLOTS-1] = 1'b1;
   end
 
+  `DIF_ASSERT_INIT(ReadSlotsCoverBus_A, UOPQ_ENTRIES + BUS_SLOTS - 1 <= ReadSlots)
+  `DIF_ASSERT(HeadInRange_A, head_q < UOPQ_PTR_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueInOnlyWhenReady_A, |dec_valid_i |-> dec_ready_o, clk_i, rst_ni)
@@ -228,6 +260,7 @@ module dif_uop_queue
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
   `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)
   `DIF_ASSERT(InputContiguous_A, ((in_keep + 1'b1) & in_keep) == '0, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(BusIdleAfterReset_A, !active_q && |uop_valid_o, clk_i, rst_ni)
   `DIF_ASSERT(BusContiguous_A, ((uop_valid_o + 1'b1) & uop_valid_o) == '0, clk_i, rst_ni)
   `DIF_ASSERT(BusInOrder_A, &in_order, clk_i, rst_ni)
   `DIF_ASSERT(BusHeld_A, |uop_valid_o && !uop_ready_i && !flush_i.valid |=> uop_valid_o == $past
