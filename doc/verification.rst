@@ -1381,7 +1381,9 @@ it says otherwise.
      - A swap that the BTB knows (its block's final prediction ends taken
        at it) at a stack depth above 0 must be predicted from the stack
        with the right target. The test needs 100 such swaps and 20 first
-       swaps after a winner.
+       swaps after a winner, and 100 swaps that rename takes from the
+       micro-op cache, whose ``br_kind`` the back-end model checks as it
+       does for every micro-op.
    * - Stable L2 copy
      - Only commits of a block predicted from its L1 or L2 entry count. A
        block may write the L2 BTB once after warm-up, because a dropped

@@ -884,6 +884,7 @@ class dif_cfg;
         commit_delay_max = 2;
         check_return_stack = 1'b1;
         check_swaps = 1'b1;
+        min_cached_swaps = 100;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "l2_write_policy": begin
