@@ -306,7 +306,7 @@ Tests
        Demand fills of these lines get SLVERR or DECERR 90% of the time,
        and FENCE.I segments in the main loop make them miss again. In U
        mode under Sv39, with random rename backpressure and 6% injected
-       redirects, for 30,000 instructions.
+       redirects, for 60,000 instructions.
      - The predictor model on blocks whose predecode met an injected L2
        error. At least 20 commits of such a block with a branch behind the
        error whose fault micro-op rename took, and 20 whose fault micro-op

@@ -488,7 +488,7 @@ class dif_cfg;
         add_regime(PRIV_U, SATP_SV39, 16'h45);
       end
       "l2_error_branches": begin
-        instructions = 30000;
+        instructions = 60000;
         segments = 40;
         rvc_percent = 70;
         w_straight = 2;
