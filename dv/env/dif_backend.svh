@@ -48,6 +48,7 @@ class dif_backend;
   block_pred_t end_deferred_pred[$];
   bit end_deferred_carried[$];
   int corrected_ends;
+  int backend_over_correction;
 
   // Redirect request
   bit pending;
@@ -612,6 +613,11 @@ class dif_backend;
         if (uop.block_last && uop.pred_target != trace.redirect_target)
           fail($sformatf("pc %h block_last with target %h, predecode redirect of block %0d to %h",
                          uop.pc, uop.pred_target, uop.ftq_idx, trace.redirect_target));
+      end else if (trace.redirect_valid && trace.redirect_src == RSRC_BACKEND &&
+                   ftq_age(trace.redirect_idx, trace.head) <= ftq_age(uop.ftq_idx, trace.head)) begin
+        // A back-end winner at this block or an older one drops the correction. The micro-op's
+        // target was already compared with the program when rename took it.
+        backend_over_correction++;
       end else begin
         check_end_against(uop, end_deferred_pred[n], end_deferred_carried[n]);
       end
@@ -1488,6 +1494,8 @@ class dif_backend;
              checked, commits, same_cycle_commits, errors);
     $display("backend: %0d block ends checked against the final prediction, %0d cached micro-ops against the correction that followed them, %0d early hits cut at their lines",
              block_ends_checked, corrected_ends, early_cuts);
+    $display("backend: %0d cached micro-ops whose correction a back-end redirect dropped",
+             backend_over_correction);
     for (int i = 0; i < 6; i++) begin
       if (redirects_by_cause[i] > 0)
         $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",
