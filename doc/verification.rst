@@ -889,10 +889,9 @@ Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
 Verilator. Neither bench has found a difference from the RTL. The port
 tables of :doc:`units` give the rules of the units' ports that the benches
 rely on, among them the queue in reset, ``fill_hold_i`` in the cycle after
-a fence, the lookup in the cycle of a fence and a fill across a page. The
-queue bench offers no cached block in reset or in the first cycle after
-it, so the rule of the queue in reset is tested by ``uopq_unit``. One
-point is left open, and the cache bench does not check it. The hit
+a fence, the lookup in the cycle of a fence and a fill across a page.
+Both ``uopq_spec`` and ``uopq_unit`` check the rule of the queue in reset.
+One point is left open, and the cache bench does not check it. The hit
 rule asks for a second line with the same tag, and whether carry-in, end
 offset and count take part cannot be seen, because a fill clears every
 line of its signature, so a set never holds two second lines of one start
