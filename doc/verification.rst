@@ -2772,10 +2772,18 @@ it passes twice the ring, counter saturation in TAGE training, the ITLB's
 round-robin replacement once all 48 entries are full, guard arms of the
 decode and micro-op queue reads that no index reaches, one arm of the
 counter step in the corrector's training (``dif_sc_train``, line 44),
-which is not yet traced, and the swap kind of a cached micro-op in the
-issue stage (``dif_uop_issue``, line 83), because no coroutine swap came
-from the micro-op cache. Every line and branch of the return stack,
-ITTAGE, loop predictor and L2 BTB units is reached.
+which is not yet traced, and a branch of the issue stage that turned a
+cached indirect call between two different link registers into a swap,
+because no coroutine swap came from the micro-op cache. Every line and
+branch of the return stack, ITTAGE, loop predictor and L2 BTB units is
+reached.
+
+These figures come from a run made before two changes, and coverage was
+not measured again after them. Decode now gives a swap its own kind, so
+the issue stage takes a cached micro-op's stored kind as it is and the
+branch above no longer exists. ``uissue_unit`` delivers a stored swap
+through that path and checks its kind. The micro-op queue now reads its
+entries through a 32-entry view with a 5-bit index.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17
