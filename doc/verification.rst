@@ -31,14 +31,18 @@ Testbench
        It sends a mispredict redirect when a correct-path micro-op's
        ``pred_target`` is wrong, injects redirects of the other causes,
        commits one block per cycle at most and drives rename backpressure.
+       A test can pause commits now and then while fewer than 48 blocks
+       are held, so that they come in bursts.
        A micro-op from the micro-op cache whose end disagrees with the
        final prediction is checked in the next cycle against the predecode
        redirect of its block, because a corrected early hit sends that
        redirect one cycle after its micro-ops.
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
-       interleaved beats and injected SLVERR and DECERR. It checks the
-       rules of the AXI4 read master.
+       interleaved beats and injected SLVERR and DECERR. A test can name
+       error sites, whose demand fills get an error at a set rate while
+       their prefetches stay good. It checks the rules of the AXI4 read
+       master.
    * - Page-table model
      - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes,
        with chosen page and access faults and random latency. It checks
@@ -63,9 +67,19 @@ Testbench
        because an earlier redirect of the block can withdraw the exception
        micro-op before rename takes it. A fault that the memory does not
        show, such as an injected L2 error, is taken from the exception
-       micro-op that rename takes. Predecode treats a faulting part as
-       zero, so the model leaves the branches from the fault on out of
-       training and out of its predecode check.
+       micro-op that rename takes, and from the AXI port: a demand fill
+       whose beat has SLVERR or DECERR serves the part that waits on it,
+       which belongs to the oldest block in flight with a part in that
+       line and no micro-op on the bus yet, because fetch takes blocks in
+       FTQ order and holds later blocks while a part waits. A prefetch or
+       a burst that a FENCE.I discarded serves no part, and the AXI model
+       sends no error to an error site in the 16 cycles after a FENCE.I,
+       because a discarded buffer can still send its address then and
+       the port does not show it. Predecode
+       treats a faulting part as zero, so the model leaves the branches
+       from the fault on out of training and out of its predecode check,
+       and counts every parcel from the fault to the corrected end as the
+       end of an instruction.
    * - Cost checker
      - Measures each event of :doc:`costs` and fails a test on any
        difference. P3 overrides are classed by cause (ITTAGE, corrector,
@@ -285,6 +299,19 @@ Tests
      - At least 20 commits of such a block whose fault micro-op rename
        took, and 20 whose fault micro-op an earlier redirect of the block
        withdrew while its predecode reached the fault (cover points).
+   * - ``l2_error_branches``
+     - Loops of 12 passes into blocks as in ``fault_branches``, whose good
+       part holds 10 to 15 parcels with a random branch in its first four,
+       and whose second line holds good code with short forward branches.
+       Demand fills of these lines get SLVERR or DECERR 90% of the time,
+       and FENCE.I segments in the main loop make them miss again. In U
+       mode under Sv39, with random rename backpressure and 6% injected
+       redirects, for 60,000 instructions.
+     - The predictor model on blocks whose predecode met an injected L2
+       error. At least 20 commits of such a block with a branch behind the
+       error whose fault micro-op rename took, and 20 whose fault micro-op
+       an earlier redirect of the block withdrew while its predecode
+       reached the error (cover points).
    * - ``backpressure``
      - Rename ready held low for long stretches and toggled every cycle.
      - Groups held while stalled and withdrawn by redirects.
@@ -292,7 +319,8 @@ Tests
      - Two resets in mid-traffic, each asserted while blocks are in flight
        and an AXI burst is open, with AXI latency of 20 to 80 cycles. A
        redirect is sent in the first cycle after each reset ends.
-     - Ports quiet during reset, the redirect replaces the reset vector.
+     - Ports quiet during reset and the rename bus empty in the first
+       cycle after it, the redirect replaces the reset vector.
    * - ``history_repair``
      - Conditional branches alone and in pairs within one window, loops,
        calls, indirect jumps, FENCE.I and SFENCE.VMA. The back end injects
@@ -330,6 +358,15 @@ Tests
        ``tage_alloc``.
      - Decays on ``train_decay`` (cover point), each one checked by the
        predictor model.
+   * - ``tage_reset_alloc``
+     - Two segments, each with two random branches, a copy of each 10
+       history bits after it and a copy of the second 12 bits after that,
+       so that the last copy's four contexts share one T3 row and bank
+       (see below). Commits pause for 100 to 200 cycles at a rate of 2%
+       per cycle, for 200,000 instructions at the test period.
+     - At least 40 useful resets, 10 allocations whose table the epoch
+       rule decided and 4 whose table the stale rule decided (cover
+       points).
    * - ``call_return_mispredict``
      - A call and a return in one 32-byte window, in either address order,
        with a random branch before each of them in the window and one after
@@ -590,21 +627,27 @@ Tests
    * - ``uopq_unit``
      - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
        cached blocks of 1 to 16 micro-ops, random rename backpressure and
-       flushes, then loops of cached blocks of 16 and 1, 12 and 5, and 8
-       and 8 micro-ops with rename always ready.
+       flushes, four resets in mid-traffic with a cached block offered in
+       every reset cycle and a decode group in the first cycle after it,
+       then loops of cached blocks of 16 and 1, 12 and 5, and 8 and 8
+       micro-ops with rename always ready.
      - Every micro-op that rename takes, in order and with its source,
-       against a list model, and exactly eight micro-ops per cycle over
-       600 cycles of each loop.
+       against a list model, an empty bus and ``hit_ready_o`` low in reset
+       and in the first cycle after it, the decode group taken in that
+       cycle, and exactly eight micro-ops per cycle over 600 cycles of
+       each loop.
    * - ``uissue_unit``
-     - ``dif_uop_issue`` driven through directed cases on two stored
+     - ``dif_uop_issue`` driven through directed cases on three stored
        blocks, with and without their bytes: an aliased slot on an ADDI,
        a jump missed by a block predicted past the lines, stale jump and
        branch targets, an end inside an instruction, a block that runs
-       past its lines, and correct predictions.
+       past its lines, correct predictions, and a block that ends at a
+       coroutine swap (JALR x1, 0(x5)) stored as ``BR_SWAP``, predicted
+       with a swap slot or with an indirect call slot at the same parcel.
      - The path taken, the delivered micro-ops with ``block_last``,
-       ``pred_taken`` and ``pred_target``, and the correction on
-       ``pd_redirect``, against outcomes worked out by hand from the rule
-       in :doc:`deliver`.
+       ``pred_taken``, ``pred_target``, ``br_kind``, ``rd`` and ``rs1``,
+       and the correction on ``pd_redirect``, against outcomes worked out
+       by hand from the rule in :doc:`deliver`.
    * - ``pdcorrect_unit``
      - ``dif_pd_correct`` driven through directed cases, among them
        aliased entries with both slots wrong, a conditional slot on a
@@ -641,11 +684,13 @@ Tests
        micro-ops, some delivered short of their count. Rename readiness,
        the share of cached blocks and the flush rate change in spells.
        Flushes name any block in flight or use ``all``, and reset is
-       applied in traffic several times.
+       applied in traffic several times, with decode groups and cached
+       blocks offered in reset and one of the two in the first cycle after
+       it.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
        references). Exactly eight micro-ops per cycle over 600 cycles in
-       each cached case and six in the decode case, and 14 cover points
+       each cached case and six in the decode case, and 16 cover points
        with floors.
    * - ``ucache_spec``
      - Micro-op cache testbench written from the documents alone
@@ -697,6 +742,31 @@ With a single random branch and its copy, the far copy has two contexts.
 T8 then holds one context, and T7 trains only in the other one because T8
 provides in the first, so T7 learns it. A run of that form reached no
 decay, and the second random branch is there to break it.
+
+``tage_reset_alloc`` builds the same shape at the length of T3. In each
+segment the last copy sees the two random outcomes and their near copies
+at history bits 12, 13, 22 and 23, behind a fixed filler of 12 bits and
+with a fixed filler of 4 bits before the first random branch. T2 sees none
+of them, and in the 10-bit row fold of T3 each pair cancels, while its tag
+folds keep the four contexts apart. T3 holds one context in that row and
+bank and gains ``u`` whenever T2 is wrong about it. The other contexts
+mispredict with T2 or below as provider and allocate above T3 while its
+``u`` is set. The rules decide the table of such an allocation in two
+ways:
+
+* A block predicted before a useful reset and trained after it reads the
+  old ``u`` of T3. When no forwarded write covers the row, the epoch rule
+  clears it, T3 joins the front of the candidate list, and the LFSR's
+  pick falls on another table.
+* When the newest forwarded write of the row was made before the reset,
+  the stale rule clears its ``u`` in the same way.
+
+The predictor model counts an allocation as placed by a rule when the
+table chosen with the rule differs from the one chosen with the cleared
+``u`` put back, or when there would be no candidate without it. Commit
+pauses hold many blocks across each reset, and two segments leave T3 few
+enough other writes that the row is often still in the forwarding buffer
+at the next visit, so that both cases occur.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -793,7 +863,10 @@ and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 24. The
 bench keeps the rules of the queue's input ports. A decode group is
 contiguous and offered only while the reference says ready, a cached block
 is never offered with a group, is held until taken and has
-``hit_drop_i`` set exactly when the flush drops it.
+``hit_drop_i`` set exactly when the flush drops it. While ``rst_ni`` is
+low, and in the first cycle after it rises, the reference expects an
+empty bus and ``hit_ready_o`` low whatever is offered, and it takes a
+decode group offered in that first cycle as in any other cycle.
 
 The cache reference keeps the lines, valid bits, signatures, pointers and
 the one-entry fill buffer of the Micro-op cache section of :doc:`fetch`. A
@@ -823,30 +896,16 @@ blocks. Rows m021, m031 and m032 of the mutant table, run against
 all killed.
 
 Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
-Verilator. Neither bench has found a difference from the RTL. The
-documents leave these points open, and the benches do not check them:
-
-* The straight path of the queue puts a cached block on the bus while
-  ``rst_ni`` is low, when one is offered. :doc:`deliver` states only
-  that the side drives no valid output in reset, which holds because
-  ``dif_uop_issue`` offers nothing then. The bench offers no cached block
-  in reset or in the first cycle after it, and offers decode groups in
-  both.
-* :doc:`fetch` has ``dif_fetch`` ignore a fill that crosses a page or
-  takes a carry-in at a page start, and the unit's port table does not
-  say which of the two drops it. The bench expects the unit to ignore it,
-  so that it never enters the buffer.
-* ``fill_hold_i`` must be high in the cycle after a fence. The Fences and
-  reset section says so only for the traffic of ``dif_fetch``, not as a
-  rule of the port, and a write in that cycle would advance a pointer
-  although its lines are cleared.
-* A lookup in the cycle of a fence is never compared, because the flush of
-  the same redirect drops its block. The rule that it finds no valid line
-  cannot be seen at the unit.
-* The hit rule asks for a second line with the same tag. Whether carry-in,
-  end offset and count take part cannot be seen, because a fill clears
-  every line of its signature, so a set never holds two second lines of
-  one start and page.
+Verilator. Neither bench has found a difference from the RTL. The port
+tables of :doc:`units` give the rules of the units' ports that the benches
+rely on, among them the queue in reset, ``fill_hold_i`` in the cycle after
+a fence, the lookup in the cycle of a fence and a fill across a page.
+Both ``uopq_spec`` and ``uopq_unit`` check the rule of the queue in reset.
+One point is left open, and the cache bench does not check it. The hit
+rule asks for a second line with the same tag, and whether carry-in, end
+offset and count take part cannot be seen, because a fill clears every
+line of its signature, so a set never holds two second lines of one start
+and page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1343,7 +1402,9 @@ it says otherwise.
      - A swap that the BTB knows (its block's final prediction ends taken
        at it) at a stack depth above 0 must be predicted from the stack
        with the right target. The test needs 100 such swaps and 20 first
-       swaps after a winner.
+       swaps after a winner, and 100 swaps that rename takes from the
+       micro-op cache, whose ``br_kind`` the back-end model checks as it
+       does for every micro-op.
    * - Stable L2 copy
      - Only commits of a block predicted from its L1 or L2 entry count. A
        block may write the L2 BTB once after warm-up, because a dropped
@@ -1538,6 +1599,10 @@ coverage``.
        fault micro-op an earlier redirect of the block withdrew while its
        predecode reached the fault
      - ``fault_branches``
+   * - ``l2_fault_branch_seen``, ``l2_fault_branch_withdrawn``
+     - The same two commits for a block whose fault came from an injected
+       L2 error, as the predictor model placed it from the AXI port
+     - ``l2_error_branches``
    * - ``bus_withdrawn``
      - A stalled group withdrawn by a redirect
      - ``backpressure``
@@ -1589,6 +1654,10 @@ coverage``.
      - Slots reported with ``train_decay``, when a mispredicting slot finds
        every table above its provider useful
      - ``tage_decay``
+   * - ``tage_alloc_by_epoch``, ``tage_alloc_by_stale``
+     - TAGE allocations whose table the epoch rule, and the stale rule,
+       decided, as the predictor model counts them
+     - ``tage_reset_alloc``
    * - ``p3_override``
      - A P3 override wins
      - ``indirect_history``
@@ -1794,6 +1863,10 @@ coverage``.
    * - ``uq_reset_traffic``, ``uq_first_cycle_access``, ``uq_rate``
      - A reset with micro-ops queued, a decode group in the first cycle
        after reset, and each of the four rate cases passed
+     - ``uopq_spec``
+   * - ``uq_reset_hit_offered``, ``uq_first_cycle_hit``
+     - A cached block offered while ``rst_ni`` is low, and one offered in
+       the first cycle after it
      - ``uopq_spec``
    * - ``ucs_hit_one_line``, ``ucs_hit_two_lines``
      - Hits of one and of two lines
@@ -2721,10 +2794,18 @@ it passes twice the ring, counter saturation in TAGE training, the ITLB's
 round-robin replacement once all 48 entries are full, guard arms of the
 decode and micro-op queue reads that no index reaches, one arm of the
 counter step in the corrector's training (``dif_sc_train``, line 44),
-which is not yet traced, and the swap kind of a cached micro-op in the
-issue stage (``dif_uop_issue``, line 83), because no coroutine swap came
-from the micro-op cache. Every line and branch of the return stack,
-ITTAGE, loop predictor and L2 BTB units is reached.
+which is not yet traced, and a branch of the issue stage that turned a
+cached indirect call between two different link registers into a swap,
+because no coroutine swap came from the micro-op cache. Every line and
+branch of the return stack, ITTAGE, loop predictor and L2 BTB units is
+reached.
+
+These figures come from a run made before two changes, and coverage was
+not measured again after them. Decode now gives a swap its own kind, so
+the issue stage takes a cached micro-op's stored kind as it is and the
+branch above no longer exists. ``uissue_unit`` delivers a stored swap
+through that path and checks its kind. The micro-op queue now reads its
+entries through a 32-entry view with a 5-bit index.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17

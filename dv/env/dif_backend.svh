@@ -48,6 +48,7 @@ class dif_backend;
   block_pred_t end_deferred_pred[$];
   bit end_deferred_carried[$];
   int corrected_ends;
+  int backend_over_correction;
 
   // Redirect request
   bit pending;
@@ -87,6 +88,7 @@ class dif_backend;
   bit [FTQ_IDX_W-1:0] full_first_idx;
   longint unsigned full_release_cycle;
   bit commit_hold;
+  longint unsigned commit_pause_end;
   longint unsigned release_commit_cycle;
 
   int regime_index;
@@ -237,6 +239,7 @@ class dif_backend;
     full_phase = 0;
     full_next_start = 600;
     commit_hold = 1'b0;
+    commit_pause_end = 0;
     release_commit_cycle = 0;
     repeating = 1'b0;
     tage_updates = 0;
@@ -420,7 +423,8 @@ class dif_backend;
     if (!mem.to_pa(address, pa)) return 1'b0;
     line = dif_program::line_of(pa);
     if (!axi.failed_lines.exists(line)) return 1'b0;
-    axi.failed_lines.delete(line);
+    axi.failed_lines[line]--;
+    if (axi.failed_lines[line] == 0) axi.failed_lines.delete(line);
     return 1'b1;
   endfunction
 
@@ -609,6 +613,11 @@ class dif_backend;
         if (uop.block_last && uop.pred_target != trace.redirect_target)
           fail($sformatf("pc %h block_last with target %h, predecode redirect of block %0d to %h",
                          uop.pc, uop.pred_target, uop.ftq_idx, trace.redirect_target));
+      end else if (trace.redirect_valid && trace.redirect_src == RSRC_BACKEND &&
+                   ftq_age(trace.redirect_idx, trace.head) <= ftq_age(uop.ftq_idx, trace.head)) begin
+        // A back-end winner at this block or an older one drops the correction. The micro-op's
+        // target was already compared with the program when rename took it.
+        backend_over_correction++;
       end else begin
         check_end_against(uop, end_deferred_pred[n], end_deferred_carried[n]);
       end
@@ -1279,13 +1288,18 @@ class dif_backend;
     if (driving) vif.redirect <= request;
 
     // Commit the oldest finished block. The block that a redirect names may commit in the
-    // redirect's own cycle, but only while the FTQ has room, so that ready stays high.
+    // redirect's own cycle, but only while the FTQ has room, so that ready stays high. Pauses
+    // make the commits come in bursts.
     vif.commit_valid <= 1'b0;
     same_cycle_commit = cfg.same_cycle_commit && driving && cut_final && !frees_block &&
                         blocks.size() > 0 && blocks[0].idx == request.ftq_idx &&
                         vif.redirect_ready && int'(ftq_age(youngest, vif.trace.head)) < 60 &&
                         $urandom_range(0, 1);
+    if (cfg.commit_pause_max > 0 && vif.cycle >= commit_pause_end &&
+        $urandom_range(0, 999) < cfg.commit_pause_permille)
+      commit_pause_end = vif.cycle + $urandom_range(cfg.commit_pause_max / 2, cfg.commit_pause_max);
     if (blocks.size() > 0 && (blocks[0].complete || same_cycle_commit) && !commit_hold &&
+        (vif.cycle >= commit_pause_end || ftq_age(youngest, vif.trace.head) >= 48) &&
         (!(pending && blocks[0].idx == request.ftq_idx) || same_cycle_commit) &&
         vif.cycle >= blocks[0].complete_cycle + $urandom_range(0, cfg.commit_delay_max)) begin
       commit_t commit;
@@ -1480,6 +1494,8 @@ class dif_backend;
              checked, commits, same_cycle_commits, errors);
     $display("backend: %0d block ends checked against the final prediction, %0d cached micro-ops against the correction that followed them, %0d early hits cut at their lines",
              block_ends_checked, corrected_ends, early_cuts);
+    $display("backend: %0d cached micro-ops whose correction a back-end redirect dropped",
+             backend_over_correction);
     for (int i = 0; i < 6; i++) begin
       if (redirects_by_cause[i] > 0)
         $display("backend: %s %6d redirects, first micro-op after %0.2f cycles (min %0d, max %0d)",

@@ -64,6 +64,8 @@ class dif_cfg;
   int w_set_flood = 0;
   int w_flood_loop = 0;
   int w_fault_branch = 0;
+  int w_useful_alias = 0;
+  int w_l2_error_branch = 0;
   int straight_min = 4;
   int straight_max = 24;
   int random_cond_percent = 0;
@@ -104,6 +106,8 @@ class dif_cfg;
   int inject_percent = 0;
   int inject_mispredict_percent = 0;
   int commit_delay_max = 4;
+  int commit_pause_max = 0;
+  int commit_pause_permille = 0;
   bit ftq_full_mode = 1'b0;
   bit same_cycle_commit = 1'b0;
   int sfence_wait_tlb = 0;
@@ -114,6 +118,7 @@ class dif_cfg;
   int axi_latency_max = 20;
   int axi_ar_ready_percent = 80;
   int axi_error_lines = 0;
+  int l2_error_percent = 0;
   int tlb_latency_min = 2;
   int tlb_latency_max = 12;
   int tlb_ready_percent = 80;
@@ -126,6 +131,8 @@ class dif_cfg;
 
   // Predictor checks of the TAGE tests
   int min_u_resets = 0;
+  int min_epoch_allocs = 0;
+  int min_stale_allocs = 0;
   bit check_long_tables = 1'b0;
   int copy_warmup_percent = 50;
   int copy_bound_percent = 10;
@@ -166,6 +173,8 @@ class dif_cfg;
   // and with it withdrawn by an earlier redirect of the same block
   int min_fault_branch_seen = 0;
   int min_fault_branch_withdrawn = 0;
+  int min_l2_fault_branch_seen = 0;
+  int min_l2_fault_branch_withdrawn = 0;
 
   // Predictor rule tests: segment weights and shapes
   int w_aligned_runs = 0;
@@ -200,6 +209,7 @@ class dif_cfg;
   bit check_swept = 1'b0;
   bit check_decided = 1'b0;
   int min_swaps = 100;
+  int min_cached_swaps = 0;
   int min_decided_exits = 10;
 
   // Rate measurement
@@ -477,6 +487,22 @@ class dif_cfg;
         min_fault_branch_withdrawn = 20;
         add_regime(PRIV_U, SATP_SV39, 16'h45);
       end
+      "l2_error_branches": begin
+        instructions = 60000;
+        segments = 40;
+        rvc_percent = 70;
+        w_straight = 2;
+        w_cond = 1;
+        w_fence_i = 2;
+        w_l2_error_branch = 4;
+        l2_error_percent = 90;
+        ready_mode = READY_RANDOM;
+        redirect_delay_max = 1;
+        inject_percent = 6;
+        min_l2_fault_branch_seen = 20;
+        min_l2_fault_branch_withdrawn = 20;
+        add_regime(PRIV_U, SATP_SV39, 16'h46);
+      end
       "faults_bare": begin
         instructions = 4000;
         w_straight = 4;
@@ -549,6 +575,19 @@ class dif_cfg;
         w_straight = 0;
         w_decay = 1;
         chain_iterations = 300;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "tage_reset_alloc": begin
+        instructions = 200000;
+        max_cycles = 1000000;
+        segments = 2;
+        w_straight = 0;
+        w_useful_alias = 1;
+        commit_pause_max = 200;
+        commit_pause_permille = 20;
+        min_u_resets = 40;
+        min_epoch_allocs = 10;
+        min_stale_allocs = 4;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loop_repair": begin
@@ -845,6 +884,7 @@ class dif_cfg;
         commit_delay_max = 2;
         check_return_stack = 1'b1;
         check_swaps = 1'b1;
+        min_cached_swaps = 100;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "l2_write_policy": begin

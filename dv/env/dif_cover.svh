@@ -99,6 +99,8 @@ class dif_cover;
   longint unsigned bus_withdrawn;
   longint unsigned resets_with_blocks;
   longint unsigned reset_in_traffic;
+  longint unsigned reset_on_cached_bus;
+  bit              cached_on_bus;
   longint unsigned redirect_last_parcel;
   int              last_parcel_bubble_min;
   int              last_parcel_bubble_max;
@@ -201,6 +203,8 @@ class dif_cover;
   longint unsigned    p4_stale_after_override;
   longint unsigned    fault_branch_seen;
   longint unsigned    fault_branch_withdrawn;
+  longint unsigned    l2_fault_branch_seen;
+  longint unsigned    l2_fault_branch_withdrawn;
   longint unsigned    fault_branch_short;
   longint unsigned    p4_lost;
   longint unsigned    p4_meets;
@@ -292,6 +296,8 @@ class dif_cover;
 
     // Count a reset that lands on blocks in flight and open bursts
     if (!vif.rst_n) begin
+      if (!was_in_reset && cached_on_bus) reset_on_cached_bus++;
+      cached_on_bus = 1'b0;
       if (!was_in_reset && held_any) begin
         resets_with_blocks++;
         foreach (burst_open[i])
@@ -306,6 +312,7 @@ class dif_cover;
     end
     was_in_reset = 1'b0;
     tr = vif.trace;
+    cached_on_bus = (vif.uop_valid & tr.bus_cached) != '0;
 
     if (verbose) print_cycle(tr);
     watch_bus();
@@ -626,6 +633,8 @@ class dif_cover;
     if (b.fault_seen) fault_branch_seen++;
     else if (dif_pred_model::predecode_end(b) >= b.fault_end) fault_branch_withdrawn++;
     else fault_branch_short++;
+    if (b.l2_fault && b.fault_seen) l2_fault_branch_seen++;
+    else if (b.l2_fault && dif_pred_model::predecode_end(b) >= b.fault_end) l2_fault_branch_withdrawn++;
   endfunction
 
   // The L2 entry that a block found was last written by the block's own start, so a P4 override
@@ -1197,6 +1206,7 @@ class dif_cover;
     $display("cover: exception_causes %0d", causes);
     $display("cover: bus_withdrawn %0d", bus_withdrawn);
     $display("cover: reset_in_traffic %0d", reset_in_traffic);
+    $display("cover: reset_on_cached_bus %0d", reset_on_cached_bus);
     $display("cover: redirect_last_parcel %0d", redirect_last_parcel);
     $display("cover: repair_mispredict %0d", repaired_cause[CAUSE_MISPREDICT]);
     $display("cover: repair_exception %0d", repaired_cause[CAUSE_EXCEPTION]);
@@ -1221,6 +1231,8 @@ class dif_cover;
       $display("cover: alloc_long_tables %0d", fewest);
     end
     $display("cover: tage_decay %0d", tage_decays);
+    $display("cover: tage_alloc_by_epoch %0d", pred != null ? pred.epoch_allocs : 0);
+    $display("cover: tage_alloc_by_stale %0d", pred != null ? pred.stale_allocs : 0);
     $display("cover: p3_override %0d", p3_override);
     $display("cover: p3_after_p2 %0d", p3_after_p2);
     $display("cover: p3_lost %0d", p3_lost);
@@ -1261,6 +1273,8 @@ class dif_cover;
     $display("cover: p4_lost %0d", p4_lost);
     $display("cover: fault_branch_seen %0d", fault_branch_seen);
     $display("cover: fault_branch_withdrawn %0d", fault_branch_withdrawn);
+    $display("cover: l2_fault_branch_seen %0d", l2_fault_branch_seen);
+    $display("cover: l2_fault_branch_withdrawn %0d", l2_fault_branch_withdrawn);
     $display("stats: %0d committed blocks with a branch behind a fetch fault ended before it",
              fault_branch_short);
     $display("cover: p4_meets %0d", p4_meets);

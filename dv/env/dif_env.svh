@@ -141,7 +141,7 @@ class dif_env;
 
   // Outputs that must stay low while the block is in reset
   function void check_quiet();
-    if (vif.uop_valid != '0) fail("uop_valid high in reset");
+    if (vif.uop_valid !== '0) fail($sformatf("uop_valid %b in reset", vif.uop_valid));
     if (vif.redirect_ready !== 1'b0) fail("redirect_ready not low in reset");
     if (vif.axi_ar_valid !== 1'b0) fail("axi_ar_valid not low in reset");
     if (vif.axi_r_ready !== 1'b0) fail("axi_r_ready not low in reset");
@@ -261,6 +261,9 @@ class dif_env;
     finished = 1'b0;
     while (!finished) begin
       @(posedge vif.clk);
+      // Check that the rename bus stays empty in the first cycle after reset
+      if (reset_sampled && vif.rst_n && vif.uop_valid !== '0)
+        fail($sformatf("uop_valid %b in the first cycle after reset", vif.uop_valid));
       reset_sampled = !vif.rst_n;
       if (reset_sampled) check_quiet();
       else count_events();
@@ -343,6 +346,18 @@ class dif_env;
       if (cover_monitor.fault_branch_withdrawn < longint'(cfg.min_fault_branch_withdrawn))
         fail($sformatf("%0d blocks trained with a branch behind a withdrawn fetch fault, at least %0d expected",
                        cover_monitor.fault_branch_withdrawn, cfg.min_fault_branch_withdrawn));
+      if (cover_monitor.l2_fault_branch_seen < longint'(cfg.min_l2_fault_branch_seen))
+        fail($sformatf("%0d blocks trained with a branch behind an L2 error whose fault micro-op rename took, at least %0d expected",
+                       cover_monitor.l2_fault_branch_seen, cfg.min_l2_fault_branch_seen));
+      if (cover_monitor.l2_fault_branch_withdrawn < longint'(cfg.min_l2_fault_branch_withdrawn))
+        fail($sformatf("%0d blocks trained with a branch behind a withdrawn L2 error, at least %0d expected",
+                       cover_monitor.l2_fault_branch_withdrawn, cfg.min_l2_fault_branch_withdrawn));
+      if (pred.epoch_allocs < longint'(cfg.min_epoch_allocs))
+        fail($sformatf("%0d TAGE allocations placed by the block epoch, at least %0d expected",
+                       pred.epoch_allocs, cfg.min_epoch_allocs));
+      if (pred.stale_allocs < longint'(cfg.min_stale_allocs))
+        fail($sformatf("%0d TAGE allocations placed by a stale forwarded write, at least %0d expected",
+                       pred.stale_allocs, cfg.min_stale_allocs));
       if (count_of("prefetch_issued") < cfg.min_prefetches)
         fail($sformatf("%0d prefetch fills, at least %0d expected while fetch waits on long fills",
                        count_of("prefetch_issued"), cfg.min_prefetches));

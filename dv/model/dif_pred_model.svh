@@ -131,6 +131,13 @@ class dif_pred_model;
   // Committed blocks waiting to be printed
   dump_entry_t dumps[$];
 
+  // L2 bursts by AXI ID
+  bit [PADDR_W-1:0] burst_line[1 << AXI_ID_W];
+  bit               burst_open[1 << AXI_ID_W];
+  bit               burst_error[1 << AXI_ID_W];
+  bit               burst_prefetch[1 << AXI_ID_W];
+  bit               burst_discarded[1 << AXI_ID_W];
+
   // Statistics
   longint unsigned blocks_predicted;
   longint unsigned blocks_final;
@@ -145,6 +152,8 @@ class dif_pred_model;
   longint unsigned useful_resets;
   longint unsigned epoch_u_cleared;
   longint unsigned stale_u_cleared;
+  longint unsigned epoch_allocs;
+  longint unsigned stale_allocs;
   longint unsigned overrides_p3;
   longint unsigned overrides_p3_dropped;
   longint unsigned overrides_p2_lost;
@@ -159,6 +168,7 @@ class dif_pred_model;
   longint unsigned fetch_faults;
   longint unsigned early_corrections;
   longint unsigned faulted_branches;
+  longint unsigned l2_error_blocks;
   longint unsigned itt_updates;
   longint unsigned itt_allocs[ITT_TABLES];
   longint unsigned itt_decays;
@@ -220,6 +230,8 @@ class dif_pred_model;
     useful_resets = 0;
     epoch_u_cleared = 0;
     stale_u_cleared = 0;
+    epoch_allocs = 0;
+    stale_allocs = 0;
     overrides_p3 = 0;
     overrides_p3_dropped = 0;
     overrides_p2_lost = 0;
@@ -233,6 +245,7 @@ class dif_pred_model;
     ras_swaps = 0;
     fetch_faults = 0;
     faulted_branches = 0;
+    l2_error_blocks = 0;
     itt_updates = 0;
     itt_decays = 0;
     region_replacements = 0;
@@ -274,6 +287,12 @@ class dif_pred_model;
   endfunction
 
   function void reset_state();
+    foreach (burst_open[i]) begin
+      burst_open[i] = 0;
+      burst_error[i] = 0;
+      burst_prefetch[i] = 0;
+      burst_discarded[i] = 0;
+    end
     foreach (l0_pred[i]) begin
       l0_pred[i] = '0;
       l0_train[i] = '0;
@@ -1333,24 +1352,10 @@ class dif_pred_model;
     br_kind_e kind;
     bit [VADDR_W-1:0] target;
     dif_decode_model::branch_info(raw, rvc, pc, kind, target);
-    if (kind == BR_ICALL && swaps_links(raw, rvc)) kind = BR_SWAP;
     b.inst_end[end_parcel] = 1;
     b.br_kind[end_parcel] = kind;
     b.br_rvc[end_parcel] = rvc;
     b.br_target[end_parcel] = target;
-  endfunction
-
-  // JALR with both link registers, different ones, and C.JALR through x5 swap coroutines
-  static function automatic bit swaps_links(bit [31:0] raw, bit rvc);
-    bit [4:0] rd, rs1;
-    if (rvc) begin
-      rd = 5'd1;
-      rs1 = raw[11:7];
-    end else begin
-      rd = raw[11:7];
-      rs1 = raw[19:15];
-    end
-    return rd inside {5'd1, 5'd5} && rs1 inside {5'd1, 5'd5} && rd != rs1;
   endfunction
 
   // A block continues the previous one when it starts right after its end and
@@ -1450,6 +1455,8 @@ class dif_pred_model;
     b.itt_writer = '0;
     b.fault_end = PARCELS;
     b.fault_seen = 0;
+    b.l2_fault = 0;
+    b.bus_seen = 0;
     b.early_seen = 0;
     b.early_end = -1;
     b.early_taken = 0;
@@ -2500,6 +2507,7 @@ class dif_pred_model;
     int last_parcel;
     int pd_last, pd_count;
     int pd_first[SLOTS];
+    int seen_end;
     bit merged;
     bit [SLOTS-1:0] committed_slot;
     model_entry_t old_entry, new_entry;
@@ -2547,8 +2555,10 @@ class dif_pred_model;
     count_mispredicts(b, c, last_parcel);
     loop_train(cycle, b, c, last_parcel);
 
-    // Predecode information up to the corrected end and the first fetch fault
+    // Predecode information up to the corrected end and the first fetch fault. The zeroed parcels
+    // from the fault on read as compressed instructions, so inst_end runs on to the corrected end.
     pd_last = predecode_end(b);
+    seen_end = b.fault_end <= pd_last ? pd_last : last_inst_end(b, pd_last);
     if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
     pd_count = 0;
     for (int n = 0; n <= pd_last; n++) begin
@@ -2582,7 +2592,7 @@ class dif_pred_model;
       end else if (old_entry.slots[0].valid && old_entry.slots[1].valid &&
                    old_entry.slots[0].offset == new_entry.slots[0].offset &&
                    old_entry.slots[0].kind == new_entry.slots[0].kind &&
-                   int'(old_entry.slots[1].offset) > last_inst_end(b, pd_last)) begin
+                   int'(old_entry.slots[1].offset) > seen_end) begin
         new_entry.slots[1] = old_entry.slots[1];
         merged = 1;
         slots_merged++;
@@ -3047,6 +3057,23 @@ class dif_pred_model;
     return value < low ? low : (value > high ? high : value);
   endfunction
 
+  // Table that an allocation attempt above provider p takes with LFSR bits z, -1 for none
+  static function automatic int tage_alloc_table(int p, int z, int u[TAGE_TABLES]);
+    int candidates[TAGE_TABLES];
+    int count;
+    int pick;
+    count = 0;
+    for (int k = p + 1; k < TAGE_TABLES; k++) begin
+      if (u[k] != 0) continue;
+      candidates[count] = k;
+      count++;
+    end
+    if (count == 0) return -1;
+    pick = z < 2 ? 0 : z - 1;
+    if (pick > count - 1) pick = count - 1;
+    return candidates[pick];
+  endfunction
+
   // TAGE update of one committed block
   function bit tage_train(longint unsigned cycle, block_record_t b, bit [SLOTS-1:0] train,
                           bit [SLOTS-1:0] outcome, bit [1:0] t0_ctr[SLOTS]);
@@ -3067,6 +3094,8 @@ class dif_pred_model;
       tage_slot_read_t r;
       int ctr[TAGE_TABLES];
       int u[TAGE_TABLES];
+      int u_no_epoch[TAGE_TABLES];
+      int u_no_stale[TAGE_TABLES];
       int p, a;
       bit t;
       bit provider_taken, alt_taken;
@@ -3088,9 +3117,13 @@ class dif_pred_model;
         if (n >= 0) begin
           u[k] = tage_forward[k][n].stale ? 0 : tage_forward[k][n].u[s];
           if (tage_forward[k][n].stale && tage_forward[k][n].u[s] != 0) stale_u_cleared++;
+          u_no_epoch[k] = u[k];
+          u_no_stale[k] = tage_forward[k][n].u[s];
         end else begin
           u[k] = b.tage_epoch == epoch_train ? r.u[k] : 0;
           if (b.tage_epoch != epoch_train && r.u[k] != 0) epoch_u_cleared++;
+          u_no_epoch[k] = r.u[k];
+          u_no_stale[k] = u[k];
         end
       end
       alt_taken = a >= 0 ? ctr[a] >= 0 : t0_ctr[s] >= 2;
@@ -3111,15 +3144,17 @@ class dif_pred_model;
 
       // Allocate above the provider on a wrong TAGE direction
       if (r.taken != t && p < int'(TAGE_TABLES) - 1) begin
-        int candidates[$];
+        int z;
+        int chosen;
         attempt = 1;
-        for (int k = p + 1; k < TAGE_TABLES; k++) if (u[k] == 0) candidates.push_back(k);
-        if (candidates.size() > 0) begin
-          int z, pick, chosen;
-          z = s == 0 ? int'(lfsr[1:0]) : int'(lfsr[3:2]);
-          pick = z < 2 ? 0 : z - 1;
-          if (pick > candidates.size() - 1) pick = candidates.size() - 1;
-          chosen = candidates[pick];
+        z = s == 0 ? int'(lfsr[1:0]) : int'(lfsr[3:2]);
+        chosen = tage_alloc_table(p, z, u);
+
+        // Count the allocations that would go elsewhere, or nowhere, without each reset rule
+        if (chosen >= 0 && chosen != tage_alloc_table(p, z, u_no_epoch)) epoch_allocs++;
+        if (chosen >= 0 && chosen != tage_alloc_table(p, z, u_no_stale)) stale_allocs++;
+
+        if (chosen >= 0) begin
           update.writes[chosen].valid = 1;
           update.writes[chosen].ctr_we[s] = 1;
           update.writes[chosen].tag_we[s] = 1;
@@ -3542,8 +3577,9 @@ class dif_pred_model;
     end
     ras_commit_due(cycle);
 
-    // Fetch faults on the bus limit the predecode information of their blocks
+    // Fetch faults on the bus and from the L2 limit the predecode information of their blocks
     note_fetch_faults();
+    note_l2_errors(tr);
     note_cached_ends(tr);
 
     // Training sees the commit in the cycle it is taken
@@ -3589,6 +3625,75 @@ class dif_pred_model;
         if (blocks[idx].inst_end[n] && blocks[idx].br_kind[n] != BR_NONE) faulted_branches++;
       blocks[idx].fault_end = int'(uop.offset);
     end
+  endfunction
+
+  // Take a fault that the L2 injects from the AXI port. A line with SLVERR or DECERR goes to the
+  // part that waits on it, and fetch takes blocks in FTQ order and holds the later ones while a
+  // part waits, so that part belongs to the oldest block in flight that uses the line and has put
+  // no micro-op on the bus yet. A prefetch with an error serves no part, and neither does a burst
+  // that a FENCE.I discarded. A buffer that had not sent its address by the FENCE.I is discarded
+  // too but cannot be told apart here, so the L2 model leaves the bursts right after a FENCE.I
+  // without errors on the lines of its error sites.
+  function void note_l2_errors(trace_t tr);
+    axi_r_t beat;
+    for (int i = 0; i < BUS_SLOTS; i++)
+      if (vif.uop_valid[i] && blocks[int'(vif.uop[i].ftq_idx)].valid)
+        blocks[int'(vif.uop[i].ftq_idx)].bus_seen = 1;
+
+    // Follow each burst from its address to its last beat
+    beat = vif.axi_r;
+    if (vif.axi_r_valid && vif.axi_r_ready) begin
+      if (beat.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}) burst_error[beat.id] = 1;
+      if (beat.last) begin
+        burst_open[beat.id] = 0;
+        if (burst_error[beat.id] && !burst_prefetch[beat.id] && !burst_discarded[beat.id])
+          take_l2_error(tr, burst_line[beat.id]);
+      end
+    end
+    if (vif.axi_ar_valid && vif.axi_ar_ready) begin
+      burst_line[vif.axi_ar.id] = {vif.axi_ar.addr[PADDR_W-1:6], 6'd0};
+      burst_open[vif.axi_ar.id] = 1;
+      burst_error[vif.axi_ar.id] = 0;
+      burst_prefetch[vif.axi_ar.id] = vif.events.prefetch_issued;
+      burst_discarded[vif.axi_ar.id] = 0;
+    end
+
+    // Discard the open bursts at a FENCE.I
+    if (vif.redirect_valid && vif.redirect_ready && vif.redirect.cause == CAUSE_FENCE_I)
+      foreach (burst_open[i]) if (burst_open[i]) burst_discarded[i] = 1;
+  endfunction
+
+  function void take_l2_error(trace_t tr, bit [PADDR_W-1:0] line);
+    for (int n = 0; n < FTQ_ENTRIES; n++) begin
+      int idx;
+      int part;
+      idx = (int'(tr.head) + n) % FTQ_ENTRIES;
+      if (!blocks[idx].valid || blocks[idx].bus_seen) continue;
+      part = part_on_line(blocks[idx].start, line);
+      if (part < 0) continue;
+      if (verbose)
+        $display("pred_l2_error %0d idx %0d start %h line %h part %0d", vif.cycle, idx,
+                 blocks[idx].start, line, part);
+      l2_error_blocks++;
+      if (part >= blocks[idx].fault_end) return;
+      for (int k = part; k < blocks[idx].fault_end; k++)
+        if (blocks[idx].inst_end[k] && blocks[idx].br_kind[k] != BR_NONE) faulted_branches++;
+      blocks[idx].fault_end = part;
+      blocks[idx].l2_fault = 1;
+      return;
+    end
+  endfunction
+
+  // First parcel of the block's part in a physical line, -1 when neither part is in it
+  function automatic int part_on_line(bit [VADDR_W-1:0] start, bit [PADDR_W-1:0] line);
+    bit [PADDR_W-1:0] pa;
+    bit [VADDR_W-1:0] second;
+    if (mem.to_pa(full_address(start), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6]) return 0;
+    if (!start[5] || start[4:1] == 0) return -1;
+    second = {start[VADDR_W-1:6], 6'd0} + VADDR_W'(64);
+    if (mem.to_pa(full_address(second), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6])
+      return PARCELS - int'(start[4:1]);
+    return -1;
   endfunction
 
   // Record where a block from the micro-op cache ends on the bus. Take it while rename stalls as
@@ -3740,6 +3845,8 @@ class dif_pred_model;
              useful_resets);
     $display("pred_model: nonzero useful counters cleared at training: %0d by the block epoch, %0d by a stale forwarded write",
              epoch_u_cleared, stale_u_cleared);
+    $display("pred_model: allocations placed by the reset rules: %0d by the block epoch, %0d by a stale forwarded write",
+             epoch_allocs, stale_allocs);
     $display("pred_model: %0d P3 overrides (%0d dropped, %0d right after the block's own P2 override), %0d P2 overrides lost to a P3 override",
              overrides_p3, overrides_p3_dropped, overrides_p3_after_p2, overrides_p2_lost);
     $display("pred_model: return stack %0d pushes, %0d pops, %0d swaps, %0d pops of an empty stack, %0d cycles full",
@@ -3761,8 +3868,8 @@ class dif_pred_model;
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
     $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
-    $display("pred_model: %0d blocks with a fetch fault on the bus, %0d branches dropped behind fetch faults",
-             fetch_faults, faulted_branches);
+    $display("pred_model: %0d blocks with a fetch fault on the bus, %0d blocks served an L2 error, %0d branches dropped behind fetch faults",
+             fetch_faults, l2_error_blocks, faulted_branches);
     $display("pred_model: %0d instructions committed", insts_committed);
   endfunction
 
