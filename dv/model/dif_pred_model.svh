@@ -2541,9 +2541,12 @@ class dif_pred_model;
     count_mispredicts(b, c, last_parcel);
     loop_train(cycle, b, c, last_parcel);
 
-    // Predecode information up to the corrected end and the first fetch fault. The zeroed parcels
-    // from the fault on read as compressed instructions, so inst_end runs on to the corrected end.
+    // Predecode information up to the corrected end and the first fetch fault. A cached block
+    // gives its stored information cut at the end it delivered, which is the end of its lines for
+    // an early hit cut there. The zeroed parcels from the fault on read as compressed
+    // instructions, so inst_end runs on to the corrected end.
     pd_last = predecode_end(b);
+    if (b.early_seen && b.early_end >= 0 && b.early_end < pd_last) pd_last = b.early_end;
     seen_end = b.fault_end <= pd_last ? pd_last : last_inst_end(b, pd_last);
     if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
     pd_count = 0;
