@@ -195,6 +195,8 @@ Common checks
   in its decoded fields.
 * ``pred_taken`` and ``pred_target`` follow the rules of the rename bus.
 * No micro-op of a flushed block reaches the bus after its redirect.
+* No slot of the rename bus is valid while ``rst_ni`` is low or in the
+  first cycle after it rises.
 * The predictor model agrees on each final block, on the wrong path too.
 * The cost checker finds each redirect and override at its stated cost,
   and the checked performance events agree with the trace.
@@ -1043,6 +1045,12 @@ patches, and short loops at a page boundary.
      - A block first met on the correct path hits. Every exit-block return
        after its second run is predicted right, which needs the branch
        information of a hit in the FTQ, and at least 20 are counted.
+   * - ``uop_cache_reset``
+     - The called loops and kernels of ``uop_cache_loop``, with four
+       resets in mid-traffic.
+     - At least one reset asserted while micro-ops from the micro-op cache
+       are on the bus (cover point), and the bus empty in reset and in the
+       first cycle after it.
    * - ``uop_cache_end``
      - Loops whose first block ends at an early branch or runs to parcel
        15, in stretches of 3 to 16 passes, under Sv39, with FENCE.I
@@ -1588,6 +1596,10 @@ coverage``.
    * - ``reset_in_traffic``
      - Reset with blocks in flight and an AXI burst open
      - ``reset_mid_traffic``
+   * - ``reset_on_cached_bus``
+     - Reset asserted while micro-ops from the micro-op cache are on the
+       bus
+     - ``uop_cache_reset``
    * - ``redirect_last_parcel``
      - First micro-op after a back-end redirect to a 32-bit instruction in
        parcel 15 of its aligned window

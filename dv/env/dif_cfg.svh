@@ -123,8 +123,9 @@ class dif_cfg;
   int tlb_latency_max = 12;
   int tlb_ready_percent = 80;
 
-  // Resets in mid-traffic
+  // Resets in mid-traffic, and the fewest that must land while cached micro-ops are on the bus
   int mid_resets = 0;
+  int min_cached_bus_resets = 0;
 
   // Fewest prefetch fills the test must see
   int min_prefetches = 0;
@@ -723,6 +724,22 @@ class dif_cfg;
         uc_trip_max = 20;
         uc_min_hits = 200;
         uc_check_returns = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "uop_cache_reset": begin
+        instructions = 20000;
+        segments = 24;
+        w_straight = 2;
+        w_cond = 1;
+        w_call = 1;
+        uc_percent = 60;
+        w_uc_called_loop = 3;
+        w_uc_kernel = 1;
+        uc_trip_min = 3;
+        uc_trip_max = 20;
+        uc_min_hits = 200;
+        mid_resets = 4;
+        min_cached_bus_resets = 1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "uop_cache_end": begin

@@ -352,6 +352,9 @@ class dif_env;
       if (cover_monitor.l2_fault_branch_withdrawn < longint'(cfg.min_l2_fault_branch_withdrawn))
         fail($sformatf("%0d blocks trained with a branch behind a withdrawn L2 error, at least %0d expected",
                        cover_monitor.l2_fault_branch_withdrawn, cfg.min_l2_fault_branch_withdrawn));
+      if (cover_monitor.reset_on_cached_bus < longint'(cfg.min_cached_bus_resets))
+        fail($sformatf("%0d resets while cached micro-ops were on the bus, at least %0d expected",
+                       cover_monitor.reset_on_cached_bus, cfg.min_cached_bus_resets));
       if (pred.epoch_allocs < longint'(cfg.min_epoch_allocs))
         fail($sformatf("%0d TAGE allocations placed by the block epoch, at least %0d expected",
                        pred.epoch_allocs, cfg.min_epoch_allocs));
