@@ -758,7 +758,23 @@ table chosen with the rule differs from the one chosen with the cleared
 ``u`` put back, or when there would be no candidate without it. Commit
 pauses hold many blocks across each reset, and two segments leave T3 few
 enough other writes that the row is often still in the forwarding buffer
-at the next visit, so that both cases occur.
+at the next visit, so that both cases occur. Seeds 1 and 17 in the
+simulator count 34 and 36 allocations placed by the epoch rule and 14 and
+18 by the stale rule. With either rule taken out of a copy of the
+predictor model, seed 1 fails on its first allocation that the rule
+placed, where the RTL reports on ``train_alloc`` the table below the one
+that the copy expects (T3 against T4 without the epoch rule, T5 against T6
+without the stale rule).
+
+Seeds 1 and 17 of ``l2_error_branches`` in the simulator count 294 and 344
+commits with a branch behind an L2 error whose fault micro-op rename took,
+and 45 and 31 behind one that a redirect withdrew. A copy of the predictor
+model that ignores the AXI port fails seed 1 in cycle 6,687, where the
+next prediction of a site block still lists in the copy the branch behind
+an L2 error that the RTL left out of its training. An earlier form of the
+test also showed that predecode counts the zeroed parcels as instruction
+ends, since the RTL then dropped an old second slot past the fault that a
+model without that rule merged.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -887,18 +903,20 @@ blocks. Rows m021, m031 and m032 of the mutant table, run against
 ``uopq_spec`` and ``ucache_spec`` seed 1 in place of their own tests, are
 all killed.
 
-Seeds 1 to 40 of both tests pass in the simulator, and seeds 1 and 17 in
-Verilator. Neither bench has found a difference from the RTL. The port
-tables of :doc:`units` give the rules of the units' ports that the benches
-rely on, among them the queue in reset, ``fill_hold_i`` in the cycle after
-a fence, the lookup in the cycle of a fence and a fill across a page. The
-queue bench offers no cached block in reset or in the first cycle after
-it, so the rule of the queue in reset is tested by ``uopq_unit``. One
-point is left open, and the cache bench does not check it. The hit
-rule asks for a second line with the same tag, and whether carry-in, end
-offset and count take part cannot be seen, because a fill clears every
-line of its signature, so a set never holds two second lines of one start
-and page.
+Seeds 1 to 40 of both tests passed in the simulator, and seeds 1 and 17 in
+Verilator, while the queue bench still kept cached blocks back in reset
+and in the first cycle after it. The port tables of :doc:`units` give the
+rules of the units' ports that the benches rely on, among them the queue
+in reset, ``fill_hold_i`` in the cycle after a fence, the lookup in the
+cycle of a fence and a fill across a page. The queue bench now offers
+cached blocks in both. Against the queue that put such a block straight on
+the bus, seed 1 failed at its first reset with a valid bus and
+``hit_ready_o`` high, and the queue that refuses them passes seeds 1 and
+17 in both simulators. One point is left open, and the cache bench does
+not check it. The hit rule asks for a second line with the same tag, and
+whether carry-in, end offset and count take part cannot be seen, because a
+fill clears every line of its signature, so a set never holds two second
+lines of one start and page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
