@@ -912,7 +912,8 @@ cycle of a fence and a fill across a page. The queue bench now offers
 cached blocks in both. Against the queue that put such a block straight on
 the bus, seed 1 failed at its first reset with a valid bus and
 ``hit_ready_o`` high, and the queue that refuses them passes seeds 1 and
-17 in both simulators. One point is left open, and the cache bench does
+17 in both simulators. Both ``uopq_spec`` and ``uopq_unit`` check the rule
+of the queue in reset. One point is left open, and the cache bench does
 not check it. The hit rule asks for a second line with the same tag, and
 whether carry-in, end offset and count take part cannot be seen, because a
 fill clears every line of its signature, so a set never holds two second
