@@ -1069,7 +1069,10 @@ patches, and short loops at a page boundary.
        resets in mid-traffic.
      - At least one reset asserted while micro-ops from the micro-op cache
        are on the bus (cover point), and the bus empty in reset and in the
-       first cycle after it.
+       first cycle after it. Seed 1 also passes with the micro-op queue and
+       issue stage from before the queue's reset rule, because the issue
+       stage offers nothing in reset and the sweep keeps fetch idle after
+       it, so only the queue benches see that rule.
    * - ``uop_cache_end``
      - Loops whose first block ends at an early branch or runs to parcel
        15, in stretches of 3 to 16 passes, under Sv39, with FENCE.I
