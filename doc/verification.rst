@@ -552,17 +552,24 @@ Tests
        The references of these three benches are written with their units,
        as above.
    * - ``ucache_unit``
-     - Micro-op cache testbench (``dv/ucache``): lookups, compares and
-       fills over four hot sets of 14 blocks, some of which share a
-       signature or a start with another, fills for blocks that are never
-       cached, held fill cycles, fences in three mixes and a reset in
-       traffic with a lookup and a fill in the first cycle after it.
+     - Micro-op cache testbench (``dv/ucache``). Each run begins with
+       eight directed rounds, one per set, that fill one start twice and
+       look it up after each pair: on two pages (two lines, then one), with
+       two carry-ins, and decoded to two ends (two lines, then one). Random
+       traffic follows: lookups, compares and fills over four hot sets of
+       14 blocks, some of which share a signature or a start with another,
+       fills for blocks that are never cached, held fill cycles, fences in
+       three mixes and a reset in traffic with a lookup and a fill in the
+       first cycle after it.
      - Every hit record, ``fill_go_o`` and every written row against a
        reference written from the micro-op cache rules of :doc:`fetch`, and
        14 cover points that each run must reach, among them hits of two
        lines, a missing second line, a block cleared by another's
        signature and a fill held by a flush. The reference is written with
-       the unit, so it is not independent of it.
+       the unit, so it is not independent of it. In the directed rounds a
+       hit must also equal the whole record that one fill of its start and
+       page gives, which a way select that let two lines of one tag through
+       would break, and every round must hit at least once.
    * - ``ucache_fetch``
      - ``dif_fetch`` with an AXI responder of fixed latency and no
        translation, driven through directed cases: a cold block, a hit

@@ -351,6 +351,198 @@ module ucache_tb;
     check_rams(go, write);
   endtask
 
+  // One cycle of directed traffic, checked against the reference like the random cycles
+  task automatic directed_cycle(bit fill_on, uc_fill_t fill_in, bit lookup_on,
+                                logic [VADDR_W-1:0] start, bit cmp_on, logic [PPN_W-1:0] ppn,
+                                bit first, output bit written, output uc_hit_t seen);
+    write_t  write;
+    uc_hit_t expected;
+
+    @(negedge clk);
+    cycle++;
+    drive_idle();
+    fill_valid = fill_on;
+    if (fill_on) fill = fill_in;
+    cmp = cmp_on;
+    cmp_ok = cmp_on;
+    cmp_ppn = ppn;
+    cmp_first = first;
+    #1;
+
+    written = model.fill_go(1'b0);
+    check(fill_go === written, $sformatf("fill_go_o %b, expected %b", fill_go, written));
+    if (lookup_on && !fill_go) begin
+      lookup = 1'b1;
+      lookup_start = start;
+    end
+    check(lookup === lookup_on, "directed lookup met a fill write");
+    #1;
+
+    if (cmp) begin
+      expected = model.compare(pending_look, cmp_ok, cmp_ppn, cmp_first);
+      held = expected;
+    end else begin
+      expected = held;
+    end
+    check(rec === expected, $sformatf(
+          "record differs, hit %b count %0d, expected hit %b count %0d",
+          rec.hit,
+          rec.count,
+          expected.hit,
+          expected.count
+          ));
+    seen = rec;
+
+    pending = lookup;
+    if (lookup) pending_look = model.lookup(lookup_start, 1'b0);
+    written = model.clock(1'b0, 1'b0, fill_valid, fill, write);
+    if (written) writes++;
+    check_rams(written, write);
+  endtask
+
+  // Offer a fill and wait for its write
+  task automatic directed_fill(uc_fill_t fill_in);
+    bit written;
+    uc_hit_t seen;
+    directed_cycle(1'b1, fill_in, 1'b0, '0, 1'b0, '0, 1'b0, written, seen);
+    for (int unsigned wait_cycles = 0; wait_cycles < 4; wait_cycles++) begin
+      directed_cycle(1'b0, '0, 1'b0, '0, 1'b0, '0, 1'b0, written, seen);
+      if (written) return;
+    end
+    fail($sformatf("directed fill of %h was not written", fill_in.start));
+  endtask
+
+  // Look a start up and compare it on one page in the next cycle
+  task automatic directed_lookup(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn, bit first,
+                                 output uc_hit_t seen);
+    bit written;
+    directed_cycle(1'b0, '0, 1'b1, start, 1'b0, '0, 1'b0, written, seen);
+    directed_cycle(1'b0, '0, 1'b0, '0, 1'b1, ppn, first, written, seen);
+  endtask
+
+  // Hit record that one fill alone gives
+  function automatic uc_hit_t record_of(uc_fill_t fill_in);
+    uc_hit_t result;
+    result = '0;
+    result.hit = 1'b1;
+    result.carry_in = fill_in.carry_in;
+    result.end_offset = fill_in.end_offset;
+    result.count = fill_in.count;
+    result.pd_info = fill_in.pd_info;
+    result.carry_out = fill_in.carry_out;
+    for (int unsigned slot = 0; slot < BlockUops; slot++) begin
+      if (slot < fill_in.count) result.uops[slot] = fill_in.uops[slot];
+    end
+    for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
+      result.covered[parcel] = parcel == fill_in.end_offset ||
+          (parcel < fill_in.end_offset && fill_in.pd_info.inst_end[parcel]);
+    end
+    return result;
+  endfunction
+
+  // A hit must be the whole record of one fill of its start and page, never a mix of two
+  function automatic void check_unmixed(string name, uc_hit_t seen, uc_fill_t candidates[$],
+                                        logic [PPN_W-1:0] ppn, bit first);
+    bit matched;
+    if (!seen.hit) return;
+    matched = 1'b0;
+    foreach (candidates[index]) begin
+      uc_hit_t whole;
+      whole = record_of(candidates[index]);
+      if (candidates[index].ppn == ppn && !(first && candidates[index].carry_in) &&
+          seen === whole) begin
+        matched = 1'b1;
+      end
+    end
+    check(matched, $sformatf("%s: hit record on page %h is not the record of one fill", name, ppn));
+  endfunction
+
+  // Build a fill of one start with a given page, carry-in and size
+  function automatic uc_fill_t sized_fill(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn,
+                                          bit carry_in, bit two_lines);
+    block_t   block;
+    uc_fill_t result;
+    block.start = start;
+    block.ppn[0] = ppn;
+    block.ppn[1] = ppn;
+    block.carry_in = carry_in;
+    do begin
+      result = random_fill(block, 1'b0);
+    end while ((result.count > LineUops) != two_lines || result.count == 0);
+    result.carry_in = carry_in;
+    return result;
+  endfunction
+
+  // Two lines of one set whose tags match one start: two pages, two carry-ins and two ends.
+  // A way select by tag alone that let both lines through would return a mixed record.
+  task automatic directed_same_tag();
+    logic [VADDR_W-1:0] start;
+    logic [PPN_W-1:0] page_a;
+    logic [PPN_W-1:0] page_b;
+    uc_fill_t fills[$];
+    uc_fill_t round_fills[$];
+    uc_hit_t seen;
+    int unsigned hits_before;
+
+    for (int unsigned round = 0; round < 8; round++) begin
+      start = random_address();
+      // Stay off set 63, where a start can cross a page and is never cached
+      start[10:5] = 6'(round * 8 + 1);
+      page_a = random_ppn();
+      page_b = ppn_with_sig(start, ~model.signature(start, page_a));
+      hits_before = hits;
+      round_fills.delete();
+      $display("ucache_tb: cycle %0d, directed round %0d, start %h in set %0d", cycle, round,
+               start, start[10:5]);
+
+      // Same start on two pages, the first with two lines and the second with one
+      fills.delete();
+      fills.push_back(sized_fill(start, page_a, 1'b0, 1'b1));
+      fills.push_back(sized_fill(start, page_b, 1'b0, 1'b0));
+      foreach (fills[index]) begin
+        directed_fill(fills[index]);
+        round_fills.push_back(fills[index]);
+      end
+      directed_lookup(start, page_a, 1'b0, seen);
+      check_unmixed("two pages", seen, round_fills, page_a, 1'b0);
+      if (seen.hit) hits++;
+      directed_lookup(start, page_b, 1'b0, seen);
+      check_unmixed("two pages", seen, round_fills, page_b, 1'b0);
+      if (seen.hit) hits++;
+
+      // Same start and page with two carry-ins, then a first block that must skip the carry-in
+      fills.delete();
+      fills.push_back(sized_fill(start, page_a, 1'b0, round[0]));
+      fills.push_back(sized_fill(start, page_a, 1'b1, !round[0]));
+      foreach (fills[index]) begin
+        directed_fill(fills[index]);
+        round_fills.push_back(fills[index]);
+      end
+      directed_lookup(start, page_a, 1'b0, seen);
+      check_unmixed("two carry-ins", seen, round_fills, page_a, 1'b0);
+      if (seen.hit) hits++;
+      directed_lookup(start, page_a, 1'b1, seen);
+      check_unmixed("two carry-ins", seen, round_fills, page_a, 1'b1);
+
+      // Same start and page decoded to two ends, two lines before one
+      fills.delete();
+      fills.push_back(sized_fill(start, page_a, 1'b0, 1'b1));
+      fills.push_back(sized_fill(start, page_a, 1'b0, 1'b0));
+      foreach (fills[index]) begin
+        directed_fill(fills[index]);
+        round_fills.push_back(fills[index]);
+      end
+      directed_lookup(start, page_a, 1'b0, seen);
+      check_unmixed("two ends", seen, round_fills, page_a, 1'b0);
+      if (seen.hit) hits++;
+      directed_lookup(start, page_b, 1'b0, seen);
+      check_unmixed("two ends", seen, round_fills, page_b, 1'b0);
+      if (seen.hit) hits++;
+
+      check(hits > hits_before, $sformatf("directed round %0d made no hit", round));
+    end
+  endtask
+
   // Reset in mid-traffic, with a lookup and a fill in the first cycle after it
   task automatic reset_in_traffic();
     block_t block;
@@ -412,6 +604,11 @@ module ucache_tb;
     drive_idle();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // Lines of one tag in one set
+    directed_same_tag();
+    $display("ucache_tb: cycle %0d, directed rounds done, %0d hits, %0d errors", cycle, hits,
+             errors);
 
     // Random traffic in phases of rare and frequent fences, with a reset halfway
     while (cycle < cycles) begin
