@@ -5,7 +5,7 @@ class dif_rule_monitor;
   localparam int IDS = 1 << FTQ_IDX_W;
 
   // Cycles from a commit to its L2 write, and the commits after which a block must have one
-  localparam int L2_WRITE_DELAY = 3;
+  localparam int L2_WRITE_DELAY = 4;
   localparam int L2_COMMITS_TO_WRITE = 8;
 
   // Commit waiting for its training cycle
@@ -601,7 +601,7 @@ class dif_rule_monitor;
 
   function void report();
     report_cover();
-    $display("rules: %0d L2 writes (%0d after warm-up, %0d without a commit three cycles before), %0d lost L2 reads (%0d after warm-up)",
+    $display("rules: %0d L2 writes (%0d after warm-up, %0d without a commit four cycles before), %0d lost L2 reads (%0d after warm-up)",
              l2_writes, l2_writes_late, l2_writes_unmatched, lost_reads, lost_reads_late);
     if (cfg.check_swept)
       $display("rules: %0d TAGE and %0d ITTAGE table sources checked, %0d from entries that no allocation wrote (bound 0)",

@@ -157,11 +157,13 @@ package dif_model_pkg;
   localparam int ITT_FORWARD_DEPTH = 8;
   localparam int ITT_NONE = 7;
 
-  // What a block read from ITTAGE in its P1 cycle
+  // What a block read from ITTAGE in its P1 cycle, with the full address of each table's target
+  // through the region table of its P2 cycle
   typedef struct {
     int               row[ITT_TABLES];
     int               tag[ITT_TABLES];
     itt_entry_t       entry[ITT_TABLES];
+    bit [VADDR_W-1:0] address[ITT_TABLES];
     bit               hit[ITT_TABLES];
     int               provider;
     int               alt;
@@ -170,15 +172,16 @@ package dif_model_pkg;
     bit [VADDR_W-1:0] target;
   } itt_read_t;
 
-  // Training write of one ITTAGE table row
+  // Training write of one ITTAGE table row, with the committed target of its update
   typedef struct {
-    bit         valid;
-    int         row;
-    bit         tag_we;
-    bit         target_we;
-    bit         ctr_we;
-    bit         u_we;
-    itt_entry_t data;
+    bit               valid;
+    int               row;
+    bit               tag_we;
+    bit               target_we;
+    bit               ctr_we;
+    bit               u_we;
+    itt_entry_t       data;
+    bit [VADDR_W-1:0] address;
   } itt_row_write_t;
 
   // ITTAGE update of one commit, with its region table change
@@ -248,15 +251,19 @@ package dif_model_pkg;
     bit [LOOP_KEY_W-1:0]   key;
   } loop_read_t;
 
-  // Loop sets written by one commit, copied whole into the prediction view
+  // Loop sets written by one commit, copied whole into the prediction view. Every committed
+  // instruction of a block can hit an entry, and each slot can allocate.
+  localparam int LOOP_UPDATE_SETS = PARCELS + SLOTS;
+
   typedef struct {
     longint unsigned  cycle;
     int               count;
-    int               set[SLOTS];
-    loop_entry_t      ways[SLOTS][LOOP_WAYS];
+    int               set[LOOP_UPDATE_SETS];
+    loop_entry_t      ways[LOOP_UPDATE_SETS][LOOP_WAYS];
   } loop_update_t;
 
-  // L2 BTB update of one commit, with the way that its write cycle chose
+  // L2 BTB update of one commit, with the way and the write that its compare cycle chose, and
+  // whether a later replacement dropped it from the window
   typedef struct {
     longint unsigned       cycle;
     int                    idx;
@@ -266,7 +273,34 @@ package dif_model_pkg;
     int                    way;
     model_entry_t          entry;
     int                    mask;
+    bit                    write;
+    bit                    replace;
+    bit [L2_TAG_W-1:0]     replaced_tag;
+    bit                    dropped;
   } l2_update_t;
+
+  // Update request of a commit, checked in the cycle after it
+  typedef struct {
+    longint unsigned       cycle;
+    int                    idx;
+    bit [VADDR_W-1:0]      start;
+    bit                    lost;
+    bit                    hit;
+    model_entry_t          hit_entry;
+    model_entry_t          used_entry;
+    model_entry_t          entry;
+    model_entry_t          old_entry;
+    bit                    l1_found;
+    int                    mask;
+  } l2_request_t;
+
+  // Loop entry that training made confident, by the address of the branch's last parcel
+  typedef struct {
+    longint unsigned  cycle;
+    bit [63:0]        last_parcel;
+    bit               dir;
+    int               trip;
+  } loop_confirm_t;
 
   // One predicted block and what the model worked out for it
   typedef struct {

@@ -80,16 +80,17 @@ class dif_pred_model;
   loop_update_t loop_pending[$];
   loop_ckpt_t   trackers;
 
-  // L2 BTB words, the updates in flight and the last accepted updates
+  // L2 BTB words, the requests waiting for their check, the updates in flight and the window of
+  // the last accepted updates
   bit                l2_valid_pred[L2_SETS][L2_WAYS];
   bit                l2_round[L2_SETS][L2_WAYS];
   bit [L2_TAG_W-1:0] l2_tag_pred[L2_SETS][L2_WAYS];
   model_entry_t      l2_entry_pred[L2_SETS][L2_WAYS];
   bit [VADDR_W-1:0]  l2_writer_pred[L2_SETS][L2_WAYS];
+  l2_request_t       l2_waiting[$];
   l2_update_t        l2_updates[$];
   l2_update_t        l2_forward[$];
-  bit                l2_accepted_any;
-  longint unsigned   l2_accepted_commit;
+  bit                l2_rewrite_watch[bit [VADDR_W-1:0]];
 
   // The next block to take an entry is the first after a back-end redirect
   bit backend_first;
@@ -161,6 +162,7 @@ class dif_pred_model;
   longint unsigned itt_allocs[ITT_TABLES];
   longint unsigned itt_decays;
   longint unsigned region_replacements;
+  longint unsigned itt_region_aliases;
   longint unsigned returns_committed;
   longint unsigned returns_wrong[3];
   longint unsigned indirects_committed;
@@ -177,6 +179,10 @@ class dif_pred_model;
   longint unsigned loop_ages;
   longint unsigned loop_drops;
   longint unsigned tracker_allocs;
+  longint unsigned loop_unlisted;
+  longint unsigned loop_first_runs;
+  longint unsigned loop_confirmed;
+  loop_confirm_t   loop_confirms[$];
   longint unsigned l2_writes;
   longint unsigned l2_lost;
   longint unsigned l2_finals;
@@ -185,6 +191,10 @@ class dif_pred_model;
   longint unsigned l2_requests;
   longint unsigned l2_dropped;
   longint unsigned l2_unchanged;
+  longint unsigned l2_window_drops;
+  longint unsigned l2_replaced_found;
+  longint unsigned l2_rewrite_hits;
+  longint unsigned l2_lost_missed_l1;
   longint unsigned slots_merged;
   longint unsigned ittage_targets_masked;
   longint unsigned p4_loop_slots;
@@ -231,6 +241,7 @@ class dif_pred_model;
     itt_updates = 0;
     itt_decays = 0;
     region_replacements = 0;
+    itt_region_aliases = 0;
     returns_committed = 0;
     indirects_committed = 0;
     targets_wrong_other = 0;
@@ -250,6 +261,9 @@ class dif_pred_model;
     loop_ages = 0;
     loop_drops = 0;
     tracker_allocs = 0;
+    loop_unlisted = 0;
+    loop_first_runs = 0;
+    loop_confirmed = 0;
     l2_writes = 0;
     l2_lost = 0;
     l2_finals = 0;
@@ -258,6 +272,10 @@ class dif_pred_model;
     l2_requests = 0;
     l2_dropped = 0;
     l2_unchanged = 0;
+    l2_window_drops = 0;
+    l2_replaced_found = 0;
+    l2_rewrite_hits = 0;
+    l2_lost_missed_l1 = 0;
     slots_merged = 0;
     ittage_targets_masked = 0;
     p4_loop_slots = 0;
@@ -368,10 +386,10 @@ class dif_pred_model;
         l2_round[set][way] = 0;
       end
     end
+    l2_waiting.delete();
     l2_forward.delete();
     l2_updates.delete();
-    l2_accepted_any = 0;
-    l2_accepted_commit = 0;
+    l2_rewrite_watch.delete();
     backend_first = 0;
     l2_busy_now = 0;
 
@@ -853,6 +871,7 @@ class dif_pred_model;
       r.entry[k] = itt_pred[k][r.row[k]];
       r.hit[k] = r.entry[k].valid && int'(r.entry[k].tag) == r.tag[k];
     end
+    for (int k = 0; k < ITT_TABLES; k++) r.address[k] = itt_address(r.entry[k].target);
 
     // Provider, then altpred below it
     r.provider = -1;
@@ -1261,6 +1280,10 @@ class dif_pred_model;
         b.l2_writer = l2_writer_pred[set][way];
         break;
       end
+    end
+    if (b.l2_hit && l2_rewrite_watch.exists(b.start)) begin
+      l2_rewrite_hits++;
+      l2_rewrite_watch.delete(b.start);
     end
   endfunction
 
@@ -1752,41 +1775,77 @@ class dif_pred_model;
     theta_pred = update.theta;
   endfunction
 
-  // Corrector threshold, and the read and write cycles of the accepted L2 updates
+  // Corrector threshold, and the L2 updates: each write of this cycle, the compare of the update
+  // accepted two cycles back, the request of the last commit, then the port
   function void check_later_trace(longint unsigned cycle, trace_t tr);
     bit write;
-    l2_update_t u;
+    bit drop;
+    l2_update_t written;
     if (int'(tr.sc_theta) != theta_pred)
       fail(cycle, $sformatf("sc_theta %0d, expected %0d", tr.sc_theta, theta_pred));
-    l2_busy_now = 0;
+
+    // Write and compare
     write = 0;
+    drop = 0;
+    foreach (l2_updates[n]) begin
+      if (l2_updates[n].cycle + 4 == cycle && l2_updates[n].write) begin
+        written = l2_updates[n];
+        l2_write_way(written);
+        write = 1;
+        drop = written.replace;
+      end
+    end
+    foreach (l2_updates[n]) begin
+      if (l2_updates[n].cycle + 3 == cycle) begin
+        l2_update_t u;
+        u = l2_updates[n];
+        l2_compare(u);
+        l2_updates[n] = u;
+      end
+    end
+
+    // A request checked in the write cycle still finds the updates that the write drops
+    while (l2_waiting.size() > 0 && l2_waiting[0].cycle < cycle)
+      l2_check_request(cycle, l2_waiting.pop_front());
+    if (drop) begin
+      foreach (l2_forward[n]) begin
+        if (l2_forward[n].cycle + 1 < cycle && l2_forward[n].set == written.set &&
+            l2_forward[n].tag == written.replaced_tag && !l2_forward[n].dropped) begin
+          l2_forward[n].dropped = 1;
+          l2_window_drops++;
+        end
+      end
+    end
+
+    // Read cycle of every update, write cycle of one that writes
+    l2_busy_now = 0;
     foreach (l2_updates[n])
-      if (l2_updates[n].cycle + 2 == cycle || l2_updates[n].cycle + 3 == cycle) l2_busy_now = 1;
+      if (l2_updates[n].cycle + 2 == cycle || (l2_updates[n].cycle + 4 == cycle && l2_updates[n].write))
+        l2_busy_now = 1;
+    while (l2_updates.size() > 0 && l2_updates[0].cycle + 4 <= cycle) void'(l2_updates.pop_front());
     if (tr.l2_busy != l2_busy_now)
       fail(cycle, $sformatf("l2_busy %0d, expected %0d", tr.l2_busy, l2_busy_now));
-    if (l2_updates.size() > 0 && l2_updates[0].cycle + 3 == cycle) begin
-      u = l2_updates.pop_front();
-      write = l2_update(u);
-    end
     if (tr.l2_write != write)
       fail(cycle, write ? $sformatf("no l2_write for idx %0d start %h committed in %0d (set %0d way %0d)",
-                                    u.idx, u.start, u.cycle, u.set, u.way) :
+                                    written.idx, written.start, written.cycle, written.set,
+                                    written.way) :
                           "l2_write without an L2 update that writes in this cycle");
   endfunction
 
-  // Write cycle of an L2 update: the way that holds the tag, else the lowest invalid way, else the
-  // pointer's way, whose round bit then flips. A way that matches the entry is not written.
-  function bit l2_update(ref l2_update_t u);
+  // Compare cycle of an L2 update: the way that holds the tag, else the lowest invalid way, else the
+  // pointer's way. A way that matches the entry is not written.
+  function void l2_compare(ref l2_update_t u);
     int pointer;
-    bit replace;
     u.way = -1;
+    u.write = 0;
+    u.replace = 0;
     for (int way = 0; way < L2_WAYS; way++)
       if (l2_valid_pred[u.set][way] && l2_tag_pred[u.set][way] == u.tag) u.way = way;
     if (u.way >= 0 && entries_match(l2_entry_pred[u.set][u.way], u.entry, u.mask)) begin
       l2_unchanged++;
-      return 0;
+      return;
     end
-    replace = 0;
+    u.write = 1;
     if (u.way < 0) begin
       for (int way = L2_WAYS - 1; way >= 0; way--) if (!l2_valid_pred[u.set][way]) u.way = way;
     end
@@ -1795,18 +1854,22 @@ class dif_pred_model;
       for (int way = L2_WAYS - 1; way >= 1; way--)
         if (l2_round[u.set][way] != l2_round[u.set][0]) pointer = way;
       u.way = pointer;
-      replace = 1;
+      u.replace = 1;
+      u.replaced_tag = l2_tag_pred[u.set][pointer];
     end
+  endfunction
+
+  // Write cycle of an L2 update. A write to the pointer's way flips its round bit.
+  function void l2_write_way(l2_update_t u);
     l2_valid_pred[u.set][u.way] = 1;
     l2_tag_pred[u.set][u.way] = u.tag;
     l2_entry_pred[u.set][u.way] = u.entry;
     l2_writer_pred[u.set][u.way] = u.start;
-    if (replace) l2_round[u.set][u.way] = !l2_round[u.set][u.way];
+    if (u.replace) l2_round[u.set][u.way] = !l2_round[u.set][u.way];
     l2_writes++;
     if (verbose)
       $display("pred_l2 %0d idx %0d start %h set %0d way %0d%s", u.cycle, u.idx, u.start, u.set,
-               u.way, replace ? " replaced" : "");
-    return 1;
+               u.way, u.replace ? $sformatf(" replaced tag %h", u.replaced_tag) : "");
   endfunction
 
   // Tagged table writes, the row flag rule, then the useful reset
@@ -2531,7 +2594,7 @@ class dif_pred_model;
                             c.ftq_idx, b.start, c.taken, c.committed));
 
     count_mispredicts(b, c, last_parcel);
-    loop_train(cycle, b, c, last_parcel);
+    loop_train(cycle, b, c);
 
     // Predecode information up to the corrected end and the first fetch fault
     pd_last = predecode_end(b);
@@ -2847,104 +2910,137 @@ class dif_pred_model;
     sc_pending.push_back(update);
   endfunction
 
-  // Loop entry update of the conditional slots that the FTQ entry holds up to the last committed
-  // parcel, slot 0 first. These are the slots behind the block's repaired history bits. A taken
-  // transfer that no slot holds is counted in the last lane when that lane is free, and
-  // allocates nothing.
-  function void loop_train(longint unsigned cycle, block_record_t b, commit_t c,
-                           int last_parcel);
+  // Loop training of a committed block. Every valid entry keyed by the end of a committed instruction
+  // counts its outcome, whether or not a slot holds the branch. Then the conditional slots of the
+  // FTQ entry's prediction with a committed offset allocate, slot 0 first, when their direction was
+  // wrong and no valid entry held their key before this block.
+  function void loop_train(longint unsigned cycle, block_record_t b, commit_t c);
     loop_update_t update;
     block_pred_t p;
-    bit unlisted;
+    bit touched[LOOP_SETS];
+    bit held[SLOTS];
     update.cycle = cycle;
     update.count = 0;
     p = b.ftq_pred;
-    unlisted = c.taken[last_parcel];
+    foreach (touched[i]) touched[i] = 0;
+
+    // Keys held before the block trains
     for (int s = 0; s < SLOTS; s++)
-      if (p.slots[s].valid && int'(p.slots[s].offset) == last_parcel) unlisted = 0;
-    for (int s = 0; s < SLOTS; s++) begin
+      held[s] = p.slots[s].valid && loop_way_of(loop_key(b.start, p.slots[s].offset), 1) >= 0;
+
+    // Count every committed instance of a branch that holds an entry
+    for (int o = 0; o < PARCELS; o++) begin
       bit [LOOP_KEY_W-1:0] key;
       int set, way;
       bit t;
-      bit wrong;
-      if (p.slots[s].valid && p.slots[s].kind == BR_COND &&
-          int'(p.slots[s].offset) <= last_parcel) begin
-        key = loop_key(b.start, p.slots[s].offset);
-        t = c.taken[p.slots[s].offset];
-        wrong = p.slots[s].taken != t;
-      end else if (s == SLOTS - 1 && unlisted) begin
-        key = loop_key(b.start, OFFSET_W'(last_parcel));
-        t = 1;
-        wrong = 0;
-      end else begin
-        continue;
-      end
-      set = int'(loop_set(key));
+      loop_entry_t e;
+      if (!c.committed[o]) continue;
+      key = loop_key(b.start, OFFSET_W'(o));
       way = loop_way_of(key, 1);
-      if (way >= 0) begin
-        loop_entry_t e;
-        e = loop_table[set][way];
-        if (t == e.dir) begin
-          if (e.count != '1) e.count++;
-          if (e.trip != '0 && e.count > e.trip) e.conf = '0;
-          if (e.count == '1) begin
-            e.trip = '0;
-            e.conf = '0;
-          end
-        end else if (e.trip != '0 && e.count == e.trip) begin
-          if (e.conf != '1) e.conf++;
-          e.age = 3'd7;
-          e.count = '0;
-        end else begin
-
-          // A failed run ages an entry that was not confident, and drops it at age 0
-          if (e.conf != '1) begin
-            if (e.age == '0) begin
-              e.valid = 0;
-              loop_drops++;
-            end else begin
-              e.age--;
-            end
-          end
-          e.trip = e.count;
+      if (way < 0) continue;
+      set = int'(loop_set(key));
+      t = c.taken[o];
+      e = loop_table[set][way];
+      if (t == e.dir) begin
+        if (e.count != '1) e.count++;
+        if (e.trip != '0 && e.count > e.trip) e.conf = '0;
+        if (e.count == '1) begin
+          e.trip = '0;
           e.conf = '0;
-          e.count = '0;
         end
-        loop_table[set][way] = e;
-        if (verbose)
-          $display("pred_loop_train %0d idx %0d start %h slot %0d key %h outcome %0d: count %0d trip %0d conf %0d age %0d valid %0d",
-                   cycle, b.idx, b.start, s, key, t, e.count, e.trip, e.conf, e.age, e.valid);
-      end else if (wrong) begin
-        int victim;
-        victim = -1;
-        for (int w = 0; w < LOOP_WAYS; w++) begin
-          if (!loop_table[set][w].valid || loop_table[set][w].age == '0) begin
-            victim = w;
-            break;
+      end else if (e.trip != '0 && e.count == e.trip) begin
+        if (e.conf != '1) e.conf++;
+        e.age = 3'd7;
+        e.count = '0;
+        if (e.conf == '1) note_loop_confirm(cycle, b, o, e);
+      end else begin
+
+        // A failed run ages an entry that was not confident, except its first learned run, and
+        // drops it at age 0
+        if (e.conf != '1 && !(e.trip == '0 && e.count != '0)) begin
+          if (e.age == '0) begin
+            e.valid = 0;
+            loop_drops++;
+          end else begin
+            e.age--;
           end
         end
-        if (victim >= 0) begin
-          loop_entry_t e;
-          e = '0;
-          e.valid = 1;
-          e.tag = loop_tag(key);
-          e.dir = !t;
-          e.age = 3'd3;
-          loop_table[set][victim] = e;
-          loop_allocs++;
-        end else begin
-          for (int w = 0; w < LOOP_WAYS; w++)
-            if (loop_table[set][w].age != '0) loop_table[set][w].age--;
-          loop_ages++;
-        end
-      end else begin
-        continue;
+        if (e.conf != '1 && e.trip == '0 && e.count != '0) loop_first_runs++;
+        e.trip = e.count;
+        e.conf = '0;
+        e.count = '0;
       end
+      loop_table[set][way] = e;
+      touched[set] = 1;
+      if (!slot_holds(p, o)) loop_unlisted++;
+      if (verbose)
+        $display("pred_loop_train %0d idx %0d start %h offset %0d key %h outcome %0d: count %0d trip %0d conf %0d age %0d valid %0d",
+                 cycle, b.idx, b.start, o, key, t, e.count, e.trip, e.conf, e.age, e.valid);
+    end
+
+    // Allocate for the conditional slots whose direction was wrong
+    for (int s = 0; s < SLOTS; s++) begin
+      bit [LOOP_KEY_W-1:0] key;
+      int set, victim;
+      bit t;
+      if (!(p.slots[s].valid && p.slots[s].kind == BR_COND && c.committed[p.slots[s].offset]))
+        continue;
+      t = c.taken[p.slots[s].offset];
+      if (p.slots[s].taken == t || held[s]) continue;
+      key = loop_key(b.start, p.slots[s].offset);
+      set = int'(loop_set(key));
+      victim = -1;
+      for (int w = 0; w < LOOP_WAYS; w++) begin
+        if (!loop_table[set][w].valid || loop_table[set][w].age == '0) begin
+          victim = w;
+          break;
+        end
+      end
+      if (victim >= 0) begin
+        loop_entry_t e;
+        e = '0;
+        e.valid = 1;
+        e.tag = loop_tag(key);
+        e.dir = !t;
+        e.age = 3'd3;
+        loop_table[set][victim] = e;
+        loop_allocs++;
+      end else begin
+        for (int w = 0; w < LOOP_WAYS; w++)
+          if (loop_table[set][w].age != '0) loop_table[set][w].age--;
+        loop_ages++;
+      end
+      touched[set] = 1;
+    end
+
+    // Copy the written sets into the prediction view
+    for (int set = 0; set < LOOP_SETS; set++) begin
+      if (!touched[set]) continue;
       update.set[update.count] = set;
       for (int w = 0; w < LOOP_WAYS; w++) update.ways[update.count][w] = loop_table[set][w];
       update.count++;
     end
     if (update.count > 0) loop_pending.push_back(update);
+  endfunction
+
+  // A slot of the prediction ends at the offset
+  static function automatic bit slot_holds(block_pred_t p, int offset);
+    for (int s = 0; s < SLOTS; s++)
+      if (p.slots[s].valid && int'(p.slots[s].offset) == offset) return 1;
+    return 0;
+  endfunction
+
+  // Keep each entry that becomes confident, with the branch address and trip, for the test's check
+  // of the trips that training confirms
+  function void note_loop_confirm(longint unsigned cycle, block_record_t b, int offset,
+                                  loop_entry_t e);
+    loop_confirm_t confirm;
+    confirm.cycle = cycle;
+    confirm.last_parcel = 64'(b.start) + 64'(2 * offset);
+    confirm.dir = e.dir;
+    confirm.trip = int'(e.trip);
+    loop_confirms.push_back(confirm);
+    loop_confirmed++;
   endfunction
 
   // The L2 leaves the target of the entry's indirect jump or call to ITTAGE when ITTAGE had one for
@@ -2965,50 +3061,80 @@ class dif_pred_model;
     return a == b;
   endfunction
 
-  // Request rule in its order: an accepted update of the set and tag, a lost read, a miss, a hit
-  function automatic bit l2_requests_update(block_record_t b, model_entry_t entry,
-                                            model_entry_t old_entry, bit l1_holds, int forward,
-                                            int mask);
-    if (forward >= 0) return !entries_match(l2_forward[forward].entry, entry, mask);
-    if (b.l2_lost) return !l1_holds || !entries_match(old_entry, entry, mask);
-    if (!b.l2_hit) return 1;
-    return !entries_match(b.l2_entry, b.used_entry, mask) || !entries_match(entry, b.used_entry, mask);
+  // Request rule in its order: an update in the window with the set and tag, a lost read, a miss,
+  // a hit. A lost read requests only when the L1 held the block and its entry changed.
+  function automatic bit l2_requests_update(l2_request_t r, int forward, int mask);
+    if (forward >= 0) return !entries_match(l2_forward[forward].entry, r.entry, mask);
+    if (r.lost) return r.l1_found && !entries_match(r.old_entry, r.entry, mask);
+    if (!r.hit) return 1;
+    return !entries_match(r.hit_entry, r.used_entry, mask) ||
+           !entries_match(r.entry, r.used_entry, mask);
   endfunction
 
-  // L2 update request of a block that writes a BTB entry, asked only where the L2 may hold something
-  // other than the new entry. The request of commit c is taken in c + 1 unless one was taken in c.
+  // L2 update request of a block that writes a BTB entry, checked in the cycle after its commit
   function void l2_request(longint unsigned cycle, block_record_t b, model_entry_t entry,
-                           model_entry_t old_entry, bit l1_holds, int mask);
+                           model_entry_t old_entry, bit l1_found, int mask);
+    l2_request_t r;
+    r.cycle = cycle;
+    r.idx = b.idx;
+    r.start = b.start;
+    r.lost = b.l2_lost;
+    r.hit = b.l2_hit;
+    r.hit_entry = b.l2_entry;
+    r.used_entry = b.used_entry;
+    r.entry = entry;
+    r.old_entry = old_entry;
+    r.l1_found = l1_found;
+    r.mask = mask;
+    l2_waiting.push_back(r);
+  endfunction
+
+  // Check a request against the window, then accept it unless an update was accepted in the last
+  // cycle or the one accepted the cycle before writes, whose write would meet this read
+  function void l2_check_request(longint unsigned cycle, l2_request_t r);
     l2_update_t u;
     int forward;
+    bit replaced;
     bit request;
-    u.cycle = cycle;
-    u.idx = b.idx;
-    u.start = b.start;
-    u.set = l2_set_of(b.start);
-    u.tag = l2_tag_of(b.start);
+    u.cycle = r.cycle;
+    u.idx = r.idx;
+    u.start = r.start;
+    u.set = l2_set_of(r.start);
+    u.tag = l2_tag_of(r.start);
     u.way = -1;
-    u.entry = entry;
-    u.mask = mask;
+    u.entry = r.entry;
+    u.mask = r.mask;
+    u.write = 0;
+    u.replace = 0;
+    u.replaced_tag = '0;
+    u.dropped = 0;
     forward = -1;
+    replaced = 0;
     for (int n = l2_forward.size() - 1; n >= 0; n--) begin
       if (l2_forward[n].set == u.set && l2_forward[n].tag == u.tag) begin
+        if (l2_forward[n].dropped) begin
+          replaced = 1;
+          continue;
+        end
         forward = n;
         break;
       end
     end
-    request = l2_requests_update(b, entry, old_entry, l1_holds, forward, mask);
+    request = l2_requests_update(r, forward, r.mask);
     if (forward >= 0) l2_forwarded++;
-    if (!request && mask >= 0 && l2_requests_update(b, entry, old_entry, l1_holds, forward, -1))
-      ittage_targets_masked++;
+    if (replaced && forward < 0) l2_replaced_found++;
+    if (r.lost && !r.l1_found) l2_lost_missed_l1++;
+    if (!request && r.mask >= 0 && l2_requests_update(r, forward, -1)) ittage_targets_masked++;
     if (!request) return;
     l2_requests++;
-    if (l2_accepted_any && l2_accepted_commit + 1 == cycle) begin
-      l2_dropped++;
-      return;
+    foreach (l2_updates[n]) begin
+      if (l2_updates[n].cycle + 1 == r.cycle || (l2_updates[n].cycle + 2 == r.cycle &&
+                                                  l2_updates[n].write)) begin
+        l2_dropped++;
+        return;
+      end
     end
-    l2_accepted_any = 1;
-    l2_accepted_commit = cycle;
+    if (replaced && forward < 0) l2_rewrite_watch[r.start] = 1;
     l2_updates.push_back(u);
     l2_forward.push_back(u);
     if (l2_forward.size() > L2_FWD_DEPTH) void'(l2_forward.pop_front());
@@ -3191,11 +3317,13 @@ class dif_pred_model;
     return e;
   endfunction
 
-  // A stored target equals a full one through the region table as earlier updates left it
-  static function automatic bit same_target(itt_target_t stored, bit [VADDR_W-1:0] target,
-                                            itt_region_t regions[REGIONS]);
-    return stored.offset == target[REGION_LOW-1:1] && regions[stored.region].valid &&
-           regions[stored.region].high == target[VADDR_W-1:REGION_LOW];
+  // Full address of a table's target for training: the one formed in P2 for a target that the block
+  // read, the committed target of the writing update for a forwarded one
+  function automatic bit [VADDR_W-1:0] itt_training_address(block_record_t b, int t);
+    int n;
+    n = itt_forwarded(t, b.itt.row[t], 0);
+    if (n >= 0) return itt_forward[t][n].address;
+    return b.itt.address[t];
   endfunction
 
   // ITTAGE update of a block whose new entry ends at an indirect jump or call
@@ -3203,6 +3331,7 @@ class dif_pred_model;
     itt_update_t update;
     itt_entry_t view[ITT_TABLES];
     itt_target_t stored;
+    bit [VADDR_W-1:0] address;
     itt_region_t earlier[REGIONS];
     int pointer;
     int p, upd, alt;
@@ -3219,9 +3348,10 @@ class dif_pred_model;
       update.writes[t] = '{default: 0};
       update.writes[t].row = b.itt.row[t];
       update.writes[t].data = '0;
+      update.writes[t].address = target;
     end
 
-    // Region of the committed target, after keeping the table that compares targets
+    // Region of the committed target
     earlier = regions_train;
     pointer = -1;
     for (int i = 0; i < REGIONS; i++) begin
@@ -3247,8 +3377,17 @@ class dif_pred_model;
     p = b.itt.provider;
     upd = p >= 1 ? p : 0;
 
-    // Provider, or the base entry without one. An invalid base entry is never right.
-    right = same_target(view[upd].target, target, earlier) && (upd != 0 || view[0].valid);
+    // Provider, or the base entry without one, judged by its full address. A base entry that is
+    // not valid for training is never right.
+    address = itt_training_address(b, upd);
+    right = address[VADDR_W-1:1] == target[VADDR_W-1:1] && (upd != 0 || view[0].valid);
+
+    // Count the updates that a compare through the region table would judge otherwise
+    if (right != (view[upd].target.offset == target[REGION_LOW-1:1] &&
+                  earlier[view[upd].target.region].valid &&
+                  earlier[view[upd].target.region].high == target[VADDR_W-1:REGION_LOW] &&
+                  (upd != 0 || view[0].valid)))
+      itt_region_aliases++;
     update.writes[upd].valid = 1;
     update.writes[upd].data = view[upd];
     if (right) begin
@@ -3716,6 +3855,8 @@ class dif_pred_model;
     $display("pred_model: %0d ITTAGE updates, allocations I1..I6 %0d %0d %0d %0d %0d %0d, %0d decays, %0d region writes",
              itt_updates, itt_allocs[1], itt_allocs[2], itt_allocs[3], itt_allocs[4],
              itt_allocs[5], itt_allocs[6], itt_decays, region_replacements);
+    $display("pred_model: %0d ITTAGE updates whose provider the region table alone would judge otherwise",
+             itt_region_aliases);
     $display("pred_model: P3 overrides by cause: %0d ITTAGE, %0d corrector, %0d loop predictor",
              overrides_p3_by_cause[COST_P3_ITTAGE], overrides_p3_by_cause[COST_P3_SC],
              overrides_p3_by_cause[COST_P3_LOOP]);
@@ -3725,8 +3866,12 @@ class dif_pred_model;
              sc_updates, sc_theta_changes, theta_train, tc_train);
     $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d entries dropped after failed runs, %0d tracker allocations",
              loop_decisions, loop_allocs, loop_ages, loop_drops, tracker_allocs);
+    $display("pred_model: %0d loop entry updates of a branch in no slot, %0d first learned runs kept their age, %0d entries confirmed",
+             loop_unlisted, loop_first_runs, loop_confirmed);
     $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place), %0d blocks checked against an accepted update",
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
+    $display("pred_model: %0d L2 window entries dropped by a replacement, %0d requests that found their update dropped, %0d of those blocks hit the L2 again, %0d lost reads without an L1 hit",
+             l2_window_drops, l2_replaced_found, l2_rewrite_hits, l2_lost_missed_l1);
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
     $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
