@@ -202,6 +202,24 @@ class dif_cfg;
   int min_swaps = 100;
   int min_decided_exits = 10;
 
+  // L2 update, ITTAGE and loop training tests: segment weights, and the floors and ceilings of
+  // their checks
+  int w_l2_quiet_loop = 0;
+  int w_l2_window_group = 0;
+  int w_loop_gaps = 0;
+  bit check_l2_quiet = 1'b0;
+  int max_quiet_l2_writes = 0;
+  int max_quiet_l2_lost = 0;
+  int min_quiet_l2_finals = 0;
+  int min_l2_window_replaced = 0;
+  int min_l2_rewritten_hits = 0;
+  int min_itt_region_aliases = 0;
+  bit check_loop_trips = 1'b0;
+  int max_wrong_trips = 0;
+  int min_confirmed_trips = 0;
+  int min_loop_not_taken_no_slot = 0;
+  int min_loop_taken_after_slot1 = 0;
+
   // Rate measurement
   bit measure_rate = 1'b0;
   real rate_target = 6.0;
@@ -801,7 +819,7 @@ class dif_cfg;
         instructions = 0;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
-      default: if (!apply_rule_test(test)) return 1'b0;
+      default: if (!apply_rule_test(test) && !apply_train_test(test)) return 1'b0;
     endcase
     foreach (regimes[i]) if (regimes[i].priv == PRIV_M) identity_map = 1'b1;
     return 1'b1;
@@ -920,6 +938,67 @@ class dif_cfg;
         inner_trip_min = 30;
         inner_trip_max = 60;
         check_decided = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Settings of the L2 update, ITTAGE and loop training tests
+  function bit apply_train_test(string test);
+    case (test)
+      "l2_quiet_loop": begin
+        instructions = 30000;
+        max_cycles = 400000;
+        segments = 1;
+        w_straight = 0;
+        w_l2_quiet_loop = 1;
+        inner_trip_min = 6;
+        inner_trip_max = 10;
+        check_final_timing = 1'b1;
+        check_l2 = 1'b1;
+        check_l2_quiet = 1'b1;
+        min_quiet_l2_finals = 1000;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "l2_window_replace": begin
+        instructions = 30000;
+        max_cycles = 400000;
+        segments = 8;
+        w_straight = 0;
+        w_l2_window_group = 1;
+        mid_resets = 5;
+        check_l2 = 1'b1;
+        min_l2_window_replaced = 4;
+        min_l2_rewritten_hits = 4;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "ittage_region_alias": begin
+        instructions = 40000;
+        segments = 12;
+        w_straight = 0;
+        w_itt_same_offset = 3;
+        w_region_spin = 2;
+        switch_trips = 8;
+        commit_delay_max = 12;
+        check_ittage = 1'b1;
+        indirect_bound_percent = 100;
+        min_itt_region_aliases = 10;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "loop_train_gaps": begin
+        instructions = 80000;
+        max_cycles = 800000;
+        segments = 2;
+        w_straight = 0;
+        w_loop_gaps = 1;
+        inner_trip_min = 4;
+        inner_trip_max = 8;
+        check_loop_trips = 1'b1;
+        min_confirmed_trips = 1;
+        min_loop_not_taken_no_slot = 10;
+        min_loop_taken_after_slot1 = 1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       default: return 1'b0;

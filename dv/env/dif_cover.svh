@@ -1269,6 +1269,11 @@ class dif_cover;
     $display("cover: l2_final %0d", l2_final);
     $display("cover: l2_read_lost %0d", l2_read_lost);
     $display("cover: first_after_backend_l2 %0d", first_after_backend_l2);
+    $display("cover: l2_window_replaced %0d", pred.l2_replaced_found);
+    $display("cover: l2_rewritten_hit %0d", pred.l2_rewrite_hits);
+    $display("cover: ittage_region_alias %0d", pred.itt_region_aliases);
+    $display("cover: loop_not_taken_no_slot %0d", pred.loop_not_taken_no_slot);
+    $display("cover: loop_taken_after_slot1 %0d", pred.loop_taken_after_slot1);
     $display("cover: sc_theta_up %0d", sc_theta_up);
     $display("cover: sc_theta_down %0d", sc_theta_down);
     begin

@@ -13,6 +13,7 @@ class dif_env;
   dif_cost_checker cost;
   dif_cover cover_monitor;
   dif_rule_monitor rules;
+  dif_train_monitor train;
   dif_uop_cache_monitor uc;
 
   int errors;
@@ -100,6 +101,7 @@ class dif_env;
     cover_monitor = new(vif);
     cover_monitor.pred = pred;
     rules = new(vif, cfg, oracle, backend);
+    train = new(vif, cfg, oracle, backend, pred);
     backend.rules = rules;
     uc = new(vif, cfg);
     uc.backend = backend;
@@ -252,6 +254,7 @@ class dif_env;
       cost.run();
       cover_monitor.run();
       rules.run();
+      train.run();
     join_none
 
     // Run the cycle loop from the reset at time zero
@@ -315,6 +318,7 @@ class dif_env;
     if (cost != null) total += cost.errors;
     if (cover_monitor != null) total += cover_monitor.errors;
     if (rules != null) total += rules.errors;
+    if (train != null) total += train.errors;
     if (uc != null) total += uc.errors;
     return total;
   endfunction
@@ -328,6 +332,7 @@ class dif_env;
       pred.report();
       cost.report();
       rules.report();
+      train.report();
       uc.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);

@@ -99,6 +99,7 @@ package dif_env_pkg;
   `include "dif_uop_cache.svh"
   `include "dif_backend.svh"
   `include "dif_rule_monitor.svh"
+  `include "dif_train_monitor.svh"
   `include "dif_cover.svh"
   `include "dif_env.svh"
 

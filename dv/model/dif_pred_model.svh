@@ -180,6 +180,8 @@ class dif_pred_model;
   longint unsigned loop_drops;
   longint unsigned tracker_allocs;
   longint unsigned loop_unlisted;
+  longint unsigned loop_not_taken_no_slot;
+  longint unsigned loop_taken_after_slot1;
   longint unsigned loop_first_runs;
   longint unsigned loop_confirmed;
   loop_confirm_t   loop_confirms[$];
@@ -262,6 +264,8 @@ class dif_pred_model;
     loop_drops = 0;
     tracker_allocs = 0;
     loop_unlisted = 0;
+    loop_not_taken_no_slot = 0;
+    loop_taken_after_slot1 = 0;
     loop_first_runs = 0;
     loop_confirmed = 0;
     l2_writes = 0;
@@ -2972,7 +2976,12 @@ class dif_pred_model;
       end
       loop_table[set][way] = e;
       touched[set] = 1;
-      if (!slot_holds(p, o)) loop_unlisted++;
+      if (!slot_holds(p, o)) begin
+        loop_unlisted++;
+        if (!t) loop_not_taken_no_slot++;
+        else if (p.slots[1].valid && p.slots[1].kind == BR_COND && c.committed[p.slots[1].offset])
+          loop_taken_after_slot1++;
+      end
       if (verbose)
         $display("pred_loop_train %0d idx %0d start %h offset %0d key %h outcome %0d: count %0d trip %0d conf %0d age %0d valid %0d",
                  cycle, b.idx, b.start, o, key, t, e.count, e.trip, e.conf, e.age, e.valid);
@@ -3866,8 +3875,9 @@ class dif_pred_model;
              sc_updates, sc_theta_changes, theta_train, tc_train);
     $display("pred_model: %0d loop decisions, %0d loop allocations, %0d age decays, %0d entries dropped after failed runs, %0d tracker allocations",
              loop_decisions, loop_allocs, loop_ages, loop_drops, tracker_allocs);
-    $display("pred_model: %0d loop entry updates of a branch in no slot, %0d first learned runs kept their age, %0d entries confirmed",
-             loop_unlisted, loop_first_runs, loop_confirmed);
+    $display("pred_model: %0d loop entry updates of a branch in no slot (%0d not taken, %0d taken behind a trained slot 1), %0d first learned runs kept their age, %0d entries confirmed",
+             loop_unlisted, loop_not_taken_no_slot, loop_taken_after_slot1, loop_first_runs,
+             loop_confirmed);
     $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place), %0d blocks checked against an accepted update",
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
     $display("pred_model: %0d L2 window entries dropped by a replacement, %0d requests that found their update dropped, %0d of those blocks hit the L2 again, %0d lost reads without an L1 hit",
