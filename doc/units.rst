@@ -670,8 +670,9 @@ hashes rows and tags in P1 and prepares the target in P2.
    * - ``p2_meta_o``
      - out
      - ``itt_meta_t``
-     - Rows, tags, hits, useful bits, provider entry and target used, for
-       the FTQ metadata.
+     - Rows, tags, hits, useful bits, provider entry, the region that the
+       provider's pointer names in P2 (``provider_high``) and target used,
+       for the FTQ metadata.
    * - ``wr_i``
      - in
      - ``itt_write_t [ITTAGE_TABLES:0]``
@@ -682,7 +683,10 @@ hashes rows and tags in P1 and prepares the target in P2.
      - Post-reset sweep writing every table's row to zero.
 
 ``dif_ittage_train`` computes the ITTAGE update of one committed block per
-cycle, and keeps the forwarding buffers and the region table.
+cycle, and keeps the forwarding buffers and the region table. Each
+buffered write also keeps the region of the committed target that it
+stored, so a forwarded target is judged by the address that it was
+written with.
 
 .. list-table::
    :header-rows: 1
@@ -931,11 +935,17 @@ flops.
      - in
      - ``loop_train_t``
      - Commit of cycle ``c``, valid in cycle ``c + 3``, when the entries
-       are looked up and written.
+       are looked up and written. ``start`` is the key of offset 0, and
+       ``committed`` and ``taken`` are the commit's masks. Every entry
+       whose key is a committed end trains. ``wrong``, ``outcome`` and
+       ``key`` give the held prediction's conditional slots at a
+       committed end that were mispredicted, which allocate when no entry
+       holds their key.
 
 ``dif_btb_l2`` holds the eight way RAMs of the L2 (``dif_ram_1rw``), whose
 words carry the valid and round bits, the update requests with their
-buffer of accepted updates, and the read and write of each update.
+window of accepted updates, and the read, compare and write of each
+update.
 
 .. list-table::
    :header-rows: 1
@@ -953,9 +963,9 @@ buffer of accepted updates, and the read and write of each update.
    * - ``rd_lost_o``
      - out
      - logic
-     - An update holds the port in this cycle (its read or its write
-       cycle), so the P1 block gets no lookup. It comes from registers and
-       does not depend on ``rd_en_i``.
+     - An update holds the port in this cycle (its read cycle, or its
+       write cycle when it writes), so the P1 block gets no lookup. It
+       comes from registers and does not depend on ``rd_en_i``.
    * - ``p2_hit_o``, ``p2_way_o``, ``p2_entry_o``
      - out
      - logic, ``[L2_WAY_W-1:0]``, ``btb_entry_t``
@@ -966,15 +976,16 @@ buffer of accepted updates, and the read and write of each update.
      - ``l2_train_t``
      - The block committed in the previous cycle, from ``dif_bpu_train``
        in its T2 stage. ``mask`` names the indirect slot whose target
-       ITTAGE owns, ``l1_holds`` is set when the L1 holds the new entry (an L1 hit
-       or forwarded L1 write, and ``O`` matching the new entry), and
+       ITTAGE owns, ``l1_found`` is set when the block hit the L1 or found
+       a forwarded L1 write, ``l1_holds`` when in addition ``O`` matches
+       the new entry, and
        ``l2_same`` is set when the L2 entry that hit matches the entry
        that the block used, under ``mask``, from the final record's
        ``l2_same`` and ``l2_same_but``.
    * - ``write_o``
      - out
      - logic
-     - An update writes the RAM in this cycle, cycle ``c + 3``.
+     - An update writes the RAM in this cycle, cycle ``c + 4``.
    * - ``sweep_i``, ``sweep_set_i``
      - in
      - logic, ``[L2_SET_W-1:0]``
@@ -991,9 +1002,10 @@ block becomes final, together with the L2 entry of a block made final from
 the L2 and the ``l2_same`` and ``l2_same_but`` flags. That entry is then the entry the block
 used at prediction, for ``l2_train_o.used`` and for the old entry of the
 new BTB entry's rules. P3 forms the flags by comparing the registered L2
-entry with the entry that P2 used. Loop training takes its slots, keys and
-predicted directions from the retire record's ``slots``, the prediction
-that the entry holds at commit.
+entry with the entry that P2 used. Loop training takes the block start and
+the committed and taken masks from the commit, and the slots that may
+allocate, with their keys and predicted directions, from the retire
+record's ``slots``, the prediction that the entry holds at commit.
 
 ``dif_bpu`` registers the corrector's partial sums, the loop lookups and
 the L2 lookup with each block, and takes ``theta_o`` in P3. Its P3 stage forms the P3 prediction and the per-bank directions

@@ -527,8 +527,10 @@ Tests
        stack step of BTB training.
      - Every write, ``alloc_o``, ``attempt_o`` and the region copy at
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
-       runs must reach a stored pointer to the region that the update
-       replaces, and an ``alt_differs`` that a forwarded target changes.
+       runs must reach a pointer that names the committed region but gave
+       another address at prediction, a pointer whose region was replaced
+       after it gave the committed address, and an ``alt_differs`` that a
+       forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``
@@ -539,9 +541,14 @@ Tests
        against a reference of the specification.
    * - ``loop_unit``
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
-       updates, repairs from recorded checkpoints, and training.
-     - Every output and the trackers after each repair, entry for entry,
-       and failed runs that age an entry and invalidate it.
+       updates, repairs from recorded checkpoints, and training on blocks
+       around loop branches, some nested in pairs that share a block, with
+       committed ends that no slot holds.
+     - Every output and the trackers after each repair, entry for entry.
+       The runs must reach failed runs that age an entry and invalidate
+       it, first learned runs that do not, blocks that train several
+       entries, entries past the 32-byte boundary of the block and
+       entries trained at an end without a slot.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second

@@ -998,6 +998,7 @@ package dif_pkg;
   // What a block read from ITTAGE at prediction, kept for training.
   // Table 0 is the base table and 1 to 6 are I1 to I6. alt is the next
   // lower hit below the provider, else the base table whatever its valid bit.
+  // provider_high is the region that the provider's pointer named in P2.
   typedef struct packed {
     logic [ITTAGE_TABLES:0][ITTAGE_ROW_W-1:0]     row;
     logic [ITTAGE_TABLES:1][ITTAGE_TAG_MAX_W-1:0] tag;
@@ -1006,6 +1007,7 @@ package dif_pkg;
     logic                                         base_valid;
     logic [ITTAGE_SRC_W-1:0]                      provider;
     itt_entry_t                                   provider_entry;
+    logic [REGION_W-1:0]                          provider_high;
     logic [ITTAGE_SRC_W-1:0]                      alt;
     itt_target_t                                  alt_target;
     logic [ITTAGE_SRC_W-1:0]                      used;
@@ -1168,12 +1170,15 @@ package dif_pkg;
     logic                  taken;
   } loop_outcome_t;
 
-  // Committed block handed to loop training
+  // Committed block handed to loop training. start is the key of offset 0,
+  // and wrong marks a conditional slot at a committed end that was mispredicted.
   typedef struct packed {
     logic                              valid;
-    logic [SLOTS-1:0]                  train;
-    logic [SLOTS-1:0]                  outcome;
+    logic [LOOP_KEY_W-1:0]             start;
+    logic [PARCELS-1:0]                committed;
+    logic [PARCELS-1:0]                taken;
     logic [SLOTS-1:0]                  wrong;
+    logic [SLOTS-1:0]                  outcome;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0]  key;
   } loop_train_t;
 
@@ -1215,7 +1220,7 @@ package dif_pkg;
   } l2_line_t;
 
   // L2 lookup of a block, kept for training. lost is set when the block got
-  // no lookup because a training write took the port.
+  // no lookup because an update took the port.
   typedef struct packed {
     logic                lost;
     logic                hit;
@@ -1224,13 +1229,15 @@ package dif_pkg;
 
   // Committed block handed to L2 training. used is the entry the block was
   // predicted with (L1, L0 or L2), entry the new one. mask names the slot
-  // whose target ITTAGE owns, l1_holds is set when the L1 holds the new
-  // entry, and l2_same when the L2 lookup hit an entry that matches used.
+  // whose target ITTAGE owns, l1_found is set when the block hit the L1 or
+  // a forwarded L1 write, l1_holds when that entry also matches the new one,
+  // and l2_same when the L2 lookup hit an entry that matches used.
   typedef struct packed {
     logic               valid;
     logic [VADDR_W-1:0] start;
     l2_meta_t           meta;
     logic [SLOTS-1:0]   mask;
+    logic               l1_found;
     logic               l1_holds;
     logic               l2_same;
     btb_entry_t         used;

@@ -83,6 +83,7 @@ module handoff_tb;
   // What the bench expects of a retired block
   typedef struct {
     bit                               writes;
+    bit                               l1_found;
     bit                               l1_holds;
     logic [SLOTS-1:0]                 mask;
     btb_entry_t                       entry;
@@ -91,7 +92,10 @@ module handoff_tb;
     logic [SLOTS-1:0]                 outcome;
     logic [SLOTS-1:0]                 wrong;
     int                               sums[SLOTS];
-    logic [SLOTS-1:0]                 loop_train;
+    logic [LOOP_KEY_W-1:0]            loop_start;
+    logic [PARCELS-1:0]               loop_committed;
+    logic [PARCELS-1:0]               loop_taken;
+    logic [SLOTS-1:0]                 loop_slot;
     logic [SLOTS-1:0]                 loop_outcome;
     logic [SLOTS-1:0]                 loop_wrong;
     logic [SLOTS-1:0][LOOP_KEY_W-1:0] key;
@@ -131,6 +135,7 @@ module handoff_tb;
   int unsigned kept_ends;
   int unsigned kept_indirect;
   int unsigned held_by_l1;
+  int unsigned missed_l1;
   int unsigned tagged_terms;
   int unsigned base_terms;
 
@@ -404,7 +409,8 @@ module handoff_tb;
           masked_new.slots[slot].target = '0;
         end
       end
-      result.l1_holds = (forward >= 0 || record.meta.l1_hit) && masked_old == masked_new;
+      result.l1_found = forward >= 0 || record.meta.l1_hit;
+      result.l1_holds = result.l1_found && masked_old == masked_new;
     end
 
     // Slots that TAGE, the corrector and the loop predictor train
@@ -418,29 +424,19 @@ module handoff_tb;
       result.sums[slot] = corrector_sum(record, slot);
     end
 
-    // Loop training counts the conditional slots that the entry holds, up to the committed end
+    // Loop training takes the committed ends, and a conditional slot of the
+    // held prediction at a committed end is marked when it was mispredicted
+    result.loop_start = 18'(record.start >> 1);
+    result.loop_committed = block_commit.committed;
+    result.loop_taken = block_commit.taken;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_pred_t held;
       held = record.slots[slot];
-      result.loop_train[slot] = last >= 0 && held.valid && held.kind == BR_COND &&
-          int'(held.offset) <= last;
+      result.loop_slot[slot] = held.valid && held.kind == BR_COND &&
+          block_commit.committed[held.offset];
       result.loop_outcome[slot] = block_commit.taken[held.offset];
-      result.loop_wrong[slot] = held.taken != result.loop_outcome[slot];
+      result.loop_wrong[slot] = result.loop_slot[slot] && held.taken != result.loop_outcome[slot];
       result.key[slot] = 18'((record.start + 2 * held.offset) >> 1);
-    end
-
-    // Count a taken transfer that no slot ends at in the last lane, when that lane is free
-    begin
-      bit unlisted;
-      unlisted = last >= 0 && block_commit.taken[last];
-      for (int unsigned slot = 0; slot < SLOTS; slot++)
-        if (record.slots[slot].valid && int'(record.slots[slot].offset) == last) unlisted = 0;
-      if (unlisted && !result.loop_train[SLOTS-1]) begin
-        result.loop_train[SLOTS-1] = 1'b1;
-        result.loop_outcome[SLOTS-1] = 1'b1;
-        result.loop_wrong[SLOTS-1] = 1'b0;
-        result.key[SLOTS-1] = 18'((record.start + 2 * last) >> 1);
-      end
     end
 
     // Record this block's L1 write for later blocks
@@ -464,6 +460,8 @@ module handoff_tb;
             "l2_train.used %h, expected %h", l2_train.used, want.used));
       check(l2_train.entry === want.entry, $sformatf(
             "l2_train.entry %h, expected %h", l2_train.entry, want.entry));
+      check(l2_train.l1_found === want.l1_found, $sformatf(
+            "l2_train.l1_found %b, expected %b", l2_train.l1_found, want.l1_found));
       check(l2_train.l1_holds === want.l1_holds, $sformatf(
             "l2_train.l1_holds %b, expected %b", l2_train.l1_holds, want.l1_holds));
       check(l2_train.l2_same === ((want.mask == '0) ? pending_record.final_meta.l2_same :
@@ -472,6 +470,7 @@ module handoff_tb;
       check(l2_train.mask === want.mask, $sformatf(
             "l2_train.mask %b, expected %b", l2_train.mask, want.mask));
       if (want.l1_holds) held_by_l1++;
+      if (!want.l1_found) missed_l1++;
     end
     check(sc_train.valid === 1'b1, "sc_train.valid clear for a retired block");
     check(sc_train.train === want.train, $sformatf(
@@ -502,10 +501,15 @@ module handoff_tb;
     check(loop_train.valid === valid, $sformatf(
           "loop_train.valid %b, expected %b", loop_train.valid, valid));
     if (!valid) return;
-    check(loop_train.train === want.loop_train, $sformatf(
-          "loop_train.train %b, expected %b", loop_train.train, want.loop_train));
+    check(loop_train.start === want.loop_start, $sformatf(
+          "loop_train.start %h, expected %h", loop_train.start, want.loop_start));
+    check(loop_train.committed === want.loop_committed && loop_train.taken === want.loop_taken,
+          $sformatf("loop_train committed %h taken %h, expected %h %h", loop_train.committed,
+                    loop_train.taken, want.loop_committed, want.loop_taken));
+    check(loop_train.wrong === want.loop_wrong, $sformatf(
+          "loop_train.wrong %b, expected %b", loop_train.wrong, want.loop_wrong));
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (!want.loop_train[slot]) continue;
+      if (!want.loop_slot[slot]) continue;
       if (want.loop_wrong[slot]) wrong_slots++;
       check(
           loop_train.outcome[slot] === want.loop_outcome[slot] &&
@@ -589,7 +593,9 @@ module handoff_tb;
       commit_t     unused_commit;
       ftq_retire_t record;
       start_pool[index] = random_address();
-      random_block(unused_commit, record);
+
+      // Draw again when the block took this start, whose predecode record is not set yet
+      do random_block(unused_commit, record); while (record.start == start_pool[index]);
       pool_info[index] = record.pd_info;
 
       // Give two starts a branch followed by an indirect slot, which keeps an old target
@@ -632,15 +638,16 @@ module handoff_tb;
         "handoff_tb: wrong final directions %0d, indirect targets from the L2 entry %0d, from a forwarded L1 write %0d, tagged terms %0d, base terms %0d",
         wrong_slots, from_l2_indirect, forwarded_indirect, tagged_terms, base_terms);
     $display(
-        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d",
-        merged_slots, kept_ends, kept_indirect, held_by_l1);
+        "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d, blocks the L1 missed %0d",
+        merged_slots, kept_ends, kept_indirect, held_by_l1, missed_l1);
 
     // Fail a run that missed a case it is meant to reach
     if (writes == 0 || trained_slots == 0 || wrong_slots == 0) fail("no write or no trained slot");
     if (from_l2_indirect == 0 || forwarded_indirect == 0) fail("indirect target rule not reached");
     if (tagged_terms == 0 || base_terms == 0) fail("corrector sum of one kind not reached");
-    if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0) begin
-      fail("merge, kept end, kept indirect target or L1-held entry not reached");
+    if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0 ||
+        missed_l1 == 0) begin
+      fail("merge, kept end, kept indirect target, L1-held entry or L1 miss not reached");
     end
 
     if (errors == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
