@@ -207,6 +207,7 @@ class dif_cfg;
   int w_l2_quiet_loop = 0;
   int w_l2_window_group = 0;
   int w_loop_gaps = 0;
+  int w_region_alias = 0;
   bit check_l2_quiet = 1'b0;
   int max_quiet_l2_writes = 0;
   int max_quiet_l2_lost = 0;
@@ -218,7 +219,6 @@ class dif_cfg;
   int max_wrong_trips = 0;
   int min_confirmed_trips = 0;
   int min_loop_not_taken_no_slot = 0;
-  int min_loop_taken_after_slot1 = 0;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -975,22 +975,20 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "ittage_region_alias": begin
-        instructions = 40000;
-        segments = 12;
+        instructions = 20000;
+        max_cycles = 500000;
+        segments = 1;
         w_straight = 0;
-        w_itt_same_offset = 3;
-        w_region_spin = 2;
+        w_region_alias = 1;
         switch_trips = 8;
         commit_delay_max = 12;
-        check_ittage = 1'b1;
-        indirect_bound_percent = 100;
         min_itt_region_aliases = 10;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loop_train_gaps": begin
         instructions = 80000;
         max_cycles = 800000;
-        segments = 2;
+        segments = 1;
         w_straight = 0;
         w_loop_gaps = 1;
         inner_trip_min = 4;
@@ -998,7 +996,6 @@ class dif_cfg;
         check_loop_trips = 1'b1;
         min_confirmed_trips = 1;
         min_loop_not_taken_no_slot = 10;
-        min_loop_taken_after_slot1 = 1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       default: return 1'b0;

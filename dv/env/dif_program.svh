@@ -1649,7 +1649,7 @@ class dif_program extends dif_fault_map;
   endfunction
 
   function int pick_segment();
-    int weights[45];
+    int weights[46];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1662,7 +1662,7 @@ class dif_program extends dif_fault_map;
                 cfg.w_branch_windows, cfg.w_coroutine, cfg.w_indirect_churn, cfg.w_l2_set_flood,
                 cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
                 cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale, cfg.w_l2_quiet_loop,
-                cfg.w_l2_window_group, cfg.w_loop_gaps};
+                cfg.w_l2_window_group, cfg.w_loop_gaps, cfg.w_region_alias};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1751,7 +1751,8 @@ class dif_program extends dif_fault_map;
         41: seg_l2_stale();
         42: seg_l2_quiet_loop();
         43: seg_l2_window_group();
-        default: seg_loop_gaps();
+        44: seg_loop_gaps();
+        default: seg_region_alias();
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end

@@ -2,45 +2,83 @@
   // Segments of the L2 update, ITTAGE and loop training tests
   // ---------------------------------------------------------------------------
 
-  localparam bit [63:0] QUIET_BASE = 64'h0000_0000_0052_0000;
-  localparam bit [63:0] QUIET_AREA_BYTES = 64'h0000_0000_0001_0000;
-  localparam int QUIET_AREAS = 2;
-  localparam bit [63:0] QUIET_STRIDE = 64'h0000_0000_0000_2000;
+  localparam bit [63:0] QUIET_BASE = 64'h0000_0000_0054_0000;
   localparam bit [63:0] GROUP_BASE = 64'h0000_0000_004a_0000;
   localparam bit [63:0] GROUP_STRIDE = 64'h0000_0000_0000_8000;
   localparam bit [63:0] GROUP_HELPERS = 64'h0000_0000_0000_4000;
   localparam int GROUP_SLOTS = 16;
   localparam bit [63:0] GAP_BASE = 64'h0000_0000_004f_0000;
-  localparam bit [63:0] GAP_AREA_BYTES = 64'h0000_0000_0000_c000;
-  localparam int GAP_AREAS = 2;
-  localparam int GAP_MATES = 5;
-  localparam int GAP_FILLER_SETS = 4;
+  localparam int FLOOD_SETS = 16;
+  localparam int GAP_SETS = 4;
+  localparam int SET_BLOCKS = 9;
+  localparam bit [63:0] ALIAS_REGIONS_BASE = 64'h0000_0001_0200_0000;
+  localparam int ALIAS_POOL = 16;
 
   // Blocks and branches that the training checks follow
   bit quiet_blocks[bit [63:0]];
   bit gap_branches[bit [63:0]];
+  typedef bit [63:0] start_list_t[$];
+
+  bit used_parcels[bit [63:0]];
   int next_quiet;
   int next_group;
   int next_gap;
 
-  // Loop through an entry block and 40 blocks, five in each of eight L1 BTB sets, each ending in a
-  // jump to the next. The five blocks of a set lie 8 KiB apart, so they share an L1 set and no
-  // L2 set, and the loop holds more blocks than the L0 BTB. Every block but the entry block thus
-  // misses the L0 and L1 BTBs on every pass and is predicted from the L2 in P4, while no entry
-  // ever changes. The entry block has an L1 set of its own, because a mispredicted back edge
-  // restarts fetch there.
+  // Claim the parcels of a block in an area that the segments below share, unless one is taken
+  function bit claim_block(bit [63:0] start, int bytes);
+    for (int i = 0; i < bytes; i += 2) if (used_parcels.exists(start + 64'(i))) return 1'b0;
+    for (int i = 0; i < bytes; i += 2) used_parcels[start + 64'(i)] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // Starts of up to count blocks in one L1 BTB set within an 8 KiB area. Each takes its own
+  // alignment a, with bits 12 to 9 of the start equal to the set's top bits XOR a, so the
+  // blocks also spread over the instruction cache sets and the L2 sets.
+  function start_list_t l1_set_blocks(bit [63:0] area, int set, int count);
+    start_list_t starts;
+    for (int a = 0; a < 16 && starts.size() < count; a++) begin
+      bit [63:0] start;
+      start = area + (64'(((set >> 4) ^ a) & 15) << 9) + (64'(set & 15) << 5) + 64'(2 * a);
+      if (claim_block(start, 8)) starts.push_back(start);
+    end
+    return starts;
+  endfunction
+
+  // Emit a block of one plain instruction and a jump to the next label, and return that label
+  function int emit_hop(bit [63:0] start, int here);
+    int next;
+    cursor = start;
+    place(here);
+    next = new_label();
+    emit_plain();
+    emit_jump(next, 1'b0);
+    return next;
+  endfunction
+
+  // Loop through an entry block and 144 blocks, nine in each of 16 L1 BTB sets, each ending in a
+  // jump to the next. The loop visits the sets in turn, so that a set's lookups come 16 blocks
+  // apart and the commits between two lookups of a block write its set at least five times,
+  // however far prediction runs ahead of commit in the 64 blocks of the FTQ. Round-robin
+  // replacement then keeps none of nine blocks that take their four ways in turn: each block
+  // meets at least five misses between two of its own lookups, as no more than three others
+  // can hit. Every block but the entry block thus misses the L1 BTB on every pass and is
+  // predicted from the L2 in P4, while no entry ever changes. The entry block has an L1 set of
+  // its own, because a mispredicted back edge restarts fetch there.
   function void seg_l2_quiet_loop();
-    bit [63:0] base;
+    bit [63:0] area;
     bit [63:0] top;
     bit [63:0] offset;
     bit [63:0] main_cursor;
+    bit [63:0] entry;
+    start_list_t blocks[FLOOD_SETS];
+    int sets[$];
     int latch;
     int next;
-    if (next_quiet >= QUIET_AREAS) begin
+    if (next_quiet > 0) begin
       seg_straight();
       return;
     end
-    base = QUIET_BASE + QUIET_AREA_BYTES * next_quiet + 64'd2 * $urandom_range(0, 15);
+    area = QUIET_BASE;
     next_quiet++;
     latch = new_label();
     next = new_label();
@@ -60,23 +98,26 @@
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
     main_cursor = cursor;
 
-    // Emit the entry block, then the blocks set by set
-    cursor = base + 64'd32 * 10;
-    place(next);
-    next = new_label();
-    emit_plain();
-    emit_jump(next, 1'b0);
-    for (int set = 0; set < 8; set++) begin
-      for (int way = 0; way < 5; way++) begin
-        cursor = base + 64'd32 * set + QUIET_STRIDE * way;
-        quiet_blocks[cursor] = 1'b1;
-        place(next);
-        next = new_label();
-        emit_plain();
-        if (set == 7 && way == 4) emit_jump(latch, 1'b0);
-        else emit_jump(next, 1'b0);
+    // One set for each low nibble, so that no two sets share a 32-byte window
+    for (int g = 0; g < FLOOD_SETS; g++) begin
+      sets.push_back(16 * $urandom_range(0, 15) + g);
+      blocks[g] = l1_set_blocks(area, sets[g], SET_BLOCKS);
+    end
+
+    // Emit the entry block in the next 8 KiB, in a set of its own, then the blocks a set at a time
+    do entry = area + 64'h2000 + 64'd32 * $urandom_range(0, 255) + 64'd2 * $urandom_range(0, 15);
+    while (btb_l1_set(entry) inside {sets} || !claim_block(entry, 8));
+    next = emit_hop(entry, next);
+    for (int m = 0; m < SET_BLOCKS; m++) begin
+      for (int g = 0; g < FLOOD_SETS; g++) begin
+        if (m >= blocks[g].size()) continue;
+        quiet_blocks[blocks[g][m]] = 1'b1;
+        next = emit_hop(blocks[g][m], next);
       end
     end
+
+    // The last block jumps to the back edge
+    labels[next] = labels[latch];
     cursor = main_cursor;
   endfunction
 
@@ -143,17 +184,74 @@
     place(back);
   endfunction
 
-  // Set of the L1 BTB that a block start falls in, and a start 8 KiB on per mate with that set
-  static function bit [63:0] l1_mate(bit [63:0] area, int set, int mate);
-    return area + 64'h2000 * mate + 64'd32 * set;
+  // Loop of 16 indirect calls, each to a new region on every pass: the calls alternate between two
+  // pools of 16 regions, so each pass writes all 16 region entries in the same order. A call J
+  // right behind call k targets the region that k has just written, at an offset of its own. J's
+  // entries name entry k, which held the other pool's region when J read it, and k's update writes
+  // J's region there before J trains. Every J after the second pass therefore has a provider whose
+  // pointer names the committed region at training although it gave another address. Returns
+  // bring each call back, so no other update writes a region.
+  function void seg_region_alias();
+    bit [63:0] top;
+    bit [63:0] offset;
+    bit [63:0] main_cursor;
+    bit [63:0] site;
+    bit [63:0] no_targets[$];
+    int cases[2][ALIAS_POOL + 1];
+    int j;
+    j = $urandom_range(4, ALIAS_POOL - 5);
+    foreach (cases[p, k]) cases[p][k] = new_label();
+
+    // Emit the calls and the back edge
+    fill_to((cursor + 31) & ~64'd31);
+    top = cursor;
+    for (int k = 0; k < ALIAS_POOL; k++) begin
+      int targets[$];
+      targets.push_back(cases[0][k]);
+      targets.push_back(cases[1][k]);
+      site = cursor;
+      emit_indirect(no_targets, 1'b1, 1'b0);
+      indirect_labels[site] = targets;
+      if (k == j) begin
+        int follower[$];
+        follower.push_back(cases[0][ALIAS_POOL]);
+        follower.push_back(cases[1][ALIAS_POOL]);
+        site = cursor;
+        emit_indirect(no_targets, 1'b1, 1'b0);
+        indirect_labels[site] = follower;
+      end
+    end
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, cfg.switch_trips);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    main_cursor = cursor;
+
+    // Place the cases, J's at its own offset in the regions of call j
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < ALIAS_POOL; k++) begin
+        cursor = ALIAS_REGIONS_BASE + REGION_BYTES * (ALIAS_POOL * p + k) + 64'h100;
+        place(cases[p][k]);
+        emit_plains($urandom_range(0, 1));
+        emit_return(1'b0);
+      end
+      cursor = ALIAS_REGIONS_BASE + REGION_BYTES * (ALIAS_POOL * p + j) + 64'h200;
+      place(cases[p][ALIAS_POOL]);
+      emit_plains($urandom_range(0, 1));
+      emit_return(1'b0);
+    end
+    cursor = main_cursor;
   endfunction
 
   // Loop whose back edge LB is the third branch of a window W, behind a never-taken branch and a
-  // branch of random outcome that jumps to LB. W is entered from a block whose branch of random
-  // outcome jumps to it, and the loop walks blocks five to a set in the L1 sets of W, of LB's
-  // two block starts and of the loop top, and in four more sets. Every block then misses the L0
-  // and L1 BTBs, and a mispredict of either random branch restarts fetch at a start whose
-  // prediction has no BTB entry, so an instance of LB, an exit among them, lies in no slot.
+  // branch of random outcome that jumps to LB. W is entered from a feeder block whose branch of
+  // random outcome jumps to it. The loop walks nine blocks in each L1 set of W, of LB's two block
+  // starts and of the loop top, a set at a time, so these blocks keep missing the L1 BTB (see
+  // seg_l2_quiet_loop), and the loop holds more blocks than the L0 BTB. A mispredict of a random
+  // branch then often restarts fetch at a start whose prediction has no BTB entry, so an instance
+  // of LB, an exit among them, lies in no slot. Seven more blocks share W's L2 set, and an eighth
+  // lies on the not-taken path of the feeder's branch, so W misses the L2 now and then. Such a
+  // visit trains an entry without W's end, and when the next visit finds it in the L2 and LB is
+  // taken behind both slots, LB lies in no slot with slot 1 trained.
   function void seg_loop_gaps();
     bit [63:0] area;
     bit [63:0] window;
@@ -163,32 +261,35 @@
     bit [63:0] main_cursor;
     bit [63:0] lb_pc;
     bit [63:0] fall_pc;
+    start_list_t blocks[GAP_SETS];
+    bit [63:0] l2_mates[$];
     int sets[$];
-    int chain[$];
+    int own[4];
     int w_label;
     int lb_label;
     int skip;
     int exit_label;
     int top_label;
-    int feed_label;
     int next;
     cond_rule_t rule;
-    if (next_gap >= GAP_AREAS) begin
+    if (next_gap > 0) begin
       seg_nested_loops();
       return;
     end
-    area = GAP_BASE + GAP_AREA_BYTES * next_gap;
+    area = GAP_BASE;
     next_gap++;
-    window = area + 64'h100 + 64'd2 * $urandom_range(0, 15);
+    feeder = area + 64'h80;
+    window = area + 64'h100 + 64'd2 * $urandom_range(0, 7);
     top = area + 64'h180;
-    feeder = area + 64'h200;
+    void'(claim_block(feeder, 8));
+    void'(claim_block(window, 32));
+    void'(claim_block(top, 8));
     w_label = new_label();
     lb_label = new_label();
     exit_label = new_label();
     top_label = new_label();
-    feed_label = new_label();
 
-    // Enter the loop and leave it back to the main code
+    // Enter the loop, and come back to the main code after it
     emit_jump(top_label, 1'b0);
     main_cursor = cursor;
 
@@ -214,35 +315,43 @@
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
     emit_jump(exit_label, 1'b0);
 
-    // Sets to flood: W, both starts of LB's block, the loop top and four more
-    sets.push_back(btb_l1_set(window));
-    if (!(btb_l1_set(fall_pc) inside {sets})) sets.push_back(btb_l1_set(fall_pc));
-    if (!(btb_l1_set(lb_pc) inside {sets})) sets.push_back(btb_l1_set(lb_pc));
-    if (!(btb_l1_set(top) inside {sets})) sets.push_back(btb_l1_set(top));
-    while (sets.size() < 8) begin
+    // Sets to flood: those of W, of both starts of LB's block and of the loop top, then others
+    own = '{btb_l1_set(window), btb_l1_set(fall_pc), btb_l1_set(lb_pc), btb_l1_set(top)};
+    foreach (own[i]) if (!(own[i] inside {sets})) sets.push_back(own[i]);
+    while (sets.size() < GAP_SETS) begin
       int set;
       set = $urandom_range(0, L1_SETS - 1);
       if (!(set inside {sets}) && set != btb_l1_set(feeder)) sets.push_back(set);
     end
+    foreach (sets[g])
+      blocks[g] = l1_set_blocks(area, sets[g], sets[g] inside {own} ? SET_BLOCKS - 1 : SET_BLOCKS);
 
-    // Loop top, then the flood blocks, then the feeder with its random branch into W
-    cursor = top;
-    place(top_label);
-    next = new_label();
-    emit_plain();
-    emit_jump(next, 1'b0);
-    foreach (sets[i]) begin
-      for (int mate = 1; mate <= GAP_MATES; mate++) begin
-        cursor = l1_mate(area, sets[i], mate);
-        place(next);
-        next = new_label();
-        emit_plain();
-        emit_jump(next, 1'b0);
-      end
+    // Eight starts in W's L2 set at other alignments, whose bits 14 to 11 follow the alignment
+    for (int a = 0; a < 16 && l2_mates.size() < SET_BLOCKS - 1; a++) begin
+      bit [63:0] start;
+      bit [3:0] high;
+      if (a == int'(window[4:1])) continue;
+      high = window[14:11] ^ window[4:1] ^ 4'(a);
+      start = (area & ~64'h7fff) + (64'(high) << 11) + (64'(window[10:5]) << 5) + 64'(2 * a);
+      if (claim_block(start, 8)) l2_mates.push_back(start);
+    end
+
+    // Loop top, then the flood a set at a time with seven of W's L2 mates, then the feeder
+    next = emit_hop(top, top_label);
+    for (int m = 0; m < SET_BLOCKS; m++) begin
+      foreach (blocks[g]) if (m < blocks[g].size()) next = emit_hop(blocks[g][m], next);
+      if (m < l2_mates.size() - 1) next = emit_hop(l2_mates[m], next);
     end
     cursor = feeder;
     place(next);
     emit_cond_forward(w_label, rule, 1'b1);
+    if (l2_mates.size() > 0) begin
+      next = new_label();
+      emit_jump(next, 1'b0);
+      cursor = l2_mates[l2_mates.size() - 1];
+      place(next);
+      emit_plain();
+    end
     emit_jump(w_label, 1'b0);
     cursor = main_cursor;
     place(exit_label);
