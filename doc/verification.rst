@@ -51,8 +51,9 @@ Testbench
        the rules of :doc:`predictors`. It checks the P1 prediction, the
        final prediction on ``final_*`` and ``final4_*`` (direction per
        slot, end offset, target, provider, altpred), the tracker
-       checkpoint of every block, ``theta`` in every cycle, the two busy
-       cycles and the write of every accepted L2 update, every lost read,
+       checkpoint of every block, ``theta`` in every cycle, the read cycle,
+       the write and the busy write cycle of every accepted L2 update,
+       every lost read,
        and that an override happens exactly when a later stage differs. It
        holds every table of the corrector, loop predictor and L2 BTB with
        their training and forwarding, and decides each L2 update request
@@ -490,6 +491,33 @@ Tests
        branch that the body visits, so that an iteration mispredicts
        before any exit, inside an outer loop.
      - The loop exit check below on the inner back edge.
+   * - ``l2_quiet_loop``
+     - A loop through 144 jump blocks, nine in each of 16 L1 BTB sets,
+       visited a set at a time and entered from a block with an L1 set of
+       its own, for 30,000 instructions.
+     - The quiet-loop check of Training rule tests below, and the
+       final-cycle and L2 checks.
+   * - ``l2_window_replace``
+     - Eight groups of nine blocks that share an L2 set, among them a
+       function whose branch is taken on every fourth call, called four
+       times a pass, with five resets in mid-traffic so that the sets are
+       filled again from empty.
+     - The window check of Training rule tests below.
+   * - ``ittage_region_alias``
+     - A loop of 16 indirect calls that alternate between two pools of 16
+       regions, so that every pass writes each region entry once, and a
+       call right behind one of them to its new region at another offset,
+       for 20,000 instructions.
+     - The region check of Training rule tests below, and the predictor
+       model's ITTAGE checks.
+   * - ``loop_train_gaps``
+     - A loop whose back edge is the third branch of its window, behind a
+       never-taken branch and a random branch to it, with trips of 4 to 8,
+       for 80,000 instructions. The loop walks nine blocks in each L1 set
+       of the window and of the back edge's block starts, and eight blocks
+       share the window's L2 set. It enters the window through another
+       random branch.
+     - The trip check of Training rule tests below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -1303,7 +1331,7 @@ Predictor rule checks
 ~~~~~~~~~~~~~~~~~~~~~
 
 A rule monitor follows the trace and the correct path for the nine tests
-above. It matches each ``l2_write`` to the commit three cycles before it,
+above. It matches each ``l2_write`` to the commit four cycles before it,
 and each TAGE or ITTAGE allocation to the commit two cycles before it, and
 fails a test when a training output has no commit at that distance. Every
 check counts only blocks after warm-up (the first 30% of the run) unless
@@ -1387,9 +1415,11 @@ simulator they measured the following.
        writes and 442 and 312 lost reads over the run.
    * - ``l2_coherence``
      - 1, 17
-     - 9,176 and 8,348 L2 writes and 17,547 and 16,219 lost reads over the
-       run. 6,311 of 6,311 and 5,996 of 5,997 blocks with an entry wrote
-       the L2 BTB, and the last one committed fewer than 8 times.
+     - 7,247 and 6,757 L2 writes and 12,089 and 11,393 lost reads over the
+       run with the L2 update timing of the compare cycle (9,176 and 8,348
+       writes and 17,547 and 16,219 lost reads before it). 6,269 of 6,299
+       and 5,982 of 6,008 blocks with an entry wrote the L2 BTB, and none
+       of the others committed 8 times.
    * - ``swept_entries``
      - 1, 17
      - 1,660 and 1,354 TAGE sources and 231 and 307 ITTAGE sources
@@ -1412,6 +1442,115 @@ The P1 part of the alternating-block check was never reached, because the
 windows and the other blocks of these tests overflow the 32 entries of the
 L0 BTB, so no window block was predicted from the L0 BTB. The L1 and
 final predictions carry that check.
+
+Training rule tests
+~~~~~~~~~~~~~~~~~~~
+
+Four tests follow the L2 update rules, ITTAGE's full-address training and
+the loop training of every committed instance (see :doc:`predictors`, L2
+BTB, ITTAGE and Loop training). Each needs the predictor model of those
+rules, which fails a run at the first cycle where the design differs in
+``l2_busy``, ``l2_write``, a lost read, an ITTAGE allocation, a tracker
+checkpoint or a final prediction. A training monitor adds the checks
+below, with floors and ceilings that the test's settings give. Every check
+counts only blocks after warm-up (the first 30% of the run) unless it says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule and bound
+   * - Quiet loop
+     - No block of the loop changes its entry, so no commit requests an L2
+       update, and without updates no read is lost. After warm-up the test
+       allows 0 L2 writes and 0 lost reads. Every committed loop block that
+       is not the first block after a back-end redirect must be final from
+       the L2 (``final4_*`` with ``SRC_L2``), because it misses the L1, and
+       at least 1,000 must be.
+   * - Window
+     - The predictor model counts the requests whose newest update in the
+       window was dropped by a replacement (cover point
+       ``l2_window_replaced``), and the blocks among them that then hit in
+       the L2 (``l2_rewritten_hit``). Each must reach 4 over the run. With
+       the design's ``l2_busy`` and ``l2_write`` checked against the model
+       in every cycle, each such block is written again.
+   * - Region
+     - The model counts the ITTAGE updates whose provider's full address
+       and its pointer through the region table left by earlier updates
+       give different verdicts (``ittage_region_alias``). The run must reach
+       10.
+   * - Trip
+     - Every trip that loop training makes confident for a loop branch
+       with a fixed trip count must be its number of taken outcomes in one
+       run, with the taken direction. Ceiling 0 wrong trips, over the
+       whole run. The run must confirm at least one trip and train at
+       least 10 not-taken instances of a branch that no slot of the held
+       prediction holds (``loop_not_taken_no_slot``).
+
+In ``l2_quiet_loop`` the blocks of a set are visited 16 blocks apart, so
+that between two lookups of a block the commits write its set at least
+five times, however far prediction runs ahead in the 64 entries of the
+FTQ. Round-robin replacement then keeps none of nine blocks that take
+four ways in turn. A first form with five blocks in each of eight sets,
+one set after the other, let the L1 hit, because each set was looked up
+again before the commits of its own blocks. A second form kept the nine
+blocks of a set 8 KiB apart, where they also shared an instruction cache
+set and slowed commit so far that the L1 kept its entries.
+
+In ``l2_window_replace`` the groups fill their sets from empty after
+reset. Function A takes way 0, seven blocks take the other ways, the
+second call rewrites way 0 in place and block C replaces it. Helper blocks
+between C and the third call keep that call's lookup after C's write and
+within the window of A's second update. Five resets in mid-traffic repeat
+the case in every group.
+
+In ``ittage_region_alias`` each call writes its region entry in a fixed
+order, so the call behind call ``j`` always names entry ``j``. Its
+provider reads the other pool's region there and gives a wrong address,
+and when its prediction comes before call ``j`` trains, the region table
+holds the committed region at training. Whether it comes before depends
+on how soon call ``j`` commits after its own mispredict, so only a part
+of the passes reach the case.
+
+The case of a taken loop branch behind a trained slot 1
+(``loop_taken_after_slot1``) is counted and printed but not required.
+``loop_train_gaps`` did not reach it, because a block whose window holds
+a third branch keeps its end after slot 1 once it has seen that branch,
+and its L2 copy keeps that end too.
+
+With the new L2 update, ITTAGE and loop training rules, both seeds of the
+four tests pass in the simulator, and the predictor model reports no
+disagreement. They measured the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seeds
+     - Measured
+   * - ``l2_quiet_loop``
+     - 1, 17
+     - After warm-up 0 L2 writes and 0 lost reads, and 10,285 loop blocks
+       committed, all final from the L2. Over the run 148 and 148 L2
+       writes and 249 and 250 lost reads, all in the warm-up.
+   * - ``l2_window_replace``
+     - 1, 17
+     - 47 and 44 requests found their update dropped from the window, and
+       42 and 40 of those blocks then hit in the L2. 3,533 and 3,505 L2
+       writes and 6,697 and 6,540 lost reads over the run.
+   * - ``ittage_region_alias``
+     - 1, 17
+     - 35 and 23 of 8,121 and 7,535 ITTAGE updates judged otherwise by
+       full address, with 7,643 and 7,092 region writes.
+   * - ``loop_train_gaps``
+     - 1, 17
+     - 110 and 114 trips of the back edge confirmed, none wrong. 343 and
+       255 not-taken instances of a branch in no slot trained. The back
+       edge is predicted from the L2 in P4, which looks up no loop entry,
+       so the loop predictor decided 0 and 3 instances.
 
 Corner cases
 ------------
@@ -2606,11 +2745,13 @@ invariants that no proof covers, and the third counts a cover point.
        how often ``theta`` rose and fell and its range.
    * - ``dv/formal/l2_props.sv``
      - ``dif_btb_l2``
-     - The single port never takes a P1 read together with a training or
-       sweep write, ``rd_lost_o`` is set exactly in the cycles of a
-       training write, an enabled lookup outside those cycles and the
-       sweep is read, and a lost or swept read gives no P2 hit. Each run
-       prints the lookups and how many were lost.
+     - The single port never takes a P1 read together with an update's
+       read or write or a sweep write, and ``rd_lost_o`` is set in every
+       write cycle. An update's read cycle is followed by a free compare
+       cycle, and a write comes two cycles after that read. An enabled
+       lookup outside the held cycles and the sweep is read, and a lost or
+       swept read gives no P2 hit. Each run prints the lookups, how many
+       were lost, the held cycles and the writes.
    * - ``dv/formal/arb_cover.sv``
      - ``dif_bpu``
      - Counts the cycles in which three or more sources request at once:
