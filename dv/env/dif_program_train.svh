@@ -34,51 +34,47 @@
   // Starts of up to count blocks in one L1 BTB set within an 8 KiB area. Each takes its own
   // alignment a, with bits 12 to 9 of the start equal to the set's top bits XOR a, so the
   // blocks also spread over the instruction cache sets and the L2 sets.
-  function start_list_t l1_set_blocks(bit [63:0] area, int set, int count);
+  function start_list_t l1_set_blocks(bit [63:0] area, int set, int count, int bytes = 8);
     start_list_t starts;
     for (int a = 0; a < 16 && starts.size() < count; a++) begin
       bit [63:0] start;
       start = area + (64'(((set >> 4) ^ a) & 15) << 9) + (64'(set & 15) << 5) + 64'(2 * a);
-      if (claim_block(start, 8)) starts.push_back(start);
+      if (claim_block(start, bytes)) starts.push_back(start);
     end
     return starts;
   endfunction
 
-  // Emit a block of one plain instruction and a jump to the next label, and return that label
-  function int emit_hop(bit [63:0] start, int here);
+  // Emit a block of plain instructions and a jump to the next label, and return that label
+  function int emit_hop(bit [63:0] start, int here, int plains = 1);
     int next;
     cursor = start;
     place(here);
     next = new_label();
-    emit_plain();
+    emit_plains(plains);
     emit_jump(next, 1'b0);
     return next;
   endfunction
 
-  // Loop through an entry block and 144 blocks, nine in each of 16 L1 BTB sets, each ending in a
-  // jump to the next. The loop visits the sets in turn, so that a set's lookups come 16 blocks
-  // apart and the commits between two lookups of a block write its set at least five times,
-  // however far prediction runs ahead of commit in the 64 blocks of the FTQ. Round-robin
-  // replacement then keeps none of nine blocks that take their four ways in turn: each block
-  // meets at least five misses between two of its own lookups, as no more than three others
-  // can hit. Every block but the entry block thus misses the L1 BTB on every pass and is
-  // predicted from the L2 in P4, while no entry ever changes. The entry block has an L1 set of
-  // its own, because a mispredicted back edge restarts fetch there.
+  // Loop through 28 blocks of one L1 BTB set, each of six plain instructions and a jump to the next,
+  // at 16 alignments in one 8 KiB area and 12 in the next. The loop holds fewer blocks than the L0
+  // BTB, so fetch follows it without a bubble, while round-robin replacement keeps none of 28
+  // blocks that take the set's four ways in turn, even when prediction runs 20 blocks ahead of
+  // commit. Every block thus misses the L1 BTB and is predicted from the L2 in P4, while no entry
+  // ever changes. Each P1 cycle holds a block of the correct path, and the blocks commit a cycle
+  // or more apart, so a read that an update takes away would leave a request that is accepted.
   function void seg_l2_quiet_loop();
-    bit [63:0] area;
     bit [63:0] top;
     bit [63:0] offset;
     bit [63:0] main_cursor;
-    bit [63:0] entry;
-    start_list_t blocks[FLOOD_SETS];
-    int sets[$];
+    start_list_t blocks;
+    start_list_t more;
+    int set;
     int latch;
     int next;
     if (next_quiet > 0) begin
       seg_straight();
       return;
     end
-    area = QUIET_BASE;
     next_quiet++;
     latch = new_label();
     next = new_label();
@@ -98,25 +94,16 @@
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
     main_cursor = cursor;
 
-    // One set for each low nibble, so that no two sets share a 32-byte window
-    for (int g = 0; g < FLOOD_SETS; g++) begin
-      sets.push_back(16 * $urandom_range(0, 15) + g);
-      blocks[g] = l1_set_blocks(area, sets[g], SET_BLOCKS);
+    // Emit the blocks, the last one jumping to the back edge
+    set = $urandom_range(0, L1_SETS - 1);
+    blocks = l1_set_blocks(QUIET_BASE, set, 16, 32);
+    more = l1_set_blocks(QUIET_BASE + 64'h2000, set, 12, 32);
+    foreach (more[i]) blocks.push_back(more[i]);
+    blocks.shuffle();
+    foreach (blocks[i]) begin
+      quiet_blocks[blocks[i]] = 1'b1;
+      next = emit_hop(blocks[i], next, 6);
     end
-
-    // Emit the entry block in the next 8 KiB, in a set of its own, then the blocks a set at a time
-    do entry = area + 64'h2000 + 64'd32 * $urandom_range(0, 255) + 64'd2 * $urandom_range(0, 15);
-    while (btb_l1_set(entry) inside {sets} || !claim_block(entry, 8));
-    next = emit_hop(entry, next);
-    for (int m = 0; m < SET_BLOCKS; m++) begin
-      for (int g = 0; g < FLOOD_SETS; g++) begin
-        if (m >= blocks[g].size()) continue;
-        quiet_blocks[blocks[g][m]] = 1'b1;
-        next = emit_hop(blocks[g][m], next);
-      end
-    end
-
-    // The last block jumps to the back edge
     labels[next] = labels[latch];
     cursor = main_cursor;
   endfunction
