@@ -988,7 +988,7 @@ class dif_cfg;
       "loop_train_gaps": begin
         instructions = 80000;
         max_cycles = 800000;
-        segments = 1;
+        segments = 2;
         w_straight = 0;
         w_loop_gaps = 1;
         inner_trip_min = 4;

@@ -10,6 +10,8 @@
   localparam bit [63:0] GAP_BASE = 64'h0000_0000_004f_0000;
   localparam int FLOOD_SETS = 16;
   localparam int GAP_SETS = 4;
+  localparam int GAP_AREAS = 2;
+  localparam bit [63:0] GAP_AREA_BYTES = 64'h0000_0000_0000_8000;
   localparam int SET_BLOCKS = 9;
   localparam bit [63:0] ALIAS_REGIONS_BASE = 64'h0000_0001_0200_0000;
   localparam int ALIAS_POOL = 16;
@@ -235,7 +237,9 @@
   // starts and of the loop top, a set at a time, so these blocks keep missing the L1 BTB (see
   // seg_l2_quiet_loop), and the loop holds more blocks than the L0 BTB. A mispredict of a random
   // branch then often restarts fetch at a start whose prediction has no BTB entry, so an instance
-  // of LB, an exit among them, lies in no slot. Seven more blocks share W's L2 set, and an eighth
+  // of LB, an exit among them, lies in no slot. Those blocks come from the L2 in P4, which looks
+  // up no loop entry, so a second copy of the loop floods only two sets. Its blocks mostly hit
+  // the L0 BTB, and its loop entries show in the trackers and the decisions. Seven more blocks share W's L2 set, and an eighth
   // lies on the not-taken path of the feeder's branch, so W misses the L2 now and then. Such a
   // visit trains an entry without W's end, and when the next visit finds it in the L2 and LB is
   // taken behind both slots, LB lies in no slot with slot 1 trained.
@@ -249,6 +253,7 @@
     bit [63:0] lb_pc;
     bit [63:0] fall_pc;
     start_list_t blocks[GAP_SETS];
+    int flood_sets;
     bit [63:0] l2_mates[$];
     int sets[$];
     int own[4];
@@ -259,11 +264,12 @@
     int top_label;
     int next;
     cond_rule_t rule;
-    if (next_gap > 0) begin
+    if (next_gap >= GAP_AREAS) begin
       seg_nested_loops();
       return;
     end
-    area = GAP_BASE;
+    area = GAP_BASE + GAP_AREA_BYTES * next_gap;
+    flood_sets = next_gap == 0 ? GAP_SETS : GAP_SETS / 2;
     next_gap++;
     feeder = area + 64'h80;
     window = area + 64'h100 + 64'd2 * $urandom_range(0, 7);
@@ -304,8 +310,9 @@
 
     // Sets to flood: those of W, of both starts of LB's block and of the loop top, then others
     own = '{btb_l1_set(window), btb_l1_set(fall_pc), btb_l1_set(lb_pc), btb_l1_set(top)};
-    foreach (own[i]) if (!(own[i] inside {sets})) sets.push_back(own[i]);
-    while (sets.size() < GAP_SETS) begin
+    foreach (own[i])
+      if (!(own[i] inside {sets}) && sets.size() < flood_sets) sets.push_back(own[i]);
+    while (sets.size() < flood_sets) begin
       int set;
       set = $urandom_range(0, L1_SETS - 1);
       if (!(set inside {sets}) && set != btb_l1_set(feeder)) sets.push_back(set);
