@@ -263,7 +263,7 @@ package dif_model_pkg;
   } loop_update_t;
 
   // L2 BTB update of one commit, with the way and the write that its compare cycle chose, and
-  // whether a later replacement dropped it from the window
+  // whether a later replacement marked it in the window
   typedef struct {
     longint unsigned       cycle;
     int                    idx;
@@ -276,7 +276,7 @@ package dif_model_pkg;
     bit                    write;
     bit                    replace;
     bit [L2_TAG_W-1:0]     replaced_tag;
-    bit                    dropped;
+    bit                    marked;
   } l2_update_t;
 
   // Update request of a commit, checked in the cycle after it

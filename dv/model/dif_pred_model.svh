@@ -193,7 +193,7 @@ class dif_pred_model;
   longint unsigned l2_requests;
   longint unsigned l2_dropped;
   longint unsigned l2_unchanged;
-  longint unsigned l2_window_drops;
+  longint unsigned l2_window_marks;
   longint unsigned l2_replaced_found;
   longint unsigned l2_rewrite_hits;
   longint unsigned l2_lost_missed_l1;
@@ -276,7 +276,7 @@ class dif_pred_model;
     l2_requests = 0;
     l2_dropped = 0;
     l2_unchanged = 0;
-    l2_window_drops = 0;
+    l2_window_marks = 0;
     l2_replaced_found = 0;
     l2_rewrite_hits = 0;
     l2_lost_missed_l1 = 0;
@@ -1783,40 +1783,41 @@ class dif_pred_model;
   // accepted two cycles back, the request of the last commit, then the port
   function void check_later_trace(longint unsigned cycle, trace_t tr);
     bit write;
-    bit drop;
+    bit mark;
     l2_update_t written;
+    l2_update_t compared;
     if (int'(tr.sc_theta) != theta_pred)
       fail(cycle, $sformatf("sc_theta %0d, expected %0d", tr.sc_theta, theta_pred));
 
     // Write and compare
     write = 0;
-    drop = 0;
+    mark = 0;
     foreach (l2_updates[n]) begin
       if (l2_updates[n].cycle + 4 == cycle && l2_updates[n].write) begin
         written = l2_updates[n];
         l2_write_way(written);
         write = 1;
-        drop = written.replace;
       end
     end
     foreach (l2_updates[n]) begin
       if (l2_updates[n].cycle + 3 == cycle) begin
-        l2_update_t u;
-        u = l2_updates[n];
-        l2_compare(u);
-        l2_updates[n] = u;
+        compared = l2_updates[n];
+        l2_compare(compared);
+        l2_updates[n] = compared;
+        mark = compared.replace;
       end
     end
 
-    // A request checked in the write cycle still finds the updates that the write drops
+    // A request sees the marks made up to the end of the cycle before its check, so a
+    // replacement marks the window after the request of this cycle
     while (l2_waiting.size() > 0 && l2_waiting[0].cycle < cycle)
       l2_check_request(cycle, l2_waiting.pop_front());
-    if (drop) begin
+    if (mark) begin
       foreach (l2_forward[n]) begin
-        if (l2_forward[n].cycle + 1 < cycle && l2_forward[n].set == written.set &&
-            l2_forward[n].tag == written.replaced_tag && !l2_forward[n].dropped) begin
-          l2_forward[n].dropped = 1;
-          l2_window_drops++;
+        if (l2_forward[n].set == compared.set && l2_forward[n].tag == compared.replaced_tag &&
+            !l2_forward[n].marked) begin
+          l2_forward[n].marked = 1;
+          l2_window_marks++;
         end
       end
     end
@@ -2914,19 +2915,27 @@ class dif_pred_model;
     sc_pending.push_back(update);
   endfunction
 
-  // Loop training of a committed block. Every valid entry keyed by the end of a committed instruction
-  // counts its outcome, whether or not a slot holds the branch. Then the conditional slots of the
-  // FTQ entry's prediction with a committed offset allocate, slot 0 first, when their direction was
-  // wrong and no valid entry held their key before this block.
+  // Loop training of a committed block. Every valid entry keyed by a committed branch end that
+  // predecode recorded counts its outcome, whether or not a slot holds the branch. Then the
+  // conditional slots of the FTQ entry's prediction at such an end allocate, slot 0 first, when
+  // their direction was wrong and no valid entry held their key before this block.
   function void loop_train(longint unsigned cycle, block_record_t b, commit_t c);
     loop_update_t update;
     block_pred_t p;
     bit touched[LOOP_SETS];
     bit held[SLOTS];
+    bit [PARCELS-1:0] ends;
+    int pd_last;
     update.cycle = cycle;
     update.count = 0;
     p = b.ftq_pred;
     foreach (touched[i]) touched[i] = 0;
+
+    // Committed branch ends up to the corrected end and the first fetch fault
+    pd_last = predecode_end(b);
+    if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
+    for (int o = 0; o < PARCELS; o++)
+      ends[o] = c.committed[o] && o <= pd_last && b.inst_end[o] && b.br_kind[o] != BR_NONE;
 
     // Keys held before the block trains
     for (int s = 0; s < SLOTS; s++)
@@ -2938,7 +2947,7 @@ class dif_pred_model;
       int set, way;
       bit t;
       loop_entry_t e;
-      if (!c.committed[o]) continue;
+      if (!ends[o]) continue;
       key = loop_key(b.start, OFFSET_W'(o));
       way = loop_way_of(key, 1);
       if (way < 0) continue;
@@ -2979,7 +2988,7 @@ class dif_pred_model;
       if (!slot_holds(p, o)) begin
         loop_unlisted++;
         if (!t) loop_not_taken_no_slot++;
-        else if (p.slots[1].valid && p.slots[1].kind == BR_COND && c.committed[p.slots[1].offset])
+        else if (p.slots[1].valid && p.slots[1].kind == BR_COND && ends[p.slots[1].offset])
           loop_taken_after_slot1++;
       end
       if (verbose)
@@ -2992,8 +3001,7 @@ class dif_pred_model;
       bit [LOOP_KEY_W-1:0] key;
       int set, victim;
       bit t;
-      if (!(p.slots[s].valid && p.slots[s].kind == BR_COND && c.committed[p.slots[s].offset]))
-        continue;
+      if (!(p.slots[s].valid && p.slots[s].kind == BR_COND && ends[p.slots[s].offset])) continue;
       t = c.taken[p.slots[s].offset];
       if (p.slots[s].taken == t || held[s]) continue;
       key = loop_key(b.start, p.slots[s].offset);
@@ -3116,22 +3124,20 @@ class dif_pred_model;
     u.write = 0;
     u.replace = 0;
     u.replaced_tag = '0;
-    u.dropped = 0;
+    u.marked = 0;
     forward = -1;
-    replaced = 0;
     for (int n = l2_forward.size() - 1; n >= 0; n--) begin
       if (l2_forward[n].set == u.set && l2_forward[n].tag == u.tag) begin
-        if (l2_forward[n].dropped) begin
-          replaced = 1;
-          continue;
-        end
         forward = n;
         break;
       end
     end
-    request = l2_requests_update(r, forward, r.mask);
+
+    // A marked update forces a request, because the lookup may predate the replacement
+    replaced = forward >= 0 && l2_forward[forward].marked;
+    request = replaced || l2_requests_update(r, forward, r.mask);
     if (forward >= 0) l2_forwarded++;
-    if (replaced && forward < 0) l2_replaced_found++;
+    if (replaced) l2_replaced_found++;
     if (r.lost && !r.l1_found) l2_lost_missed_l1++;
     if (!request && r.mask >= 0 && l2_requests_update(r, forward, -1)) ittage_targets_masked++;
     if (!request) return;
@@ -3143,7 +3149,7 @@ class dif_pred_model;
         return;
       end
     end
-    if (replaced && forward < 0) l2_rewrite_watch[r.start] = 1;
+    if (replaced) l2_rewrite_watch[r.start] = 1;
     l2_updates.push_back(u);
     l2_forward.push_back(u);
     if (l2_forward.size() > L2_FWD_DEPTH) void'(l2_forward.pop_front());
@@ -3343,8 +3349,9 @@ class dif_pred_model;
     bit [VADDR_W-1:0] address;
     itt_region_t earlier[REGIONS];
     int pointer;
+    int found;
     int p, upd, alt;
-    bit right, wrong, attempt;
+    bit right, current, wrong, attempt;
 
     update.cycle = cycle;
     update.idx = b.idx;
@@ -3369,6 +3376,7 @@ class dif_pred_model;
         break;
       end
     end
+    found = pointer;
     if (pointer < 0) begin
       pointer = region_rr;
       region_rr = (region_rr + 1) % REGIONS;
@@ -3390,6 +3398,7 @@ class dif_pred_model;
     // not valid for training is never right.
     address = itt_training_address(b, upd);
     right = address[VADDR_W-1:1] == target[VADDR_W-1:1] && (upd != 0 || view[0].valid);
+    current = right && found >= 0 && int'(view[upd].target.region) == found;
 
     // Count the updates that a compare through the region table would judge otherwise
     if (right != (view[upd].target.offset == target[REGION_LOW-1:1] &&
@@ -3397,9 +3406,10 @@ class dif_pred_model;
                   earlier[view[upd].target.region].high == target[VADDR_W-1:REGION_LOW] &&
                   (upd != 0 || view[0].valid)))
       itt_region_aliases++;
+    // The counter steps up only while the stored pointer still names the committed region
     update.writes[upd].valid = 1;
     update.writes[upd].data = view[upd];
-    if (right) begin
+    if (current) begin
       update.writes[upd].ctr_we = 1;
       if (view[upd].ctr != 2'd3) update.writes[upd].data.ctr = view[upd].ctr + 1'b1;
     end else if (view[upd].ctr != 0) begin
@@ -3880,8 +3890,8 @@ class dif_pred_model;
              loop_confirmed);
     $display("pred_model: %0d L2 writes, %0d lost L2 reads, %0d update requests (%0d dropped, %0d found the entry in place), %0d blocks checked against an accepted update",
              l2_writes, l2_lost, l2_requests, l2_dropped, l2_unchanged, l2_forwarded);
-    $display("pred_model: %0d L2 window entries dropped by a replacement, %0d requests that found their update dropped, %0d of those blocks hit the L2 again, %0d lost reads without an L1 hit",
-             l2_window_drops, l2_replaced_found, l2_rewrite_hits, l2_lost_missed_l1);
+    $display("pred_model: %0d L2 window entries marked by a replacement, %0d requests that found their update marked, %0d of those blocks hit the L2 again, %0d lost reads without an L1 hit",
+             l2_window_marks, l2_replaced_found, l2_rewrite_hits, l2_lost_missed_l1);
     $display("pred_model: %0d second slots merged from the old entry, %0d L2 requests saved by the ITTAGE target mask",
              slots_merged, ittage_targets_masked);
     $display("pred_model: %0d early hits corrected at the end of their lines", early_corrections);
