@@ -492,9 +492,9 @@ Tests
        before any exit, inside an outer loop.
      - The loop exit check below on the inner back edge.
    * - ``l2_quiet_loop``
-     - A loop through 144 jump blocks, nine in each of 16 L1 BTB sets,
-       visited a set at a time and entered from a block with an L1 set of
-       its own, for 30,000 instructions.
+     - A loop through 28 blocks of one L1 BTB set, each of six plain
+       instructions and a jump, at 16 alignments in one 8 KiB area and 12
+       in the next, for 30,000 instructions.
      - The quiet-loop check of Training rule tests below, and the
        final-cycle and L2 checks.
    * - ``l2_window_replace``
@@ -511,11 +511,12 @@ Tests
      - The region check of Training rule tests below, and the predictor
        model's ITTAGE checks.
    * - ``loop_train_gaps``
-     - A loop whose back edge is the third branch of its window, behind a
-       never-taken branch and a random branch to it, with trips of 4 to 8,
-       for 80,000 instructions. The loop walks nine blocks in each L1 set
-       of the window and of the back edge's block starts, and eight blocks
-       share the window's L2 set. It enters the window through another
+     - Two loops whose back edge is the third branch of its window, behind
+       a never-taken branch and a random branch to it, with trips of 4 to
+       8, for 80,000 instructions. The first walks nine blocks in each L1
+       set of the window, of the back edge's block starts and of the loop
+       top, the second in two of these sets only. Eight blocks share each
+       window's L2 set, and each loop enters its window through another
        random branch.
      - The trip check of Training rule tests below.
    * - ``ftq_unit``
@@ -1489,15 +1490,14 @@ otherwise.
        least 10 not-taken instances of a branch that no slot of the held
        prediction holds (``loop_not_taken_no_slot``).
 
-In ``l2_quiet_loop`` the blocks of a set are visited 16 blocks apart, so
-that between two lookups of a block the commits write its set at least
-five times, however far prediction runs ahead in the 64 entries of the
-FTQ. Round-robin replacement then keeps none of nine blocks that take
-four ways in turn. A first form with five blocks in each of eight sets,
-one set after the other, let the L1 hit, because each set was looked up
-again before the commits of its own blocks. A second form kept the nine
-blocks of a set 8 KiB apart, where they also shared an instruction cache
-set and slowed commit so far that the L1 kept its entries.
+In ``l2_quiet_loop`` the 28 blocks and the loop's two other blocks fit
+the 32 entries of the L0 BTB, so fetch follows the loop without a bubble,
+while round-robin replacement in the L1 set keeps none of 28 blocks that
+take its four ways in turn. Every block therefore misses the L1 and goes
+to P4. An earlier form with nine blocks in each of 16 sets, all 8 KiB
+apart, let the L1 hit, because the nine blocks of a set also shared an
+instruction cache set and slowed commit so far behind prediction that
+the L1 kept its entries.
 
 In ``l2_window_replace`` the groups fill their sets from empty after
 reset. Function A takes way 0, seven blocks take the other ways, the
@@ -1505,6 +1505,13 @@ second call rewrites way 0 in place and block C replaces it. Helper blocks
 between C and the third call keep that call's lookup after C's write and
 within the window of A's second update. Five resets in mid-traffic repeat
 the case in every group.
+
+In ``loop_train_gaps`` the flooded loop brings the instances without a
+slot. Its blocks come from the L2 in P4, which looks up no loop entry,
+so what training does to its entries does not show at the ports. The
+second loop hits the L0 BTB on most blocks, so its loop entries drive
+the trackers and the decisions, and the first learned run of each of its
+entries, which no longer ages the entry, shows in the trackers.
 
 In ``ittage_region_alias`` each call writes its region entry in a fixed
 order, so the call behind call ``j`` always names entry ``j``. Its
@@ -1520,6 +1527,29 @@ The case of a taken loop branch behind a trained slot 1
 a third branch keeps its end after slot 1 once it has seen that branch,
 and its L2 copy keeps that end too.
 
+Each test was also run at seed 1 against the design before the rule
+changes: the two L2 tests with the old L2 BTB and the new ITTAGE and loop
+training, the other two with the new L2 BTB and the old ITTAGE and loop
+training. All four fail there on the predictor model:
+
+* ``l2_quiet_loop`` in cycle 4,147 and ``l2_window_replace`` in cycle
+  4,141 with ``l2_busy`` set where the model expects the port free,
+  because the old update writes in ``c + 3`` and holds the port in a write
+  cycle whether or not it writes.
+* ``ittage_region_alias`` in cycle 82,610, where the block at
+  ``0x580022`` takes its target from the base table and the model, whose
+  I1 entry kept its counter, expects I1.
+* ``loop_train_gaps`` in cycle 48,985, where the tracker of the second
+  loop's back edge holds a count of 1 and the model expects 0.
+
+The quiet-loop ceilings themselves do not tell the two L2 designs apart.
+With the error limit lifted, the old L2 BTB also made no L2 write and lost
+no read after warm-up in that loop, because its chain of updates from
+lost reads died out in the warm-up. With the window drop taken out of a
+copy of the predictor model, ``l2_window_replace`` seed 1 fails against
+the new design in cycle 43,336, where the two disagree on the request of
+function A in group 3.
+
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
 four tests pass in the simulator, and the predictor model reports no
 disagreement. They measured the following.
@@ -1533,9 +1563,9 @@ disagreement. They measured the following.
      - Measured
    * - ``l2_quiet_loop``
      - 1, 17
-     - After warm-up 0 L2 writes and 0 lost reads, and 10,285 loop blocks
-       committed, all final from the L2. Over the run 148 and 148 L2
-       writes and 249 and 250 lost reads, all in the warm-up.
+     - After warm-up 0 L2 writes and 0 lost reads, and 2,956 loop blocks
+       committed in each run, all final from the L2. Over the run 31 L2
+       writes and 62 lost reads, all in the warm-up.
    * - ``l2_window_replace``
      - 1, 17
      - 47 and 44 requests found their update dropped from the window, and
