@@ -223,8 +223,7 @@ its writes become visible to every prediction whose P1 is in cycle
 ``c + 3`` or later, and to no earlier one. The L2 BTB is the exception,
 with ``c + 5`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
 which it takes its FTQ entry. A block with an empty committed
-mask, or whose predecode information never arrived, trains nothing,
-except for the loop predictor (see Loop training).
+mask, or whose predecode information never arrived, trains nothing.
 Otherwise let ``L`` be the highest set bit of the committed mask.
 
 The committed branches of the block are the ones that predecode recorded
@@ -792,15 +791,16 @@ Loop training
 ~~~~~~~~~~~~~
 
 At commit, loop training updates every valid entry whose key is the end
-of a committed instruction of the block, that is ``A = S + 2 * o`` for an
-offset ``o`` whose bit is set in the commit's committed mask. The
-outcome ``t`` of such a hit is taken when the commit's taken mask has
-``o``. Hits need no slot and no predecode information, so every committed
-instance of a branch that holds an entry is trained, also where the BTB
-missed the branch or the block's two slots hold other branches. A block
-with an empty committed mask trains nothing. The entries that one block
-hits are distinct, because their keys differ, and each is updated on its
-own:
+of a committed branch of the block, that is ``A = S + 2 * o`` for an
+offset ``o`` whose bit is set both in the commit's committed mask and in
+``pd_info.br_end``, the branch ends that predecode recorded. These are
+the committed branch ends of the block. The outcome ``t`` of such a hit is
+taken when the commit's taken mask has ``o``. Hits need no slot, so every
+committed instance of a branch that holds an entry is trained, also where
+the BTB missed the branch or the block's two slots hold other branches.
+The end of any other instruction never trains, because its key can equal
+that of a loop branch 512 KiB away. The entries that one block hits are
+distinct, because their keys differ, and each is updated on its own:
 
 * With ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
@@ -817,7 +817,7 @@ own:
 Only a conditional slot allocates. Training takes the conditional slots
 of the prediction that the block's FTQ entry holds at commit (the final
 prediction, as a later predecode or back-end redirect rewrote it) whose
-offset has a committed bit, slot 0 first. A slot's direction was wrong
+offset is a committed branch end, slot 0 first. A slot's direction was wrong
 when its predicted direction differs from its outcome ``t``. A slot whose
 direction was wrong and whose key no valid entry held before this block's
 training allocates. The lowest way of the set that is invalid or has
@@ -835,6 +835,14 @@ it does not age the entry. Training sees instances that the trackers do
 not count, those of a branch that no slot of the P3 prediction held, so
 a loop whose branch the BTB keeps missing is trained whole but can still
 be predicted late.
+
+``br_end`` also marks jumps, calls and returns, which train the entries
+that their keys hit, always as taken. Predecode gives the kind of the
+first two branches of a block only, and the micro-op cache keeps no mask
+of conditional ends, so they cannot be left out. Only a conditional slot
+allocates, so the key of a jump never holds an entry of its own. A jump
+trains only an entry whose key it shares with a conditional branch
+512 KiB away, as an aliasing conditional branch does.
 
 The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
 cycle ``c``, and the write is made in that cycle. The P2 lookup of a block

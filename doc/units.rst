@@ -935,12 +935,14 @@ flops.
      - in
      - ``loop_train_t``
      - Commit of cycle ``c``, valid in cycle ``c + 3``, when the entries
-       are looked up and written. ``start`` is the key of offset 0, and
-       ``committed`` and ``taken`` are the commit's masks. Every entry
-       whose key is a committed end trains. ``wrong``, ``outcome`` and
-       ``key`` give the held prediction's conditional slots at a
-       committed end that were mispredicted, which allocate when no entry
-       holds their key.
+       are looked up and written. ``start`` is the key of offset 0,
+       ``committed`` and ``taken`` are the commit's masks, and
+       ``branch_end`` is ``pd_info.br_end``, zero for a block whose
+       predecode information never arrived. Every entry whose key is an
+       end in both ``committed`` and ``branch_end`` trains. ``wrong``,
+       ``outcome`` and ``key`` give the held prediction's conditional
+       slots at such an end that were mispredicted, which allocate when no
+       entry holds their key.
 
 ``dif_btb_l2`` holds the eight way RAMs of the L2 (``dif_ram_1rw``), whose
 words carry the valid and round bits, the update requests with their
@@ -1003,7 +1005,8 @@ the L2 and the ``l2_same`` and ``l2_same_but`` flags. That entry is then the ent
 used at prediction, for ``l2_train_o.used`` and for the old entry of the
 new BTB entry's rules. P3 forms the flags by comparing the registered L2
 entry with the entry that P2 used. Loop training takes the block start and
-the committed and taken masks from the commit, and the slots that may
+the committed and taken masks from the commit, the branch ends from the
+retire record's predecode information, and the slots that may
 allocate, with their keys and predicted directions, from the retire
 record's ``slots``, the prediction that the entry holds at commit.
 
