@@ -543,12 +543,14 @@ Tests
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
        updates, repairs from recorded checkpoints, and training on blocks
        around loop branches, some nested in pairs that share a block, with
-       committed ends that no slot holds.
+       committed ends that no slot holds and committed ends at a loop key
+       that are not branches.
      - Every output and the trackers after each repair, entry for entry.
        The runs must reach failed runs that age an entry and invalidate
        it, first learned runs that do not, blocks that train several
-       entries, entries past the 32-byte boundary of the block and
-       entries trained at an end without a slot.
+       entries, entries past the 32-byte boundary of the block, entries
+       trained at an end without a slot and entries left alone at a
+       committed end that is not a branch.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second

@@ -349,22 +349,28 @@ module dif_bpu_train
   loop_train_t t4_loop_q;
   logic [SLOTS-1:0] loop_slot_end;
 
-  // Pass the committed ends, so that every entry of the block trains whether a
-  // slot holds its branch or not. Only the conditional slots of the held
-  // prediction that end at a committed instruction can allocate. None of this
-  // needs predecode information.
+  // Pass the committed ends and the branch ends, so that every entry of the
+  // block trains whether a slot holds its branch or not, and the end of an
+  // instruction that aliases a loop key does not. Only the conditional slots
+  // of the held prediction at a committed branch end can allocate.
+  logic [PARCELS-1:0] loop_branch_end;
+
+  assign loop_branch_end = retire_i.pd_valid ? retire_i.pd_info.br_end : '0;
+
   always_comb begin
-    loop_train           = '0;
-    loop_train.valid     = t2_valid_q;
-    loop_train.start     = loop_key(retire_i.start, '0);
-    loop_train.committed = t2_committed_q;
-    loop_train.taken     = t2_taken_q;
+    loop_train            = '0;
+    loop_train.valid      = t2_valid_q;
+    loop_train.start      = loop_key(retire_i.start, '0);
+    loop_train.committed  = t2_committed_q;
+    loop_train.branch_end = loop_branch_end;
+    loop_train.taken      = t2_taken_q;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       loop_train.outcome[slot] = t2_taken_q[retire_i.slots[slot].offset];
       loop_train.key[slot]     = loop_key(retire_i.start, retire_i.slots[slot].offset);
       loop_slot_end[slot]      = t2_valid_q && retire_i.slots[slot].valid &&
                                  (retire_i.slots[slot].kind == BR_COND) &&
-                                 t2_committed_q[retire_i.slots[slot].offset];
+                                 t2_committed_q[retire_i.slots[slot].offset] &&
+                                 loop_branch_end[retire_i.slots[slot].offset];
       loop_train.wrong[slot]   = loop_slot_end[slot] &&
                                  (retire_i.slots[slot].taken != loop_train.outcome[slot]);
     end

@@ -292,9 +292,12 @@ module dif_loop_pred
   assign far_tag   = near_tag + tag_t'(1);
   assign start_low = train_i.start[LOOP_SET_W-1:0];
 
-  // Update every entry whose key is a committed end of the block
+  // Update every entry whose key is a committed branch end of the block
+  logic [PARCELS-1:0] train_end;
   row_t [LOOP_SETS-1:0] hit_rows;
   ways_t [LOOP_SETS-1:0] hit_ways;
+
+  assign train_end = train_i.committed & train_i.branch_end;
 
   for (genvar set = 0; set < LOOP_SETS; set++) begin : gen_hits
     logic [LOOP_SET_W-1:0] near_low;
@@ -308,8 +311,8 @@ module dif_loop_pred
     assign far_low     = LOOP_SET_W'(set) ^ far_tag[LOOP_SET_W-1:0];
     assign near_offset = near_low - start_low;
     assign far_offset  = far_low - start_low;
-    assign near_end    = (near_low >= start_low) && train_i.committed[near_offset];
-    assign far_end     = (far_low < start_low) && train_i.committed[far_offset];
+    assign near_end    = (near_low >= start_low) && train_end[near_offset];
+    assign far_end     = (far_low < start_low) && train_end[far_offset];
 
     for (genvar way = 0; way < LOOP_WAYS; way++) begin : gen_ways
       logic near_hit;
@@ -452,7 +455,7 @@ module dif_loop_pred
     `DIF_ASSERT(TrainTwoPerSet_A, $countones(hit_ways[set]) <= 2, clk_i, rst_ni)
   end
 
-  // A mispredicted slot lies at a committed end, so an entry holding its key is trained
+  // A mispredicted slot lies at a committed branch end, so an entry holding its key is trained
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_checks
     ways_t held;
 
@@ -462,8 +465,8 @@ module dif_loop_pred
                 |-> ((hit_ways[alloc_set[slot]] & held) == held), clk_i, rst_ni)
   end
 
-  `DIF_ASSERT(TrainEmptyNoHit_A, train_i.valid && (train_i.committed == '0) |-> (hit_count == '0),
-              clk_i, rst_ni)
+  `DIF_ASSERT(TrainEmptyNoHit_A, train_i.valid && (train_end == '0) |-> (hit_count == '0), clk_i,
+              rst_ni)
   `DIF_COVER(TrainSameSet_C, &alloc && (alloc_set[0] == alloc_set[SLOTS-1]), clk_i, rst_ni)
   `DIF_COVER(TrainManyHits_C, hit_count > 2, clk_i, rst_ni)
   `DIF_COVER(TrainAllocBesideHit_C, alloc[0] && (|hit_ways[alloc_set[0]]), clk_i, rst_ni)

@@ -1171,11 +1171,13 @@ package dif_pkg;
   } loop_outcome_t;
 
   // Committed block handed to loop training. start is the key of offset 0,
-  // and wrong marks a conditional slot at a committed end that was mispredicted.
+  // branch_end the predecode branch ends, and wrong marks a conditional slot
+  // at a committed branch end that was mispredicted.
   typedef struct packed {
     logic                              valid;
     logic [LOOP_KEY_W-1:0]             start;
     logic [PARCELS-1:0]                committed;
+    logic [PARCELS-1:0]                branch_end;
     logic [PARCELS-1:0]                taken;
     logic [SLOTS-1:0]                  wrong;
     logic [SLOTS-1:0]                  outcome;

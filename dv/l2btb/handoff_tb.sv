@@ -94,6 +94,7 @@ module handoff_tb;
     int                               sums[SLOTS];
     logic [LOOP_KEY_W-1:0]            loop_start;
     logic [PARCELS-1:0]               loop_committed;
+    logic [PARCELS-1:0]               loop_branch_end;
     logic [PARCELS-1:0]               loop_taken;
     logic [SLOTS-1:0]                 loop_slot;
     logic [SLOTS-1:0]                 loop_outcome;
@@ -129,6 +130,7 @@ module handoff_tb;
   int unsigned writes;
   int unsigned trained_slots;
   int unsigned wrong_slots;
+  int unsigned non_branch_slots;
   int unsigned from_l2_indirect;
   int unsigned forwarded_indirect;
   int unsigned merged_slots;
@@ -424,16 +426,21 @@ module handoff_tb;
       result.sums[slot] = corrector_sum(record, slot);
     end
 
-    // Loop training takes the committed ends, and a conditional slot of the
-    // held prediction at a committed end is marked when it was mispredicted
+    // Loop training takes the committed ends and the predecode branch ends,
+    // and a conditional slot of the held prediction at a committed branch end
+    // is marked when it was mispredicted
     result.loop_start = 18'(record.start >> 1);
     result.loop_committed = block_commit.committed;
+    result.loop_branch_end = record.pd_valid ? record.pd_info.br_end : '0;
     result.loop_taken = block_commit.taken;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_pred_t held;
       held = record.slots[slot];
       result.loop_slot[slot] = held.valid && held.kind == BR_COND &&
-          block_commit.committed[held.offset];
+          block_commit.committed[held.offset] && result.loop_branch_end[held.offset];
+      if (held.valid && held.kind == BR_COND && block_commit.committed[held.offset] &&
+          !result.loop_branch_end[held.offset] && held.taken != block_commit.taken[held.offset])
+        non_branch_slots++;
       result.loop_outcome[slot] = block_commit.taken[held.offset];
       result.loop_wrong[slot] = result.loop_slot[slot] && held.taken != result.loop_outcome[slot];
       result.key[slot] = 18'((record.start + 2 * held.offset) >> 1);
@@ -506,6 +513,8 @@ module handoff_tb;
     check(loop_train.committed === want.loop_committed && loop_train.taken === want.loop_taken,
           $sformatf("loop_train committed %h taken %h, expected %h %h", loop_train.committed,
                     loop_train.taken, want.loop_committed, want.loop_taken));
+    check(loop_train.branch_end === want.loop_branch_end, $sformatf(
+          "loop_train.branch_end %h, expected %h", loop_train.branch_end, want.loop_branch_end));
     check(loop_train.wrong === want.loop_wrong, $sformatf(
           "loop_train.wrong %b, expected %b", loop_train.wrong, want.loop_wrong));
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -640,9 +649,12 @@ module handoff_tb;
     $display(
         "handoff_tb: merged slots %0d, ends kept from the old entry %0d, indirect targets ITTAGE owns %0d, entries the L1 holds %0d, blocks the L1 missed %0d",
         merged_slots, kept_ends, kept_indirect, held_by_l1, missed_l1);
+    $display("handoff_tb: mispredicted slots at a committed end that is not a branch %0d",
+             non_branch_slots);
 
     // Fail a run that missed a case it is meant to reach
     if (writes == 0 || trained_slots == 0 || wrong_slots == 0) fail("no write or no trained slot");
+    if (non_branch_slots == 0) fail("mispredicted slot at a non-branch end not reached");
     if (from_l2_indirect == 0 || forwarded_indirect == 0) fail("indirect target rule not reached");
     if (tagged_terms == 0 || base_terms == 0) fail("corrector sum of one kind not reached");
     if (merged_slots == 0 || kept_ends == 0 || kept_indirect == 0 || held_by_l1 == 0 ||

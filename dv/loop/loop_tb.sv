@@ -247,7 +247,7 @@ module loop_tb;
     repair         = 1'b0;
     repair_ckpt    = {random32(), random32(), random32(), random32()};
     repair_outcome = {random32(), random32()};
-    train          = {random32(), random32(), random32()};
+    train          = {random32(), random32(), random32(), random32()};
     train.valid    = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       p3_outcome[slot].valid     = 1'b0;
@@ -497,29 +497,40 @@ module loop_tb;
       train.valid    = 1'b1;
       train.start    = LOOP_KEY_W'(start);
       train.committed = '0;
+      train.branch_end = '0;
       train.taken    = '0;
       train.wrong    = '0;
       for (int offset = 0; offset < 16 && !stop && !chance(2); offset++) begin
         int key;
         int index;
         bit outcome;
+        bit branch;
         key   = (start + offset) & 'h3ffff;
         index = loop_of(key);
-        if (!((index >= 0 && (index == primary || chance(85))) || (index < 0 && chance(30))))
+        if (!((index >= 0 && (index == primary || chance(85))) || (index < 0 && chance(30)))) begin
+          train.branch_end[offset] = chance(20);
           continue;
-        if (index >= 0) begin
+        end
+
+        // Let some ends at a loop key be another instruction that aliases it,
+        // which must neither train the entry nor take the loop's iteration
+        branch = (index >= 0) ? !(profile.name != "long" && chance(6)) : chance(50);
+        if (index >= 0 && branch) begin
           outcome = next_train_outcome(index);
           if (profile.name != "long" && chance(2)) outcome = !outcome;
-        end else begin
+        end else if (branch) begin
           outcome = (primary < 0 || offset > primary_offset) && chance(8);
+        end else begin
+          outcome = 1'b0;
         end
-        train.committed[offset] = 1'b1;
-        train.taken[offset]     = outcome;
-        stop                    = outcome;
+        train.committed[offset]  = 1'b1;
+        train.branch_end[offset] = branch;
+        train.taken[offset]      = outcome;
+        stop                     = outcome;
 
-        // Give the end a slot, most often a loop branch. Mark most exits as
-        // mispredicted, as TAGE would miss them.
-        if (slot_count < SLOTS && chance(index >= 0 ? 70 : 25)) begin
+        // Give a branch end a slot, most often a loop branch. Mark most exits
+        // as mispredicted, as TAGE would miss them.
+        if (branch && slot_count < SLOTS && chance(index >= 0 ? 70 : 25)) begin
           train.key[slot_count]     = LOOP_KEY_W'(key);
           train.outcome[slot_count] = outcome;
           if (index >= 0) begin
@@ -573,6 +584,7 @@ module loop_tb;
     // Train the block's entries, then allocate for its slots
     if (train.valid) begin
       bit committed[16];
+      bit branch   [16];
       bit taken    [16];
       bit wrong    [2];
       bit outcome  [2];
@@ -580,6 +592,7 @@ module loop_tb;
       int hit_keys [$];
       for (int offset = 0; offset < 16; offset++) begin
         committed[offset] = train.committed[offset];
+        branch[offset]    = train.branch_end[offset];
         taken[offset]     = train.taken[offset];
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -587,7 +600,8 @@ module loop_tb;
         outcome[slot] = train.outcome[slot];
         key[slot]     = int'(train.key[slot]);
       end
-      model.train_block(int'(train.start), committed, taken, wrong, outcome, key, hit_keys);
+      model.train_block(int'(train.start), committed, branch, taken, wrong, outcome, key,
+                        hit_keys);
       foreach (hit_keys[index]) begin
         bit slotted = 0;
         for (int slot = 0; slot < train_slots; slot++) slotted |= key[slot] == hit_keys[index];
@@ -707,6 +721,8 @@ module loop_tb;
     require("blocks that trained several entries", model.events.multi_hit_blocks);
     require("entries trained past the 32-byte boundary", model.events.far_hits);
     require("entries trained at an end without a slot", unslotted_hits);
+    require("entries left alone at an aliasing end that is not a branch",
+            model.events.non_branch_skips);
     require("first learned runs that did not age", model.events.first_runs_kept);
     require("failed runs that aged an entry", model.events.failed_runs_aged);
     require("entries aged out by failed runs", model.events.entries_aged_out);

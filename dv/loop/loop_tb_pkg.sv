@@ -84,6 +84,7 @@ package loop_tb_pkg;
     int unsigned multi_hit_blocks;
     int unsigned far_hits;
     int unsigned alloc_beside_hit;
+    int unsigned non_branch_skips;
   endclass
 
   class loop_ref;
@@ -257,11 +258,11 @@ package loop_tb_pkg;
       events.age_decays++;
     endfunction
 
-    // Train every entry whose key is a committed end of the block, then let
-    // the mispredicted slots that no entry held allocate, slot 0 first.
+    // Train every entry whose key is a committed branch end of the block, then
+    // let the mispredicted slots that no entry held allocate, slot 0 first.
     // Returns the keys that hit.
-    function void train_block(int start, bit committed[16], bit taken[16], bit wrong[2],
-                              bit outcome[2], int key[2], ref int hit_keys[$]);
+    function void train_block(int start, bit committed[16], bit branch[16], bit taken[16],
+                              bit wrong[2], bit outcome[2], int key[2], ref int hit_keys[$]);
       bit held     [2];
       int hit_sets [$];
       bit allocated[2];
@@ -275,6 +276,10 @@ package loop_tb_pkg;
         end_key = (start + offset) & 'h3ffff;
         way = find(end_key);
         if (way < 0) continue;
+        if (!branch[offset]) begin
+          events.non_branch_skips++;
+          continue;
+        end
         if ((start & 15) + offset >= 16) events.far_hits++;
         train_hit(set_of(end_key), way, taken[offset]);
         hit_keys.push_back(end_key);
