@@ -932,8 +932,8 @@ writes: an update made for a commit in cycle ``c`` is seen by the blocks
 whose P1 is in cycle ``c + 3`` or later.
 
 Two stored targets are equal when their pointers and offsets are equal.
-Training judges a stored target by the full address that it gives, never
-by its pointer. The full address of a target that the block read is the
+Training judges whether a stored target is right by the full address
+that it gives, never by its pointer. The full address of a target that the block read is the
 one formed in P2 from the region entry that its pointer named then,
 whatever that entry's valid bit, and the FTQ keeps that entry's
 ``target[47:20]`` for the provider with the block. The full address of a
@@ -956,12 +956,17 @@ is valid for training. Training applies to a committed block whose new
 BTB entry's taken slot is ``BR_IJUMP`` or ``BR_ICALL``, with the commit's
 target ``T``:
 
-* The provider, or the base entry without one, is updated: when its target
-  is right its ``ctr`` is incremented (saturating at 3), else when
-  ``ctr`` is above 0 it is decremented, else its target is replaced by
-  ``T``. A base entry is also made valid. The target of a base entry that
-  is not valid for training is never right, so its first update writes
-  ``T``.
+* The provider, or the base entry without one, is updated. Its target is
+  current when it is right and its stored pointer names the region entry
+  that holds ``T[47:20]`` in the lookup of this update (see the start of
+  this section). When its target is current its ``ctr`` is incremented
+  (saturating at 3), else when ``ctr`` is above 0 it is decremented, else
+  its target is replaced by ``T``. A target that gave ``T`` through a
+  region entry that has since been given another region is therefore not
+  current, and it is rewritten with the pointer of ``T``'s region once its
+  ``ctr`` reaches 0. A base entry is also made valid. The target of a base
+  entry that is not valid for training is never right, so its first
+  update writes ``T``.
 * When there is no altpred, or the provider's target and altpred's
   target are not equal as stored targets, the provider's ``u`` is set when
   the provider's target is right and cleared otherwise.
