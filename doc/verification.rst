@@ -529,8 +529,8 @@ Tests
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
        runs must reach a pointer that names the committed region but gave
        another address at prediction, a pointer whose region was replaced
-       after it gave the committed address, and an ``alt_differs`` that a
-       forwarded target changes.
+       after it gave the committed address, such a target rewritten at
+       ``ctr`` 0, and an ``alt_differs`` that a forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``

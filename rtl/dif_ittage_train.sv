@@ -223,6 +223,14 @@ module dif_ittage_train
                           (provider_target.offset == committed.offset) &&
                           (has_provider || base_valid_read);
 
+  // Keep a right target only while its pointer still names the committed
+  // region here. A target whose region entry was given another region since
+  // would form a wrong address at its next prediction.
+  logic provider_current;
+
+  assign provider_current = provider_right && region_hit &&
+                            (provider_target.region == region_index);
+
   // Recompute alt_differs from the forwarded targets
   itt_target_t alt_target;
   logic alt_exists;
@@ -243,7 +251,7 @@ module dif_ittage_train
   always_comb begin
     provider_ctr_we    = 1'b1;
     provider_target_we = 1'b0;
-    if (provider_right) begin
+    if (provider_current) begin
       provider_ctr_next = (provider_ctr == CtrMax) ? CtrMax : provider_ctr + 1'b1;
     end else if (provider_ctr != '0) begin
       provider_ctr_next = provider_ctr - 1'b1;
@@ -462,5 +470,6 @@ module dif_ittage_train
   `DIF_ASSERT(AllocMatchesWrite_A, (alloc_q != '0) == (alloc_tables != '0), clk_i, rst_ni)
   `DIF_ASSERT(BaseTagNeverWritten_A, !wr_q[0].tag_we, clk_i, rst_ni)
   `DIF_ASSERT(WriteOnlyWhenTrained_A, (wr_q != '0) |-> train_valid_q, clk_i, rst_ni)
+  `DIF_COVER(StalePointerRight_C, train && provider_right && !provider_current, clk_i, rst_ni)
 
 endmodule

@@ -50,10 +50,11 @@ module itttrain_tb;
     EVENT_SWEEP,
     EVENT_ALIASED_WRONG,
     EVENT_REPLACED_RIGHT,
-    EVENT_ALT_FORWARDED
+    EVENT_ALT_FORWARDED,
+    EVENT_STALE_REPLACED
   } event_e;
 
-  localparam int EVENTS = 22;
+  localparam int EVENTS = 23;
 
   logic clk;
   logic rst_n;
@@ -241,6 +242,7 @@ module itttrain_tb;
     itt_target_t                    alt_target;
     bit                             alt_differs;
     bit                             right;
+    bit                             current;
     bit                             wrong;
     int                             candidates      [$];
     int                             draw;
@@ -285,9 +287,14 @@ module itttrain_tb;
     if (hit && provider_target == target && !right && (provider != 0 || base_valid))
       events[EVENT_ALIASED_WRONG]++;
     if (right && !(hit && provider_target.region == pointer)) events[EVENT_REPLACED_RIGHT]++;
+
+    // Keep the target only while its pointer names the committed region in
+    // the table as this update found it, so a stale pointer is rewritten
+    current = right && hit && provider_target.region == pointer;
+    if (right && !current && provider_ctr == 0) events[EVENT_STALE_REPLACED]++;
     expected_wr[provider].valid = 1'b1;
     expected_wr[provider].data.valid = provider == 0;
-    if (right) begin
+    if (current) begin
       expected_wr[provider].ctr_we   = 1'b1;
       expected_wr[provider].data.ctr = (provider_ctr == CTR_MAX) ? CTR_MAX : provider_ctr + 1'b1;
       events[EVENT_CTR_UP]++;
@@ -605,7 +612,8 @@ module itttrain_tb;
       "sweep in traffic",
       "pointer to the committed region trained as wrong after a region change",
       "pointer to a since replaced region trained as right",
-      "alt_differs changed by a forwarded target"
+      "alt_differs changed by a forwarded target",
+      "right target with a stale pointer replaced at ctr 0"
   };
 
   initial begin
