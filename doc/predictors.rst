@@ -1101,12 +1101,13 @@ most one way hits.
 
 The round bits of a set hold its replacement pointer. The pointer is the
 lowest way ``w`` from 1 to 7 whose round bit differs from that of way 0,
-and 0 when all eight round bits are equal. A write to the way that the
-pointer names, made because the set has no invalid way, inverts that
-way's round bit, which advances the pointer by one. Every other write
-keeps the round bit that the way had. The sweep writes every word to zero
-in the first 1,024 sweep cycles, so every way is invalid and the pointer
-is 0 after reset.
+and 0 when all eight round bits are equal. A write made into the
+pointer's way because the tag missed and the set has no invalid way is a
+replacement. It inverts that way's round bit, which advances the pointer
+by one. Every other write keeps the round bit that the way had, also a
+write into the pointer's way whose tag hit there. The sweep writes every
+word to zero in the first 1,024 sweep cycles, so every way is invalid and
+the pointer is 0 after reset.
 
 Lookup
 ~~~~~~
@@ -1232,10 +1233,12 @@ overwritten with the block's entry.
 The window of the ``F`` rule holds the last 8 accepted updates, each as
 set, tag and ``N``, whether or not its write was made, because the L2
 holds an entry that matches ``N`` under that tag after either outcome. An
-update is found by the requests checked after its accept cycle. A write
-into the way that the pointer names replaces the tag that the way held,
-and it drops from the window every update accepted before its write cycle
-that names the same set and the replaced tag. The drop takes effect at
+update is found by the requests checked after its accept cycle. A
+replacement (a write made into the pointer's way because the tag missed
+and the set has no invalid way) replaces the tag that the way held, and it
+drops from the window every update accepted before its write cycle that
+names the same set and the replaced tag. A write into the pointer's way
+whose tag hit there replaces nothing and drops nothing. The drop takes effect at
 the end of the write cycle, so a request checked in the write cycle still
 finds the update and one checked later does not. A dropped update keeps
 its place among the 8 until it leaves them.
