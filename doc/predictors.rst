@@ -1152,7 +1152,8 @@ newest update in the window (see Updates) that names its set and tag:
    * - Case, in order
      - The block requests an update when
    * - ``F`` exists
-     - ``F``'s entry does not match ``N``.
+     - ``F`` is marked replaced (see Updates), or ``F``'s entry does not
+       match ``N``.
    * - The read was lost
      - The L1 held the block and its entry changed: the block hit the L1
        at prediction or found a forwarded L1 write of its set and tag, and
@@ -1231,17 +1232,28 @@ and a way that was replaced after the block's lookup is never
 overwritten with the block's entry.
 
 The window of the ``F`` rule holds the last 8 accepted updates, each as
-set, tag and ``N``, whether or not its write was made, because the L2
-holds an entry that matches ``N`` under that tag after either outcome. An
-update is found by the requests checked after its accept cycle. A
-replacement (a write made into the pointer's way because the tag missed
-and the set has no invalid way) replaces the tag that the way held, and it
-drops from the window every update accepted before its write cycle that
-names the same set and the replaced tag. A write into the pointer's way
-whose tag hit there replaces nothing and drops nothing. The drop takes effect at
-the end of the write cycle, so a request checked in the write cycle still
-finds the update and one checked later does not. A dropped update keeps
-its place among the 8 until it leaves them.
+set, tag, ``N`` and a replaced mark, whether or not its write was made,
+because the L2 holds an entry that matches ``N`` under that tag after
+either outcome. The request of the commit of cycle ``c`` is checked
+against the window in cycle ``c + 1``, the cycle in which it may be
+accepted. It finds every update accepted up to cycle ``c``, with the marks
+as they stand at the end of cycle ``c``.
+
+A replacement (a write made into the pointer's way because the tag missed
+and the set has no invalid way) replaces the tag that the way held. At
+the end of its compare cycle it marks as replaced every update in the
+window that names the same set and the replaced tag. A marked update
+stays in the window, and a block whose ``F`` is marked requests an update
+whatever its lookup showed, because a lookup made before the write can
+still have hit the replaced tag. A request checked in the write cycle or
+later finds the mark. A request checked in the compare cycle does not,
+but it is never accepted, because a replacement always writes. A write
+into the pointer's way whose tag hit there replaces nothing and marks
+nothing. A marked update keeps its place among the 8 until it leaves
+them, and a newer update of the same set and tag becomes ``F`` in its
+place. A block whose lookup hit a tag before its replacement, and whose
+own last update has left the window, requests nothing on that commit.
+Its next commit, with a lookup made after the write, misses and requests.
 
 Every block with a lookup writes the L2 when the L2 may lack its entry,
 so an entry that the L1 replaces is normally still in the L2. A block
