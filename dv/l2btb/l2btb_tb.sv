@@ -432,6 +432,8 @@ module l2btb_tb;
         decisions[DecideHitRequest], decisions[DecideHitSame], model.dropped);
     $display("l2btb_tb: %0d updates accepted in the compare cycle before them, %0d window entries dropped by a replacement",
              model.compare_accepts, model.window_drops);
+    $display("l2btb_tb: %0d writes into the pointer's way of a full set whose tag hit there",
+             model.pointer_hits);
     $display(
         "l2btb_tb: updates already holding the entry %0d, to the hit way %0d, to an invalid way %0d, to the pointer's way %0d",
         model.outcomes[UpdateSame], model.outcomes[UpdateHitWay], model.outcomes[UpdateInvalidWay],
@@ -447,6 +449,7 @@ module l2btb_tb;
     if (model.dropped == 0) fail("no request dropped");
     if (model.compare_accepts == 0) fail("no update accepted in a compare cycle");
     if (model.window_drops == 0) fail("no window entry dropped");
+    if (model.pointer_hits == 0) fail("no write into the pointer's way whose tag hit there");
     if (hits == 0 || lost_reads == 0) fail("no hit or no lost read");
     if (dropped_sweep_reads == 0 || sweeps_checked < 2) fail("sweep not checked twice");
     if (resets_checked == 0) fail("no reset in traffic");

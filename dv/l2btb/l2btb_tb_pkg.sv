@@ -65,6 +65,7 @@ package l2btb_tb_pkg;
     int unsigned        dropped;
     int unsigned        window_drops;
     int unsigned        compare_accepts;
+    int unsigned        pointer_hits;
 
     function int unsigned set_of(logic [VADDR_W-1:0] start);
       return int'(start[14:5] ^ {start[4:1], 6'd0});
@@ -128,6 +129,12 @@ package l2btb_tb_pkg;
       return count;
     endfunction
 
+    function int unsigned copies_valid(int unsigned set);
+      int unsigned count = 0;
+      for (int unsigned way = 0; way < Ways; way++) count += valid_q[set][way];
+      return count;
+    endfunction
+
     // Replacement pointer held in the round bits
     function int unsigned pointer_of(int unsigned set);
       for (int unsigned way = 1; way < Ways; way++) begin
@@ -153,6 +160,10 @@ package l2btb_tb_pkg;
       end
       if (way >= 0) begin
         outcome = same(entry_q[set][way], update_q.entry, update_q.mask) ? UpdateSame : UpdateHitWay;
+
+        // A tag that hits in the pointer's way of a full set is no replacement
+        if (outcome == UpdateHitWay && way == pointer_of(set) && copies_valid(set) == Ways)
+          pointer_hits++;
       end else begin
         for (int unsigned index = 0; index < Ways; index++) begin
           if (!valid_q[set][index]) begin
