@@ -557,7 +557,11 @@ Tests
        testbench drives ``dif_bpu_train`` with retired blocks and checks
        its corrector, L2 and loop hand-off.
      - Every lookup, write and hand-off field against a reference of the
-       specification, and a set of corner cases that each run must reach.
+       specification, and a set of corner cases that each run must reach,
+       among them a write whose tag hit in the pointer's way of a full set,
+       a request that a replaced mark forces where the lookup agreed with
+       the entry, and a mispredicted slot at a committed end that is not a
+       branch.
        The references of these three benches are written with their units,
        as above.
    * - ``ucache_unit``

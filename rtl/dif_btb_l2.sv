@@ -34,7 +34,8 @@ module dif_btb_l2
 
   l2_recent_t [L2_FWD_DEPTH-1:0] recent_q;
   logic       [L2_FWD_DEPTH-1:0] recent_valid_q;
-  logic       [L2_FWD_DEPTH-1:0] recent_drop;
+  logic       [L2_FWD_DEPTH-1:0] recent_replaced_q;
+  logic       [L2_FWD_DEPTH-1:0] recent_mark;
   logic                          read_q;
   logic                          compare_q;
   logic                          write_q;
@@ -48,19 +49,22 @@ module dif_btb_l2
   logic       [    L2_SET_W-1:0] train_set;
   logic       [    L2_TAG_W-1:0] train_tag;
   logic                          recent_hit;
+  logic                          recent_replaced;
   btb_entry_t                    recent_entry;
 
   assign train_set = l2_set(train_i.start);
   assign train_tag = l2_tag(train_i.start);
 
   always_comb begin
-    recent_hit   = 1'b0;
-    recent_entry = '0;
+    recent_hit      = 1'b0;
+    recent_replaced = 1'b0;
+    recent_entry    = '0;
     for (int index = L2_FWD_DEPTH - 1; index >= 0; index--) begin
       if (recent_valid_q[index] && (recent_q[index].set == train_set) &&
           (recent_q[index].tag == train_tag)) begin
-        recent_hit   = 1'b1;
-        recent_entry = recent_q[index].entry;
+        recent_hit      = 1'b1;
+        recent_replaced = recent_replaced_q[index];
+        recent_entry    = recent_q[index].entry;
       end
     end
   end
@@ -73,7 +77,7 @@ module dif_btb_l2
     request = 1'b0;
     if (train_i.valid) begin
       if (recent_hit) begin
-        request = !btb_match(recent_entry, train_i.entry, train_i.mask);
+        request = recent_replaced || !btb_match(recent_entry, train_i.entry, train_i.mask);
       end else if (train_i.meta.lost) begin
         request = train_i.l1_found && !train_i.l1_holds;
       end else if (!train_i.meta.hit) begin
@@ -93,18 +97,22 @@ module dif_btb_l2
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q         <= 1'b0;
-      compare_q      <= 1'b0;
-      write_q        <= 1'b0;
-      recent_valid_q <= '0;
+      read_q            <= 1'b0;
+      compare_q         <= 1'b0;
+      write_q           <= 1'b0;
+      recent_valid_q    <= '0;
+      recent_replaced_q <= '0;
     end else begin
       read_q    <= accept;
       compare_q <= read_q;
       write_q   <= compare_q && write_needed;
       if (accept) begin
-        recent_valid_q <= {recent_valid_q[L2_FWD_DEPTH-2:0] & ~recent_drop[L2_FWD_DEPTH-2:0], 1'b1};
+        recent_valid_q <= {recent_valid_q[L2_FWD_DEPTH-2:0], 1'b1};
+        recent_replaced_q <= {
+          recent_replaced_q[L2_FWD_DEPTH-2:0] | recent_mark[L2_FWD_DEPTH-2:0], 1'b0
+        };
       end else begin
-        recent_valid_q <= recent_valid_q & ~recent_drop;
+        recent_replaced_q <= recent_replaced_q | recent_mark;
       end
     end
   end
@@ -176,33 +184,26 @@ module dif_btb_l2
   // Hold the chosen way for the write in the next cycle
   logic [L2_WAY_W-1:0] write_way_q;
   logic                write_round_q;
-  logic                replace_q;
-  logic [L2_TAG_W-1:0] replaced_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_way_q   <= '0;
       write_round_q <= 1'b0;
-      replace_q     <= 1'b0;
     end else if (compare_q) begin
       write_way_q   <= write_way;
       write_round_q <= write_round;
-      replace_q     <= use_pointer;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (compare_q) begin
-      replaced_tag_q <= lines[pointer].tag;
     end
   end
 
   assign write_o = write_q;
 
-  // Drop the updates whose tag this write replaces
-  for (genvar index = 0; index < L2_FWD_DEPTH; index++) begin : gen_drop
-    assign recent_drop[index] = write_q && replace_q && (recent_q[index].set == update_set_q) &&
-        (recent_q[index].tag == replaced_tag_q);
+  // Mark the updates whose tag a replacement takes, at the end of its compare
+  // cycle. A lookup made before the write can still hit that tag, so a block
+  // that finds its update marked must ask again. The request of the write
+  // cycle sees the mark, and one in the compare cycle is never accepted.
+  for (genvar index = 0; index < L2_FWD_DEPTH; index++) begin : gen_mark
+    assign recent_mark[index] = compare_q && use_pointer && recent_valid_q[index] &&
+        (recent_q[index].set == update_set_q) && (recent_q[index].tag == lines[pointer].tag);
   end
 
   // Read in P1 unless an update or the sweep holds the port
@@ -296,8 +297,11 @@ module dif_btb_l2
   `DIF_ASSERT(UpdateOneHit_A, compare_q |-> $onehot0(update_hit), clk_i, rst_ni)
   `DIF_COVER(UpdateSame_C, compare_q && !write_needed, clk_i, rst_ni)
   `DIF_COVER(UpdateHitWrite_C, compare_q && write_needed && |update_hit, clk_i, rst_ni)
-  `DIF_COVER(PointerReplace_C, write_q && replace_q, clk_i, rst_ni)
-  `DIF_COVER(RecentDrop_C, |(recent_drop & recent_valid_q), clk_i, rst_ni)
+  `DIF_COVER(PointerReplace_C, compare_q && use_pointer, clk_i, rst_ni)
+  `DIF_COVER(RecentMark_C, |(recent_mark & ~recent_replaced_q), clk_i, rst_ni)
+  `DIF_COVER(ReplacedRequest_C, train_i.valid && recent_hit && recent_replaced &&
+             !train_i.meta.lost && train_i.meta.hit, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(MarkWithAccept_A, (|recent_mark) && accept, clk_i, rst_ni)
   `DIF_COVER(AcceptInCompare_C, accept && compare_q, clk_i, rst_ni)
   `DIF_COVER(RequestDropped_C, request && !accept, clk_i, rst_ni)
   `DIF_COVER(RecentSkip_C, train_i.valid && recent_hit && !request, clk_i, rst_ni)

@@ -430,8 +430,10 @@ module l2btb_tb;
         decisions[DecideRecentRequest], decisions[DecideRecentSame], decisions[DecideLostRequest],
         decisions[DecideLostHeld], decisions[DecideLostMissed], decisions[DecideMissRequest],
         decisions[DecideHitRequest], decisions[DecideHitSame], model.dropped);
-    $display("l2btb_tb: %0d updates accepted in the compare cycle before them, %0d window entries dropped by a replacement",
-             model.compare_accepts, model.window_drops);
+    $display("l2btb_tb: %0d updates accepted in the compare cycle before them, %0d window entries marked by a replacement",
+             model.compare_accepts, model.window_marks);
+    $display("l2btb_tb: %0d requests forced by a mark where the lookup agreed with the entry, %0d by any mark",
+             model.forced_requests, decisions[DecideRecentReplaced]);
     $display("l2btb_tb: %0d writes into the pointer's way of a full set whose tag hit there",
              model.pointer_hits);
     $display(
@@ -448,7 +450,8 @@ module l2btb_tb;
     end
     if (model.dropped == 0) fail("no request dropped");
     if (model.compare_accepts == 0) fail("no update accepted in a compare cycle");
-    if (model.window_drops == 0) fail("no window entry dropped");
+    if (model.window_marks == 0) fail("no window entry marked");
+    if (model.forced_requests == 0) fail("no request forced by a mark over an agreeing lookup");
     if (model.pointer_hits == 0) fail("no write into the pointer's way whose tag hit there");
     if (hits == 0 || lost_reads == 0) fail("no hit or no lost read");
     if (dropped_sweep_reads == 0 || sweeps_checked < 2) fail("sweep not checked twice");

@@ -17,8 +17,8 @@ package l2btb_tb_pkg;
     int unsigned way;
     bit          round;
     bit          replace;
-    bit          dropping;
-    bit          dropped;
+    bit          marking;
+    bit          marked;
   } update_t;
 
   // Result of one lookup as the RAM stood in its P1 cycle
@@ -32,6 +32,7 @@ package l2btb_tb_pkg;
   typedef enum int unsigned {
     DecideRecentRequest,
     DecideRecentSame,
+    DecideRecentReplaced,
     DecideLostRequest,
     DecideLostHeld,
     DecideLostMissed,
@@ -63,7 +64,8 @@ package l2btb_tb_pkg;
     update_t            write_update_q;
     int unsigned        outcomes        [UpdateCount];
     int unsigned        dropped;
-    int unsigned        window_drops;
+    int unsigned        window_marks;
+    int unsigned        forced_requests;
     int unsigned        compare_accepts;
     int unsigned        pointer_hits;
 
@@ -177,12 +179,21 @@ package l2btb_tb_pkg;
       update_q.made = outcome != UpdateSame;
       update_q.replace = outcome == UpdatePointerWay;
       if (update_q.replace) way = pointer_of(set);
+
+      // Mark the updates of the tag that the replacement takes. Requests see
+      // the marks from the next cycle, the write cycle, on.
+      if (update_q.replace) begin
+        foreach (recent_q[index]) begin
+          if (recent_q[index].set == set && recent_q[index].tag == tag_q[set][way]) begin
+            recent_q[index].marking = 1'b1;
+          end
+        end
+      end
       update_q.way = way;
       update_q.round = round_q[set][way] ^ update_q.replace;
     endfunction
 
-    // Write cycle of the update accepted three cycles back. The updates of the
-    // replaced tag leave the window after this cycle's request.
+    // Write cycle of the update accepted three cycles back
     function bit write_cycle(output update_t made);
       int unsigned set;
       int unsigned way;
@@ -190,14 +201,6 @@ package l2btb_tb_pkg;
       if (!write_q) return 1'b0;
       set = write_update_q.set;
       way = write_update_q.way;
-      if (write_update_q.replace) begin
-        foreach (recent_q[index]) begin
-          if (!recent_q[index].dropped && recent_q[index].set == set &&
-              recent_q[index].tag == tag_q[set][way]) begin
-            recent_q[index].dropping = 1'b1;
-          end
-        end
-      end
       valid_q[set][way] = 1'b1;
       round_q[set][way] = write_update_q.round;
       tag_q[set][way]   = write_update_q.tag;
@@ -206,7 +209,8 @@ package l2btb_tb_pkg;
     endfunction
 
     // Request of a committed block, accepted unless an update reads now or
-    // compares now and will write
+    // compares now and will write. A marked update of the block's set and tag
+    // forces a request.
     function decide_e decide(l2_train_t train, output bit accepted);
       int unsigned        set = set_of(train.start);
       logic        [15:0] tag = tag_of(train.start);
@@ -215,14 +219,19 @@ package l2btb_tb_pkg;
       decide_e            result;
 
       foreach (recent_q[index]) begin
-        if (!recent_q[index].dropped && recent_q[index].set == set &&
-            recent_q[index].tag == tag) begin
+        if (recent_q[index].set == set && recent_q[index].tag == tag) begin
           found = index;
           break;
         end
       end
 
-      if (found >= 0) begin
+      if (found >= 0 && recent_q[found].marked) begin
+        request = 1'b1;
+        result  = DecideRecentReplaced;
+        if (!train.meta.lost && train.meta.hit && train.l2_same &&
+            same(train.used, train.entry, train.mask))
+          forced_requests++;
+      end else if (found >= 0) begin
         request = !same(recent_q[found].entry, train.entry, train.mask);
         result  = request ? DecideRecentRequest : DecideRecentSame;
       end else if (train.meta.lost) begin
@@ -250,8 +259,8 @@ package l2btb_tb_pkg;
             way: 0,
             round: 1'b0,
             replace: 1'b0,
-            dropping: 1'b0,
-            dropped: 1'b0
+            marking: 1'b0,
+            marked: 1'b0
         };
         recent_q.push_front(update_q);
         if (recent_q.size() > Recent) void'(recent_q.pop_back());
@@ -262,10 +271,10 @@ package l2btb_tb_pkg;
     // Move the updates on by one cycle
     function void step(bit accepted);
       foreach (recent_q[index]) begin
-        if (recent_q[index].dropping) begin
-          recent_q[index].dropping = 1'b0;
-          recent_q[index].dropped  = 1'b1;
-          window_drops++;
+        if (recent_q[index].marking) begin
+          recent_q[index].marking = 1'b0;
+          if (!recent_q[index].marked) window_marks++;
+          recent_q[index].marked = 1'b1;
         end
       end
       if (compare_q && update_q.made) write_update_q = update_q;
