@@ -353,7 +353,7 @@ module dif_bpu_train
   // block trains whether a slot holds its branch or not, and the end of an
   // instruction that aliases a loop key does not. Only the conditional slots
   // of the held prediction at a committed branch end can allocate.
-  logic [PARCELS-1:0] loop_branch_end;
+  logic        [PARCELS-1:0] loop_branch_end;
 
   assign loop_branch_end = retire_i.pd_valid ? retire_i.pd_info.br_end : '0;
 

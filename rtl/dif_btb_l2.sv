@@ -299,8 +299,10 @@ module dif_btb_l2
   `DIF_COVER(UpdateHitWrite_C, compare_q && write_needed && |update_hit, clk_i, rst_ni)
   `DIF_COVER(PointerReplace_C, compare_q && use_pointer, clk_i, rst_ni)
   `DIF_COVER(RecentMark_C, |(recent_mark & ~recent_replaced_q), clk_i, rst_ni)
-  `DIF_COVER(ReplacedRequest_C, train_i.valid && recent_hit && recent_replaced &&
-             !train_i.meta.lost && train_i.meta.hit, clk_i, rst_ni)
+  `DIF_COVER(
+      ReplacedRequest_C,
+      train_i.valid && recent_hit && recent_replaced && !train_i.meta.lost && train_i.meta.hit,
+      clk_i, rst_ni)
   `DIF_ASSERT_NEVER(MarkWithAccept_A, (|recent_mark) && accept, clk_i, rst_ni)
   `DIF_COVER(AcceptInCompare_C, accept && compare_q, clk_i, rst_ni)
   `DIF_COVER(RequestDropped_C, request && !accept, clk_i, rst_ni)

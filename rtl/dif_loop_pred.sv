@@ -293,8 +293,8 @@ module dif_loop_pred
   assign start_low = train_i.start[LOOP_SET_W-1:0];
 
   // Update every entry whose key is a committed branch end of the block
-  logic [PARCELS-1:0] train_end;
-  row_t [LOOP_SETS-1:0] hit_rows;
+  logic  [  PARCELS-1:0] train_end;
+  row_t  [LOOP_SETS-1:0] hit_rows;
   ways_t [LOOP_SETS-1:0] hit_ways;
 
   assign train_end = train_i.committed & train_i.branch_end;
