@@ -558,8 +558,8 @@ Tests
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
        runs must reach a pointer that names the committed region but gave
        another address at prediction, a pointer whose region was replaced
-       after it gave the committed address, and an ``alt_differs`` that a
-       forwarded target changes.
+       after it gave the committed address, such a target rewritten at
+       ``ctr`` 0, and an ``alt_differs`` that a forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``
@@ -572,19 +572,25 @@ Tests
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
        updates, repairs from recorded checkpoints, and training on blocks
        around loop branches, some nested in pairs that share a block, with
-       committed ends that no slot holds.
+       committed ends that no slot holds and committed ends at a loop key
+       that are not branches.
      - Every output and the trackers after each repair, entry for entry.
        The runs must reach failed runs that age an entry and invalidate
        it, first learned runs that do not, blocks that train several
-       entries, entries past the 32-byte boundary of the block and
-       entries trained at an end without a slot.
+       entries, entries past the 32-byte boundary of the block, entries
+       trained at an end without a slot and entries left alone at a
+       committed end that is not a branch.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second
        testbench drives ``dif_bpu_train`` with retired blocks and checks
        its corrector, L2 and loop hand-off.
      - Every lookup, write and hand-off field against a reference of the
-       specification, and a set of corner cases that each run must reach.
+       specification, and a set of corner cases that each run must reach,
+       among them a write whose tag hit in the pointer's way of a full set,
+       a request that a replaced mark forces where the lookup agreed with
+       the entry, and a mispredicted slot at a committed end that is not a
+       branch.
        The references of these three benches are written with their units,
        as above.
    * - ``ucache_unit``
