@@ -1478,7 +1478,7 @@ otherwise.
        at least 1,000 must be.
    * - Window
      - The predictor model counts the requests whose newest update in the
-       window was dropped by a replacement (cover point
+       window a replacement has marked (cover point
        ``l2_window_replaced``), and the blocks among them that then hit in
        the L2 (``l2_rewritten_hit``). Each must reach 4 over the run. With
        the design's ``l2_busy`` and ``l2_write`` checked against the model
@@ -1507,9 +1507,10 @@ the L1 kept its entries.
 
 In ``l2_window_replace`` the groups fill their sets from empty after
 reset. Function A takes way 0, seven blocks take the other ways, the
-second call rewrites way 0 in place and block C replaces it. Helper blocks
-between C and the third call keep that call's lookup after C's write and
-within the window of A's second update. Five resets in mid-traffic repeat
+second call rewrites way 0 in place and block C replaces it, which marks
+A's updates in the window. Helper blocks between C and the third call
+keep that call's check after C's compare and within the window of A's
+second update. Five resets in mid-traffic repeat
 the case in every group.
 
 In ``loop_train_gaps`` the flooded loop brings the instances without a
@@ -1551,10 +1552,7 @@ training. All four fail there on the predictor model:
 The quiet-loop ceilings themselves do not tell the two L2 designs apart.
 With the error limit lifted, the old L2 BTB also made no L2 write and lost
 no read after warm-up in that loop, because its chain of updates from
-lost reads died out in the warm-up. With the window drop taken out of a
-copy of the predictor model, ``l2_window_replace`` seed 1 fails against
-the new design in cycle 43,336, where the two disagree on the request of
-function A in group 3.
+lost reads died out in the warm-up.
 
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
 four tests pass in the simulator, and the predictor model reports no

@@ -114,7 +114,7 @@
   // every fourth call. After reset the set is empty. A's first call ends at its branch and takes
   // way 0, and B1 to B7 take ways 1 to 7, so the pointer still names way 0. The second call runs
   // to the return, changes A's entry and rewrites way 0 in place, and C then replaces way 0. The
-  // third call finds A's update dropped from the window and writes A again, and the fourth finds
+  // third call finds A's update marked replaced in the window and writes A again, and the fourth finds
   // it in the L2. Helper blocks between C and the third call keep its lookup after C's write while
   // the window still holds A's update. The helpers and A's alignment keep bit 9 of the set apart,
   // so no helper falls in a group's set.
