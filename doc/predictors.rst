@@ -223,8 +223,7 @@ its writes become visible to every prediction whose P1 is in cycle
 ``c + 3`` or later, and to no earlier one. The L2 BTB is the exception,
 with ``c + 5`` (see L2 BTB). Here a prediction's P1 cycle is the cycle in
 which it takes its FTQ entry. A block with an empty committed
-mask, or whose predecode information never arrived, trains nothing,
-except for the loop predictor (see Loop training).
+mask, or whose predecode information never arrived, trains nothing.
 Otherwise let ``L`` be the highest set bit of the committed mask.
 
 The committed branches of the block are the ones that predecode recorded
@@ -792,15 +791,16 @@ Loop training
 ~~~~~~~~~~~~~
 
 At commit, loop training updates every valid entry whose key is the end
-of a committed instruction of the block, that is ``A = S + 2 * o`` for an
-offset ``o`` whose bit is set in the commit's committed mask. The
-outcome ``t`` of such a hit is taken when the commit's taken mask has
-``o``. Hits need no slot and no predecode information, so every committed
-instance of a branch that holds an entry is trained, also where the BTB
-missed the branch or the block's two slots hold other branches. A block
-with an empty committed mask trains nothing. The entries that one block
-hits are distinct, because their keys differ, and each is updated on its
-own:
+of a committed branch of the block, that is ``A = S + 2 * o`` for an
+offset ``o`` whose bit is set both in the commit's committed mask and in
+``pd_info.br_end``, the branch ends that predecode recorded. These are
+the committed branch ends of the block. The outcome ``t`` of such a hit is
+taken when the commit's taken mask has ``o``. Hits need no slot, so every
+committed instance of a branch that holds an entry is trained, also where
+the BTB missed the branch or the block's two slots hold other branches.
+The end of any other instruction never trains, because its key can equal
+that of a loop branch 512 KiB away. The entries that one block hits are
+distinct, because their keys differ, and each is updated on its own:
 
 * With ``t == dir``, ``count`` is incremented (saturating). When it
   then exceeds a nonzero ``trip``, ``conf`` is cleared. When it then
@@ -817,7 +817,7 @@ own:
 Only a conditional slot allocates. Training takes the conditional slots
 of the prediction that the block's FTQ entry holds at commit (the final
 prediction, as a later predecode or back-end redirect rewrote it) whose
-offset has a committed bit, slot 0 first. A slot's direction was wrong
+offset is a committed branch end, slot 0 first. A slot's direction was wrong
 when its predicted direction differs from its outcome ``t``. A slot whose
 direction was wrong and whose key no valid entry held before this block's
 training allocates. The lowest way of the set that is invalid or has
@@ -835,6 +835,14 @@ it does not age the entry. Training sees instances that the trackers do
 not count, those of a branch that no slot of the P3 prediction held, so
 a loop whose branch the BTB keeps missing is trained whole but can still
 be predicted late.
+
+``br_end`` also marks jumps, calls and returns, which train the entries
+that their keys hit, always as taken. Predecode gives the kind of the
+first two branches of a block only, and the micro-op cache keeps no mask
+of conditional ends, so they cannot be left out. Only a conditional slot
+allocates, so the key of a jump never holds an entry of its own. A jump
+trains only an entry whose key it shares with a conditional branch
+512 KiB away, as an aliasing conditional branch does.
 
 The lookup uses the entries as they are in cycle ``c + 3`` for a commit in
 cycle ``c``, and the write is made in that cycle. The P2 lookup of a block
@@ -934,8 +942,8 @@ writes: an update made for a commit in cycle ``c`` is seen by the blocks
 whose P1 is in cycle ``c + 3`` or later.
 
 Two stored targets are equal when their pointers and offsets are equal.
-Training judges a stored target by the full address that it gives, never
-by its pointer. The full address of a target that the block read is the
+Training judges whether a stored target is right by the full address
+that it gives, never by its pointer. The full address of a target that the block read is the
 one formed in P2 from the region entry that its pointer named then,
 whatever that entry's valid bit, and the FTQ keeps that entry's
 ``target[47:20]`` for the provider with the block. The full address of a
@@ -958,12 +966,17 @@ is valid for training. Training applies to a committed block whose new
 BTB entry's taken slot is ``BR_IJUMP`` or ``BR_ICALL``, with the commit's
 target ``T``:
 
-* The provider, or the base entry without one, is updated: when its target
-  is right its ``ctr`` is incremented (saturating at 3), else when
-  ``ctr`` is above 0 it is decremented, else its target is replaced by
-  ``T``. A base entry is also made valid. The target of a base entry that
-  is not valid for training is never right, so its first update writes
-  ``T``.
+* The provider, or the base entry without one, is updated. Its target is
+  current when it is right and its stored pointer names the region entry
+  that holds ``T[47:20]`` in the lookup of this update (see the start of
+  this section). When its target is current its ``ctr`` is incremented
+  (saturating at 3), else when ``ctr`` is above 0 it is decremented, else
+  its target is replaced by ``T``. A target that gave ``T`` through a
+  region entry that has since been given another region is therefore not
+  current, and it is rewritten with the pointer of ``T``'s region once its
+  ``ctr`` reaches 0. A base entry is also made valid. The target of a base
+  entry that is not valid for training is never right, so its first
+  update writes ``T``.
 * When there is no altpred, or the provider's target and altpred's
   target are not equal as stored targets, the provider's ``u`` is set when
   the provider's target is right and cleared otherwise.
@@ -1098,12 +1111,13 @@ most one way hits.
 
 The round bits of a set hold its replacement pointer. The pointer is the
 lowest way ``w`` from 1 to 7 whose round bit differs from that of way 0,
-and 0 when all eight round bits are equal. A write to the way that the
-pointer names, made because the set has no invalid way, inverts that
-way's round bit, which advances the pointer by one. Every other write
-keeps the round bit that the way had. The sweep writes every word to zero
-in the first 1,024 sweep cycles, so every way is invalid and the pointer
-is 0 after reset.
+and 0 when all eight round bits are equal. A write made into the
+pointer's way because the tag missed and the set has no invalid way is a
+replacement. It inverts that way's round bit, which advances the pointer
+by one. Every other write keeps the round bit that the way had, also a
+write into the pointer's way whose tag hit there. The sweep writes every
+word to zero in the first 1,024 sweep cycles, so every way is invalid and
+the pointer is 0 after reset.
 
 Lookup
 ~~~~~~
@@ -1148,7 +1162,8 @@ newest update in the window (see Updates) that names its set and tag:
    * - Case, in order
      - The block requests an update when
    * - ``F`` exists
-     - ``F``'s entry does not match ``N``.
+     - ``F`` is marked replaced (see Updates), or ``F``'s entry does not
+       match ``N``.
    * - The read was lost
      - The L1 held the block and its entry changed: the block hit the L1
        at prediction or found a forwarded L1 write of its set and tag, and
@@ -1227,15 +1242,28 @@ and a way that was replaced after the block's lookup is never
 overwritten with the block's entry.
 
 The window of the ``F`` rule holds the last 8 accepted updates, each as
-set, tag and ``N``, whether or not its write was made, because the L2
-holds an entry that matches ``N`` under that tag after either outcome. An
-update is found by the requests checked after its accept cycle. A write
-into the way that the pointer names replaces the tag that the way held,
-and it drops from the window every update accepted before its write cycle
-that names the same set and the replaced tag. The drop takes effect at
-the end of the write cycle, so a request checked in the write cycle still
-finds the update and one checked later does not. A dropped update keeps
-its place among the 8 until it leaves them.
+set, tag, ``N`` and a replaced mark, whether or not its write was made,
+because the L2 holds an entry that matches ``N`` under that tag after
+either outcome. The request of the commit of cycle ``c`` is checked
+against the window in cycle ``c + 1``, the cycle in which it may be
+accepted. It finds every update accepted up to cycle ``c``, with the marks
+as they stand at the end of cycle ``c``.
+
+A replacement (a write made into the pointer's way because the tag missed
+and the set has no invalid way) replaces the tag that the way held. At
+the end of its compare cycle it marks as replaced every update in the
+window that names the same set and the replaced tag. A marked update
+stays in the window, and a block whose ``F`` is marked requests an update
+whatever its lookup showed, because a lookup made before the write can
+still have hit the replaced tag. A request checked in the write cycle or
+later finds the mark. A request checked in the compare cycle does not,
+but it is never accepted, because a replacement always writes. A write
+into the pointer's way whose tag hit there replaces nothing and marks
+nothing. A marked update keeps its place among the 8 until it leaves
+them, and a newer update of the same set and tag becomes ``F`` in its
+place. A block whose lookup hit a tag before its replacement, and whose
+own last update has left the window, requests nothing on that commit.
+Its next commit, with a lookup made after the write, misses and requests.
 
 Every block with a lookup writes the L2 when the L2 may lack its entry,
 so an entry that the L1 replaces is normally still in the L2. A block

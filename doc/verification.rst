@@ -55,8 +55,9 @@ Testbench
        the rules of :doc:`predictors`. It checks the P1 prediction, the
        final prediction on ``final_*`` and ``final4_*`` (direction per
        slot, end offset, target, provider, altpred), the tracker
-       checkpoint of every block, ``theta`` in every cycle, the two busy
-       cycles and the write of every accepted L2 update, every lost read,
+       checkpoint of every block, ``theta`` in every cycle, the read cycle,
+       the write and the busy write cycle of every accepted L2 update,
+       every lost read,
        and that an override happens exactly when a later stage differs. It
        holds every table of the corrector, loop predictor and L2 BTB with
        their training and forwarding, and decides each L2 update request
@@ -529,6 +530,34 @@ Tests
        branch that the body visits, so that an iteration mispredicts
        before any exit, inside an outer loop.
      - The loop exit check below on the inner back edge.
+   * - ``l2_quiet_loop``
+     - A loop through 28 blocks of one L1 BTB set, each of six plain
+       instructions and a jump, at 16 alignments in one 8 KiB area and 12
+       in the next, for 30,000 instructions.
+     - The quiet-loop check of Training rule tests below, and the
+       final-cycle and L2 checks.
+   * - ``l2_window_replace``
+     - Eight groups of nine blocks that share an L2 set, among them a
+       function whose branch is taken on every fourth call, called four
+       times a pass, with five resets in mid-traffic so that the sets are
+       filled again from empty.
+     - The window check of Training rule tests below.
+   * - ``ittage_region_alias``
+     - A loop of 16 indirect calls that alternate between two pools of 16
+       regions, so that every pass writes each region entry once, and a
+       call right behind one of them to its new region at another offset,
+       for 20,000 instructions.
+     - The region check of Training rule tests below, and the predictor
+       model's ITTAGE checks.
+   * - ``loop_train_gaps``
+     - Two loops whose back edge is the third branch of its window, behind
+       a never-taken branch and a random branch to it, with trips of 4 to
+       8, for 80,000 instructions. The first walks nine blocks in each L1
+       set of the window, of the back edge's block starts and of the loop
+       top, the second in two of these sets only. Eight blocks share each
+       window's L2 set, and each loop enters its window through another
+       random branch.
+     - The trip check of Training rule tests below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -571,8 +600,8 @@ Tests
        ``c + 4``, and ``itt_train_o`` and the stack step at ``c + 2``. The
        runs must reach a pointer that names the committed region but gave
        another address at prediction, a pointer whose region was replaced
-       after it gave the committed address, and an ``alt_differs`` that a
-       forwarded target changes.
+       after it gave the committed address, such a target rewritten at
+       ``ctr`` 0, and an ``alt_differs`` that a forwarded target changes.
        These references are written with their units, so they are not
        independent of them. The top-level predictor model is.
    * - ``sc_unit``
@@ -585,19 +614,25 @@ Tests
      - Loop predictor testbench (``dv/loop``): P2 lookups, P3 decisions and
        updates, repairs from recorded checkpoints, and training on blocks
        around loop branches, some nested in pairs that share a block, with
-       committed ends that no slot holds.
+       committed ends that no slot holds and committed ends at a loop key
+       that are not branches.
      - Every output and the trackers after each repair, entry for entry.
        The runs must reach failed runs that age an entry and invalidate
        it, first learned runs that do not, blocks that train several
-       entries, entries past the 32-byte boundary of the block and
-       entries trained at an end without a slot.
+       entries, entries past the 32-byte boundary of the block, entries
+       trained at an end without a slot and entries left alone at a
+       committed end that is not a branch.
    * - ``l2btb_unit``, ``handoff_unit``
      - L2 BTB testbench (``dv/l2btb``): lookups, training with forwarding
        collisions, lost reads, pointer replacement and the sweep. A second
        testbench drives ``dif_bpu_train`` with retired blocks and checks
        its corrector, L2 and loop hand-off.
      - Every lookup, write and hand-off field against a reference of the
-       specification, and a set of corner cases that each run must reach.
+       specification, and a set of corner cases that each run must reach,
+       among them a write whose tag hit in the pointer's way of a full set,
+       a request that a replaced mark forces where the lookup agreed with
+       the entry, and a mispredicted slot at a committed end that is not a
+       branch.
        The references of these three benches are written with their units,
        as above.
    * - ``ucache_unit``
@@ -1415,7 +1450,7 @@ Predictor rule checks
 ~~~~~~~~~~~~~~~~~~~~~
 
 A rule monitor follows the trace and the correct path for the nine tests
-above. It matches each ``l2_write`` to the commit three cycles before it,
+above. It matches each ``l2_write`` to the commit four cycles before it,
 and each TAGE or ITTAGE allocation to the commit two cycles before it, and
 fails a test when a training output has no commit at that distance. Every
 check counts only blocks after warm-up (the first 30% of the run) unless
@@ -1501,9 +1536,11 @@ simulator they measured the following.
        writes and 442 and 312 lost reads over the run.
    * - ``l2_coherence``
      - 1, 17
-     - 9,176 and 8,348 L2 writes and 17,547 and 16,219 lost reads over the
-       run. 6,311 of 6,311 and 5,996 of 5,997 blocks with an entry wrote
-       the L2 BTB, and the last one committed fewer than 8 times.
+     - 7,247 and 6,757 L2 writes and 12,089 and 11,393 lost reads over the
+       run with the L2 update timing of the compare cycle (9,176 and 8,348
+       writes and 17,547 and 16,219 lost reads before it). 6,269 of 6,299
+       and 5,982 of 6,008 blocks with an entry wrote the L2 BTB, and none
+       of the others committed 8 times.
    * - ``swept_entries``
      - 1, 17
      - 1,660 and 1,354 TAGE sources and 231 and 307 ITTAGE sources
@@ -1526,6 +1563,142 @@ The P1 part of the alternating-block check was never reached, because the
 windows and the other blocks of these tests overflow the 32 entries of the
 L0 BTB, so no window block was predicted from the L0 BTB. The L1 and
 final predictions carry that check.
+
+Training rule tests
+~~~~~~~~~~~~~~~~~~~
+
+Four tests follow the L2 update rules, ITTAGE's full-address training and
+the loop training of every committed instance (see :doc:`predictors`, L2
+BTB, ITTAGE and Loop training). Each needs the predictor model of those
+rules, which fails a run at the first cycle where the design differs in
+``l2_busy``, ``l2_write``, a lost read, an ITTAGE allocation, a tracker
+checkpoint or a final prediction. A training monitor adds the checks
+below, with floors and ceilings that the test's settings give. Every check
+counts only blocks after warm-up (the first 30% of the run) unless it says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule and bound
+   * - Quiet loop
+     - No block of the loop changes its entry, so no commit requests an L2
+       update, and without updates no read is lost. After warm-up the test
+       allows 0 L2 writes and 0 lost reads. Every committed loop block that
+       is not the first block after a back-end redirect must be final from
+       the L2 (``final4_*`` with ``SRC_L2``), because it misses the L1, and
+       at least 1,000 must be.
+   * - Window
+     - The predictor model counts the requests whose newest update in the
+       window a replacement has marked (cover point
+       ``l2_window_replaced``), and the blocks among them that then hit in
+       the L2 (``l2_rewritten_hit``). Each must reach 4 over the run. With
+       the design's ``l2_busy`` and ``l2_write`` checked against the model
+       in every cycle, each such block is written again.
+   * - Region
+     - The model counts the ITTAGE updates whose provider's full address
+       and its pointer through the region table left by earlier updates
+       give different verdicts (``ittage_region_alias``). The run must reach
+       10.
+   * - Trip
+     - Every trip that loop training makes confident for a loop branch
+       with a fixed trip count must be its number of taken outcomes in one
+       run, with the taken direction. Ceiling 0 wrong trips, over the
+       whole run. The run must confirm at least one trip and train at
+       least 10 not-taken instances of a branch that no slot of the held
+       prediction holds (``loop_not_taken_no_slot``).
+
+In ``l2_quiet_loop`` the 28 blocks and the loop's two other blocks fit
+the 32 entries of the L0 BTB, so fetch follows the loop without a bubble,
+while round-robin replacement in the L1 set keeps none of 28 blocks that
+take its four ways in turn. Every block therefore misses the L1 and goes
+to P4. An earlier form with nine blocks in each of 16 sets, all 8 KiB
+apart, let the L1 hit, because the nine blocks of a set also shared an
+instruction cache set and slowed commit so far behind prediction that
+the L1 kept its entries.
+
+In ``l2_window_replace`` the groups fill their sets from empty after
+reset. Function A takes way 0, seven blocks take the other ways, the
+second call rewrites way 0 in place and block C replaces it, which marks
+A's updates in the window. Helper blocks between C and the third call
+keep that call's check after C's compare and within the window of A's
+second update. Five resets in mid-traffic repeat
+the case in every group.
+
+In ``loop_train_gaps`` the flooded loop brings the instances without a
+slot. Its blocks come from the L2 in P4, which looks up no loop entry,
+so what training does to its entries does not show at the ports. The
+second loop hits the L0 BTB on most blocks, so its loop entries drive
+the trackers and the decisions, and the first learned run of each of its
+entries, which no longer ages the entry, shows in the trackers.
+
+In ``ittage_region_alias`` each call writes its region entry in a fixed
+order, so the call behind call ``j`` always names entry ``j``. Its
+provider reads the other pool's region there and gives a wrong address,
+and when its prediction comes before call ``j`` trains, the region table
+holds the committed region at training. Whether it comes before depends
+on how soon call ``j`` commits after its own mispredict, so only a part
+of the passes reach the case.
+
+The case of a taken loop branch behind a trained slot 1
+(``loop_taken_after_slot1``) is counted and printed but not required.
+``loop_train_gaps`` did not reach it, because a block whose window holds
+a third branch keeps its end after slot 1 once it has seen that branch,
+and its L2 copy keeps that end too.
+
+Each test was also run at seed 1 against the design before the rule
+changes: the two L2 tests with the old L2 BTB and the new ITTAGE and loop
+training, the other two with the new L2 BTB and the old ITTAGE and loop
+training. All four fail there on the predictor model:
+
+* ``l2_quiet_loop`` in cycle 4,147 and ``l2_window_replace`` in cycle
+  4,141 with ``l2_busy`` set where the model expects the port free,
+  because the old update writes in ``c + 3`` and holds the port in a write
+  cycle whether or not it writes.
+* ``ittage_region_alias`` in cycle 82,610, where the block at
+  ``0x580022`` takes its target from the base table and the model, whose
+  I1 entry kept its counter, expects I1.
+* ``loop_train_gaps`` in cycle 48,985, where the tracker of the second
+  loop's back edge holds a count of 1 and the model expects 0.
+
+The quiet-loop ceilings themselves do not tell the two L2 designs apart.
+With the error limit lifted, the old L2 BTB also made no L2 write and lost
+no read after warm-up in that loop, because its chain of updates from
+lost reads died out in the warm-up.
+
+With the new L2 update, ITTAGE and loop training rules, both seeds of the
+four tests pass in the simulator, and the predictor model reports no
+disagreement. They measured the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seeds
+     - Measured
+   * - ``l2_quiet_loop``
+     - 1, 17
+     - After warm-up 0 L2 writes and 0 lost reads, and 2,956 loop blocks
+       committed in each run, all final from the L2. Over the run 31 L2
+       writes and 62 lost reads, all in the warm-up.
+   * - ``l2_window_replace``
+     - 1, 17
+     - 47 and 44 requests found their update dropped from the window, and
+       42 and 40 of those blocks then hit in the L2. 3,533 and 3,505 L2
+       writes and 6,697 and 6,540 lost reads over the run.
+   * - ``ittage_region_alias``
+     - 1, 17
+     - 35 and 23 of 8,121 and 7,535 ITTAGE updates judged otherwise by
+       full address, with 7,643 and 7,092 region writes.
+   * - ``loop_train_gaps``
+     - 1, 17
+     - 110 and 114 trips of the back edge confirmed, none wrong. 343 and
+       255 not-taken instances of a branch in no slot trained. The back
+       edge is predicted from the L2 in P4, which looks up no loop entry,
+       so the loop predictor decided 0 and 3 instances.
 
 Corner cases
 ------------
@@ -2736,11 +2909,13 @@ invariants that no proof covers, and the third counts a cover point.
        how often ``theta`` rose and fell and its range.
    * - ``dv/formal/l2_props.sv``
      - ``dif_btb_l2``
-     - The single port never takes a P1 read together with a training or
-       sweep write, ``rd_lost_o`` is set exactly in the cycles of a
-       training write, an enabled lookup outside those cycles and the
-       sweep is read, and a lost or swept read gives no P2 hit. Each run
-       prints the lookups and how many were lost.
+     - The single port never takes a P1 read together with an update's
+       read or write or a sweep write, and ``rd_lost_o`` is set in every
+       write cycle. An update's read cycle is followed by a free compare
+       cycle, and a write comes two cycles after that read. An enabled
+       lookup outside the held cycles and the sweep is read, and a lost or
+       swept read gives no P2 hit. Each run prints the lookups, how many
+       were lost, the held cycles and the writes.
    * - ``dv/formal/arb_cover.sv``
      - ``dif_bpu``
      - Counts the cycles in which three or more sources request at once:
