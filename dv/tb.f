@@ -7,3 +7,4 @@ dv/formal/loop_props.sv
 dv/formal/sc_props.sv
 dv/formal/l2_props.sv
 dv/formal/arb_cover.sv
+dv/tb/decode_rate_probe.sv

@@ -216,6 +216,14 @@ class dif_cfg;
   bit measure_rate = 1'b0;
   real rate_target = 6.0;
 
+  // Decode path window in correct-path instructions, its target, whether every block must go
+  // through decode, and an SFENCE.VMA at the end of each pass to clear the micro-op cache
+  int decode_window_start = 0;
+  int decode_window_end = 0;
+  real decode_rate_target = 0.0;
+  bit decode_only = 1'b0;
+  bit pass_sfence = 1'b0;
+
   // Micro-op cache tests: share of segments drawn from the kinds below and their weights, kernel
   // shape, and the checks at the end of a run
   int uc_percent = 0;
@@ -271,6 +279,31 @@ class dif_cfg;
         straight_min = 3000;
         straight_max = 3000;
         measure_rate = 1'b1;
+        decode_window_start = instructions / 3;
+        decode_window_end = instructions;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "decode_rate": begin
+        instructions = 12000;
+        segments = 1;
+        straight_min = 12000;
+        straight_max = 12000;
+        decode_window_start = 2000;
+        decode_window_end = 11000;
+        decode_rate_target = 6.0;
+        decode_only = 1'b1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "decode_rate_warm": begin
+        instructions = 16000;
+        segments = 1;
+        straight_min = 8000;
+        straight_max = 8000;
+        pass_sfence = 1'b1;
+        decode_window_start = 9000;
+        decode_window_end = 15500;
+        decode_rate_target = 6.0;
+        decode_only = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "loops": begin

@@ -273,6 +273,7 @@ class dif_env;
       axi.step(active);
       tlb.step(active);
       backend.step(active);
+      dif_decode_rate::step(cfg, backend.checked, vif.cycle);
 
       if (vif.cycle >= next_report) begin
         $display("[%0d] env: %0d of %0d instructions checked, %0d errors", vif.cycle,
@@ -319,6 +320,7 @@ class dif_env;
     if (cover_monitor != null) total += cover_monitor.errors;
     if (rules != null) total += rules.errors;
     if (uc != null) total += uc.errors;
+    total += dif_decode_rate::errors;
     return total;
   endfunction
 
@@ -334,6 +336,7 @@ class dif_env;
       uc.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
+      dif_decode_rate::report(cfg);
       if (cover_monitor.p4_after_override < longint'(cfg.min_p4_after_override))
         fail($sformatf("%0d P4 overrides of a block that P2 or P3 overrode, at least %0d expected",
                        cover_monitor.p4_after_override, cfg.min_p4_after_override));

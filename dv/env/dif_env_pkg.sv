@@ -18,6 +18,30 @@ package dif_env_pkg;
   longint unsigned itt_fresh_regions;
   longint unsigned itt_early_regions;
 
+  // Cycles in which decode gives fewer than six micro-ops, by cause
+  typedef enum int {
+    DC_REDIRECT,
+    DC_QUEUE,
+    DC_CACHED_WAIT,
+    DC_FETCH,
+    DC_PREDICTION_EMPTY,
+    DC_PREDICTION,
+    DC_CACHED_F3,
+    DC_SHORT_BLOCK,
+    DC_WRITE_RULE,
+    DC_ILLEGAL,
+    DC_OTHER,
+    DC_CAUSES
+  } decode_cause_e;
+
+  // Decode path window, opened by the environment and counted by the probe beside delivery
+  bit              decode_window;
+  longint unsigned decode_window_cycles;
+  longint unsigned decode_window_uops;
+  longint unsigned decode_window_cached;
+  longint unsigned decode_short_cycles[DC_CAUSES];
+  longint unsigned decode_short_uops[DC_CAUSES];
+
   // Control-flow class of an instruction on the path
   typedef enum int {
     K_PLAIN,
@@ -97,6 +121,7 @@ package dif_env_pkg;
   typedef class dif_rule_monitor;
   typedef class dif_cover;
   `include "dif_uop_cache.svh"
+  `include "dif_decode_rate.svh"
   `include "dif_backend.svh"
   `include "dif_rule_monitor.svh"
   `include "dif_cover.svh"

@@ -1869,6 +1869,10 @@ class dif_program extends dif_fault_map;
       endcase
       if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
+
+    // Clear the micro-op cache before each pass of the main loop
+    if (cfg.pass_sfence) emit32(dif_isa::enc_r(7'b1110011, 3'b000, 7'b0001001, 5'd0, 5'd0, 5'd0));
+
     begin
       bit [63:0] offset;
       offset = start_pc - cursor;
