@@ -94,6 +94,11 @@ Testbench
        counts the micro-ops of each path on the bus, and checks the rules
        of the cache that the ports show, as described under Micro-op cache
        tests.
+   * - Decode rate probe
+     - Sits beside ``dif_deliver`` and reads its stage signals. Over the
+       window of a rate test it counts the micro-ops that leave decode, the
+       micro-ops from the micro-op cache on the bus, and every cycle with
+       fewer than six from decode under one cause (see Decode path rate).
    * - Watchdog
      - Fails a test that makes no progress for 8,000 cycles (the
        default of the test configuration).
@@ -185,7 +190,8 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-No run is listed now.
+One run is listed now, ``decode_rate`` seed 1, which misses the decode
+path target on a cold first pass (see Decode path rate).
 
 Common checks
 -------------
@@ -222,8 +228,23 @@ Tests
      - Reset from a random state, first fetch at the reset vector after the
        sweep.
    * - ``straight_line_rate``
-     - 3,000 instructions without branches.
-     - Reports instructions per cycle on the decode path. Target 6.
+     - 3,000 instructions without branches, run four times, so that the
+       micro-op cache and decode alternate.
+     - At least 6 instructions per cycle on the bus from the 4,000th
+       instruction to the end, from both paths together. Prints the short
+       cycles of decode by cause.
+   * - ``decode_rate``
+     - 12,000 instructions without branches, run once from a cold
+       instruction cache and micro-op cache.
+     - At least 6 instructions per cycle from decode between the 2,000th
+       and the 11,000th instruction, and no micro-op from the micro-op
+       cache in that window. Prints the short cycles of decode by cause.
+   * - ``decode_rate_warm``
+     - 8,000 instructions without branches and an SFENCE.VMA, run twice.
+       The code fits the instruction cache but not the micro-op cache, and
+       the SFENCE.VMA clears the micro-op cache before the second pass.
+     - As ``decode_rate``, between the 9,000th and the 15,500th
+       instruction, which lie in the second pass.
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -767,6 +788,70 @@ table chosen with the rule differs from the one chosen with the cleared
 pauses hold many blocks across each reset, and two segments leave T3 few
 enough other writes that the row is often still in the forwarding buffer
 at the next visit, so that both cases occur.
+
+Decode path rate
+~~~~~~~~~~~~~~~~
+
+The rate tests open their window by the count of correct-path instructions
+that the back-end model has checked, so the fill of the pipeline and the
+predictor sweep after reset fall before it. The probe counts a cycle as
+short when decode passes fewer than six micro-ops to the queue, and gives
+it the first cause of the table that holds. A buffer that holds fewer than
+six entries is traced back one stage per cycle: to the block that the
+aligner wrote in the cycle before, or to why the aligner held none, and so
+on to the fetch response. Each test prints the count of cycles and of
+missing micro-ops for every cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cause
+     - Cycle in which decode gives fewer than six
+   * - Redirect
+     - A flush is valid, or no instruction has been decoded since the last
+       flush.
+   * - Micro-op queue full
+     - The queue does not take a decode group.
+   * - Lanes dropped after an illegal instruction
+     - Decode takes more entries than it passes on.
+   * - Group cut at a waiting cached block
+     - The buffer holds more entries than decode may take, because a
+       cached block waits that is older than the rest.
+   * - Fetch late with a request waiting
+     - The buffer is short, and the stage gap goes back to a cycle without
+       a fetch response while the FTQ offered a fetch request.
+   * - No block predicted for fetch
+     - As above, with no fetch request offered.
+   * - Final prediction late in F3
+     - The buffer is short because F3 held its block for the final
+       prediction.
+   * - Cached block in F3
+     - The buffer is short because the block in F3 took the micro-op
+       cache path.
+   * - Block of fewer than six instructions
+     - The buffer is short after the aligner wrote a block.
+   * - Write held for free entries
+     - The buffer is short while the aligner holds a block that the buffer
+       did not accept.
+   * - Other
+     - None of the above.
+
+Note that on the straight-line test the cycles that the micro-op cache
+delivers count as short cycles of decode, under the cached block in F3 or
+the group cut at a waiting cached block.
+
+On this design ``decode_rate_warm`` gives 6.00 instructions per cycle at
+seeds 1 and 17 with no short cycle, so the decode path itself keeps up
+with its target. ``decode_rate`` gives 4.14 at seed 1 and 4.13 at seed 17,
+and every short cycle is fetch late with a request waiting. On the cold
+pass the prefetcher stays only about two lines ahead of demand fetch,
+because its queue holds two blocks and its probes read the tags only in
+cycles without an F1 read or after their wait, so demand fetch waits on a
+fill for most lines. A run of seed 1 with the L2 model's latency set to 4
+cycles and its address channel always ready, which no listed test makes,
+still gave 4.16, so the limit lies in the fetch side and not in the L2
+latency.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -3316,7 +3401,8 @@ Targets
        ``uop_cache_rate``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
-     - ``straight_line_rate``
+     - ``decode_rate`` and ``decode_rate_warm`` for the decode path alone,
+       ``straight_line_rate`` for both paths together
    * - Redirect and override costs
      - :doc:`costs`
      - Cost checker, all events of all tests
