@@ -845,13 +845,15 @@ On this design ``decode_rate_warm`` gives 6.00 instructions per cycle at
 seeds 1 and 17 with no short cycle, so the decode path itself keeps up
 with its target. ``decode_rate`` gives 4.14 at seed 1 and 4.13 at seed 17,
 and every short cycle is fetch late with a request waiting. On the cold
-pass the prefetcher stays only about two lines ahead of demand fetch,
-because its queue holds two blocks and its probes read the tags only in
-cycles without an F1 read or after their wait, so demand fetch waits on a
-fill for most lines. A run of seed 1 with the L2 model's latency set to 4
-cycles and its address channel always ready, which no listed test makes,
-still gave 4.16, so the limit lies in the fetch side and not in the L2
-latency.
+pass every 64-byte line holds the instruction cache arrays for four cycles
+(two demand reads, its install and its prefetch probe, see :doc:`fetch`,
+Array arbitration), and a probe waits up to 8 cycles behind demand reads,
+so prefetch stays about two lines ahead and demand fetch waits on a fill
+for most lines. Runs of seed 1 with changes that are in neither the design
+nor the test list agree with this. With the L2 model's latency set to 4
+cycles and its address channel always ready the rate stayed at 4.16. A
+prefetch queue of 8 blocks did not raise it, and a probe wait of 2 cycles
+raised it to 4.98, also with the short L2 latency.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
