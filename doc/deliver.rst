@@ -124,6 +124,13 @@ below six entries once it has filled, and the bus carries six micro-ops
 per cycle. Fetch is held off through ``fetch_resp_ready_o`` when the
 buffer is full.
 
+Decode reads across block ends, so neither the end of a block nor a 32-bit
+instruction split across two blocks shortens a group. A group is cut only
+in front of an older cached block that waits (see Leaving F3), and lanes
+are dropped only behind an illegal instruction of the same block.
+Otherwise decode gives fewer than six instructions in a cycle only when
+the buffer holds fewer or the queue holds more than 18 micro-ops.
+
 On a loop whose blocks all hit and average at least eight micro-ops, the
 bus carries eight micro-ops per cycle after the first few blocks. A block
 waits only when the queue holds more than 24 micro-ops less its
