@@ -155,30 +155,55 @@ module dif_uop_cache
     end
   end
 
-  // Compare tags and pages, one line of each number at most
+  // Select the lines by tag
 
-  logic [UC_WAYS-1:0] first_hit;
-  logic [UC_WAYS-1:0] second_hit;
+  // Every valid line of a tag in a set comes from one fill, so the lines are selected and found
+  // from the rows alone. The page compare meets the ITLB result late in F2 and only gates the hit.
+  logic [UC_WAYS-1:0] tag_match;
+  logic [UC_WAYS-1:0] first_tag;
+  logic [UC_WAYS-1:0] second_tag;
+  logic [UC_WAYS-1:0] one_line;
+  logic [UC_WAYS-1:0][PARCELS-1:0] way_covered;
   uc_line_t first_line;
   uc_line_t second_line;
-  logic need_second;
-  logic live_hit;
+  logic [PARCELS-1:0] covered;
+
+  always_comb begin
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      tag_match[way]  = look_valid_q[way] && rows[way].tag == look_tag_q;
+      first_tag[way]  = tag_match[way] && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
+      second_tag[way] = tag_match[way] && rows[way].second;
+      one_line[way]   = first_tag[way] && rows[way].count <= UC_COUNT_W'(UC_LINE_UOPS);
+      for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
+        way_covered[way][parcel] = OFFSET_W'(parcel) == rows[way].end_offset ||
+            (OFFSET_W'(parcel) < rows[way].end_offset && rows[way].pd_info.inst_end[parcel]);
+      end
+    end
+  end
 
   always_comb begin
     first_line  = '0;
     second_line = '0;
+    covered     = '0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
-      logic match;
-      match = look_valid_q[way] && rows[way].tag == look_tag_q && rows[way].ppn == cmp_ppn_i;
-      first_hit[way] = match && !rows[way].second && !(cmp_first_i && rows[way].carry_in);
-      second_hit[way] = match && rows[way].second;
-      first_line |= {LineBits{first_hit[way]}} & rows[way];
-      second_line |= {LineBits{second_hit[way]}} & rows[way];
+      first_line |= {LineBits{first_tag[way]}} & rows[way];
+      second_line |= {LineBits{second_tag[way]}} & rows[way];
+      covered |= {PARCELS{first_tag[way]}} & way_covered[way];
     end
   end
 
-  assign need_second = first_line.count > UC_COUNT_W'(UC_LINE_UOPS);
-  assign live_hit = cmp_ok_i && |first_hit && (!need_second || |second_hit);
+  // Check the pages of the lines
+  logic [UC_WAYS-1:0] page_match;
+  logic lines_found;
+  logic live_hit;
+
+  assign lines_found = |one_line || (|first_tag && |second_tag);
+
+  for (genvar way = 0; way < UC_WAYS; way++) begin : gen_page
+    assign page_match[way] = rows[way].ppn == cmp_ppn_i;
+  end
+
+  assign live_hit = cmp_ok_i && lines_found && (tag_match & ~page_match) == '0;
 
   // Build the hit record
   uc_hit_t live_rec;
@@ -189,17 +214,12 @@ module dif_uop_cache
       live_rec.hit = 1'b1;
       live_rec.carry_in = first_line.carry_in;
       live_rec.end_offset = first_line.end_offset;
+      live_rec.covered = covered;
       live_rec.count = first_line.count;
       live_rec.pd_info = first_line.pd_info;
       live_rec.carry_out = first_line.carry_out;
       live_rec.uops[UC_LINE_UOPS-1:0] = first_line.uops;
-      if (need_second) begin
-        live_rec.uops[UC_BLOCK_UOPS-1:UC_LINE_UOPS] = second_line.uops;
-      end
-      for (int unsigned parcel = 0; parcel < PARCELS; parcel++) begin
-        live_rec.covered[parcel] = OFFSET_W'(parcel) == first_line.end_offset ||
-            (OFFSET_W'(parcel) < first_line.end_offset && first_line.pd_info.inst_end[parcel]);
-      end
+      live_rec.uops[UC_BLOCK_UOPS-1:UC_LINE_UOPS] = second_line.uops;
     end
   end
 
@@ -231,8 +251,18 @@ module dif_uop_cache
 
   `DIF_ASSERT_NEVER(LookupDuringFill_A, lookup_i && fill_go_o, clk_i, rst_ni)
   `DIF_ASSERT(CompareAfterLookup_A, cmp_i && cmp_ok_i |-> look_q, clk_i, rst_ni)
-  `DIF_ASSERT(FirstHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(first_hit), clk_i, rst_ni)
-  `DIF_ASSERT(SecondHitOneHot_A, cmp_i && cmp_ok_i |-> $onehot0(second_hit), clk_i, rst_ni)
+
+  // The way select ORs the rows of every tag match, so a set must never hold two first lines or
+  // two second lines of one tag, whatever their page, carry-in or end, and whatever the compare.
+  `DIF_ASSERT(FirstTagOneHot_A, cmp_i && look_q |-> $onehot0(tag_match & ~second_tag), clk_i,
+              rst_ni)
+  `DIF_ASSERT(SecondTagOneHot_A, cmp_i && look_q |-> $onehot0(second_tag), clk_i, rst_ni)
+  `DIF_ASSERT(
+      OnePagePerTag_A,
+      cmp_i && cmp_ok_i |-> (tag_match & page_match) == '0 || (tag_match & ~page_match) == '0,
+      clk_i, rst_ni)
+  `DIF_ASSERT(SecondOfTwoLines_A, cmp_i && cmp_ok_i && |second_tag |-> one_line == '0, clk_i,
+              rst_ni)
   `DIF_ASSERT(HitCountInRange_A, hit_o |-> rec_o.count <= UC_COUNT_W'(UC_BLOCK_UOPS), clk_i, rst_ni)
   `DIF_ASSERT(FenceClearsAll_A, fence_q |=> valid_q == '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, rst_ni)

@@ -31,7 +31,7 @@ module dif_uop_cache_fill
     output uc_line_t                second_row_o
 );
 
-  localparam int unsigned SigBytes = (UC_TAG_W + PPN_W + UC_SIG_W - 1) / UC_SIG_W;
+  localparam int unsigned SigBytes = (UC_TAG_W + UC_SIG_W - 1) / UC_SIG_W;
   localparam int unsigned PageIndexMsb = PAGE_OFFSET_W - 1;
   localparam int unsigned LineOffsetW = $clog2(IC_LINE_BYTES);
 
@@ -44,13 +44,13 @@ module dif_uop_cache_fill
     return crosses_page(start) || (carry_in && start[PageIndexMsb:1] == '0);
   endfunction
 
-  // Fold tag and page into the signature
-  function automatic logic [UC_SIG_W-1:0] signature(logic [UC_TAG_W-1:0] line_tag,
-                                                    logic [PPN_W-1:0] page);
+  // Fold only the tag into the signature. A fill then also clears a line of its start on another
+  // page, so that a lookup can pick its lines before the late page compare.
+  function automatic logic [UC_SIG_W-1:0] signature(logic [UC_TAG_W-1:0] line_tag);
     logic [SigBytes*UC_SIG_W-1:0] key;
     logic [UC_SIG_W-1:0] folded;
     key = '0;
-    key[UC_TAG_W+PPN_W-1:0] = {line_tag, page};
+    key[UC_TAG_W-1:0] = line_tag;
     folded = '0;
     for (int unsigned index = 0; index < SigBytes; index++) begin
       folded ^= key[index*UC_SIG_W+:UC_SIG_W];
@@ -90,7 +90,7 @@ module dif_uop_cache_fill
       buf_sig_q <= '0;
     end else if (take) begin
       buf_q <= fill_i;
-      buf_sig_q <= signature(uc_tag_of(fill_i.start), fill_i.ppn);
+      buf_sig_q <= signature(uc_tag_of(fill_i.start));
     end
   end
 

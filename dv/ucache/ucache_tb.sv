@@ -108,13 +108,11 @@ module ucache_tb;
     return PPN_W'({$urandom(), $urandom()});
   endfunction
 
-  // Pick a page whose signature with this start equals a given one
-  function automatic logic [PPN_W-1:0] ppn_with_sig(logic [VADDR_W-1:0] start, logic [7:0] sig);
-    logic [PPN_W-1:0] ppn;
-    ppn = random_ppn();
-    ppn[7:0] = 8'h00;
-    ppn[7:0] = model.signature(start, ppn) ^ sig;
-    return ppn;
+  // Change the second tag byte of a start so that its signature equals a given one
+  function automatic logic [VADDR_W-1:0] start_with_sig(logic [VADDR_W-1:0] start, logic [7:0] sig);
+    start[22:15] = 8'h00;
+    start[22:15] = model.signature(start) ^ sig;
+    return start;
   endfunction
 
   function automatic void make_blocks();
@@ -129,8 +127,7 @@ module ucache_tb;
         block.carry_in = $urandom_range(3) == 0;
         // Collide with the first block of the set
         if (index >= 1 && index <= 2) begin
-          block.ppn[0] = ppn_with_sig(block.start,
-                                      model.signature(blocks[hot][0].start, blocks[hot][0].ppn[0]));
+          block.start = start_with_sig(block.start, model.signature(blocks[hot][0].start));
         end
         // Same start as the first block, other carry-in
         if (index == 3) begin
@@ -440,21 +437,32 @@ module ucache_tb;
     return result;
   endfunction
 
-  // A hit must be the whole record of one fill of its start and page, never a mix of two
-  function automatic void check_unmixed(string name, uc_hit_t seen, uc_fill_t candidates[$],
-                                        logic [PPN_W-1:0] ppn, bit first);
-    bit matched;
+  // Every fill clears the lines of its start, so only the newest fill of a start can hit, on its
+  // own page, and a hit must be its whole record rather than a mix of two fills.
+  function automatic void check_whole(string name, uc_hit_t seen, uc_fill_t round_fills[$],
+                                      logic [PPN_W-1:0] ppn, bit first);
+    uc_fill_t newest;
+    bit expect_hit;
+    int equal_fill;
+
+    newest = round_fills[$];
+    expect_hit = newest.ppn == ppn && !(first && newest.carry_in);
+    check(seen.hit === expect_hit, $sformatf(
+          "%s: hit %b on page %h first %b, expected %b", name, seen.hit, ppn, first, expect_hit));
     if (!seen.hit) return;
-    matched = 1'b0;
-    foreach (candidates[index]) begin
-      uc_hit_t whole;
-      whole = record_of(candidates[index]);
-      if (candidates[index].ppn == ppn && !(first && candidates[index].carry_in) &&
-          seen === whole) begin
-        matched = 1'b1;
-      end
+
+    // Name the fill that the record equals, or -1 for a mix
+    equal_fill = -1;
+    foreach (round_fills[index]) begin
+      if (seen === record_of(round_fills[index])) equal_fill = index;
     end
-    check(matched, $sformatf("%s: hit record on page %h is not the record of one fill", name, ppn));
+    check(seen === record_of(newest), $sformatf(
+          "%s: hit on page %h is not the newest fill's whole record (equals fill %0d of %0d)",
+          name,
+          ppn,
+          equal_fill,
+          round_fills.size()
+          ));
   endfunction
 
   // Build a fill of one start with a given page, carry-in and size
@@ -473,8 +481,8 @@ module ucache_tb;
     return result;
   endfunction
 
-  // Two lines of one set whose tags match one start: two pages, two carry-ins and two ends.
-  // A way select by tag alone that let both lines through would return a mixed record.
+  // Two fills of one start in one set: two pages, two carry-ins and two ends. The way select
+  // works on the tag alone, so a second line of the tag left valid would give a mixed record.
   task automatic directed_same_tag();
     logic [VADDR_W-1:0] start;
     logic [PPN_W-1:0] page_a;
@@ -489,7 +497,9 @@ module ucache_tb;
       // Stay off set 63, where a start can cross a page and is never cached
       start[10:5] = 6'(round * 8 + 1);
       page_a = random_ppn();
-      page_b = ppn_with_sig(start, ~model.signature(start, page_a));
+      do begin
+        page_b = random_ppn();
+      end while (page_b == page_a);
       hits_before = hits;
       round_fills.delete();
       $display("ucache_tb: cycle %0d, directed round %0d, start %h in set %0d", cycle, round,
@@ -504,10 +514,10 @@ module ucache_tb;
         round_fills.push_back(fills[index]);
       end
       directed_lookup(start, page_a, 1'b0, seen);
-      check_unmixed("two pages", seen, round_fills, page_a, 1'b0);
+      check_whole("two pages", seen, round_fills, page_a, 1'b0);
       if (seen.hit) hits++;
       directed_lookup(start, page_b, 1'b0, seen);
-      check_unmixed("two pages", seen, round_fills, page_b, 1'b0);
+      check_whole("two pages", seen, round_fills, page_b, 1'b0);
       if (seen.hit) hits++;
 
       // Same start and page with two carry-ins, then a first block that must skip the carry-in
@@ -519,10 +529,10 @@ module ucache_tb;
         round_fills.push_back(fills[index]);
       end
       directed_lookup(start, page_a, 1'b0, seen);
-      check_unmixed("two carry-ins", seen, round_fills, page_a, 1'b0);
+      check_whole("two carry-ins", seen, round_fills, page_a, 1'b0);
       if (seen.hit) hits++;
       directed_lookup(start, page_a, 1'b1, seen);
-      check_unmixed("two carry-ins", seen, round_fills, page_a, 1'b1);
+      check_whole("two carry-ins", seen, round_fills, page_a, 1'b1);
 
       // Same start and page decoded to two ends, two lines before one
       fills.delete();
@@ -533,10 +543,10 @@ module ucache_tb;
         round_fills.push_back(fills[index]);
       end
       directed_lookup(start, page_a, 1'b0, seen);
-      check_unmixed("two ends", seen, round_fills, page_a, 1'b0);
+      check_whole("two ends", seen, round_fills, page_a, 1'b0);
       if (seen.hit) hits++;
       directed_lookup(start, page_b, 1'b0, seen);
-      check_unmixed("two ends", seen, round_fills, page_b, 1'b0);
+      check_whole("two ends", seen, round_fills, page_b, 1'b0);
       if (seen.hit) hits++;
 
       check(hits > hits_before, $sformatf("directed round %0d made no hit", round));

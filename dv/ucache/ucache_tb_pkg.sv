@@ -75,13 +75,13 @@ package ucache_tb_pkg;
       return a[47:11] == b[47:11] && a[4:1] == b[4:1];
     endfunction
 
-    // XOR of the eleven bytes of {3'b0, start[47:11], start[4:1], ppn}
-    function logic [7:0] signature(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn);
-      logic [87:0] key;
+    // XOR of the six bytes of {7'b0, start[47:11], start[4:1]}
+    function logic [7:0] signature(logic [VADDR_W-1:0] start);
+      logic [47:0] key;
       logic [ 7:0] folded;
-      key = {3'b0, start[47:11], start[4:1], ppn};
+      key = {7'b0, start[47:11], start[4:1]};
       folded = '0;
-      for (int unsigned index = 0; index < 11; index++) folded ^= key[index*8+:8];
+      for (int unsigned index = 0; index < 6; index++) folded ^= key[index*8+:8];
       return folded;
     endfunction
 
@@ -179,7 +179,7 @@ package ucache_tb_pkg;
     function line_t line_of(uc_fill_t fill, bit second);
       line_t line;
       line.valid = 1'b1;
-      line.sig = signature(fill.start, fill.ppn);
+      line.sig = signature(fill.start);
       line.start = fill.start;
       line.carry_in = fill.carry_in;
       line.second = second;
@@ -207,7 +207,7 @@ package ucache_tb_pkg;
 
       fill = buffer_q;
       set = set_of(fill.start);
-      sig = signature(fill.start, fill.ppn);
+      sig = signature(fill.start);
       pointer = pointer_q[set];
       write.set = set;
       write.two = fill.count > LineUops;

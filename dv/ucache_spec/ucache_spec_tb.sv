@@ -118,7 +118,7 @@ module ucache_spec_tb;
   int unsigned               cover_fault;
   int unsigned               cover_reset_traffic;
   int unsigned               cover_read_after_write;
-  int unsigned               cover_page_alias;
+  int unsigned               cover_page_replace;
   int unsigned               cover_first_access;
   int unsigned               cover_ignored;
 
@@ -130,13 +130,14 @@ module ucache_spec_tb;
     if (errors <= REPORT_LIMIT) $display("ERROR ucache: seed %0d cycle %0d %s", seed, cycle, what);
   endfunction
 
-  // Fold {3'b0, tag, ppn} into one byte
-  function automatic sig_t signature_of(logic [VADDR_W-1:0] start, logic [PPN_W-1:0] ppn);
-    logic [87:0] packed_key;
+  // Fold {7'b0, tag} into one byte
+  // The page takes no part, so a fill also clears a line of its start on another page.
+  function automatic sig_t signature_of(logic [VADDR_W-1:0] start);
+    logic [47:0] packed_key;
     sig_t value;
-    packed_key = {3'b0, uc_tag_of(start), ppn};
+    packed_key = {7'b0, uc_tag_of(start)};
     value = '0;
-    for (int byte_index = 0; byte_index < 11; byte_index++)
+    for (int byte_index = 0; byte_index < 6; byte_index++)
       value ^= packed_key[byte_index*8+:8];
     return value;
   endfunction
@@ -181,11 +182,11 @@ module ucache_spec_tb;
         int unsigned model;
         sig_t target;
         model = first + below(BLOCKS_PER_SET);
-        target = signature_of(pool_start[model], pool_ppn[model]);
+        target = signature_of(pool_start[model]);
         do begin
           pool_start[entry] = start_in_set(sets[index]);
           pool_ppn[entry] = pages[below(4)];
-        end while (signature_of(pool_start[entry], pool_ppn[entry]) != target
+        end while (signature_of(pool_start[entry]) != target
                    || uc_tag_of(pool_start[entry]) == uc_tag_of(pool_start[model]));
         entry++;
       end
@@ -340,13 +341,13 @@ module ucache_spec_tb;
     bit full;
 
     set = uc_set_of(buffer.start);
-    key = signature_of(buffer.start, buffer.ppn);
+    key = signature_of(buffer.start);
     for (int way = 0; way < UC_WAYS; way++)
       if (valid[set][way] && signature[set][way] == key) begin
         valid[set][way] = 1'b0;
-        if (lines[set][way].tag == uc_tag_of(buffer.start) && lines[set][way].ppn == buffer.ppn)
-          cover_refill_clear++;
-        else cover_twin_clear++;
+        if (lines[set][way].tag != uc_tag_of(buffer.start)) cover_twin_clear++;
+        else if (lines[set][way].ppn == buffer.ppn) cover_refill_clear++;
+        else cover_page_replace++;
       end
     first_way = -1;
     second_way = -1;
@@ -465,10 +466,6 @@ module ucache_spec_tb;
       compares++;
       if (expected_hit) begin
         hits++;
-        for (int way = 0; way < UC_WAYS; way++)
-          if (snap_valid[way] && snap_lines[way].tag == uc_tag_of(snap_start)
-              && snap_lines[way].ppn != cmp_ppn && !snap_lines[way].second)
-            cover_page_alias++;
         if (expected_rec.count > UC_LINE_UOPS) cover_hit_two++;
         else cover_hit_one++;
       end
@@ -670,7 +667,7 @@ module ucache_spec_tb;
     floor_check("ucs_result_held", cover_result_held, 20);
     floor_check("ucs_fault", cover_fault, 10);
     floor_check("ucs_read_after_write", cover_read_after_write, 5);
-    floor_check("ucs_page_alias", cover_page_alias, 10);
+    floor_check("ucs_page_replace", cover_page_replace, 10);
     floor_check("ucs_reset_traffic", cover_reset_traffic, 2);
     floor_check("ucs_first_cycle_access", cover_first_access, 3);
     floor_check("ucs_fill_ignored", cover_ignored, 20);
