@@ -177,8 +177,9 @@ Fetch pipeline
    * - F2
      - Tag compare for one or two lines, way select, 32 bytes aligned to
        the block start.
-     - Tag and page compare, way select of one or two lines, mask of the
-       covered end offsets. Up to 16 micro-ops offered to delivery.
+     - Tag compare, way select of one or two lines and mask of the
+       covered end offsets. The page compare gates the hit record. Up to
+       16 micro-ops offered to delivery.
    * - F3
      - Predecode, once the block's prediction is final.
      - On the bus under P3's selection.
@@ -285,9 +286,10 @@ these blocks, which are never cached:
 
 A waiting fill takes the arrays from the next lookup, except from the
 first block after a redirect, and that block goes through decode without
-being filled again. A fill replaces any copy of its block in the set, so a
-block is never cached twice. FENCE.I and SFENCE.VMA clear the cache and
-cancel pending fills. The exact rules are in :doc:`fetch`.
+being filled again. A fill replaces any copy of its block start in the
+set, whatever its page, so a block is never cached twice. FENCE.I and
+SFENCE.VMA clear the cache and cancel pending fills. The exact rules are
+in :doc:`fetch`.
 
 Training
 --------
@@ -634,20 +636,23 @@ mostly run from port to port into a neighbour, and they keep the quarter
 of the period on each side, so the whole path is timed only by
 ``make synth``.
 
-Of the 33 units of ``make pnr``, 31 meet both corners, and every unit
+Of the 33 units of ``make pnr``, 32 meet both corners, and every unit
 routes with no violation. ``dif_uop_issue`` misses setup at the slow corner
 by 4.3 ps on a path from port to port, from the FTQ's final read to the
-micro-op queue, and ``dif_uop_cache`` by 125.5 ps (see the README's known
-issues). The five
+micro-op queue (see the README's known issues). The five
 units that took the logic of the parents meet both corners in
 ``make pnr``. The closest is ``dif_fetch_control``, at +168.1 ps of setup
 slack at WC from ``fetch_req_i`` to ``itlb_page_o``, and ``make equiv``
 proves all five equal to their RTL.
 
-``dif_uop_cache`` misses setup at the slow corner by 125.5 ps from its
-physical page compare (``cmp_ppn_i``) to its record (``rec_o``), port to
-port against a quarter of the period on each side, because the compare sits
-in front of the way select of about 2,100 record bits.
+The micro-op cache selects its lines in F2 by tag from the way RAMs alone,
+and the physical page compare only gates the hit record at its end,
+because the ITLB result reaches the unit late in F2. Its worst path runs
+from ``cmp_ppn_i`` through the compare and the fan-out of that gate to
+``rec_o``, port to port against a quarter of the period on each side. It
+meets the slow corner with 58.2 ps to spare in ``make pnr``, where the
+earlier lookup, with the page compare in front of the way select, missed
+by 125.5 ps.
 
 The P2 override also loads the next start of P1 in the same cycle, a path
 that no unit layout times across the RAM units. The override's target and

@@ -380,7 +380,7 @@ information and carried parcel.
      - Cleared in one cycle by reset, FENCE.I and SFENCE.VMA
    * - Signatures
      - 64 x 8 x 8 flops
-     - Hash of each line's tag and physical page, read by a fill
+     - Hash of each line's tag, read by a fill
    * - Replacement pointers
      - 64 x 3 flops
      - One per set
@@ -558,8 +558,10 @@ A write first clears the valid bit of every line of the set whose
 signature equals the fill's. It then writes the first line (micro-ops 0
 to 7) and, when the count is above 8, the second line (micro-ops 8 to 15)
 into the chosen ways, and sets their valid bits and signatures. A block
-therefore never has two copies in a set, whatever its carry-in flag or
-end offset.
+start therefore never has two copies in a set, whatever its carry-in
+flag, end offset or physical page, and every valid line with a given tag
+comes from the same fill. A block that is decoded again on another page
+replaces its copy from the old page.
 
 The ways are chosen in the order ``P``, ``P+1``, up to ``P+7`` (modulo 8),
 where ``P`` is the set's pointer. The first line takes the first way in
@@ -568,8 +570,12 @@ second line takes the first invalid way in that order other than the
 first line's, or else the first way in that order other than the first
 line's. The pointer then advances by the number of lines written.
 
-The signature is the XOR of the eleven bytes of the 88-bit value
-``{3'b0, tag, ppn}``, where ``tag`` is ``{start[47:11], start[4:1]}``.
+The signature is the XOR of the six bytes of the 48-bit value
+``{7'b0, tag}``, where ``tag`` is ``{start[47:11], start[4:1]}``. The
+physical page is left out so that a set never holds two first lines or
+two second lines with one tag. A lookup can then select its lines by the
+tag alone, and the page compare, which meets the ITLB result late in F2,
+only decides the hit.
 
 Fences and reset
 ~~~~~~~~~~~~~~~~
@@ -654,9 +660,10 @@ synthesis of ``dif_fetch`` alone, by ideal clocks before buffering, the
 path from the tag arrays through the compare to the fill buffers'
 allocation meets the clock with 273 ps to spare.
 
-The micro-op cache's F2 path runs from the way RAMs through the tag and
-page compare, the way select and the covered mask, and the hit bit then
-waits for the faults of the block's parts. In a synthesis of
+The micro-op cache's F2 path runs from the way RAMs through the tag
+compare, the way select and the covered mask, and the hit bit then waits
+for the faults of the block's parts. The page compare runs beside the way
+select and gates the hit record at its end. In a synthesis of
 ``dif_fetch`` alone with the project's constraints, by ideal clocks before
 buffering, it reaches the hit bit of ``resp_o`` at 1.71 ns and, through
 ``resp_valid_o``, ``fetch_req_ready_o`` at 1.66 ns, within the 2.60 ns

@@ -242,7 +242,9 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
    * - ``cmp_ppn_i``
      - in
      - ``PPN_W`` bits
-     - Physical page of the block in its first F2 cycle.
+     - Physical page of the block in its first F2 cycle. The lines are
+       selected by tag alone, and this compare only gates the hit record,
+       so the page can arrive late in the cycle.
    * - ``cmp_first_i``
      - in
      - logic

@@ -36,7 +36,10 @@ Testbench
        A micro-op from the micro-op cache whose end disagrees with the
        final prediction is checked in the next cycle against the predecode
        redirect of its block, because a corrected early hit sends that
-       redirect one cycle after its micro-ops.
+       redirect one cycle after its micro-ops. When a back-end redirect of
+       that block or an older one wins that cycle, the correction is
+       dropped, and the micro-op is only counted, because its target was
+       compared with the program when rename took it.
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
        interleaved beats and injected SLVERR and DECERR. A test can name
@@ -650,10 +653,11 @@ Tests
        14 cover points that each run must reach, among them hits of two
        lines, a missing second line, a block cleared by another's
        signature and a fill held by a flush. The reference is written with
-       the unit, so it is not independent of it. In the directed rounds a
-       hit must also equal the whole record that one fill of its start and
-       page gives, which a way select that let two lines of one tag through
-       would break, and every round must hit at least once.
+       the unit, so it is not independent of it. In the directed rounds
+       only the newest fill of the start may hit, on its own page and
+       under the carry-in rule, and a hit must equal that fill's whole
+       record. A fill that left an older line of the start valid would
+       give a mixed record there. Every round must hit at least once.
    * - ``ucache_fetch``
      - ``dif_fetch`` with an AXI responder of fixed latency and no
        translation, driven through directed cases: a cold block, a hit
@@ -969,7 +973,7 @@ of the queue in reset. One point is left open, and the cache bench does
 not check it. The hit rule asks for a second line with the same tag, and
 whether carry-in, end offset and count take part cannot be seen, because a
 fill clears every line of its signature, so a set never holds two second
-lines of one start and page.
+lines of one start.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1267,6 +1271,12 @@ blocks between the calls of the filter bring it below 8. The assertion
 that fails in both runs is ``InputContiguous_A`` of ``dif_uop_queue``. In
 the test list, ``uop_cache_rate`` measured 8.00 micro-ops per cycle from
 the cache with a hit rate of 100% over its window.
+
+The lookup that selects lines by tag alone was once withdrawn because
+``loop_repair`` seed 1 failed with it in Verilator at cycle 151,244. The
+fault was in the back-end model, whose deferred end check accepted only a
+predecode redirect in a cycle where a back-end redirect of the same block
+had dropped the correction of an early hit's stale target.
 
 Later predictor checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2087,14 +2097,16 @@ coverage``.
      - Hits of one and of two lines
      - ``ucache_spec``
    * - ``ucs_miss_page``, ``ucs_miss_second_line``, ``ucs_first_carry_in``,
-       ``ucs_fault``, ``ucs_page_alias``
+       ``ucs_fault``
      - A miss on a line with the tag of another page, a missing second
-       line, a carry-in line against ``cmp_first_i``, a compare without a
-       page, and a hit beside a line of the same start in another page
+       line, a carry-in line against ``cmp_first_i``, and a compare without
+       a page
      - ``ucache_spec``
-   * - ``ucs_replace_full``, ``ucs_refill_clear``, ``ucs_twin_clear``
+   * - ``ucs_replace_full``, ``ucs_refill_clear``, ``ucs_page_replace``,
+       ``ucs_twin_clear``
      - A fill into a set with no invalid way, one that clears the old
-       lines of its block, and one that clears another block of the same
+       lines of its block, one that clears the lines of its start on
+       another page, and one that clears another block of the same
        signature
      - ``ucache_spec``
    * - ``ucs_fill_drop_busy``, ``ucs_fill_drop_fence``, ``ucs_fill_held``,
@@ -2359,10 +2371,10 @@ run.
      - Equivalent
      - 3
    * - ``dif_uop_cache``
-     - 212,723
+     - 160,870
      - 40
      - Equivalent
-     - 43
+     - 103
    * - ``dif_aligner``
      - 18,436
      - 0
@@ -2420,12 +2432,12 @@ run.
      - 3
 
 All 33 units are equivalent, with 3 threads on a shared 8-core machine.
-The 23 units whose RTL did not change since their proof took 1,413 s for
-956,587 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 10
+The 22 units whose RTL did not change since their proof took 1,370 s for
+743,864 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 11
 units laid out last (``dif_bpu``, ``dif_btb_l1``, ``dif_tage``,
-``dif_uop_issue``, ``dif_predecode`` and the five units that hold the
-parents' logic) were proved on their final netlists against the RTL as
-it stands, 222,748 cells in 198 s.
+``dif_uop_cache``, ``dif_uop_issue``, ``dif_predecode`` and the five units
+that hold the parents' logic) were proved on their final netlists against the RTL as
+it stands, 383,618 cells in 301 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two
