@@ -1552,7 +1552,10 @@ training. All four fail there on the predictor model:
 The quiet-loop ceilings themselves do not tell the two L2 designs apart.
 With the error limit lifted, the old L2 BTB also made no L2 write and lost
 no read after warm-up in that loop, because its chain of updates from
-lost reads died out in the warm-up.
+lost reads died out in the warm-up. With the replaced marks of the window
+left out of a copy of the predictor model, ``l2_window_replace`` seed 1
+fails against the new design in cycle 80,349, where the design holds the
+port for a request that the copy does not make.
 
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
 four tests pass in the simulator, and the predictor model reports no
@@ -1572,19 +1575,18 @@ disagreement. They measured the following.
        writes and 62 lost reads, all in the warm-up.
    * - ``l2_window_replace``
      - 1, 17
-     - 47 and 44 requests found their update dropped from the window, and
-       42 and 40 of those blocks then hit in the L2. 3,533 and 3,505 L2
-       writes and 6,697 and 6,540 lost reads over the run.
+     - 46 and 44 requests found their newest update marked, and 42 and 40
+       of those blocks then hit in the L2. 3,534 and 3,505 L2 writes and
+       6,699 and 6,540 lost reads over the run.
    * - ``ittage_region_alias``
      - 1, 17
-     - 35 and 23 of 8,121 and 7,535 ITTAGE updates judged otherwise by
+     - 52 and 31 of 8,121 and 7,535 ITTAGE updates judged otherwise by
        full address, with 7,643 and 7,092 region writes.
    * - ``loop_train_gaps``
      - 1, 17
-     - 110 and 114 trips of the back edge confirmed, none wrong. 343 and
-       255 not-taken instances of a branch in no slot trained. The back
-       edge is predicted from the L2 in P4, which looks up no loop entry,
-       so the loop predictor decided 0 and 3 instances.
+     - 146 and 159 trips of the two back edges confirmed, none wrong. 264
+       and 253 not-taken instances of a branch in no slot trained, and 660
+       and 436 loop predictor decisions.
 
 Corner cases
 ------------
