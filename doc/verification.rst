@@ -1417,9 +1417,11 @@ simulator they measured the following.
        above 0 mispredicted (1,305 and 1,340 counted).
    * - ``l2_write_policy``
      - 1, 17
-     - None of 2,220 and 2,927 commits with an ITTAGE target, and none of
-       1,257 and 648 window commits, wrote the L2 BTB. 267 and 191 L2
-       writes and 442 and 312 lost reads over the run.
+     - None of 2,224 and 2,928 commits with an ITTAGE target, and none of
+       1,256 and 648 window commits, wrote the L2 BTB. 265 and 190 L2
+       writes and 439 and 298 lost reads over the run with the L2 update
+       timing of the compare cycle (267 and 191 writes and 442 and 312
+       lost reads before it).
    * - ``l2_coherence``
      - 1, 17
      - 7,247 and 6,757 L2 writes and 12,089 and 11,393 lost reads over the
