@@ -57,13 +57,13 @@
     return next;
   endfunction
 
-  // Loop through 28 blocks of one L1 BTB set, each of six plain instructions and a jump to the next,
-  // at 16 alignments in one 8 KiB area and 12 in the next. The loop holds fewer blocks than the L0
-  // BTB, so fetch follows it without a bubble, while round-robin replacement keeps none of 28
-  // blocks that take the set's four ways in turn, even when prediction runs 20 blocks ahead of
+  // Loop through 28 blocks of one L1 BTB set, each of six plain instructions and a jump to the
+  // next, at 16 alignments in one 8 KiB area and 12 in the next. The loop holds fewer blocks than
+  // the L0 BTB, so fetch follows it without a bubble, while round-robin replacement keeps none of
+  // 28 blocks that take the set's four ways in turn, even when prediction runs 20 blocks ahead of
   // commit. Every block thus misses the L1 BTB and is predicted from the L2 in P4, while no entry
-  // ever changes. Each P1 cycle holds a block of the correct path, and the blocks commit a cycle
-  // or more apart, so a read that an update takes away would leave a request that is accepted.
+  // ever changes. Each P1 cycle holds a block of the correct path, and the blocks commit a cycle or
+  // more apart, so a read that an update takes away would leave a request that is accepted.
   function void seg_l2_quiet_loop();
     bit [63:0] top;
     bit [63:0] offset;
@@ -112,12 +112,12 @@
 
   // Nine blocks of one L2 set, 32 KiB apart, and a function A among them whose branch is taken on
   // every fourth call. After reset the set is empty. A's first call ends at its branch and takes
-  // way 0, and B1 to B7 take ways 1 to 7, so the pointer still names way 0. The second call runs
-  // to the return, changes A's entry and rewrites way 0 in place, and C then replaces way 0. The
-  // third call finds A's update marked replaced in the window and writes A again, and the fourth finds
-  // it in the L2. Helper blocks between C and the third call keep its lookup after C's write while
-  // the window still holds A's update. The helpers and A's alignment keep bit 9 of the set apart,
-  // so no helper falls in a group's set.
+  // way 0, and B1 to B7 take ways 1 to 7, so the pointer still names way 0. The second call runs to
+  // the return, changes A's entry and rewrites way 0 in place, and C then replaces way 0, which
+  // marks A's updates in the window. The third call finds its newest update marked and writes A
+  // again, and the fourth finds it in the L2. Helper blocks between C and the third call keep that
+  // call's check after C's compare while the window still holds A's update. The helpers and A's
+  // alignment keep bit 9 of the set apart, so no helper falls in a group's set.
   function void seg_l2_window_group();
     bit [63:0] base;
     bit [63:0] helper;
@@ -140,7 +140,7 @@
     emit_jump(steps[0], 1'b0);
     main_cursor = cursor;
 
-    // Function A
+    // Emit function A
     cursor = base;
     place(func);
     skip = new_label();
@@ -152,7 +152,7 @@
     place(skip);
     emit_return(1'b0);
 
-    // Steps in order: call, B1 to B7, call, C, three helpers, call, two helpers, call
+    // Emit the steps: call, B1 to B7, call, C, three helpers, call, two helpers, call
     for (int i = 0; i < 17; i++) begin
       bit call;
       case (i)
@@ -237,12 +237,12 @@
   // starts and of the loop top, a set at a time, so these blocks keep missing the L1 BTB (see
   // seg_l2_quiet_loop), and the loop holds more blocks than the L0 BTB. A mispredict of a random
   // branch then often restarts fetch at a start whose prediction has no BTB entry, so an instance
-  // of LB, an exit among them, lies in no slot. Those blocks come from the L2 in P4, which looks
-  // up no loop entry, so a second copy of the loop floods only two sets. Its blocks mostly hit
-  // the L0 BTB, and its loop entries show in the trackers and the decisions. Seven more blocks share W's L2 set, and an eighth
+  // of LB, an exit among them, lies in no slot. Seven more blocks share W's L2 set, and an eighth
   // lies on the not-taken path of the feeder's branch, so W misses the L2 now and then. Such a
   // visit trains an entry without W's end, and when the next visit finds it in the L2 and LB is
-  // taken behind both slots, LB lies in no slot with slot 1 trained.
+  // taken behind both slots, LB lies in no slot with slot 1 trained. The flooded blocks come from
+  // the L2 in P4, which looks up no loop entry, so a second copy of the loop floods only two sets.
+  // Its blocks mostly hit the L0 BTB, and its loop entries show in the trackers and the decisions.
   function void seg_loop_gaps();
     bit [63:0] area;
     bit [63:0] window;
@@ -286,7 +286,7 @@
     emit_jump(top_label, 1'b0);
     main_cursor = cursor;
 
-    // Window W: a never-taken branch, the random branch to LB and LB itself
+    // Emit W with a never-taken branch, the random branch to LB and LB itself
     cursor = window;
     place(w_label);
     skip = new_label();
@@ -308,7 +308,7 @@
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
     emit_jump(exit_label, 1'b0);
 
-    // Sets to flood: those of W, of both starts of LB's block and of the loop top, then others
+    // Choose the sets to flood: W's, both starts of LB's block, the loop top's, then others
     own = '{btb_l1_set(window), btb_l1_set(fall_pc), btb_l1_set(lb_pc), btb_l1_set(top)};
     foreach (own[i])
       if (!(own[i] inside {sets}) && sets.size() < flood_sets) sets.push_back(own[i]);
@@ -320,7 +320,7 @@
     foreach (sets[g])
       blocks[g] = l1_set_blocks(area, sets[g], sets[g] inside {own} ? SET_BLOCKS - 1 : SET_BLOCKS);
 
-    // Eight starts in W's L2 set at other alignments, whose bits 14 to 11 follow the alignment
+    // Place eight starts in W's L2 set at other alignments, with bits 14 to 11 following each
     for (int a = 0; a < 16 && l2_mates.size() < SET_BLOCKS - 1; a++) begin
       bit [63:0] start;
       bit [3:0] high;
@@ -330,7 +330,7 @@
       if (claim_block(start, 8)) l2_mates.push_back(start);
     end
 
-    // Loop top, then the flood a set at a time with seven of W's L2 mates, then the feeder
+    // Emit the loop top, the flood a set at a time with seven of W's L2 mates, then the feeder
     next = emit_hop(top, top_label);
     for (int m = 0; m < SET_BLOCKS; m++) begin
       foreach (blocks[g]) if (m < blocks[g].size()) next = emit_hop(blocks[g][m], next);

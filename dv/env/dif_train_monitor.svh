@@ -146,8 +146,8 @@ class dif_train_monitor;
     if (cfg.min_l2_window_replaced > 0 || cfg.min_l2_rewritten_hits > 0) begin
       $display("train: %0d L2 requests found their update marked replaced in the window, %0d of those blocks hit the L2 after their write",
                pred.l2_replaced_found, pred.l2_rewrite_hits);
-      floor("L2 requests that found their update marked replaced in the window", pred.l2_replaced_found,
-            cfg.min_l2_window_replaced);
+      floor("L2 requests that found their update marked replaced in the window",
+            pred.l2_replaced_found, cfg.min_l2_window_replaced);
       floor("blocks that hit the L2 after the write that their marked update asked for",
             pred.l2_rewrite_hits, cfg.min_l2_rewritten_hits);
     end

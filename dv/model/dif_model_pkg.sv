@@ -252,7 +252,7 @@ package dif_model_pkg;
   } loop_read_t;
 
   // Loop sets written by one commit, copied whole into the prediction view. Every committed
-  // instruction of a block can hit an entry, and each slot can allocate.
+  // branch end of a block can hit an entry, and each slot can allocate.
   localparam int LOOP_UPDATE_SETS = PARCELS + SLOTS;
 
   typedef struct {

@@ -1822,7 +1822,7 @@ class dif_pred_model;
       end
     end
 
-    // Read cycle of every update, write cycle of one that writes
+    // Hold the port in every read cycle and in each write cycle
     l2_busy_now = 0;
     foreach (l2_updates[n])
       if (l2_updates[n].cycle + 2 == cycle || (l2_updates[n].cycle + 4 == cycle && l2_updates[n].write))
@@ -2931,13 +2931,13 @@ class dif_pred_model;
     p = b.ftq_pred;
     foreach (touched[i]) touched[i] = 0;
 
-    // Committed branch ends up to the corrected end and the first fetch fault
+    // Mark the committed branch ends up to the corrected end and the first fetch fault
     pd_last = predecode_end(b);
     if (b.fault_end - 1 < pd_last) pd_last = b.fault_end - 1;
     for (int o = 0; o < PARCELS; o++)
       ends[o] = c.committed[o] && o <= pd_last && b.inst_end[o] && b.br_kind[o] != BR_NONE;
 
-    // Keys held before the block trains
+    // Find the keys held before the block trains
     for (int s = 0; s < SLOTS; s++)
       held[s] = p.slots[s].valid && loop_way_of(loop_key(b.start, p.slots[s].offset), 1) >= 0;
 
