@@ -1456,8 +1456,8 @@ Training rule tests
 ~~~~~~~~~~~~~~~~~~~
 
 Four tests follow the L2 update rules, ITTAGE's full-address training and
-the loop training of every committed instance (see :doc:`predictors`, L2
-BTB, ITTAGE and Loop training). Each needs the predictor model of those
+the loop training of every committed branch end (see :doc:`predictors`,
+L2 BTB, ITTAGE and Loop training). Each needs the predictor model of those
 rules, which fails a run at the first cycle where the design differs in
 ``l2_busy``, ``l2_write``, a lost read, an ITTAGE allocation, a tracker
 checkpoint or a final prediction. A training monitor adds the checks
@@ -1512,8 +1512,8 @@ reset. Function A takes way 0, seven blocks take the other ways, the
 second call rewrites way 0 in place and block C replaces it, which marks
 A's updates in the window. Helper blocks between C and the third call
 keep that call's check after C's compare and within the window of A's
-second update. Five resets in mid-traffic repeat
-the case in every group.
+second update. Five resets in mid-traffic repeat the case in every
+group.
 
 In ``loop_train_gaps`` the flooded loop brings the instances without a
 slot. Its blocks come from the L2 in P4, which looks up no loop entry,
@@ -1539,7 +1539,9 @@ and its L2 copy keeps that end too.
 Each test was also run at seed 1 against the design before the rule
 changes: the two L2 tests with the old L2 BTB and the new ITTAGE and loop
 training, the other two with the new L2 BTB and the old ITTAGE and loop
-training. All four fail there on the predictor model:
+training. These runs used the predictor model before the window marks,
+the pointer check of ITTAGE's counter step and the branch-end filter of
+loop training were added. All four fail there on the predictor model:
 
 * ``l2_quiet_loop`` in cycle 4,147 and ``l2_window_replace`` in cycle
   4,141 with ``l2_busy`` set where the model expects the port free,
@@ -1560,8 +1562,9 @@ fails against the new design in cycle 80,349, where the design holds the
 port for a request that the copy does not make.
 
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
-four tests pass in the simulator, and the predictor model reports no
-disagreement. They measured the following.
+four tests pass in the simulator and in Verilator, and the predictor
+model reports no disagreement. In the simulator they measured the
+following.
 
 .. list-table::
    :header-rows: 1
