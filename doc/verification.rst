@@ -515,9 +515,10 @@ Tests
        a never-taken branch and a random branch to it, with trips of 4 to
        8, for 80,000 instructions. The first walks nine blocks in each L1
        set of the window, of the back edge's block starts and of the loop
-       top, the second in two of these sets only. Eight blocks share each
-       window's L2 set, and each loop enters its window through another
-       random branch.
+       top, and visits a partner of its window that shares its L2 entry
+       and holds the two first branches only. The second floods two of
+       these sets. Each loop enters its window through another random
+       branch.
      - The trip check of Training rule tests below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
@@ -1494,9 +1495,10 @@ otherwise.
      - Every trip that loop training makes confident for a loop branch
        with a fixed trip count must be its number of taken outcomes in one
        run, with the taken direction. Ceiling 0 wrong trips, over the
-       whole run. The run must confirm at least one trip and train at
+       whole run. The run must confirm at least one trip, and train at
        least 10 not-taken instances of a branch that no slot of the held
-       prediction holds (``loop_not_taken_no_slot``).
+       prediction holds (``loop_not_taken_no_slot``) and 10 taken ones
+       behind a trained conditional slot 1 (``loop_taken_after_slot1``).
 
 In ``l2_quiet_loop`` the 28 blocks and the loop's two other blocks fit
 the 32 entries of the L0 BTB, so fetch follows the loop without a bubble,
@@ -1516,10 +1518,22 @@ second update. Five resets in mid-traffic repeat the case in every
 group.
 
 In ``loop_train_gaps`` the flooded loop brings the instances without a
-slot. Its blocks come from the L2 in P4, which looks up no loop entry,
-so what training does to its entries does not show at the ports. The
-second loop hits the L0 BTB on most blocks, so its loop entries drive
-the trackers and the decisions, and the first learned run of each of its
+slot. A mispredict of a random branch restarts fetch at a block start
+that misses the L0 and L1 BTBs, and the first block after a back-end
+redirect takes no L2 prediction, so an exit there lies in no slot. A
+block whose window holds a third branch keeps its end after slot 1 once
+it has seen that branch, so the window's own entry never lists the back
+edge behind two slots. Its partner starts at the window with bits 1, 11
+and 27 flipped, which cancel in the L2 set and tag, and holds the two
+first branches at the same offsets with no third one, so its entry ends
+at parcel 15. The window misses the L1 and finds the partner's entry in
+the L2, runs past its second slot, and the back edge taken there lies in
+no slot behind a trained slot 1. The window's exit jump lies in the next
+32 bytes, so predecode adds no jump to that prediction. The flooded
+loop's blocks come from the L2 in P4, which looks up no loop entry, so
+what training does to its entries does not show at the ports. The second
+loop hits the L0 BTB on most blocks, so its loop entries drive the
+trackers and the decisions, and the first learned run of each of its
 entries, which no longer ages the entry, shows in the trackers.
 
 In ``ittage_region_alias`` each call writes its region entry in a fixed
@@ -1529,12 +1543,6 @@ and when its prediction comes before call ``j`` trains, the region table
 holds the committed region at training. Whether it comes before depends
 on how soon call ``j`` commits after its own mispredict, so only a part
 of the passes reach the case.
-
-The case of a taken loop branch behind a trained slot 1
-(``loop_taken_after_slot1``) is counted and printed but not required.
-``loop_train_gaps`` did not reach it, because a block whose window holds
-a third branch keeps its end after slot 1 once it has seen that branch,
-and its L2 copy keeps that end too.
 
 Each test was also run at seed 1 against the design before the rule
 changes: the two L2 tests with the old L2 BTB and the new ITTAGE and loop

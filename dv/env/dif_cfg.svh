@@ -219,6 +219,7 @@ class dif_cfg;
   int max_wrong_trips = 0;
   int min_confirmed_trips = 0;
   int min_loop_not_taken_no_slot = 0;
+  int min_loop_taken_after_slot1 = 0;
 
   // Rate measurement
   bit measure_rate = 1'b0;
@@ -996,6 +997,7 @@ class dif_cfg;
         check_loop_trips = 1'b1;
         min_confirmed_trips = 1;
         min_loop_not_taken_no_slot = 10;
+        min_loop_taken_after_slot1 = 10;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       default: return 1'b0;

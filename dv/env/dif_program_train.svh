@@ -231,6 +231,53 @@
     cursor = main_cursor;
   endfunction
 
+  // Reach the partner of window W through an indirect jump from a block at the given start, and
+  // return the label that the partner's jump back goes to. The partner starts at W with bits 1,
+  // 11 and 27 flipped, which cancel in the L2 set and tag, so the two share one L2 entry. It holds
+  // W's two branches at their offsets and no third branch in its 32 bytes, so its entry keeps
+  // the end at parcel 15. When W misses the L1 and finds that entry in the L2, it runs on past
+  // its second slot to LB, which then lies in no slot behind a trained slot 1.
+  function int emit_partner(bit [63:0] start, bit [63:0] window, int here);
+    bit [63:0] partner;
+    bit [63:0] site;
+    bit [63:0] no_targets[$];
+    int targets[$];
+    int back[$];
+    int skip;
+    int merge;
+    cond_rule_t rule;
+    partner = window ^ 64'h0000_0000_0800_0802;
+    while (!claim_block(start, 8)) start += 64'd32;
+    targets.push_back(new_label());
+    back.push_back(new_label());
+
+    // Jump to the partner
+    cursor = start;
+    place(here);
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, 1'b0);
+    indirect_labels[site] = targets;
+
+    // Repeat W's never-taken branch and random branch, then run past the window and jump back
+    cursor = partner;
+    place(targets[0]);
+    skip = new_label();
+    merge = new_label();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b0);
+    emit32(dif_isa::random_plain32());
+    place(skip);
+    rule = fixed_rule(DIR_BIAS, 1);
+    rule.bias = 50;
+    emit_cond_forward(merge, rule, 1'b0);
+    emit32(dif_isa::random_plain32());
+    place(merge);
+    fill_to(partner + 64'd32);
+    site = cursor;
+    emit_indirect(no_targets, 1'b0, 1'b0);
+    indirect_labels[site] = back;
+    return back[0];
+  endfunction
+
   // Loop whose back edge LB is the third branch of a window W, behind a never-taken branch and a
   // branch of random outcome that jumps to LB. W is entered from a feeder block whose branch of
   // random outcome jumps to it. The loop walks nine blocks in each L1 set of W, of LB's two block
@@ -256,7 +303,8 @@
     int flood_sets;
     bit [63:0] l2_mates[$];
     int sets[$];
-    int own[4];
+    int own[$];
+    int spare[$];
     int w_label;
     int lb_label;
     int skip;
@@ -275,7 +323,7 @@
     window = area + 64'h100 + 64'd2 * $urandom_range(0, 7);
     top = area + 64'h180;
     void'(claim_block(feeder, 8));
-    void'(claim_block(window, 32));
+    void'(claim_block(window, 40));
     void'(claim_block(top, 8));
     w_label = new_label();
     lb_label = new_label();
@@ -286,18 +334,19 @@
     emit_jump(top_label, 1'b0);
     main_cursor = cursor;
 
-    // Emit W with a never-taken branch, the random branch to LB and LB itself
+    // Emit W with a never-taken branch, the random branch to LB and LB itself, all 32-bit so that
+    // the partner below can repeat their offsets
     cursor = window;
     place(w_label);
     skip = new_label();
-    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b1);
-    emit_plain();
+    emit_cond_forward(skip, fixed_rule(DIR_NEVER, 1), 1'b0);
+    emit32(dif_isa::random_plain32());
     place(skip);
     rule = fixed_rule(DIR_BIAS, 1);
     rule.bias = 50;
-    emit_cond_forward(lb_label, rule, 1'b1);
+    emit_cond_forward(lb_label, rule, 1'b0);
     fall_pc = cursor;
-    emit_plain();
+    emit32(dif_isa::random_plain32());
     place(lb_label);
     lb_pc = cursor;
     loop_sites[cursor] = 1'b1;
@@ -306,16 +355,27 @@
                                                                    cfg.inner_trip_max));
     offset = top - cursor;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+
+    // Leave the loop from the next window, so that predecode finds no jump to add to W
+    fill_to(window + 64'd32);
     emit_jump(exit_label, 1'b0);
 
-    // Choose the sets to flood: W's, both starts of LB's block, the loop top's, then others
-    own = '{btb_l1_set(window), btb_l1_set(fall_pc), btb_l1_set(lb_pc), btb_l1_set(top)};
+    // Choose the sets to flood: W's, the loop top's and others in the loop with the partner, so
+    // that LB's two block starts keep their L1 entries, else W's and the first start of LB's block
+    own.push_back(btb_l1_set(window));
+    if (flood_sets == GAP_SETS) begin
+      own.push_back(btb_l1_set(top));
+      spare = '{btb_l1_set(fall_pc), btb_l1_set(lb_pc), btb_l1_set(feeder)};
+    end else begin
+      own.push_back(btb_l1_set(fall_pc));
+      spare.push_back(btb_l1_set(feeder));
+    end
     foreach (own[i])
       if (!(own[i] inside {sets}) && sets.size() < flood_sets) sets.push_back(own[i]);
     while (sets.size() < flood_sets) begin
       int set;
       set = $urandom_range(0, L1_SETS - 1);
-      if (!(set inside {sets}) && set != btb_l1_set(feeder)) sets.push_back(set);
+      if (!(set inside {sets}) && !(set inside {spare})) sets.push_back(set);
     end
     foreach (sets[g])
       blocks[g] = l1_set_blocks(area, sets[g], sets[g] inside {own} ? SET_BLOCKS - 1 : SET_BLOCKS);
@@ -332,6 +392,7 @@
 
     // Emit the loop top, the flood a set at a time with seven of W's L2 mates, then the feeder
     next = emit_hop(top, top_label);
+    if (flood_sets == GAP_SETS) next = emit_partner(area + 64'h200, window, next);
     for (int m = 0; m < SET_BLOCKS; m++) begin
       foreach (blocks[g]) if (m < blocks[g].size()) next = emit_hop(blocks[g][m], next);
       if (m < l2_mates.size() - 1) next = emit_hop(l2_mates[m], next);

@@ -168,6 +168,8 @@ class dif_train_monitor;
       floor("confirmed trips of fixed loops", trips_checked, cfg.min_confirmed_trips);
       floor("not-taken loop branch instances trained without a slot", pred.loop_not_taken_no_slot,
             cfg.min_loop_not_taken_no_slot);
+      floor("taken loop branch instances trained without a slot behind a trained slot 1",
+            pred.loop_taken_after_slot1, cfg.min_loop_taken_after_slot1);
     end
   endfunction
 
