@@ -1558,8 +1558,9 @@ loop training were added. All four fail there on the predictor model:
 * ``ittage_region_alias`` in cycle 82,610, where the block at
   ``0x580022`` takes its target from the base table and the model, whose
   I1 entry kept its counter, expects I1.
-* ``loop_train_gaps`` in cycle 48,985, where the tracker of the second
-  loop's back edge holds a count of 1 and the model expects 0.
+* ``loop_train_gaps`` in cycle 13,174, where the model has made the
+  first loop's back edge confident and allocates it a tracker at the
+  block at ``0x4f01a0``, and the design does not.
 
 The quiet-loop ceilings themselves do not tell the two L2 designs apart.
 With the error limit lifted, the old L2 BTB also made no L2 write and lost
@@ -1567,7 +1568,12 @@ no read after warm-up in that loop, because its chain of updates from
 lost reads died out in the warm-up. With the replaced marks of the window
 left out of a copy of the predictor model, ``l2_window_replace`` seed 1
 fails against the new design in cycle 80,349, where the design holds the
-port for a request that the copy does not make.
+port for a request that the copy does not make. With the training of
+the taken back edge behind a trained slot 1, or of the not-taken
+instances in no slot, left out of a copy of the model,
+``loop_train_gaps`` seed 1 fails against the new design in the same
+cycle 13,174, where the design allocates the tracker that the copy
+does not.
 
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
 four tests pass in the simulator and in Verilator, and the predictor
@@ -1597,9 +1603,10 @@ following.
        full address, with 7,643 and 7,092 region writes.
    * - ``loop_train_gaps``
      - 1, 17
-     - 146 and 159 trips of the two back edges confirmed, none wrong. 264
-       and 253 not-taken instances of a branch in no slot trained, and 660
-       and 436 loop predictor decisions.
+     - 158 and 128 trips of the two back edges confirmed, none wrong. 91
+       and 120 not-taken instances of a branch in no slot and 69 and 78
+       taken ones behind a trained slot 1 trained, and 949 and 1,083 loop
+       predictor decisions.
 
 Corner cases
 ------------
