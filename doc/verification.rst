@@ -578,9 +578,10 @@ Tests
        a never-taken branch and a random branch to it, with trips of 4 to
        8, for 80,000 instructions. The first walks nine blocks in each L1
        set of the window, of the back edge's block starts and of the loop
-       top, the second in two of these sets only. Eight blocks share each
-       window's L2 set, and each loop enters its window through another
-       random branch.
+       top, and visits a partner of its window that shares its L2 entry
+       and holds the two first branches only. The second floods two of
+       these sets. Each loop enters its window through another random
+       branch.
      - The trip check of Training rule tests below.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
@@ -1628,9 +1629,11 @@ simulator they measured the following.
        above 0 mispredicted (1,305 and 1,340 counted).
    * - ``l2_write_policy``
      - 1, 17
-     - None of 2,220 and 2,927 commits with an ITTAGE target, and none of
-       1,257 and 648 window commits, wrote the L2 BTB. 267 and 191 L2
-       writes and 442 and 312 lost reads over the run.
+     - None of 2,224 and 2,928 commits with an ITTAGE target, and none of
+       1,256 and 648 window commits, wrote the L2 BTB. 265 and 190 L2
+       writes and 439 and 298 lost reads over the run with the L2 update
+       timing of the compare cycle (267 and 191 writes and 442 and 312
+       lost reads before it).
    * - ``l2_coherence``
      - 1, 17
      - 7,247 and 6,757 L2 writes and 12,089 and 11,393 lost reads over the
@@ -1665,8 +1668,8 @@ Training rule tests
 ~~~~~~~~~~~~~~~~~~~
 
 Four tests follow the L2 update rules, ITTAGE's full-address training and
-the loop training of every committed instance (see :doc:`predictors`, L2
-BTB, ITTAGE and Loop training). Each needs the predictor model of those
+the loop training of every committed branch end (see :doc:`predictors`,
+L2 BTB, ITTAGE and Loop training). Each needs the predictor model of those
 rules, which fails a run at the first cycle where the design differs in
 ``l2_busy``, ``l2_write``, a lost read, an ITTAGE allocation, a tracker
 checkpoint or a final prediction. A training monitor adds the checks
@@ -1703,9 +1706,10 @@ otherwise.
      - Every trip that loop training makes confident for a loop branch
        with a fixed trip count must be its number of taken outcomes in one
        run, with the taken direction. Ceiling 0 wrong trips, over the
-       whole run. The run must confirm at least one trip and train at
+       whole run. The run must confirm at least one trip, and train at
        least 10 not-taken instances of a branch that no slot of the held
-       prediction holds (``loop_not_taken_no_slot``).
+       prediction holds (``loop_not_taken_no_slot``) and 10 taken ones
+       behind a trained conditional slot 1 (``loop_taken_after_slot1``).
 
 In ``l2_quiet_loop`` the 28 blocks and the loop's two other blocks fit
 the 32 entries of the L0 BTB, so fetch follows the loop without a bubble,
@@ -1721,14 +1725,26 @@ reset. Function A takes way 0, seven blocks take the other ways, the
 second call rewrites way 0 in place and block C replaces it, which marks
 A's updates in the window. Helper blocks between C and the third call
 keep that call's check after C's compare and within the window of A's
-second update. Five resets in mid-traffic repeat
-the case in every group.
+second update. Five resets in mid-traffic repeat the case in every
+group.
 
 In ``loop_train_gaps`` the flooded loop brings the instances without a
-slot. Its blocks come from the L2 in P4, which looks up no loop entry,
-so what training does to its entries does not show at the ports. The
-second loop hits the L0 BTB on most blocks, so its loop entries drive
-the trackers and the decisions, and the first learned run of each of its
+slot. A mispredict of a random branch restarts fetch at a block start
+that misses the L0 and L1 BTBs, and the first block after a back-end
+redirect takes no L2 prediction, so an exit there lies in no slot. A
+block whose window holds a third branch keeps its end after slot 1 once
+it has seen that branch, so the window's own entry never lists the back
+edge behind two slots. Its partner starts at the window with bits 1, 11
+and 27 flipped, which cancel in the L2 set and tag, and holds the two
+first branches at the same offsets with no third one, so its entry ends
+at parcel 15. The window misses the L1 and finds the partner's entry in
+the L2, runs past its second slot, and the back edge taken there lies in
+no slot behind a trained slot 1. The window's exit jump lies in the next
+32 bytes, so predecode adds no jump to that prediction. The flooded
+loop's blocks come from the L2 in P4, which looks up no loop entry, so
+what training does to its entries does not show at the ports. The second
+loop hits the L0 BTB on most blocks, so its loop entries drive the
+trackers and the decisions, and the first learned run of each of its
 entries, which no longer ages the entry, shows in the trackers.
 
 In ``ittage_region_alias`` each call writes its region entry in a fixed
@@ -1739,16 +1755,12 @@ holds the committed region at training. Whether it comes before depends
 on how soon call ``j`` commits after its own mispredict, so only a part
 of the passes reach the case.
 
-The case of a taken loop branch behind a trained slot 1
-(``loop_taken_after_slot1``) is counted and printed but not required.
-``loop_train_gaps`` did not reach it, because a block whose window holds
-a third branch keeps its end after slot 1 once it has seen that branch,
-and its L2 copy keeps that end too.
-
 Each test was also run at seed 1 against the design before the rule
 changes: the two L2 tests with the old L2 BTB and the new ITTAGE and loop
 training, the other two with the new L2 BTB and the old ITTAGE and loop
-training. All four fail there on the predictor model:
+training. These runs used the predictor model before the window marks,
+the pointer check of ITTAGE's counter step and the branch-end filter of
+loop training were added. All four fail there on the predictor model:
 
 * ``l2_quiet_loop`` in cycle 4,147 and ``l2_window_replace`` in cycle
   4,141 with ``l2_busy`` set where the model expects the port free,
@@ -1757,17 +1769,27 @@ training. All four fail there on the predictor model:
 * ``ittage_region_alias`` in cycle 82,610, where the block at
   ``0x580022`` takes its target from the base table and the model, whose
   I1 entry kept its counter, expects I1.
-* ``loop_train_gaps`` in cycle 48,985, where the tracker of the second
-  loop's back edge holds a count of 1 and the model expects 0.
+* ``loop_train_gaps`` in cycle 13,174, where the model has made the
+  first loop's back edge confident and allocates it a tracker at the
+  block at ``0x4f01a0``, and the design does not.
 
 The quiet-loop ceilings themselves do not tell the two L2 designs apart.
 With the error limit lifted, the old L2 BTB also made no L2 write and lost
 no read after warm-up in that loop, because its chain of updates from
-lost reads died out in the warm-up.
+lost reads died out in the warm-up. With the replaced marks of the window
+left out of a copy of the predictor model, ``l2_window_replace`` seed 1
+fails against the new design in cycle 80,349, where the design holds the
+port for a request that the copy does not make. With the training of
+the taken back edge behind a trained slot 1, or of the not-taken
+instances in no slot, left out of a copy of the model,
+``loop_train_gaps`` seed 1 fails against the new design in the same
+cycle 13,174, where the design allocates the tracker that the copy
+does not.
 
 With the new L2 update, ITTAGE and loop training rules, both seeds of the
-four tests pass in the simulator, and the predictor model reports no
-disagreement. They measured the following.
+four tests pass in the simulator and in Verilator, and the predictor
+model reports no disagreement. In the simulator they measured the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -1783,19 +1805,19 @@ disagreement. They measured the following.
        writes and 62 lost reads, all in the warm-up.
    * - ``l2_window_replace``
      - 1, 17
-     - 47 and 44 requests found their update dropped from the window, and
-       42 and 40 of those blocks then hit in the L2. 3,533 and 3,505 L2
-       writes and 6,697 and 6,540 lost reads over the run.
+     - 46 and 44 requests found their newest update marked, and 42 and 40
+       of those blocks then hit in the L2. 3,534 and 3,505 L2 writes and
+       6,699 and 6,540 lost reads over the run.
    * - ``ittage_region_alias``
      - 1, 17
-     - 35 and 23 of 8,121 and 7,535 ITTAGE updates judged otherwise by
+     - 52 and 31 of 8,121 and 7,535 ITTAGE updates judged otherwise by
        full address, with 7,643 and 7,092 region writes.
    * - ``loop_train_gaps``
      - 1, 17
-     - 110 and 114 trips of the back edge confirmed, none wrong. 343 and
-       255 not-taken instances of a branch in no slot trained. The back
-       edge is predicted from the L2 in P4, which looks up no loop entry,
-       so the loop predictor decided 0 and 3 instances.
+     - 158 and 128 trips of the two back edges confirmed, none wrong. 91
+       and 120 not-taken instances of a branch in no slot and 69 and 78
+       taken ones behind a trained slot 1 trained, and 949 and 1,083 loop
+       predictor decisions.
 
 Corner cases
 ------------

@@ -146,8 +146,8 @@ class dif_train_monitor;
     if (cfg.min_l2_window_replaced > 0 || cfg.min_l2_rewritten_hits > 0) begin
       $display("train: %0d L2 requests found their update marked replaced in the window, %0d of those blocks hit the L2 after their write",
                pred.l2_replaced_found, pred.l2_rewrite_hits);
-      floor("L2 requests that found their update marked replaced in the window", pred.l2_replaced_found,
-            cfg.min_l2_window_replaced);
+      floor("L2 requests that found their update marked replaced in the window",
+            pred.l2_replaced_found, cfg.min_l2_window_replaced);
       floor("blocks that hit the L2 after the write that their marked update asked for",
             pred.l2_rewrite_hits, cfg.min_l2_rewritten_hits);
     end
@@ -168,6 +168,8 @@ class dif_train_monitor;
       floor("confirmed trips of fixed loops", trips_checked, cfg.min_confirmed_trips);
       floor("not-taken loop branch instances trained without a slot", pred.loop_not_taken_no_slot,
             cfg.min_loop_not_taken_no_slot);
+      floor("taken loop branch instances trained without a slot behind a trained slot 1",
+            pred.loop_taken_after_slot1, cfg.min_loop_taken_after_slot1);
     end
   endfunction
 
