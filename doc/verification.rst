@@ -3182,10 +3182,30 @@ are data lines.
      rtl/dif_decode.sv rtl/dif_ftq.sv rtl/dif_predict.sv rtl/dif_aligner.sv \
      rtl/dif_predecode.sv rtl/dif_uop_queue.sv rtl/dif_deliver.sv
 
-The script still requires ``--count``, which the ``--per-unit`` mode
-replaces by the number of files. Before the table was committed, the test
-and seed of each new row were set to the test most likely to reach the
-faulty line.
+In the ``--per-unit`` mode the number of rows is the number of files, and
+``--count`` is not needed. Before the table was committed, the test and
+seed of each new row were set to the test most likely to reach the faulty
+line.
+
+The L2 BTB's update pipeline and window marks, loop training, ITTAGE
+training by full address, the ITTAGE tag hash, the micro-op queue's reset
+gate and index view, and the micro-op cache's lookup by tag alone were
+reworked after their rows had been drawn. Their rows stayed on their
+statements, and the six files got one new row each (m048 to m053) from a
+further draw with the next unused draw seed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit \
+     --draw-seed 42 --test smoke --seed 1 rtl/dif_btb_l2.sv \
+     rtl/dif_loop_pred.sv rtl/dif_ittage_train.sv rtl/dif_ittage.sv \
+     rtl/dif_uop_queue.sv rtl/dif_uop_cache.sv
+
+The script draws from the whole file and cannot be limited to the lines
+that a rework changed. Only m049 fell on a changed line, and m048, m050
+and m053 fell a few lines from one. Three are control and three are data
+lines. Each row was given its unit's own bench before the table was
+committed.
 
 Results
 ~~~~~~~
@@ -3194,7 +3214,8 @@ The first 30 rows hold 17 control and 13 data lines. The micro-op cache
 and the units that it brought got five more rows from a later draw, the
 fetch control three, and the leaf units that took the own logic of the
 prediction side, the delivery side and the top eight, all described
-below, so the table now has 46 rows.
+below, so the table had 46 rows. The six reworked units described under
+Drawing rows added m048 to m053, and the table now has 52 rows.
 
 .. list-table::
    :header-rows: 1
@@ -3440,9 +3461,40 @@ below, so the table now has 46 rows.
      - swapped logic
      - ``corrector`` 1
      - Killed by ``SweepAndWrite_A`` of ``dif_sc``
+   * - m048
+     - ``dif_btb_l2``
+     - off by one
+     - ``l2btb_unit`` 1
+     - Killed by the bench's check of every RAM write (the valid bit)
+   * - m049
+     - ``dif_loop_pred``
+     - off by one
+     - ``loop_unit`` 1
+     - Killed by the bench's reference (a missed hit in P2)
+   * - m050
+     - ``dif_ittage_train``
+     - stuck at zero
+     - ``itttrain_unit`` 1
+     - Killed by the bench's reference of the table writes (a forwarded
+       counter)
+   * - m051
+     - ``dif_ittage``
+     - stuck at zero
+     - ``ittage_unit`` 1
+     - Survived. Proved equivalent at the ports of ``dif_ittage``
+   * - m052
+     - ``dif_uop_queue``
+     - swapped logic
+     - ``uopq_unit`` 1
+     - Killed by ``BusInOrder_A``, whose own input it changes
+   * - m053
+     - ``dif_uop_cache``
+     - stuck at zero
+     - ``ucache_unit`` 1
+     - Killed by the bench's check of the hit record
 
-In all, 44 rows are killed and 2 are waived. No row timed out or failed to
-build.
+In all, 49 rows are killed, 2 are waived and 1 (m051) survives. No row
+timed out or failed to build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
 from a third draw in the landing where their tests first passed, one
@@ -3611,9 +3663,31 @@ from an L2 entry that was written before a reset. ``reset_mid_traffic``
 seed 1 and ``l2_btb`` seed 1 both kill it, and the row now names the
 first.
 
-With four jobs on 8 cores, ``make mutants`` runs the 46 rows and their
-baselines in 264 s. In its last run 44 rows were killed, m001 and m010
-were waived, and none survived.
+With four jobs on 8 cores, ``make mutants`` ran the first 46 rows and their
+baselines in 264 s. In that run 44 rows were killed, m001 and m010 were
+waived, and none survived.
+
+Rows m048 to m053 were run from a copy of the table that holds only them,
+with three jobs, and the other rows were not run again. Every unit bench
+passed on the unchanged design, and each row took about a second. Five
+rows were killed, and the first error in each log comes from the faulty
+statement.
+
+Row m051 survives, and ``make mutants`` fails on it. It clears
+``write_valid[0]``, which feeds only the assertion ``SweepAndWrite_A``, so
+the mutant can only hide a base-table write during the sweep, and the
+unchanged design makes none. No test can kill it. The unit synthesis
+netlist of the mutant was proved equivalent to the reference of the
+unchanged RTL of ``dif_ittage``, with the mode, libraries and hints that
+``make equiv`` uses. The same netlist against a reference that clears
+``p2_entry[0].ctr`` is found not equivalent, which shows that the check can
+fail. The runner has no outcome for a proved row, and the table's two
+waivers are used, so m051 stays a survivor.
+
+Row m052 also lies in assertion logic. It makes ``in_order`` false for
+every slot behind a valid one, so ``BusInOrder_A`` fails on the unchanged
+queue's output. Its kill shows that the assertion runs, not that a fault
+of the queue is caught.
 
 Targets
 -------
