@@ -968,8 +968,8 @@ target ``T``:
 
 * The provider, or the base entry without one, is updated. Its target is
   current when it is right and its stored pointer names the region entry
-  that holds ``T[47:20]`` in the lookup of this update (see the start of
-  this section). When its target is current its ``ctr`` is incremented
+  that holds ``T[47:20]`` in the lookup of this update, which is made
+  before its own region write (see the start of this section). When its target is current its ``ctr`` is incremented
   (saturating at 3), else when ``ctr`` is above 0 it is decremented, else
   its target is replaced by ``T``. A target that gave ``T`` through a
   region entry that has since been given another region is therefore not
