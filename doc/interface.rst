@@ -206,6 +206,13 @@ can be served from the micro-op cache before its bytes arrive, and its
 correction is then taken in the cycle after its first micro-ops are on the
 bus. A checker must accept that order and compare those micro-ops with
 the corrected prediction, not with the final prediction that preceded it.
+A back-end redirect of the same or an older block in that cycle wins the
+arbitration, and the correction is then dropped. The block's FTQ entry
+keeps its uncorrected prediction, rewritten in end, taken flag and target
+by the back-end redirect as usual, and history repair and training use
+that entry. Micro-ops of the block that are already on the bus keep the
+corrected prediction, so a checker compares them with the program's path
+alone.
 
 Decode rules
 ~~~~~~~~~~~~
