@@ -743,11 +743,14 @@ finished, and the reviewer worked cases through them without the RTL.
        matches. Its ``ctr`` is incremented and its ``u`` set, while the
        prediction that it gave with R was wrong and allocates.
      - low
-     - Not fixed in the rule. The ITTAGE text now states the case, and the
-       README lists it. A prediction's right or wrong for allocation uses
-       the full address formed in P2, so only the provider's counter and
-       useful bit are affected.
-     - The predictor model, which follows the same rule
+     - Fixed later. Training judges the provider's target by its full
+       address, the one formed in P2, whose region the FTQ keeps with the
+       block, or for a target from a forwarded write the committed target
+       that the write stored. A region write made after the prediction can
+       no longer make the target right.
+     - ``itttrain_unit`` (an aliased pointer trained as wrong and a
+       replaced region trained as right must both be reached),
+       ``ittage_unit``, ``ittage_region_alias`` with the predictor model
    * - 58
      - A threaded interpreter has 12 handlers, each ending in its own
        indirect jump whose target changes from pass to pass. Each
@@ -793,9 +796,12 @@ finished, and the reviewer worked cases through them without the RTL.
        so the model and the RTL train different entries and the test
        fails without a design error.
      - medium
-     - Not fixed. The model still learns a fetch fault only from an
-       exception micro-op that rename takes. The README lists it.
-     - No test places a branch after a fetch fault in one block
+     - Fixed later in the model. It reads the AXI port and gives a demand
+       fill that returns an error to the block that the fill served, so a
+       fault that a redirect withdraws is followed as the RTL follows it.
+     - ``fault_branches`` (page, access and walker faults) and
+       ``l2_error_branches`` (errors injected by the L2, with floors on
+       faults taken and withdrawn)
 
 The reviewer also worked through, and found sound, a fill that waits while
 every cycle has a lookup, which now takes the arrays at once, FENCE.I and
@@ -820,3 +826,176 @@ providing, the valid bits of TAGE and ITTAGE against the sweep, the
 coroutine swap against redirects, overrides and commit, loop training on
 the slots that the FTQ holds at commit against the tracker repairs, the
 lookup of both slots, and the aging of a loop that is still being learned.
+
+Review of the training fixes and the delivery rules
+---------------------------------------------------
+
+The L2 BTB's update timing and window, ITTAGE training by full address,
+loop training of every committed instance, the new ITTAGE tag, the rename
+bus in reset, the swap kind and the hit rate counted at commit changed the
+architecture. Their specification text went to a reviewer with the
+requirements and the project's documents alone, before the RTL had
+landed, and the reviewer worked cases through it without the RTL. Row 66
+was found by a measurement of ``interp_dispatch.c`` and not by the
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 61
+     - A back edge taken nine times and then not taken shares ``A[18:1]``
+       with an ADDI 512 KiB away in a helper that the loop calls after
+       its third and sixth iterations. Loop training updates every entry
+       whose key is a committed instruction end, so the ADDI trains the
+       entry as not taken, fails the run at count 3 and then confirms a
+       trip of 3. The entry becomes confident and costs two back-end
+       mispredicts on every later run.
+     - medium
+     - Training takes only committed ends that predecode marks as branch
+       ends, and only a conditional slot at such an end allocates. A jump,
+       call or return trains only an entry that it aliases, as an aliased
+       conditional branch already could.
+     - ``loop_unit`` (an aliased end that is not a branch must not train),
+       ``handoff_unit`` and ``loop_train_gaps``
+   * - 62
+     - The region table is full and its pointer names entry 5, holding R.
+       Block X's provider has pointer 5 and forms ``T`` in P2. Before X
+       commits, another commit gives entry 5 the region R2. Judged by its
+       P2 address X's target is right, so its ``ctr`` rises and the stale
+       pointer is kept, while X's own update writes R into entry 6. The
+       next two predictions of X form a wrong address and allocate twice.
+     - low
+     - The ``ctr`` and target step also requires that the stored pointer
+       names ``T``'s region in the region lookup of the update, made before
+       its own region write, so a stale pointer is replaced at ``ctr`` 0.
+       The useful bit and allocation keep the P2 address.
+     - ``itttrain_unit`` (a stale pointer replaced at ``ctr`` 0),
+       ``ittage_region_alias`` and ``ittage_regions``
+   * - 63
+     - The window rule drops entries on "a write into the way that the
+       pointer names". When the update's tag hits in that way, the text can
+       be read as a replacement of its own tag, and a model written from it
+       then disagrees with the RTL.
+     - low
+     - A replacement is a write into the pointer's way because the tag
+       missed and the set has no invalid way. The RTL was checked to do
+       exactly that.
+     - ``l2btb_unit`` (a tag hit in the pointer's way of a full set)
+   * - 64
+     - Update Z replaces the way of X's tag and drops X's update from the
+       window at the end of its write cycle. An instance of X whose P1 was
+       in Z's compare cycle read the set before the write and hit, so at
+       its commit it finds no window entry and no reason to request, and
+       the L2 has lost X for one more pass.
+     - low
+     - A replaced update stays in the window as a mark, set at the end of
+       the replacement's compare cycle, and a request that finds a mark as
+       the newest entry of its tag is made. A block whose own update has
+       already left the window is still not caught, and the text says so.
+     - ``l2btb_unit`` and ``l2_window_replace`` (42 and 40 requests that
+       found a mark then hit the L2, seeds 1 and 17)
+   * - 65
+     - The verification chapter still paired each ``l2_write`` with the
+       commit three cycles before it and checked two busy cycles for every
+       update, and the predictor model followed the old update rules, so
+       either the L2 tests failed without a design error or the checks
+       were not what the chapter said.
+     - high
+     - The rule monitor pairs a write with the commit four cycles before
+       it, and the predictor model follows the read, compare and optional
+       write, the lost-read rule and the window marks.
+     - Every top-level test through the predictor model and the rule
+       monitor, and ``l2_quiet_loop``, which fails on the old rules
+   * - 66
+     - Two jumps of ``interp_dispatch.c`` (blocks ``0x800000b0`` and
+       ``0x8000019a``) see the same conditional history. The path bits in
+       ITTAGE's row cancel the difference of their low start bits, and the
+       tag takes no start bit below bit 10, so they share an entry in I1
+       and I2 with different targets, and the seed decides whether the run
+       gives about 220 or about 310 wrong targets.
+     - medium
+     - The tag also takes ``S[9:1]`` rotated left by one, so a pair whose
+       rows meet through the path bits has different tags.
+     - ``ittage_unit`` (a region pair with equal rows must have different
+       tags in I1 to I6) and ``make run PROG=sw/interp_dispatch.c``
+       (209 to 237 wrong targets on seeds 1 to 15)
+   * - 67
+     - The FTQ's metadata grew by the provider's region (28 bits) and the
+       chapters still gave the old array shapes and macro count.
+     - low
+     - The Physical design table and the wrapper shapes give the new
+       widths.
+     - ``make synth`` and the FTQ layout
+   * - 68
+     - The interface's event table gave no bit numbers, while the register
+       header counts bit 0 from the last field of the event struct. The
+       new event was listed after ``block_committed``, which by that order
+       made it bit 0 and moved every other event.
+     - medium
+     - The table gives each event its bit, the new event is bit 20, and
+       every old event keeps its number.
+     - A check of every event bit in ``events_o`` at the start of each run
+   * - 69
+     - The hit rate was redefined on committed blocks in the same change
+       that turns two kernels from misses into passes, so a target could
+       look met by a change of metric alone.
+     - medium
+     - The definition is the specification's: committed blocks whose
+       micro-ops came from the micro-op cache over all committed blocks.
+       ``make kernels`` prints the lookup tag-hit rate beside it, and the
+       README gives both.
+     - ``make kernels``
+   * - 70
+     - The decode reference still gave a coroutine swap ``BR_ICALL``,
+       written from the interface's old text, so every swap on the correct
+       path disagreed in a decoded field.
+     - medium
+     - The decode reference gives ``BR_SWAP`` for a JALR between two
+       different link registers, from decode and the micro-op cache alike.
+     - ``decode_unit`` and ``ras_coroutine`` (at least 100 swaps from the
+       micro-op cache)
+   * - 71
+     - An early hit's correction is registered at the end of the cycle in
+       which its micro-ops are on the bus. A back-end redirect of the same
+       block in the next cycle wins, so the correction is never taken. The
+       interface said the correction "is then taken", and no chapter said
+       what the FTQ entry, history repair and training then use.
+     - medium
+     - The interface states that the correction is dropped, that the FTQ
+       entry keeps its uncorrected prediction rewritten by the back-end
+       redirect, and that micro-ops already on the bus are compared with
+       the program's path alone.
+     - The back-end model's deferred end check, which skips such a
+       micro-op. No run of the test list reaches the case today. It was
+       reached once by ``loop_repair`` seed 1 in Verilator on an earlier
+       micro-op cache
+   * - 72
+     - A target is current when its pointer names ``T``'s region "in the
+       lookup of this update". When ``T``'s region is absent and the update
+       writes it into the entry that the pointer names, the text can be
+       read before or after that write, with different counters.
+     - low
+     - The lookup is the one made before the update's own region write.
+     - ``itttrain_unit``
+   * - 73
+     - The micro-op cache's layout and equivalence figures were taken from
+       the run of the lookup by tag alone before its withdrawal, while the
+       RTL that returns differs in its assertions and formatting.
+     - low
+     - The unit was laid out and proved again on the RTL that lands.
+     - ``make pnr-unit-dif_uop_cache`` and ``make equiv``
+
+The reviewer also worked through the lookup by tag alone: two fills of one
+start on two pages back to back, a two-line block whose first line is
+replaced, a fill write in the F2 cycle of a lookup, fences in two
+consecutive cycles, and reset with signatures that are not reset. Set and
+tag give all of ``start[47:1]`` and every fill clears every valid line of
+its tag, so a set holds at most one first and one second line of a start,
+and selecting by tag and then gating by page gives the same hit as the
+page compare in front. No fault was found in that rule.
