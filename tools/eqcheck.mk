@@ -15,8 +15,9 @@ eqcheck_routed = $(call pnr_results,$(1))/6_final.v
 eqcheck_synth  = $(PNR_DIR)/$(1)/synth/$(1).v
 eqcheck_netlist = $(if $(filter synth,$(EQCHECK_FROM)),$(call eqcheck_synth,$(1)),$(call eqcheck_routed,$(1)))
 
-# $(call equiv_run,UNIT) proves one unit in $(PNR_DIR)/UNIT/equiv and writes
+# $(call equiv_run,UNIT[,TREE]) proves one unit in $(PNR_DIR)/UNIT/equiv and writes
 # its verdict to the file result there as PASS or FAIL, cells, macros, seconds and reason.
+# The reference is read from the rtl/ of TREE, by default this tree.
 # eqcheck refuses inputs in its own folder and paths through links, so the
 # inputs are copied one folder below it and it runs from the real path.
 define equiv_run
@@ -40,10 +41,11 @@ read -r cells macros < <(awk -v boxes="$(ELAB_MACROS)" \
    END { print cells + 0, macros + 0 }' $$netlist); \
 cp $$netlist $$work/in/$$unit.v; cp -r $$stages $$work/in/stages; \
 \
-echo "eqcheck: $$unit reference from $(RTL_LIST)"; \
-if ! $(GATESYN) ref --top $$unit $(addprefix --lib ,$(EQCHECK_LIBS)) --empty-blackboxes \
+echo "eqcheck: $$unit reference from $(if $(2),$(2)/)$(RTL_LIST)"; \
+out=$$(realpath $$work); \
+if ! ( cd $(or $(2),.) && $(GATESYN) ref --top $$unit $(addprefix --lib ,$(EQCHECK_LIBS)) --empty-blackboxes \
      $(addprefix --blackbox ,$(ELAB_MACROS)) -I rtl -f $(RTL_LIST) $(ELAB_MACRO_FILES) \
-     --findings $$work/ref.findings -o $$work/in/ref.v > $$work/ref.log 2>&1; then \
+     --findings $$out/ref.findings -o $$out/in/ref.v ) > $$work/ref.log 2>&1; then \
   tail -5 $$work/ref.log; finish FAIL "the reference was not written"; exit 1; \
 fi; \
 unknowns=$$(awk '$$1 ~ /^(x|z|undriven|full_case|parallel_case|latch|stop)$$/' $$work/ref.findings | wc -l); \
@@ -70,3 +72,21 @@ else \
   finish FAIL "$$reason (exit $$status, $$verdict)"; \
 fi
 endef
+
+# Mutant proof, run by scripts/mutants_run.py in a mutant copy. The unit synthesis netlist of
+# MUTANT_UNIT is proved against the reference of the unchanged RTL in MUTANT_REFERENCE.
+MUTANT_UNIT      ?=
+MUTANT_REFERENCE ?=
+MUTANT_BUDGET    ?= 600
+
+.PHONY: mutant-equiv
+mutant-equiv: EQCHECK_FROM = synth
+mutant-equiv: EQCHECK_BUDGET = $(MUTANT_BUDGET)
+mutant-equiv:
+	@if [ -z "$(MUTANT_UNIT)" ] || [ ! -d "$(MUTANT_REFERENCE)/rtl" ]; then \
+	  echo "mutant-equiv: set MUTANT_UNIT and MUTANT_REFERENCE to a unit and a tree with rtl/"; exit 1; fi
+	@echo "mutant-equiv: $(MUTANT_UNIT) synthesis"
+	@mkdir -p $(PNR_DIR)/$(MUTANT_UNIT)
+	@($(call pnr_synth,$(MUTANT_UNIT))) > $(PNR_DIR)/$(MUTANT_UNIT)/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(MUTANT_UNIT)/synth.log; echo "mutant-equiv: $(MUTANT_UNIT) synthesis FAILED"; exit 1; }
+	@status=0; ( $(call equiv_run,$(MUTANT_UNIT),$(MUTANT_REFERENCE)) ) || status=$$?; exit $$status
