@@ -4,12 +4,15 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
 import time
 
 MAX_WAIVED = 2
+PROOF = re.compile(r"equivalent: \S")
+PROOF_TIMEOUT = 1800
 SHARED = ["Makefile", "tools", "dv", "lint", "syn", "sw", "scripts"]
 
 
@@ -23,7 +26,10 @@ def read_table(path):
             if len(fields) != 11:
                 sys.exit(f"mutants: {path}:{number}: expected 11 fields, found {len(fields)}")
             keys = ["id", "unit", "file", "line", "class", "operator", "test", "seed", "waiver", "old", "new"]
-            rows.append(dict(zip(keys, fields)))
+            row = dict(zip(keys, fields))
+            if row["waiver"].startswith("equivalent") and not PROOF.match(row["waiver"]):
+                sys.exit(f"mutants: {path}:{number}: a proof is written 'equivalent: REASON'")
+            rows.append(row)
     return rows
 
 
@@ -46,7 +52,22 @@ def run_test(folder, row):
     return make(folder, "test", f"TEST={row['test']}", f"SEED={row['seed']}")
 
 
-def run_row(root, work, row):
+def prove_equivalent(folder, reference, row):
+    """Synthesize the mutant unit and prove it equal to the unchanged RTL."""
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "-C", folder, "mutant-equiv",
+                                 f"MUTANT_UNIT={row['unit']}", f"MUTANT_REFERENCE={reference}"],
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        status, output, errors = result.returncode, result.stdout, result.stderr
+    except subprocess.TimeoutExpired:
+        status, output, errors = 1, f"stopped after {PROOF_TIMEOUT} s\n", ""
+    with open(os.path.join(folder, "equiv.log"), "w") as handle:
+        handle.write(output + errors)
+    lines = output.strip().splitlines()
+    return status == 0, lines[-1] if lines else "no output"
+
+
+def run_row(root, work, reference, row):
     folder = os.path.join(work, row["id"])
     make_copy(root, folder)
     start = time.time()
@@ -57,7 +78,7 @@ def run_row(root, work, row):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return row, "line gone", 0
+        return row, "line gone", 0, ""
     lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -65,16 +86,21 @@ def run_row(root, work, row):
     # A mutant that does not build is not a kill
     status, log = make(folder, "sim-check")
     if status != 0:
-        return row, "not built", time.time() - start
+        return row, "not built", time.time() - start, ""
     status, log = run_test(folder, row)
     with open(os.path.join(folder, "test.log"), "w") as handle:
         handle.write(log)
     # A wall-clock time-out is no kill, while the testbench's cycle watchdog is
     if status != 0:
         if "exit 124" in log:
-            return row, "timed out", time.time() - start
-        return row, "killed", time.time() - start
-    return row, "waived" if row["waiver"] != "-" else "survived", time.time() - start
+            return row, "timed out", time.time() - start, ""
+        return row, "killed", time.time() - start, ""
+
+    # A survivor with a proof row is proved equivalent, or the run fails
+    if PROOF.match(row["waiver"]):
+        proved, detail = prove_equivalent(folder, reference, row)
+        return row, "equivalent" if proved else "not proved", time.time() - start, detail
+    return row, "waived" if row["waiver"] != "-" else "survived", time.time() - start, ""
 
 
 def main():
@@ -106,25 +132,28 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, root, work, row) for row in rows]
+        futures = [pool.submit(run_row, root, work, baseline, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, elapsed = future.result()
-            results.append((row, outcome))
+            row, outcome, elapsed, detail = future.result()
+            results.append((row, outcome, detail))
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} {outcome} ({elapsed:.0f} s)")
+            if detail:
+                print(f"mutants: {row['id']} {detail}")
 
     # Summary
-    counts = {outcome: 0 for outcome in ["killed", "survived", "waived", "timed out", "not built", "line gone"]}
-    for row, outcome in results:
+    counts = {outcome: 0 for outcome in ["killed", "equivalent", "survived", "waived", "not proved",
+                                         "timed out", "not built", "line gone"]}
+    for row, outcome, detail in results:
         counts[outcome] += 1
-    for row, outcome in sorted(results, key=lambda item: item[0]["id"]):
-        if outcome not in ("killed", "waived"):
+    for row, outcome, detail in sorted(results, key=lambda item: item[0]["id"]):
+        if outcome not in ("killed", "equivalent", "waived"):
             print(f"mutants: {outcome}: {row['id']} {row['file']}:{row['line']} {row['old'].strip()}")
     print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
-    failed = counts["survived"] + counts["timed out"] + counts["not built"] + counts["line gone"]
+    failed = counts["survived"] + counts["not proved"] + counts["timed out"] + counts["not built"] + counts["line gone"]
     if counts["waived"] > MAX_WAIVED:
         print(f"mutants: {counts['waived']} rows are waived, at most {MAX_WAIVED} may be")
         failed += 1
-    print(f"{counts['killed'] + counts['waived']} passed, {failed} failed")
+    print(f"{counts['killed'] + counts['equivalent'] + counts['waived']} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 
