@@ -3173,6 +3173,34 @@ waived, each with a reason. You should read the log of every kill in
 ``build/mutants/<row>/build/test`` to confirm that the first error comes
 from the fault.
 
+The waiver column holds one of three forms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Waiver column
+     - Meaning
+   * - ``-``
+     - The test must kill the row.
+   * - ``equivalent: REASON``
+     - The row is proved equivalent if its test does not kill it.
+   * - any other text
+     - The row is waived, with the text as its reason.
+
+A row marked ``equivalent:`` is applied and run against its test like any
+other, and a kill still counts as a kill. If the test passes, the runner
+calls ``make mutant-equiv`` in the row's copy. It synthesizes the unit of
+the row from the copy with the unit synthesis of ``make pnr``, reads the
+reference of the unchanged RTL from ``build/mutants/baseline`` and proves
+the two equivalent with the settings of ``make equiv`` (see Equivalence of
+the layout), within a budget of 600 s (``MUTANT_BUDGET``). The row is
+reported as ``equivalent`` only when the proof completes with that
+verdict. A difference, a proof without an answer, a synthesis error, a
+missing file or a call that runs past 1,800 s is reported as ``not
+proved`` and fails the target. Proved rows do not count against the two
+waivers. The log of the proof is ``build/mutants/<row>/equiv.log``.
+
 The runner copies ``rtl/`` from the working tree, so you must run it on a
 clean checkout. An RTL edit made while it runs ends up in some rows and
 not in the baseline. The rest of the tree is linked, so a testbench edit
@@ -3503,7 +3531,7 @@ Drawing rows added m048 to m053, and the table now has 52 rows.
      - ``dif_ittage``
      - stuck at zero
      - ``ittage_unit`` 1
-     - Survived. Proved equivalent at the ports of ``dif_ittage``
+     - Proved equivalent at the ports of ``dif_ittage`` in every run
    * - m052
      - ``dif_uop_queue``
      - swapped logic
@@ -3515,8 +3543,8 @@ Drawing rows added m048 to m053, and the table now has 52 rows.
      - ``ucache_unit`` 1
      - Killed by the bench's check of the hit record
 
-In all, 49 rows are killed, 2 are waived and 1 (m051) survives. No row
-timed out or failed to build.
+In all, 49 rows are killed, 2 are waived and 1 (m051) is proved
+equivalent. No row timed out or failed to build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
 from a third draw in the landing where their tests first passed, one
@@ -3695,16 +3723,26 @@ passed on the unchanged design, and each row took about a second. Five
 rows were killed, and the first error in each log comes from the faulty
 statement.
 
-Row m051 survives, and ``make mutants`` fails on it. It clears
-``write_valid[0]``, which feeds only the assertion ``SweepAndWrite_A``, so
-the mutant can only hide a base-table write during the sweep, and the
-unchanged design makes none. No test can kill it. The unit synthesis
-netlist of the mutant was proved equivalent to the reference of the
-unchanged RTL of ``dif_ittage``, with the mode, libraries and hints that
-``make equiv`` uses. The same netlist against a reference that clears
-``p2_entry[0].ctr`` is found not equivalent, which shows that the check can
-fail. The runner has no outcome for a proved row, and the table's two
-waivers are used, so m051 stays a survivor.
+Row m051 clears ``write_valid[0]``, which feeds only the assertion
+``SweepAndWrite_A``, so the mutant can only hide a base-table write during
+the sweep, and the unchanged design makes none. No test can kill it, so
+its waiver column reads ``equivalent:`` with that reason, and every run of
+``make mutants`` proves it again as described under Mutants. From a table
+of m048, m050 and m051 with three jobs, the two other rows were killed and
+m051 was proved equivalent (4,121 cells and 34 macros). The row took 5 s,
+of which the proof took 3 s, and the whole run 7 s.
+
+To show that the proof can fail, the same table was run with a control
+row on line 104 of ``dif_ittage.sv`` that clears ``p2_entry[0].ctr``,
+marked ``equivalent:`` and named with ``itttrain_unit`` seed 1, whose
+bench does not contain ``dif_ittage``. Its test passed, the proof found
+the netlist (4,110 cells) not equivalent at ``p2_meta_o``, the row was
+reported as ``not proved`` and the run failed. The control row is not in
+the table.
+
+With three jobs on 8 cores, ``make mutants`` ran all 52 rows and their
+baselines in 166 s and passed. It killed 49 rows, waived m001 and m010 and
+proved m051 equivalent.
 
 Row m052 also lies in assertion logic. It makes ``in_order`` false for
 every slot behind a valid one, so ``BusInOrder_A`` fails on the unchanged
