@@ -297,11 +297,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   cuts its group where a cached block waits and the paths alternate. The
   test's overall rate is 6.41. A decode-only figure was not measured on
   this design.
-- `interp_dispatch.c` rose from 5.4 to 7.3 MPKI when the micro-op cache
-  was added (ITTAGE's wrong targets from 223 to 315 of 4,138). Faster
-  delivery after each redirect is the likely cause, through training
-  that a closer prediction does not yet see, but this has not been
-  checked.
+- `interp_dispatch.c` gives 209 to 237 wrong ITTAGE targets of 4,138 on
+  seeds 1 to 15 (`make run PROG=sw/interp_dispatch.c SEED=n`). At seed 1,
+  150 of its 237 wrong targets were predicted before the last update of
+  the same start was visible, so most of what remains is the cost of
+  training at commit.
 - Only the first block after a back-end redirect is offered from the
   micro-op cache before its bytes arrive. Every other hit waits for the
   instruction cache, because fetch cannot know the block's carry-in, so a
@@ -337,58 +337,36 @@ come from it. The test build lowers the useful-reset period of TAGE to
   depends on the final read and the coverage check of the same cycle, a
   path from the F3 registers to the bus that misses the clock (see
   Timing).
-- Every accepted L2 BTB update holds the port in its read and its write
-  cycle, written or not, so two blocks lose their L2 read. A block whose
-  read was lost requests an update unless the L1 holds its entry, so in a
-  loop predicted from the L2 one update can start another
-  (`l2_coherence` loses 17,547 reads at seed 1). An accepted update whose
-  way is replaced within the next 8 updates still counts as present.
+- A block that lost its L2 read while it missed the L1 requests no L2
+  update, so a new block of cold code that loses its read reaches the L2
+  one commit later (`l2_btb` seed 1: 635 back-end mispredicts against 599
+  with the earlier rule). A block whose own last update has already left
+  the window of 8 is not caught by a replacement mark. The window mark is
+  reached by `l2_window_replace` and the L2 unit bench only.
 - The L1 BTB's valid bits and round-robin pointers are still flops. BTB
   tags are partial folds, so starts 32 MiB apart alias in the L1 and
   128 MiB apart in the L2.
-- An ITTAGE entry whose region pointer names an entry that an earlier
-  update gave the committed target's region counts as right at training,
-  although the address that it predicted was another, so its counter and
-  useful bit move. Right or wrong for allocation uses the full predicted
-  address.
-- Loop training also trains a taken branch at the committed end that no
-  slot holds, but not a not-taken exit without a slot, nor a taken one
-  when slot 1 is already trained. Repeated over four runs, such a loss can
-  still confirm a wrong trip. A new entry's first learned run also costs
-  it one age step.
-- The predictor model takes a block's fetch faults from the test's memory
-  and page tables, and a fault that only the L2 injects from the exception
-  micro-op that rename takes. A block whose injected fault an earlier
-  redirect withdraws, with a branch behind it, is therefore still not
-  followed exactly, and no test places branches behind injected L2
-  errors. The model cannot compare the slots of an early-hit correction,
+- Loop training takes every committed branch end whose key matches an
+  entry. A jump, call or return at a key that aliases a loop branch (512
+  KiB apart) trains that entry as taken, as an aliasing conditional branch
+  could before. A committed block without predecode information trains no
+  loop entry, and the predictor model does not model that case.
+- The predictor model cannot compare the slots of an early-hit correction,
   which the trace does not show, and checks its end, direction and target
   only. When the correction comes before the hit's last micro-op is on the
   bus, the model takes that end from the corrected target, and only the
-  back-end model's check of that micro-op ties it to the bus.
-- The micro-op `br_kind` of a coroutine swap reads `BR_ICALL`; only the
-  predictor's own kind is `BR_SWAP`.
+  back-end model's check of that micro-op ties it to the bus. An early-hit
+  correction that loses its cycle to a back-end redirect of the same block
+  is dropped, as the interface chapter states, and no run of the test list
+  reaches that case.
 - The unit benches of the fetch side and the issue stage were written with
   their units, and so were `ucache_unit` and `uopq_unit`. The micro-op
   queue and the micro-op cache arrays also have benches written from the
   documents alone (`uopq_spec`, `ucache_spec`), which agree with the RTL.
-  Five rules that these benches need are not stated at the units' ports
-  (the verification chapter, Micro-op queue and cache references), among
-  them that `fill_hold_i` must be high in the cycle after a fence, and
-  that the micro-op cache unit itself ignores a fill across a page.
-- Layout: `dif_uop_issue` misses setup at WC by 4.3 ps from the final prediction
-  read (`final_rd_i`, the offset of slot 0) to the lane targets of its
-  micro-op queue port (`queue_uops_o`, lane 15). The path runs from the
-  FTQ's final read through the issue stage into the micro-op queue in one
-  cycle, from port to port against a quarter of the period on each side.
-  The first layout missed by 224.3 ps, to the predecode information
-  (`pd_info_o`). The second, after the cut end, lane mask and carry were
-  tabulated per corrected end and the checked prediction was taken
-  straight from the correction, missed by 4.3 ps. A third run of the same
-  RTL with a 20 ps setup margin for timing repair missed by 43.1 ps and
-  was not kept. A change of the micro-op queue that takes the final
-  prediction off its write enables and its bus data select is not in this
-  design, because the queue was not laid out again with it.
+  Their rules are now stated at the units' ports, except the second-line
+  hit rule that the verification chapter gives. `uopq_spec` seed 39, which
+  is not in the test list, misses the floor of its cover point
+  `uq_reset_hit_offered` (1 against 2) with no mismatch.
 - Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
   page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
   against a quarter of the period on each side. The path starts at the
@@ -487,10 +465,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   by hand, in 560 s). Induction at the shipped size did not finish in 50
   minutes. The folded-history proof runs at a reduced size only.
 - The TAGE decay step is reached only by `tage_decay`, with 7 and 52
-  decays on its two seeds. The epoch and stale rules of the useful reset
-  clear a nonzero useful counter a few times per run of
-  `tage_useful_reset`, but no run has yet shown one of them change an
-  allocation.
+  decays on its two seeds.
 - Coverage counts only procedural code and conditional operators, so plain
   continuous assignments are not measured.
 - Three redirect sources meeting in one cycle are not seen on the trace,
@@ -498,9 +473,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   pipeline (cover point `arb_three_sources`), and the test-level checks of
   who wins take the due P2, P3 and P4 requests from the predictor model.
 - Mutant m017 (FTQ prefetch pointer) is killed only by an FTQ assertion,
-  not by a check at the ports. Mutant m039, which never holds the
-  micro-op cache fill after a flush, is likewise killed only by two
-  assertions of `dif_fetch_control`.
+  not by a check at the ports. Mutant m039, which never holds the micro-op
+  cache fill after a flush, is likewise killed only by two assertions of
+  `dif_fetch_control`, and m052 only by the queue's `BusInOrder_A`. Mutant
+  m051 feeds only an assertion and is proved equivalent by `make mutants`
+  on every run.
 - Bare-mode fetch is limited to addresses below 2^48, because fetch
   addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
   an access fault.
@@ -516,3 +493,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   predictor.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
+
+- The reset test `uop_cache_reset` cannot catch a micro-op queue that
+  drives the bus in reset, because at the top level nothing reaches the
+  queue in reset and the sweep keeps fetch idle afterwards. Only the two
+  queue benches check that rule.
+
+- `l2_quiet_loop` requires no L2 writes and no lost reads after warm-up,
+  but the earlier L2 rules also settled in that loop, so it fails on them
+  only through the predictor model's checks of every update.
+
+- The L2 model sends no error to an error site in the 16 cycles after a
+  FENCE.I, because a fill buffer that FENCE.I discards before it sends its
+  address cannot be seen at the port, and the predictor model could not
+  place such an error.
