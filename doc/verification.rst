@@ -71,15 +71,8 @@ Testbench
        because an earlier redirect of the block can withdraw the exception
        micro-op before rename takes it. A fault that the memory does not
        show, such as an injected L2 error, is taken from the exception
-       micro-op that rename takes, and from the AXI port: a demand fill
-       whose beat has SLVERR or DECERR serves the part that waits on it,
-       which belongs to the oldest block in flight with a part in that
-       line and no micro-op on the bus yet, because fetch takes blocks in
-       FTQ order and holds later blocks while a part waits. A prefetch or
-       a burst that a FENCE.I discarded serves no part, and the AXI model
-       sends no error to an error site in the 16 cycles after a FENCE.I,
-       because a discarded buffer can still send its address then and
-       the port does not show it. Predecode
+       micro-op that rename takes, and from the fetch response probe
+       (see L2 errors below). Predecode
        treats a faulting part as zero, so the model leaves the branches
        from the fault on out of training and out of its predecode check,
        and counts every parcel from the fault to the corrected end as the
@@ -98,6 +91,12 @@ Testbench
        counts the micro-ops of each path on the bus, and checks the rules
        of the cache that the ports show, as described under Micro-op cache
        tests.
+   * - Fetch response probe
+     - Sits beside ``dif_fetch`` and ``dif_deliver`` and passes to the
+       predictor model each block that F1 takes (``fetch_req``) and each
+       response that delivery takes (``fetch_resp``), with its FTQ index
+       and the faults of its parts. A netlist build has no probe, so the
+       model then takes L2 errors from the bus alone.
    * - Decode rate probe
      - Sits beside ``dif_deliver`` and reads its stage signals. Over the
        window of a rate test it counts the micro-ops that leave decode, the
@@ -844,15 +843,54 @@ placed, where the RTL reports on ``train_alloc`` the table below the one
 that the copy expects (T3 against T4 without the epoch rule, T5 against T6
 without the stale rule).
 
-Seeds 1 and 17 of ``l2_error_branches`` in the simulator count 294 and 344
+L2 errors
+~~~~~~~~~
+
+An error line serves only the parts that wait on its fill buffer, and
+those belong to the block in F2. A later block that uses the same line
+can wait in the FTQ behind an older block that holds F2. When the error
+arrives first, no part waits on it, the buffer is freed, and the later
+block misses again and fetches the line with a new burst. The AXI port
+cannot tell these cases apart, so the predictor model takes the fault of
+each part from the response that delivery takes, and checks it against
+the port.
+
+The model follows every burst from its address to its last beat. A burst
+counts as a prefetch when ``prefetch_issued`` pulses in the cycle after its
+address is accepted, because the event is registered. A burst that a
+FENCE.I discarded counts for nothing. A part can meet an error line from
+the cycle before F1 takes its block, because a lookup also takes a line
+from a Full or Last buffer. The model therefore takes an access fault of a
+part as an L2 error when an error burst on the part's line ended in that
+window. It fails a run when a part comes back without a fault after a
+demand burst with an error on its line ended in that window and no good
+burst of the line followed, because the line is then in no buffer and not
+in the cache.
+
+The specification does not say whether a lookup that finds an error line
+in a Full or Last buffer takes its fault, and it says that a prefetch with
+an error serves no part. In the RTL such a lookup takes the fault, also
+from a prefetch line, and the model accepts a fault in either case.
+
+The AXI model sends no error to an error site in the 16 cycles after a
+FENCE.I, because a buffer that the FENCE.I discarded can still send its
+address then, and the port does not show that the buffer was discarded.
+
+Seeds 1 and 17 of ``l2_error_branches`` in the simulator count 322 and 337
 commits with a branch behind an L2 error whose fault micro-op rename took,
-and 45 and 31 behind one that a redirect withdrew. A copy of the predictor
-model that ignores the AXI port fails seed 1 in cycle 6,687, where the
-next prediction of a site block still lists in the copy the branch behind
-an L2 error that the RTL left out of its training. An earlier form of the
-test also showed that predecode counts the zeroed parcels as instruction
-ends, since the RTL then dropped an old second slot past the fault that a
-model without that rule merged.
+and 48 and 42 behind one that a redirect withdrew. A copy of the predictor
+model that ignores the fetch response fails seed 1 in cycle 6,702, where
+the next prediction of a site block still lists in the copy the branch
+behind an L2 error that the RTL left out of its training. The earlier
+model gave each error line to the oldest block in flight with a part in
+the line, and failed seed 1 in cycle 107,205. There the error arrived
+while an older block held F2, and the block that the model had faulted
+later fetched its second line again without an error. With the faults of
+the second parts cleared in a copy of the probe, seed 1 fails in cycle
+4,311 on the check above. An earlier form of the test also showed that
+predecode counts the zeroed parcels as instruction ends, since the RTL
+then dropped an old second slot past the fault that a model without that
+rule merged.
 
 Decode path rate
 ~~~~~~~~~~~~~~~~

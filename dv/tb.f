@@ -8,3 +8,4 @@ dv/formal/sc_props.sv
 dv/formal/l2_props.sv
 dv/formal/arb_cover.sv
 dv/tb/decode_rate_probe.sv
+dv/tb/fetch_resp_probe.sv

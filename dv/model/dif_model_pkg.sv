@@ -7,6 +7,14 @@ package dif_model_pkg;
 
   import dif_pkg::*;
 
+  // Fetch request into F1 and response to delivery, set by the probe beside the design. A netlist
+  // build has no probe.
+  bit          fetch_resp_probed;
+  bit          fetch_req_taken;
+  fetch_req_t  fetch_req;
+  bit          fetch_resp_taken;
+  fetch_resp_t fetch_resp;
+
   // Expected decode of one instruction, laid out like dif_pkg::decoded_t
   typedef struct packed {
     uop_op_e    op;
@@ -308,6 +316,7 @@ package dif_model_pkg;
     int                 idx;
     bit [VADDR_W-1:0]   start;
     longint unsigned    p1_cycle;
+    longint unsigned    f1_cycle;
     bit                 carry_in;
     bit                 l0_hit;
     model_entry_t       l0_entry;
@@ -366,7 +375,6 @@ package dif_model_pkg;
     int                 fault_end;
     bit                 fault_seen;
     bit                 l2_fault;
-    bit                 bus_seen;
     bit                 to_p4;
     block_pred_t        p4;
     int                 p4_it_provider;

@@ -138,6 +138,14 @@ class dif_pred_model;
   bit               burst_error[1 << AXI_ID_W];
   bit               burst_prefetch[1 << AXI_ID_W];
   bit               burst_discarded[1 << AXI_ID_W];
+  bit               burst_labelled[1 << AXI_ID_W];
+  bit               ar_last_valid;
+  int               ar_last_id;
+
+  // Last beats by physical line, of bursts that no FENCE.I discarded
+  longint unsigned  line_error_end[bit [PADDR_W-1:0]];
+  longint unsigned  line_demand_error_end[bit [PADDR_W-1:0]];
+  longint unsigned  line_good_end[bit [PADDR_W-1:0]];
 
   // Statistics
   longint unsigned blocks_predicted;
@@ -314,7 +322,13 @@ class dif_pred_model;
       burst_error[i] = 0;
       burst_prefetch[i] = 0;
       burst_discarded[i] = 0;
+      burst_labelled[i] = 0;
     end
+    ar_last_valid = 0;
+    ar_last_id = 0;
+    line_error_end.delete();
+    line_demand_error_end.delete();
+    line_good_end.delete();
     foreach (l0_pred[i]) begin
       l0_pred[i] = '0;
       l0_train[i] = '0;
@@ -1406,6 +1420,7 @@ class dif_pred_model;
     b.idx = 0;
     b.start = '0;
     b.p1_cycle = 0;
+    b.f1_cycle = 0;
     b.carry_in = 0;
     b.l0_hit = 0;
     b.l0_entry = '0;
@@ -1483,7 +1498,6 @@ class dif_pred_model;
     b.fault_end = PARCELS;
     b.fault_seen = 0;
     b.l2_fault = 0;
-    b.bus_seen = 0;
     b.early_seen = 0;
     b.early_end = -1;
     b.early_taken = 0;
@@ -1946,6 +1960,7 @@ class dif_pred_model;
     b.idx = int'(tr.alloc_idx);
     b.start = tr.alloc_pred.start;
     b.p1_cycle = cycle;
+    b.f1_cycle = cycle;
     b.carry_in = carries_in(b.start);
 
     // Checkpoint before the block's own bits
@@ -3720,6 +3735,9 @@ class dif_pred_model;
     later_stages(cycle, tr);
     check_p2(cycle, tr);
 
+    // Take the L2 bursts and the fetch response before a flush of this cycle frees their blocks
+    note_l2_errors(cycle);
+
     // The winner frees and repairs before P1 allocates the corrected successor
     if (tr.redirect_valid) on_redirect(cycle, tr);
     check_ras_full(cycle, tr);
@@ -3737,10 +3755,10 @@ class dif_pred_model;
       end
     end
     ras_commit_due(cycle);
+    note_fetch_request(cycle);
 
     // Fetch faults on the bus and from the L2 limit the predecode information of their blocks
     note_fetch_faults();
-    note_l2_errors(tr);
     note_cached_ends(tr);
 
     // Training sees the commit in the cycle it is taken
@@ -3788,73 +3806,124 @@ class dif_pred_model;
     end
   endfunction
 
-  // Take a fault that the L2 injects from the AXI port. A line with SLVERR or DECERR goes to the
-  // part that waits on it, and fetch takes blocks in FTQ order and holds the later ones while a
-  // part waits, so that part belongs to the oldest block in flight that uses the line and has put
-  // no micro-op on the bus yet. A prefetch with an error serves no part, and neither does a burst
-  // that a FENCE.I discarded. A buffer that had not sent its address by the FENCE.I is discarded
-  // too but cannot be told apart here, so the L2 model leaves the bursts right after a FENCE.I
-  // without errors on the lines of its error sites.
-  function void note_l2_errors(trace_t tr);
+  // Take a fault that the L2 injects from the fetch response, which names the block. An error line
+  // serves only the parts of the F2 block, and a later block on the line can wait behind an older
+  // one in F2 until the line is freed, then miss again and get a good burst. The AXI port cannot
+  // tell these cases apart.
+  function void note_l2_errors(longint unsigned cycle);
     axi_r_t beat;
-    for (int i = 0; i < BUS_SLOTS; i++)
-      if (vif.uop_valid[i] && blocks[int'(vif.uop[i].ftq_idx)].valid)
-        blocks[int'(vif.uop[i].ftq_idx)].bus_seen = 1;
+    bit [PADDR_W-1:0] line;
+
+    // Label last cycle's burst by its registered event
+    if (ar_last_valid) begin
+      burst_prefetch[ar_last_id] = vif.events.prefetch_issued;
+      burst_labelled[ar_last_id] = 1;
+    end
+    ar_last_valid = 0;
 
     // Follow each burst from its address to its last beat
     beat = vif.axi_r;
     if (vif.axi_r_valid && vif.axi_r_ready) begin
       if (beat.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR}) burst_error[beat.id] = 1;
-      if (beat.last) begin
-        burst_open[beat.id] = 0;
-        if (burst_error[beat.id] && !burst_prefetch[beat.id] && !burst_discarded[beat.id])
-          take_l2_error(tr, burst_line[beat.id]);
+      if (beat.last && !burst_discarded[beat.id]) begin
+        line = burst_line[beat.id];
+        if (!burst_labelled[beat.id])
+          fail(cycle, $sformatf("last beat of id %0d before its fill event", beat.id));
+        if (!burst_error[beat.id]) line_good_end[line] = cycle;
+        else begin
+          line_error_end[line] = cycle;
+          if (!burst_prefetch[beat.id]) line_demand_error_end[line] = cycle;
+        end
       end
+      if (beat.last) burst_open[beat.id] = 0;
     end
     if (vif.axi_ar_valid && vif.axi_ar_ready) begin
       burst_line[vif.axi_ar.id] = {vif.axi_ar.addr[PADDR_W-1:6], 6'd0};
       burst_open[vif.axi_ar.id] = 1;
       burst_error[vif.axi_ar.id] = 0;
-      burst_prefetch[vif.axi_ar.id] = vif.events.prefetch_issued;
+      burst_prefetch[vif.axi_ar.id] = 0;
+      burst_labelled[vif.axi_ar.id] = 0;
       burst_discarded[vif.axi_ar.id] = 0;
+      ar_last_valid = 1;
+      ar_last_id = int'(vif.axi_ar.id);
     end
 
     // Discard the open bursts at a FENCE.I
     if (vif.redirect_valid && vif.redirect_ready && vif.redirect.cause == CAUSE_FENCE_I)
       foreach (burst_open[i]) if (burst_open[i]) burst_discarded[i] = 1;
+
+    if (fetch_resp_taken) note_fetch_response(cycle, fetch_resp);
   endfunction
 
-  function void take_l2_error(trace_t tr, bit [PADDR_W-1:0] line);
-    for (int n = 0; n < FTQ_ENTRIES; n++) begin
-      int idx;
-      int part;
-      idx = (int'(tr.head) + n) % FTQ_ENTRIES;
-      if (!blocks[idx].valid || blocks[idx].bus_seen) continue;
-      part = part_on_line(blocks[idx].start, line);
-      if (part < 0) continue;
-      if (verbose)
-        $display("pred_l2_error %0d idx %0d start %h line %h part %0d", vif.cycle, idx,
-                 blocks[idx].start, line, part);
-      l2_error_blocks++;
-      if (part >= blocks[idx].fault_end) return;
-      for (int k = part; k < blocks[idx].fault_end; k++)
-        if (blocks[idx].inst_end[k] && blocks[idx].br_kind[k] != BR_NONE) faulted_branches++;
-      blocks[idx].fault_end = part;
-      blocks[idx].l2_fault = 1;
+  // Note when F1 takes a block. Take it after the flush and the allocation of this cycle, because
+  // a request that the flush drops belongs to a freed block, and F1 can take the block that P1
+  // allocates in the same cycle.
+  function void note_fetch_request(longint unsigned cycle);
+    int idx;
+    if (!fetch_req_taken) return;
+    idx = int'(fetch_req.ftq_idx);
+    if (blocks[idx].valid && blocks[idx].start == fetch_req.start) blocks[idx].f1_cycle = cycle;
+  endfunction
+
+  function void note_fetch_response(longint unsigned cycle, fetch_resp_t resp);
+    int idx;
+    int memory_fault;
+    int split;
+    idx = int'(resp.ftq_idx);
+    if (!blocks[idx].valid || blocks[idx].start != resp.start) begin
+      fail(cycle, $sformatf("fetch response idx %0d start %h, the model holds %0d %h", idx,
+                            resp.start, blocks[idx].valid, blocks[idx].start));
       return;
     end
+
+    // Skip an early micro-op cache hit, which carries no bytes and is used as its lines hold it
+    if (!resp.parcels_valid) return;
+
+    memory_fault = faults == null ? PARCELS : faults.first_fault(full_address(resp.start));
+    split = (resp.start[5] && resp.start[4:1] != 0) ? PARCELS - int'(resp.start[4:1]) : PARCELS;
+    check_l2_part(cycle, idx, 0, resp.fault_lo, memory_fault);
+    if (split < PARCELS && !resp.fault_lo.valid)
+      check_l2_part(cycle, idx, split, resp.fault_hi, memory_fault);
   endfunction
 
-  // First parcel of the block's part in a physical line, -1 when neither part is in it
-  function automatic int part_on_line(bit [VADDR_W-1:0] start, bit [PADDR_W-1:0] line);
+  // A part can meet an error line from the cycle before F1 takes its block, because a lookup also
+  // takes the line from a Full or Last buffer
+  function void check_l2_part(longint unsigned cycle, int idx, int part, fetch_fault_t fault,
+                              int memory_fault);
+    longint unsigned error_end;
+    bit [VADDR_W-1:0] address;
     bit [PADDR_W-1:0] pa;
-    bit [VADDR_W-1:0] second;
-    if (mem.to_pa(full_address(start), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6]) return 0;
-    if (!start[5] || start[4:1] == 0) return -1;
-    second = {start[VADDR_W-1:6], 6'd0} + VADDR_W'(64);
-    if (mem.to_pa(full_address(second), pa) && pa[PADDR_W-1:6] == line[PADDR_W-1:6])
-      return PARCELS - int'(start[4:1]);
-    return -1;
+    bit [PADDR_W-1:0] line;
+    if (memory_fault <= part) return;
+    address = blocks[idx].start;
+    if (part > 0) address = {address[VADDR_W-1:6], 6'd0} + VADDR_W'(64);
+    if (!mem.to_pa(full_address(address), pa)) return;
+    line = {pa[PADDR_W-1:6], 6'd0};
+
+    // Fail a good part after a demand error on its line, unless a good burst of the line followed
+    if (!fault.valid) begin
+      if (!line_demand_error_end.exists(line)) return;
+      error_end = line_demand_error_end[line];
+      if (error_end + 1 >= blocks[idx].f1_cycle &&
+          !(line_good_end.exists(line) && line_good_end[line] > error_end))
+        fail(cycle, $sformatf("idx %0d start %h part %0d good after the error of line %h in %0d",
+                              idx, blocks[idx].start, part, line, error_end));
+      return;
+    end
+
+    // Take an access fault as an L2 error when an error burst on the line can have served the
+    // part. Other faults come from the page tables and the address, as on the bus.
+    if (fault.cause != EXC_FETCH_ACCESS || !line_error_end.exists(line)) return;
+    if (line_error_end[line] + 1 < blocks[idx].f1_cycle) return;
+    if (verbose)
+      $display("pred_l2_error %0d idx %0d start %h line %h part %0d", cycle, idx,
+               blocks[idx].start, line, part);
+    l2_error_blocks++;
+    blocks[idx].l2_fault = 1;
+    if (part >= blocks[idx].fault_end) return;
+    for (int k = part; k < blocks[idx].fault_end; k++)
+      if (blocks[idx].inst_end[k] && blocks[idx].br_kind[k] != BR_NONE) faulted_branches++;
+    blocks[idx].fault_end = part;
   endfunction
 
   // Record where a block from the micro-op cache ends on the bus. Take it while rename stalls as
