@@ -796,9 +796,12 @@ finished, and the reviewer worked cases through them without the RTL.
        so the model and the RTL train different entries and the test
        fails without a design error.
      - medium
-     - Fixed later in the model. It reads the AXI port and gives a demand
-       fill that returns an error to the block that the fill served, so a
-       fault that a redirect withdraws is followed as the RTL follows it.
+     - Fixed later in the model. A probe beside fetch and delivery gives
+       it the FTQ index and the part faults of each fetch response, and an
+       access fault counts as an L2 error when an error burst on that line
+       ended in time for the block. The model checks the AXI port against
+       that, so a fault that a redirect withdraws is followed as the RTL
+       follows it.
      - ``fault_branches`` (page, access and walker faults) and
        ``l2_error_branches`` (errors injected by the L2, with floors on
        faults taken and withdrawn)

@@ -43,9 +43,11 @@ Testbench
    * - AXI model
      - Returns fills with random latency, out of order by ID, with
        interleaved beats and injected SLVERR and DECERR. A test can name
-       error sites, whose demand fills get an error at a set rate while
-       their prefetches stay good. It checks the rules of the AXI4 read
-       master.
+       error sites, whose demand fills get an error at a set rate. It
+       tells a prefetch from a demand fill by the ``prefetch_issued``
+       event of the same cycle, which is registered and so arrives a cycle
+       late, and some prefetches of an error site therefore get an error
+       too. It checks the rules of the AXI4 read master.
    * - Page-table model
      - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes,
        with chosen page and access faults and random latency. It checks
