@@ -60,24 +60,32 @@ vector differ between instances.
   checkpoint on every redirect and override, whose top gives a return's
   target in P1 at no bubble. JALR follows the hint table of the RISC-V
   unprivileged specification, so a coroutine swap between two link
-  registers pops and then pushes.
+  registers pops and then pushes, and reaches rename with the kind
+  `BR_SWAP` from decode and from the micro-op cache alike.
 - ITTAGE with a base table and six tagged tables of 512 entries, targets
   stored through a 16-entry region table, overriding the indirect target
-  in P3 at two bubbles. Training compares full targets, with
-  `alt_differs` taken from its own forwarded writes.
+  in P3 at two bubbles. Tags mix in the low start bits, so two jumps whose
+  rows meet through the path history keep apart. Training judges a target
+  by the full address that it predicted, keeps it only while its region
+  pointer still names the committed region, and takes `alt_differs` from
+  its own forwarded writes.
 - A statistical corrector of four 512-row tables of 6-bit counters with an
   adaptive threshold, and a 64-entry loop predictor whose four speculative
   trackers are part of every checkpoint, both overriding TAGE in P3 at two
-  bubbles. Both slots of a block are looked up, training counts the
-  instances that the trackers count, and an entry that keeps failing
-  before it is confident ages out.
+  bubbles. Both slots of a block are looked up, training takes every
+  committed instance of a tracked loop branch at a branch end, whichever
+  slot holds it, and an entry that keeps failing before it is confident
+  ages out, from its second learned run on.
 - An 8,192-entry 8-way L2 BTB in single-port RAMs that also hold its
   valid bits and replacement state, read for every block and used in P4
   for blocks that missed the L1 BTB, overriding at three bubbles. The first
   block after a back-end redirect does not wait for it. Training asks for
   an L2 update only where the L2 could predict differently, leaves
   indirect targets that ITTAGE predicts to ITTAGE, and reads the set
-  before it writes, so a tag never takes a second way.
+  before it writes, so a tag never takes a second way. An update compares
+  in the cycle after its read and takes the port for a write only when
+  the entry differs, and a lost read alone starts no update, so a loop
+  predicted from the L2 settles with no writes and no lost reads.
 - Training of one committed block per cycle that never stalls prediction,
   with forwarding of its own recent writes, and a post-reset sweep of the
   predictor tables.
@@ -89,12 +97,16 @@ vector differ between instances.
   lines and pages, and decode of six RV64GC instructions per cycle with
   compressed expansion.
 - A micro-op cache of 4,096 micro-ops (64 sets of 8 ways, eight micro-ops
-  a line) keyed by fetch block, with the physical page, carry-in and
-  decoded end in its tags. It is looked up beside the instruction cache,
+  a line) keyed by fetch block. Lines are selected by the block's start
+  alone, and the physical page, carry-in and decoded end of the selected
+  line then gate the hit, because a fill clears every line of its start.
+  It is looked up beside the instruction cache,
   filled from decode, cleared by FENCE.I and SFENCE.VMA, and never holds a
   page-crossing block, a carry-in block at a page start or a fault. A
   micro-op queue takes a whole cached block or a decode group per cycle
-  and issues eight micro-ops per cycle to rename.
+  and issues eight micro-ops per cycle to rename, and keeps the bus empty
+  in reset and in the first cycle after it. Its hit rate is counted at
+  commit, on the blocks whose micro-ops came from it.
 - Fixed redirect costs, measured by the testbench on every event: 0
   bubbles for an L0 hit and for a return from the stack, 1 for a P2
   override, 2 for a P3 override, 3 for a P4 override, and 3 cycles from a
