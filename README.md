@@ -333,11 +333,14 @@ come from it. The test build lowers the useful-reset period of TAGE to
   delivered from the micro-op cache. The micro-ops per cycle from the
   cache are counted on the bus (`bus_cached`).
 - Only two fill collectors follow decode, so a block that passes while
-  both are busy is not filled, and a fill that meets a busy fill buffer
-  is dropped. A fill clears any line of its set with the same 8-bit
-  signature, so a signature collision can evict an unrelated block.
-  Micro-ops after an illegal instruction are not stored, so a hit whose
-  slot lies there goes through decode.
+  both are busy is not filled, and a fill that meets a busy fill buffer is
+  dropped. A fill clears any line of its set with the same 8-bit
+  signature, so a signature collision can evict an unrelated block. The
+  signature is taken from the start alone, so a block decoded on another
+  page replaces the copy of the old page, and two address spaces that run
+  one virtual start from different pages evict each other. Micro-ops after
+  an illegal instruction are not stored, so a hit whose slot lies there
+  goes through decode.
 - A fill is held off the arrays from a flush until the first block after
   it has been read, but the new block of a P2 or P3 override is read in
   the flush cycle itself, so a waiting fill can still take its lookup.
@@ -379,20 +382,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   hit rule that the verification chapter gives. `uopq_spec` seed 39, which
   is not in the test list, misses the floor of its cover point
   `uq_reset_hit_offered` (1 against 2) with no mismatch.
-- Layout: `dif_uop_cache` misses setup at WC by 125.5 ps from the physical
-  page compare (`cmp_ppn_i`) to its record (`rec_o`), port to port
-  against a quarter of the period on each side. The path starts at the
-  ITLB's hit register, passes the page compare in front of the way select
-  of about 2,100 record bits, and continues in the same cycle through the
-  withdraw in `dif_fetch` and the stored-kind logic of `dif_uop_issue` to
-  the F3 registers. The first layout also missed hold at BC by 42.7 ps and
-  setup by 92.9 ps, and the second, with the larger buffer cap of hold
-  repair, met hold and missed setup by 125.5 ps. A third design selected
-  the lines by tag alone, let the page compare gate only the record and
-  left the page out of the fill signature. It met both corners (+58.2 ps
-  at WC) but failed `loop_repair` seed 1 in Verilator, where a cached
-  micro-op carried another target than its block's final prediction, so
-  it is not in this design.
+- Layout: the worst path of `dif_uop_cache` (+58.2 ps at WC) runs from the
+  ITLB's hit register through the page compare, which gates the hit record
+  of the line that the start selected, and continues in the same cycle
+  through the withdraw in `dif_fetch` and the stored-kind logic of
+  `dif_uop_issue` to the F3 registers, against a quarter of the period on
+  each side. An earlier design with the page compare in front of the way
+  select missed by 125.5 ps. The lookup by start alone had been withdrawn
+  once because `loop_repair` seed 1 failed in Verilator, and that failure
+  was in the back-end model's check of an early-hit correction that a
+  back-end redirect of the same block had dropped, which the model now
+  skips.
 - Layout: the P2 shares of the SDC (the L1 BTB 47% of the cycle, TAGE's
   directions 56%, the other reads 60%, and a quarter for the FTQ at its
   write port) come from the unit layouts of the L1 BTB and TAGE, not from
