@@ -213,16 +213,16 @@ synthesis and layout.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
-| `dif_bpu` | 26,720 | 2,967 | 0 | 17.5 | 23.7 | 207.8 | 9.1 | 0 | 159 | passed |
-| `dif_bpu_train` | 11,095 | 1,378 | 0 | 48.0 | 20.6 | 648.6 | 5.2 | 0 | 557 | passed |
+| `dif_bpu` | 27,952 | 3,096 | 0 | -19.3 | 20.1 | 185.8 | 10.2 | 0 | 105 | failed |
+| `dif_bpu_train` | 11,556 | 1,414 | 0 | 81.4 | 19.5 | 659.7 | 6.8 | 0 | 367 | passed |
 | `dif_btb_l1` | 14,377 | 10,416 | 36 | 367.7 | 40.5 | 782.4 | 17.8 | 0 | 312 | passed |
-| `dif_btb_l2` | 21,447 | 51,087 | 128 | 261.7 | 12.4 | 908.7 | 10.2 | 0 | 258 | passed |
-| `dif_ftq` | 167,423 | 27,398 | 27 | 94.6 | 5.6 | 567.6 | 6.5 | 0 | 2,568 | passed |
+| `dif_btb_l2` | 21,785 | 51,166 | 128 | 159.4 | 32.6 | 888.9 | 11.0 | 0 | 565 | passed |
+| `dif_ftq` | 177,694 | 28,274 | 27 | 80.4 | 7.0 | 561.5 | 3.1 | 0 | 608 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
-| `dif_ittage` | 7,172 | 8,840 | 34 | 379.1 | 28.3 | 978.5 | 18.2 | 0 | 302 | passed |
-| `dif_ittage_train` | 16,955 | 2,385 | 0 | 606.4 | 28.1 | 954.5 | 9.4 | 0 | 156 | passed |
+| `dif_ittage` | 7,757 | 8,911 | 34 | 480.0 | 24.5 | 987.9 | 18.4 | 0 | 105 | passed |
+| `dif_ittage_train` | 24,748 | 3,407 | 0 | 557.5 | 32.9 | 919.5 | 7.1 | 0 | 411 | passed |
 | `dif_l0_btb` | 38,573 | 5,173 | 0 | 80.7 | 18.6 | 501.5 | 15.8 | 0 | 1,140 | passed |
-| `dif_loop_pred` | 18,658 | 2,628 | 0 | 129.4 | 49.5 | 687.7 | 15.1 | 0 | 191 | passed |
+| `dif_loop_pred` | 36,454 | 4,418 | 0 | 95.9 | 56.1 | 650.3 | 15.0 | 0 | 642 | passed |
 | `dif_ras` | 13,791 | 1,996 | 0 | 93.1 | 12.7 | 664.6 | 8.7 | 0 | 136 | passed |
 | `dif_sc` | 1,460 | 2,062 | 8 | 557.6 | 19.4 | 973.0 | 7.3 | 0 | 215 | passed |
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
@@ -230,27 +230,34 @@ synthesis and layout.
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
-| `dif_fetch_control` | 16,488 | 1,649 | 0 | 168.1 | 19.5 | 701.4 | 6.6 | 0 | 603 | passed |
+| `dif_fetch_control` | 16,475 | 1,660 | 0 | 219.1 | 7.1 | 724.7 | 2.8 | 0 | 210 | passed |
 | `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
 | `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
-| `dif_uop_cache` | 212,723 | 86,627 | 40 | -125.5 | 45.7 | 390.5 | 9.2 | 0 | 1,479 | failed |
+| `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 431 | passed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
-| `dif_decode` | 9,722 | 866 | 0 | 158.3 | 24.2 | 728.2 | 23.3 | 0 | 763 | passed |
+| `dif_decode` | 9,687 | 867 | 0 | 166.6 | 13.7 | 729.5 | 16.5 | 0 | 152 | passed |
 | `dif_ibuf` | 39,303 | 5,410 | 0 | 294.0 | 16.0 | 1022.3 | 10.6 | 0 | 470 | passed |
 | `dif_predecode` | 46,761 | 5,059 | 0 | 89.5 | 30.0 | 649.5 | 13.0 | 0 | 374 | passed |
-| `dif_uop_fill` | 39,378 | 5,306 | 0 | 474.0 | 27.6 | 1142.3 | 10.3 | 0 | 485 | passed |
-| `dif_uop_issue` | 59,782 | 6,904 | 0 | -4.3 | 25.9 | 590.4 | 10.8 | 0 | 3,738 | failed |
-| `dif_uop_queue` | 162,284 | 19,777 | 0 | 128.0 | 42.5 | 652.5 | 14.8 | 0 | 2,518 | passed |
-| `dif_path_merge` | 1,747 | 157 | 0 | 206.1 | 104.9 | 757.0 | 68.7 | 0 | 252 | passed |
-| `dif_side_join` | 104 | 10 | 0 | 1168.6 | 108.1 | 1227.5 | 71.0 | 0 | 851 | passed |
+| `dif_uop_fill` | 39,008 | 5,255 | 0 | 414.4 | 27.9 | 814.3 | 9.8 | 0 | 248 | passed |
+| `dif_uop_issue` | 61,736 | 7,045 | 0 | 17.4 | 35.0 | 594.5 | 12.6 | 0 | 487 | passed |
+| `dif_uop_queue` | 167,429 | 20,215 | 0 | 143.7 | 43.1 | 659.4 | 18.5 | 0 | 628 | passed |
+| `dif_path_merge` | 1,752 | 157 | 0 | 237.8 | 114.2 | 770.9 | 72.3 | 0 | 155 | passed |
+| `dif_side_join` | 109 | 11 | 0 | 1168.8 | 107.9 | 1227.6 | 70.9 | 0 | 149 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-33 units. The units that fail are listed under Known issues. The four
-joining units (`dif_ckpt_keep`, `dif_sweep_limit`, `dif_path_merge` and
-`dif_side_join`) were laid out later, one at a time by
-`make pnr-unit-UNIT` on a heavily loaded machine, so their run times are
+33 units. The unit that fails is listed under Known issues. The 15
+units whose RTL changed with the training, tag, lookup, swap, reset and
+event changes were laid out again on this design by `make pnr-unit-UNIT`,
+one to four at a time, and proved again by `make equiv`: `dif_bpu`,
+`dif_bpu_train`, `dif_btb_l2`, `dif_ftq`, `dif_ittage`,
+`dif_ittage_train`, `dif_loop_pred`, `dif_fetch_control`,
+`dif_uop_cache`, `dif_decode`, `dif_uop_fill`, `dif_uop_issue`,
+`dif_uop_queue`, `dif_path_merge` and `dif_side_join`. The other 18 units
+keep the figures of their earlier runs, because neither their RTL nor the
+types that they use changed. `dif_ckpt_keep` and `dif_sweep_limit` were
+laid out one at a time on a heavily loaded machine, so their run times are
 long for their size. `dif_sweep_limit` and `dif_side_join` have a fixed
 core of 11 by 11 um in `syn/config.mk`, because at the shared utilization
 their die is narrower than the power grid's straps.
