@@ -389,6 +389,18 @@ come from it. The test build lowers the useful-reset period of TAGE to
   hit rule that the verification chapter gives. `uopq_spec` seed 39, which
   is not in the test list, misses the floor of its cover point
   `uq_reset_hit_offered` (1 against 2) with no mismatch.
+- Layout: `dif_bpu` misses setup at WC by 19.3 ps, from the L1 BTB's read
+  (`l1_lines_i`) to its P2 prediction (`p2_pred_o`), a path of the P2
+  share that the SDC gives the L1 BTB read. Its logic did not change, but
+  the metadata that it passes from ITTAGE to the FTQ grew by the
+  provider's region (28 bits), and its events and trace ports grew. It had
+  passed at +17.5 ps before. Two layouts of the RTL before the event
+  change missed by 26.7 ps (from `tage_taken_i` to `p2_pred_o`) and, with
+  a setup repair margin of 30 ps, by 28.8 ps (from `l0_entry_i` to
+  `alloc_pred_o`), and the layout of the RTL that lands missed by 19.3 ps.
+  Taking the ITTAGE metadata around `dif_bpu` straight to the FTQ was not
+  tried.
+
 - Layout: the worst path of `dif_uop_cache` (+58.2 ps at WC) runs from the
   ITLB's hit register through the page compare, which gates the hit record
   of the line that the start selected, and continues in the same cycle
