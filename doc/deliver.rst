@@ -80,6 +80,11 @@ Ports
      - out
      - ``pd_info_t``
      - One pulse per block, in the cycle after it leaves F3.
+   * - ``pd_info_cached_o``
+     - out
+     - logic
+     - Set with ``pd_info_valid_o`` when the block takes the micro-op
+       cache path, so that its information comes from its lines.
    * - ``pd_redirect_valid_o``, ``pd_redirect_o``
      - out
      - ``pd_redirect_t``
@@ -97,6 +102,11 @@ Ports
      - out
      - ``uc_fill_t``
      - Fills for the micro-op cache, see Fills.
+   * - ``uc_busy_skip_o``, ``uc_busy_skip_idx_o``
+     - out
+     - logic, index
+     - A block passes to F4 while both fill collectors are busy, so it is
+       not filled. The top level puts it into the trace.
    * - ``events_o``
      - out
      - ``perf_events_t``

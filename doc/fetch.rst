@@ -626,6 +626,16 @@ Events
 Each event is registered, so it pulses one cycle after its cause. Every
 other bit of ``events_o`` is zero.
 
+``uop_cache_hit`` counts tag hits, which is what you need to judge the
+arrays and the fills. The hit rate of delivered blocks is counted at
+commit by the FTQ (``uop_cache_committed`` over ``block_committed``, see
+:doc:`interface`, Micro-op cache hit rate), because only there is a block
+known to be on the correct path and counted exactly once.
+
+For the testbench, ``dif_fetch`` also gives ``uc_fill_go_o``, the
+micro-op cache's ``fill_go_o``, which the top level puts into the trace as
+``uc_fill_go``.
+
 Reset
 -----
 

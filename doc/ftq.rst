@@ -159,6 +159,13 @@ Ports
      - Stores predecode information in a held entry and marks it present.
        Its ``call_end`` and ``ret_end`` masks are also kept for
        ``redirect_ras_op_o``.
+   * - ``pd_info_cached_i``
+     - in
+     - logic
+     - Valid with ``pd_info_valid_i``. The information comes from the
+       block's micro-op cache lines, so the block's micro-ops come from
+       the micro-op cache. Kept in the entry's cached bit, which
+       allocation clears.
    * - ``redirect_idx_i``
      - in
      - ``[FTQ_IDX_W-1:0]``
@@ -234,6 +241,11 @@ Ports
      - logic
      - Combinational. The commit is taken: the queue is not empty and
        ``commit_idx_i`` is the head.
+   * - ``commit_cached_o``
+     - out
+     - logic
+     - Combinational. The commit is taken and the head's cached bit is
+       set. It gives the ``uop_cache_committed`` event.
    * - ``retire_valid_o``, ``retire_o``
      - out
      - logic, ``ftq_retire_t``

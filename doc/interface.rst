@@ -522,17 +522,40 @@ Each bit of ``events_o`` pulses for one cycle per event.
      - Pulses in the cycle after the first F2 cycle of a block whose
        micro-op cache compare hit by the rule of :doc:`fetch`, unless a
        flush dropped the block in that F2 cycle. Once per block, and only
-       for a block counted by ``uop_cache_access``. It counts tag hits, so
-       it also counts a hit that is withdrawn because its bytes fault and
-       a hit that delivery does not use because the carry-in differs or
-       the final end is not covered. A hit rate taken from it can
-       therefore be higher than the rate of hits that supply micro-ops.
+       for a block counted by ``uop_cache_access``. It counts tag hits on
+       any path, so it also counts a hit that is withdrawn because its
+       bytes fault and a hit that delivery does not use.
    * - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
    * - ``bus_empty``
      - No micro-op was valid on the bus.
    * - ``block_committed``
      - A commit was taken.
+   * - ``uop_cache_committed``
+     - A commit was taken of a block whose micro-ops came from the
+       micro-op cache. It pulses in the same cycle as ``block_committed``.
+
+Micro-op cache hit rate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The hit rate of the micro-op cache is ``uop_cache_committed`` divided by
+``block_committed``. Only a block on the correct path commits, and it
+commits once, so the rate is the share of correct-path blocks whose
+micro-ops the micro-op cache supplied, each block counted once. A block
+whose micro-ops come from the cache takes every one of them from it. A
+committed block that a back-end redirect cut inside the block counts by
+the path of the micro-ops it delivered before the cut.
+
+The FTQ keeps one bit per entry for this (see :doc:`ftq`). It is
+cleared when the entry is allocated and written with every predecode
+information of the entry, set when that information comes from the
+block's micro-op cache lines, that is when delivery takes the cached
+block, and cleared when it comes from predecode.
+
+``uop_cache_hit`` over ``uop_cache_access`` is not a hit rate of
+delivered blocks. It also counts wrong-path blocks, withdrawn hits and
+hits that delivery declines, and it leaves out blocks whose lookup was
+lost to a fill write.
 
 Verification trace
 ------------------
@@ -549,6 +572,34 @@ training. The exact cycle of each is given in :doc:`predictors`.
 ``bus_cached`` has a bit set for each slot of the rename bus in the same
 cycle whose micro-op came from the micro-op cache, so you can count the
 micro-ops that rename takes from each path.
+
+The trace also shows the micro-op cache's side of each block, so that a
+testbench can tell why a block did not come from the cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``resp_valid``, ``resp_idx``
+     - Delivery took a block from fetch in this cycle, and its FTQ index.
+   * - ``resp_uc_hit``, ``resp_no_fill``, ``resp_uc_carry_in``,
+       ``resp_uc_covered``
+     - ``hit``, ``no_fill``, ``carry_in`` and ``covered`` of the block's
+       ``uc`` record, after any withdraw.
+   * - ``resp_ppn``, ``resp_split``, ``resp_fault_lo``, ``resp_fault_hi``
+     - ``ppn_lo``, ``split`` and the ``valid`` bits of ``fault_lo`` and
+       ``fault_hi`` of the block.
+   * - ``uc_fill_valid``, ``uc_fill_start``, ``uc_fill_carry_in``,
+       ``uc_fill_ppn``, ``uc_fill_end``, ``uc_fill_count``
+     - Delivery offered a fill in this cycle, with its block start,
+       carry-in flag, physical page, end offset and micro-op count.
+   * - ``uc_fill_go``
+     - The buffered fill writes the micro-op cache in this cycle.
+   * - ``uc_busy_skip``, ``uc_busy_skip_idx``
+     - A block that could be filled passed from F3 to F4 while both fill
+       collectors were busy, and its FTQ index.
 
 Collisions
 ----------

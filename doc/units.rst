@@ -109,8 +109,10 @@ own, so that they can be laid out like the other units.
      - The accept of a back-end redirect for the fetch side, and the OR of
        the event pulses of the three sides.
 
-The trace field ``bus_cached`` enters ``dif_predict`` from delivery, so
-that the whole trace is assembled in one place.
+The trace field ``bus_cached`` and the micro-op cache fields of the trace
+(the block that delivery takes from fetch, the fill offered and the fill
+write) enter ``dif_predict`` from the top level, so that the whole trace
+is assembled in one place.
 
 Channels
 --------
@@ -171,11 +173,13 @@ Channels
      - Combinational read of a block's prediction. ``final_pred`` is set
        once no stage can change it, including in the cycle that the P3 or
        P4 decision is made. Predecode waits for it.
-   * - ``pd_info_valid``, ``pd_info_idx``, ``pd_info`` (``pd_info_t``)
+   * - ``pd_info_valid``, ``pd_info_idx``, ``pd_info`` (``pd_info_t``),
+       ``pd_info_cached``
      - deliver, predict
      - Branch positions, kinds and direct targets of a block, written once
        per block, from predecode or from the block's micro-op cache lines,
        no later than the cycle in which its first micro-op is on the bus.
+       ``pd_info_cached`` is set when they come from the lines.
    * - ``pd_redirect_valid``, ``pd_redirect`` (``pd_redirect_t``)
      - deliver, predict
      - Registered at the end of F3, from predecode or from the micro-op
@@ -290,6 +294,10 @@ port comes from delivery through ``dif_fetch``. Its rules are given in
      - out
      - ``fetch_resp_t``
      - Gains ``parcels_valid`` and the lookup record ``uc``.
+   * - ``uc_fill_go_o``
+     - out
+     - logic
+     - ``fill_go_o`` of the micro-op cache, for the trace.
 
 Fetch control unit
 ------------------
@@ -435,6 +443,11 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - out
      - logic, ``uc_fill_t``
      - Registered fill, see :doc:`deliver`.
+   * - ``busy_skip_o``, ``busy_skip_idx_o``
+     - out
+     - logic, index
+     - A block that a collector would take passes while both collectors
+       are busy, and is not filled. For the trace only.
 
 .. list-table:: ``dif_uop_queue`` ports
    :header-rows: 1

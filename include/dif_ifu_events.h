@@ -32,8 +32,9 @@
 #define DIF_IFU_EVENT_BIT_OVERRIDE_P3        17u
 #define DIF_IFU_EVENT_BIT_OVERRIDE_P2        18u
 #define DIF_IFU_EVENT_BIT_BLOCK_PREDICTED    19u
+#define DIF_IFU_EVENT_BIT_UOP_CACHE_COMMITTED 20u
 
-#define DIF_IFU_EVENT_COUNT 20u
+#define DIF_IFU_EVENT_COUNT 21u
 
 /* Selector value of an event bit, and back */
 #define DIF_IFU_EVENT_SELECTOR(bit) ((bit) + 1u)
@@ -59,5 +60,12 @@
 #define DIF_IFU_EVENT_OVERRIDE_P3        18u
 #define DIF_IFU_EVENT_OVERRIDE_P2        19u
 #define DIF_IFU_EVENT_BLOCK_PREDICTED    20u
+#define DIF_IFU_EVENT_UOP_CACHE_COMMITTED 21u
+
+/*
+ * Micro-op cache hit rate: UOP_CACHE_COMMITTED over BLOCK_COMMITTED, the
+ * share of committed blocks whose micro-ops came from the micro-op cache.
+ * UOP_CACHE_HIT counts tag hits on any path and is not that rate.
+ */
 
 #endif /* DIF_IFU_EVENTS_H */
