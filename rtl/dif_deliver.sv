@@ -23,6 +23,7 @@ module dif_deliver
     output logic                         pd_info_valid_o,
     output logic         [FTQ_IDX_W-1:0] pd_info_idx_o,
     output pd_info_t                     pd_info_o,
+    output logic                         pd_info_cached_o,
     output logic                         pd_redirect_valid_o,
     output pd_redirect_t                 pd_redirect_o,
 
@@ -35,6 +36,10 @@ module dif_deliver
     // Micro-op cache fills
     output logic     uc_fill_valid_o,
     output uc_fill_t uc_fill_o,
+
+    // Block that no fill collector took, for the trace
+    output logic                 uc_busy_skip_o,
+    output logic [FTQ_IDX_W-1:0] uc_busy_skip_idx_o,
 
     output perf_events_t events_o
 );
@@ -196,6 +201,7 @@ module dif_deliver
       .pd_info_valid_o     (pd_info_valid_o),
       .pd_info_idx_o       (pd_info_idx_o),
       .pd_info_o           (pd_info_o),
+      .pd_info_cached_o    (pd_info_cached_o),
       .pd_redirect_valid_o (pd_redirect_valid_o),
       .pd_redirect_o       (pd_redirect_o),
       .uop_valid_i         (uop_valid_o),
@@ -286,7 +292,9 @@ module dif_deliver
       .dec_valid_i    (dec_valid),
       .dec_uops_i     (dec_uops),
       .fill_valid_o   (uc_fill_valid_o),
-      .fill_o         (uc_fill_o)
+      .fill_o         (uc_fill_o),
+      .busy_skip_o    (uc_busy_skip_o),
+      .busy_skip_idx_o(uc_busy_skip_idx_o)
   );
 
   // Assertions

@@ -53,6 +53,9 @@ module dif_fetch
     input  logic      tlb_resp_valid_i,
     input  tlb_resp_t tlb_resp_i,
 
+    // Micro-op cache fill write, for the trace
+    output logic uc_fill_go_o,
+
     // Performance events
     output perf_events_t events_o
 );
@@ -343,6 +346,8 @@ module dif_fetch
       .fill_go_o     (uc_fill_go),
       .fence_i       (uc_fence)
   );
+
+  assign uc_fill_go_o = uc_fill_go;
 
   // Checks
   `DIF_ASSERT_KNOWN(RespValidKnown_A, resp_valid_o, clk_i, rst_ni)

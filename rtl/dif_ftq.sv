@@ -60,6 +60,7 @@ module dif_ftq
     input logic                     pd_info_valid_i,
     input logic     [FTQ_IDX_W-1:0] pd_info_idx_i,
     input pd_info_t                 pd_info_i,
+    input logic                     pd_info_cached_i,
 
     // Redirect and override winner, of which only the block and the cut are used here
     input  logic        [FTQ_IDX_W-1:0] redirect_idx_i,
@@ -84,6 +85,7 @@ module dif_ftq
     input  logic                        commit_valid_i,
     input  logic        [FTQ_IDX_W-1:0] commit_idx_i,
     output logic                        commit_fire_o,
+    output logic                        commit_cached_o,
     output logic                        retire_valid_o,
     output ftq_retire_t                 retire_o,
 
@@ -140,6 +142,7 @@ module dif_ftq
   logic        [FTQ_ENTRIES-1:0]                 l2_same_q;
   logic        [FTQ_ENTRIES-1:0][     SLOTS-1:0] l2_same_but_q;
   logic        [FTQ_ENTRIES-1:0]                 pd_valid_q;
+  logic        [FTQ_ENTRIES-1:0]                 cached_q;
   logic        [FTQ_ENTRIES-1:0]                 held_q;
   logic        [FTQ_ENTRIES-1:0]                 flushed;
 
@@ -221,6 +224,7 @@ module dif_ftq
 
   // Commit of the oldest entry
   assign commit_fire_o = commit_valid_i && (count_q != '0) && (commit_idx_i == head_q);
+  assign commit_cached_o = commit_fire_o && in_ring(head_q) && cached_q[head_q];
 
   // Hold off a redirect that would leave no entry for the next block. The
   // reset gates the port directly, so it is closed in reset and open in the
@@ -509,11 +513,13 @@ module dif_ftq
         final_q[entry]    <= 1'b0;
         from_l2_q[entry]  <= 1'b0;
         pd_valid_q[entry] <= 1'b0;
+        cached_q[entry]   <= 1'b0;
         restart_q[entry]  <= 1'b0;
       end else if (fill) begin
         final_q[entry]    <= 1'b0;
         from_l2_q[entry]  <= 1'b0;
         pd_valid_q[entry] <= 1'b0;
+        cached_q[entry]   <= 1'b0;
         restart_q[entry]  <= alloc_restart_i;
       end else begin
         if (final_p3 || final_p4) begin
@@ -522,6 +528,7 @@ module dif_ftq
         end
         if (pd_info_valid_i && (pd_info_idx_i == FTQ_IDX_W'(entry)) && held_q[entry]) begin
           pd_valid_q[entry] <= 1'b1;
+          cached_q[entry]   <= pd_info_cached_i;
         end
       end
     end

@@ -74,12 +74,16 @@ module dif_ifu_top
   logic         pd_info_valid;
   logic [FTQ_IDX_W-1:0] pd_info_idx;
   pd_info_t     pd_info;
+  logic         pd_info_cached;
   logic         pd_redirect_valid;
   pd_redirect_t pd_redirect;
 
   // Delivery side to fetch side
   logic         uc_fill_valid;
   uc_fill_t     uc_fill;
+  logic         uc_fill_go;
+  logic         uc_busy_skip;
+  logic [FTQ_IDX_W-1:0] uc_busy_skip_idx;
 
   // Bus slots served by the micro-op cache
   logic [BUS_SLOTS-1:0] uop_cached;
@@ -115,9 +119,17 @@ module dif_ifu_top
     .pd_info_valid_i     (pd_info_valid),
     .pd_info_idx_i       (pd_info_idx),
     .pd_info_i           (pd_info),
+    .pd_info_cached_i    (pd_info_cached),
     .pd_redirect_valid_i (pd_redirect_valid),
     .pd_redirect_i       (pd_redirect),
     .bus_cached_i        (uop_cached),
+    .resp_load_i         (fetch_resp_valid && fetch_resp_ready),
+    .resp_i              (fetch_resp),
+    .uc_fill_valid_i     (uc_fill_valid),
+    .uc_fill_i           (uc_fill),
+    .uc_fill_go_i        (uc_fill_go),
+    .uc_busy_skip_i      (uc_busy_skip),
+    .uc_busy_skip_idx_i  (uc_busy_skip_idx),
     .events_o            (predict_events),
     .trace_o             (trace_o)
   );
@@ -143,6 +155,7 @@ module dif_ifu_top
     .resp_o              (fetch_resp),
     .uc_fill_valid_i     (uc_fill_valid),
     .uc_fill_i           (uc_fill),
+    .uc_fill_go_o        (uc_fill_go),
     .axi_ar_valid_o      (axi_ar_valid_o),
     .axi_ar_ready_i      (axi_ar_ready_i),
     .axi_ar_o            (axi_ar_o),
@@ -171,6 +184,7 @@ module dif_ifu_top
     .pd_info_valid_o     (pd_info_valid),
     .pd_info_idx_o       (pd_info_idx),
     .pd_info_o           (pd_info),
+    .pd_info_cached_o    (pd_info_cached),
     .pd_redirect_valid_o (pd_redirect_valid),
     .pd_redirect_o       (pd_redirect),
     .uop_valid_o         (uop_valid_o),
@@ -179,6 +193,8 @@ module dif_ifu_top
     .uop_cached_o        (uop_cached),
     .uc_fill_valid_o     (uc_fill_valid),
     .uc_fill_o           (uc_fill),
+    .uc_busy_skip_o      (uc_busy_skip),
+    .uc_busy_skip_idx_o  (uc_busy_skip_idx),
     .events_o            (deliver_events)
   );
 

@@ -43,6 +43,7 @@ module dif_path_merge
     output logic                         pd_info_valid_o,
     output logic         [FTQ_IDX_W-1:0] pd_info_idx_o,
     output pd_info_t                     pd_info_o,
+    output logic                         pd_info_cached_o,
     output logic                         pd_redirect_valid_o,
     output pd_redirect_t                 pd_redirect_o,
 
@@ -86,6 +87,7 @@ module dif_path_merge
   assign pd_info_valid_o     = pd_info_valid_i || hit_info_valid_i;
   assign pd_info_idx_o       = hit_info_valid_i ? hit_info_idx_i : pd_info_idx_i;
   assign pd_info_o           = hit_info_valid_i ? hit_info_i : pd_info_i;
+  assign pd_info_cached_o    = hit_info_valid_i;
   assign pd_redirect_valid_o = pd_redirect_valid_i || hit_redirect_valid_i;
   assign pd_redirect_o       = hit_redirect_valid_i ? hit_redirect_i : pd_redirect_i;
 

@@ -428,6 +428,7 @@ package dif_pkg;
 
   // Performance event pulses
   typedef struct packed {
+    logic uop_cache_committed;
     logic block_predicted;
     logic override_p2;
     logic override_p3;
@@ -1303,6 +1304,25 @@ package dif_pkg;
     logic [FTQ_IDX_W-1:0]    head;
     logic                    sweep_busy;
     logic [BUS_SLOTS-1:0]    bus_cached;
+    logic                    resp_valid;
+    logic [FTQ_IDX_W-1:0]    resp_idx;
+    logic                    resp_uc_hit;
+    logic                    resp_no_fill;
+    logic                    resp_uc_carry_in;
+    logic [PARCELS-1:0]      resp_uc_covered;
+    logic [PPN_W-1:0]        resp_ppn;
+    logic [OFFSET_W:0]       resp_split;
+    logic                    resp_fault_lo;
+    logic                    resp_fault_hi;
+    logic                    uc_fill_valid;
+    logic [VADDR_W-1:0]      uc_fill_start;
+    logic                    uc_fill_carry_in;
+    logic [PPN_W-1:0]        uc_fill_ppn;
+    logic [OFFSET_W-1:0]     uc_fill_end;
+    logic [UC_COUNT_W-1:0]   uc_fill_count;
+    logic                    uc_fill_go;
+    logic                    uc_busy_skip;
+    logic [FTQ_IDX_W-1:0]    uc_busy_skip_idx;
   } trace_t;
 
   // What training needs from the prediction of a block

@@ -37,11 +37,20 @@ module dif_predict
     input  logic                         pd_info_valid_i,
     input  logic         [FTQ_IDX_W-1:0] pd_info_idx_i,
     input  pd_info_t                     pd_info_i,
+    input  logic                         pd_info_cached_i,
     input  logic                         pd_redirect_valid_i,
     input  pd_redirect_t                 pd_redirect_i,
 
-    // Bus slots served by the micro-op cache, for the trace
-    input logic [BUS_SLOTS-1:0] bus_cached_i,
+    // Bus slots served by the micro-op cache, blocks taken by delivery and micro-op cache
+    // fills, for the trace
+    input logic        [BUS_SLOTS-1:0] bus_cached_i,
+    input logic                        resp_load_i,
+    input fetch_resp_t                 resp_i,
+    input logic                        uc_fill_valid_i,
+    input uc_fill_t                    uc_fill_i,
+    input logic                        uc_fill_go_i,
+    input logic                        uc_busy_skip_i,
+    input logic        [FTQ_IDX_W-1:0] uc_busy_skip_idx_i,
 
     // Events and trace
     output perf_events_t events_o,
@@ -202,6 +211,7 @@ module dif_predict
   logic                                             override_due;
   logic          [   FTQ_IDX_W-1:0]                 override_idx;
   logic                                             commit_fire;
+  logic                                             commit_cached;
   logic                                             retire_valid;
   ftq_retire_t                                      retire;
   block_pred_t                                      redirect_pred;
@@ -355,6 +365,7 @@ module dif_predict
       .pd_info_valid_i     (pd_info_valid_i),
       .pd_info_idx_i       (pd_info_idx_i),
       .pd_info_i           (pd_info_i),
+      .pd_info_cached_i    (pd_info_cached_i),
       .redirect_idx_i      (redirect_i.ftq_idx),
       .redirect_ready_o    (redirect_ready_o),
       .redirect_pred_o     (redirect_pred),
@@ -371,6 +382,7 @@ module dif_predict
       .commit_valid_i      (commit_valid_i),
       .commit_idx_i        (commit_i.ftq_idx),
       .commit_fire_o       (commit_fire),
+      .commit_cached_o     (commit_cached),
       .retire_valid_o      (retire_valid),
       .retire_o            (retire),
       .fetch_req_valid_o   (fetch_req_valid_o),
@@ -637,6 +649,7 @@ module dif_predict
       .hist_ckpt_i       (hist_ckpt),
       .ras_ckpt_i        (ras_ckpt),
       .commit_fire_i     (commit_fire),
+      .commit_cached_i   (commit_cached),
       .commit_idx_i      (commit_i.ftq_idx),
       .itt_train_valid_i (itt_train_valid),
       .itt_alloc_i       (itt_alloc),
@@ -652,6 +665,13 @@ module dif_predict
       .head_i            (ftq_head_o),
       .sweep_busy_i      (sweep_busy),
       .bus_cached_i      (bus_cached_i),
+      .resp_load_i       (resp_load_i),
+      .resp_i            (resp_i),
+      .uc_fill_valid_i   (uc_fill_valid_i),
+      .uc_fill_i         (uc_fill_i),
+      .uc_fill_go_i      (uc_fill_go_i),
+      .uc_busy_skip_i    (uc_busy_skip_i),
+      .uc_busy_skip_idx_i(uc_busy_skip_idx_i),
       .events_o          (events_o),
       .trace_o           (trace_o)
   );

@@ -29,7 +29,11 @@ module dif_uop_fill
     input uop_t [DECODE_WIDTH-1:0] dec_uops_i,
 
     output logic     fill_valid_o,
-    output uc_fill_t fill_o
+    output uc_fill_t fill_o,
+
+    // Block skipped because both collectors were busy, for the trace
+    output logic                 busy_skip_o,
+    output logic [FTQ_IDX_W-1:0] busy_skip_idx_o
 );
 
   localparam int unsigned Collectors = 2;
@@ -94,6 +98,11 @@ module dif_uop_fill
       found = found || state_q[c] == COL_IDLE;
     end
   end
+
+  assign busy_skip_o = block_valid_i && eligible && !(|capture) && !flush_drops(
+      flush_i, ftq_head_i, block_i.ftq_idx
+  );
+  assign busy_skip_idx_o = block_i.ftq_idx;
 
   // Send the first finished collector
   logic [Collectors-1:0] send;

@@ -40,6 +40,7 @@ module ftq_formal
     input logic                     pd_info_valid_i,
     input logic     [FTQ_IDX_W-1:0] pd_info_idx_i,
     input pd_info_t                 pd_info_i,
+    input logic                     pd_info_cached_i,
 
     input logic        [FTQ_IDX_W-1:0] redirect_idx_i,
     input win_t                        win_i,
@@ -70,6 +71,7 @@ module ftq_formal
   ras_op_e redirect_ras_op;
   logic        [     CountW-1:0] keep;
   logic                          commit_fire;
+  logic                          commit_cached;
   logic                          retire_valid;
   ftq_retire_t                   retire;
   logic                          fetch_req_valid;
@@ -117,6 +119,7 @@ module ftq_formal
       .pd_info_valid_i     (pd_info_valid_i),
       .pd_info_idx_i       (pd_info_idx_i),
       .pd_info_i           (pd_info_i),
+      .pd_info_cached_i    (pd_info_cached_i),
       .redirect_idx_i      (redirect_idx_i),
       .redirect_ready_o    (redirect_ready),
       .redirect_ras_op_o   (redirect_ras_op),
@@ -132,6 +135,7 @@ module ftq_formal
       .commit_valid_i      (commit_valid_i),
       .commit_idx_i        (commit_idx_i),
       .commit_fire_o       (commit_fire),
+      .commit_cached_o     (commit_cached),
       .retire_valid_o      (retire_valid),
       .retire_o            (retire),
       .fetch_req_valid_o   (fetch_req_valid),

@@ -49,6 +49,7 @@ interface ftq_if (
   logic                   pd_info_valid;
   logic [FTQ_IDX_W-1:0]   pd_info_idx;
   pd_info_t               pd_info;
+  logic                   pd_info_cached;
 
   logic [FTQ_IDX_W-1:0]   redirect_idx;
   logic                   redirect_ready;
@@ -66,6 +67,7 @@ interface ftq_if (
   logic                   commit_valid;
   logic [FTQ_IDX_W-1:0]   commit_idx;
   logic                   commit_fire;
+  logic                   commit_cached;
   logic                   retire_valid;
   ftq_retire_t            retire;
 

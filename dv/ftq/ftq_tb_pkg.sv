@@ -121,6 +121,7 @@ package ftq_tb_pkg;
     bit                    final_flag;
     bit                    pd_valid;
     pd_info_t              pd_info;
+    bit                    cached;
     bit                    restart;
     bit [VADDR_HI_W-1:0]   start_hi;
     ckpt_t                 ckpt;
@@ -166,6 +167,7 @@ package ftq_tb_pkg;
     bit                    pd_info_valid;
     int                    pd_info_idx;
     pd_info_t              pd_info;
+    bit                    pd_info_cached;
     int                    redirect_idx;
     win_t                  win;
     redirect_t             redirect;
@@ -226,6 +228,7 @@ package ftq_tb_pkg;
     v.pd_info_valid = 0;
     v.pd_info_idx = 0;
     v.pd_info = '0;
+    v.pd_info_cached = 0;
     v.redirect_idx = 0;
     v.win = '0;
     v.redirect = '0;
@@ -249,6 +252,7 @@ package ftq_tb_pkg;
     v.final_flag = 0;
     v.pd_valid = 0;
     v.pd_info = '0;
+    v.cached = 0;
     v.restart = 0;
     v.start_hi = '0;
     v.ckpt = '0;
@@ -362,6 +366,7 @@ package ftq_tb_pkg;
     int cover_ckpt_reads;
     int cover_ckpt_fresh;
     int cover_retire_pd;
+    int cover_commit_cached;
 
     stimulus_t s;
     plan_t     p;
@@ -429,6 +434,7 @@ package ftq_tb_pkg;
       cover_ckpt_reads = 0;
       cover_ckpt_fresh = 0;
       cover_retire_pd = 0;
+      cover_commit_cached = 0;
       foreach (entries[i]) entries[i] = empty_entry();
       clear_queue(0);
     endfunction
@@ -518,6 +524,7 @@ package ftq_tb_pkg;
       s.p2_pred = random_pred();
       s.p2_meta = random_meta();
       s.pd_info = random_pd_info();
+      s.pd_info_cached = 1'($urandom);
       s.pd_pred = random_pred();
       s.redirect = random_redirect();
       s.final_rd_idx = $urandom_range(RING - 1);
@@ -773,6 +780,7 @@ package ftq_tb_pkg;
       vif.pd_info_valid <= s.pd_info_valid;
       vif.pd_info_idx <= FTQ_IDX_W'(s.pd_info_idx);
       vif.pd_info <= s.pd_info;
+      vif.pd_info_cached <= s.pd_info_cached;
       vif.redirect_idx <= FTQ_IDX_W'(s.redirect_idx);
       vif.win <= s.win;
       vif.redirect <= s.redirect;
@@ -990,6 +998,10 @@ package ftq_tb_pkg;
                        s.redirect.offset, s.commit_valid));
       if (vif.commit_fire != p.commit_fire)
         fail($sformatf("commit_fire %0d, expected %0d", vif.commit_fire, p.commit_fire));
+      if (vif.commit_cached != (p.commit_fire && entries[idx_of(head_seq)].cached))
+        fail($sformatf("commit_cached %0d, expected %0d", vif.commit_cached,
+                       p.commit_fire && entries[idx_of(head_seq)].cached));
+      if (vif.commit_cached) cover_commit_cached++;
 
       check_fetch_request();
       check_prefetch_request();
@@ -1155,6 +1167,7 @@ package ftq_tb_pkg;
       if (s.pd_info_valid && held(s.pd_info_idx)) begin
         entries[s.pd_info_idx].pd_valid = 1;
         entries[s.pd_info_idx].pd_info = s.pd_info;
+        entries[s.pd_info_idx].cached = s.pd_info_cached;
       end
 
       // Fetch and prefetch transfers
@@ -1420,6 +1433,7 @@ package ftq_tb_pkg;
                cover_override_after_redirect, cover_redirect_after_override);
       $display("ftq_tb: cover checkpoint reads %0d, of the block allocated the cycle before %0d, retires with predecode information %0d",
                cover_ckpt_reads, cover_ckpt_fresh, cover_retire_pd);
+      $display("ftq_tb: cover commits with the cached bit set %0d", cover_commit_cached);
       if (missing != 0) fail($sformatf("%0d cause and offset pairs never cut a block", missing));
       if (cover_full == 0) fail("the queue never filled");
       if (cover_two_free_reject == 0) fail("no allocation met the two-free rule");
@@ -1457,6 +1471,7 @@ package ftq_tb_pkg;
       if (cover_ckpt_reads == 0) fail("no checkpoint was read back");
       if (cover_ckpt_fresh == 0) fail("no checkpoint was read in the cycle after its write");
       if (cover_retire_pd == 0) fail("no block retired with predecode information");
+      if (cover_commit_cached == 0) fail("no block committed with its cached bit set");
 
       if (errors == 0) $display("TEST PASSED %s seed %0d", name, seed);
       else $display("TEST FAILED %s seed %0d (%0d errors)", name, seed, errors);

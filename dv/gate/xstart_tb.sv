@@ -21,6 +21,7 @@ module xstart_tb;
 
   // Names of the event bits, most significant first
   localparam string EventNames[EventBits] = '{
+      "uop_cache_committed",
       "block_predicted",
       "override_p2",
       "override_p3",

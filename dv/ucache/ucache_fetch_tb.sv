@@ -25,6 +25,7 @@ module ucache_fetch_tb;
   fetch_resp_t             resp;
   logic                    uc_fill_valid;
   uc_fill_t                uc_fill;
+  logic                    uc_fill_go;
   logic                    axi_ar_valid;
   axi_ar_t                 axi_ar;
   logic                    axi_r_valid;
@@ -56,6 +57,7 @@ module ucache_fetch_tb;
       .resp_o              (resp),
       .uc_fill_valid_i     (uc_fill_valid),
       .uc_fill_i           (uc_fill),
+      .uc_fill_go_o        (uc_fill_go),
       .axi_ar_valid_o      (axi_ar_valid),
       .axi_ar_ready_i      (1'b1),
       .axi_ar_o            (axi_ar),
