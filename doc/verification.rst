@@ -77,9 +77,11 @@ Testbench
        trace, and prints them at the end of each run.
    * - Micro-op cache monitor
      - Places each ``uop_cache_access`` and ``uop_cache_hit`` on its block,
-       counts the micro-ops of each path on the bus, and checks the rules
-       of the cache that the ports show, as described under Micro-op cache
-       tests.
+       counts the micro-ops of each path on the bus, checks
+       ``block_committed`` and ``uop_cache_committed`` on every commit, gives
+       each committed block that missed the cache its cause, and checks the
+       rules of the cache that the ports show, as described under Micro-op
+       cache tests.
    * - Watchdog
      - Fails a test that makes no progress for 8,000 cycles (the
        default of the test configuration).
@@ -89,7 +91,9 @@ The event check runs in every cycle out of reset. ``redirect_backend``,
 exactly when ``trace_o`` reports a winner from that source,
 ``l2_read_lost`` exactly when the block on ``alloc_*`` lost its L2 read, ``bus_stall`` when a
 micro-op is valid and ``uop_ready_i`` is low, and ``bus_empty`` when slot 0
-is not valid. The other bits of ``events_o`` are only counted.
+is not valid. The micro-op cache monitor checks ``block_committed`` and
+``uop_cache_committed`` (see Micro-op cache tests). The other bits of
+``events_o`` are only counted.
 
 Each test prints its progress while it runs and ends with one line,
 ``TEST PASSED <name> seed <n>`` or ``TEST FAILED <name> seed <n> (<k>
@@ -137,15 +141,17 @@ Running tests
    * - ``make run PROG=sw/interp_dispatch.c``
      - Compiles the program, takes its committed path from the ISA
        simulator and replays it. Prints MPKI by provider, bubbles by
-       redirect cause and the micro-op cache hit rate.
+       redirect cause, the micro-op cache hit rate and the tables of
+       micro-op cache miss causes (see Micro-op cache tests).
    * - ``make run PROG=sw/rvc_split.S DUMP=ftq``
      - As above, and also logs each fetch block with its provider,
        altpred and allocation.
    * - ``make kernels``
      - ``make run`` on every ``sw/loop_*`` program, then one line per
        kernel with its micro-ops per block, hit rate and micro-ops per
-       cycle from each path against the targets. It fails when a kernel
-       misses a target or prints no figures.
+       cycle from each path against the targets, then the miss cause
+       tables of all kernels side by side. It fails when a kernel misses a
+       target or prints no figures or tables.
 
 Test builds set the ``U_RESET_PERIOD`` parameter of ``dif_ifu_top`` to
 1,024 with the define ``DIF_U_RESET_PERIOD``, so that a run of a few
@@ -1044,7 +1050,84 @@ These rules are checked in every run:
 * no fetch-fault micro-op comes from the cache;
 * a block takes all of its micro-ops from one path;
 * a first block after a back-end redirect that comes from the cache has
-  a reported hit.
+  a reported hit;
+* ``block_committed`` is set exactly in the cycles in which the back-end
+  model commits, and ``uop_cache_committed`` exactly when the committed
+  block's micro-ops came from the cache by ``bus_cached``.
+
+The hit rate that a run prints, and that ``uop_cache_rate`` and
+``make kernels`` compare with the 85% target, is ``uop_cache_committed``
+over ``block_committed`` (see :doc:`interface`, Micro-op cache hit rate).
+``uop_cache_rate`` takes it over the commits of its measuring window. The
+tag hit rate of ``uop_cache_hit`` over ``uop_cache_access`` is printed
+beside it.
+
+Miss causes
+~~~~~~~~~~~
+
+Every run ends with two tables. The first gives each committed block that
+did not come from the cache exactly one cause, and the run fails unless
+the causes add up to ``block_committed`` less ``uop_cache_committed``.
+The monitor keeps a reference of the cache contents, built by the fill
+rules of :doc:`fetch` from the fills offered (``uc_fill_*`` on the trace)
+and the fill writes (``uc_fill_go``), with every line keyed by block start
+and physical page. It records for each start and page what last happened
+to it: filled, written, dropped by a busy fill buffer, skipped by busy
+collectors (``uc_busy_skip``), or taken out by another fill's way, by
+another fill's signature, by a fence or by reset. It also keeps the last
+decode of each start and page that left no fill, with the reason where
+the ports show one. When delivery takes a block (``resp_*`` on the
+trace), the lookup result and the reference give the cause, checked in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cause
+     - When
+   * - Never filled: page crossing
+     - ``no_fill`` is set and the block crosses a page.
+   * - Lookup lost to a fill write
+     - ``no_fill`` is set and the block does not cross a page.
+   * - Hit not used: illegal instruction, carry-in, end not covered,
+       correction
+     - ``hit`` is set and the block went through decode. It holds an
+       illegal instruction, else its carry-in differs from the lines', else
+       ``covered`` lacks its final end, else the final prediction needed a
+       correction.
+   * - Withdrawn
+     - The reference holds the block and the block's bytes fault by the
+       withdraw rule of :doc:`fetch`.
+   * - Never filled: fetch fault
+     - The block holds a fetch-fault micro-op.
+   * - Other
+     - The reference holds the block and the lookup missed.
+   * - Filled and lost: replacement, signature clear, fence, reset
+     - What last took the block's lines out of the reference.
+   * - Never filled: fill buffer busy, both collectors busy, fill not yet
+       written
+     - The last fill of the block was dropped by a full buffer, or the
+       block passed while both collectors were busy, or its fill still
+       waits in the buffer.
+   * - Never filled: page crossing, carry-in at a page start, fetch fault,
+       illegal instruction, flushed before its fill
+     - The last decode of the block left no fill for that reason. A decode
+       that left no fill for a reason that the ports do not show counts as
+       flushed before its fill.
+   * - Never filled: first decode of the block
+     - The block start and page were never decoded before.
+
+The second table takes each cycle in which rename took one to seven
+micro-ops from the cache. A cycle that also carried decode-path
+micro-ops is shared with decode. Any other such cycle is given the cause
+of the next micro-op that rename takes: its block is the first after a
+back-end redirect, a predecode redirect, an override or reset, or it came
+from decode, or it came from the cache in the next cycle (blocks below
+eight micro-ops arrive one a cycle), or later (next cached block late),
+or no micro-op followed (end of the run). The run fails unless the causes
+add up to the cycles counted. ``make kernels`` prints both tables for all
+kernels side by side.
 
 The cost checker takes a first block after a back-end redirect whose
 first micro-op has ``bus_cached`` set as a micro-op cache hit. Its lookup
@@ -1069,50 +1152,58 @@ and every satp write maps the copy of the new ASID. The copies differ in
 the first half of the carried instruction. A page that something else
 remaps keeps that mapping from then on.
 
-With the micro-op cache in place, ``make kernels`` in the simulator gave
-these figures. The rate target applies to the kernels whose committed
-blocks average eight micro-ops or more.
+``make kernels`` in the simulator gave these figures on this design. The
+hit rate is that of committed blocks, and the tag hit rate is
+``uop_cache_hit`` over ``uop_cache_access``, which the kernel figures
+were taken from before. The rate target applies to the kernels whose
+committed blocks average eight micro-ops or more.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 16 22 22
+   :widths: 20 14 12 12 20 22
 
    * - Kernel
      - Micro-ops per block
      - Hit rate
+     - Tag hit rate
      - Micro-ops per cycle from the cache
      - Outcome
    * - ``loop_crc32.c``
-     - 7.47
-     - 74.2%
-     - 6.12
-     - Hit rate missed, and an assertion of the micro-op queue fails
+     - 7.48
+     - 99.4%
+     - 80.7%
+     - 6.25
+     - Met
    * - ``loop_dot.c``
-     - 6.86
-     - 88.1%
-     - 6.73
+     - 6.87
+     - 98.9%
+     - 90.8%
+     - 6.72
      - Met
    * - ``loop_fir.c``
-     - 10.17
-     - 98.3%
-     - 7.92
-     - Rate missed, and an assertion of the micro-op queue fails
+     - 10.18
+     - 99.5%
+     - 98.4%
+     - 7.93
+     - Rate missed
    * - ``loop_sort.c``
-     - 5.69
-     - 80.5%
-     - 5.33
-     - Hit rate missed
+     - 5.71
+     - 99.1%
+     - 78.1%
+     - 5.50
+     - Met
    * - ``loop_wide.S``
      - 9.00
-     - 99.0%
+     - 99.8%
+     - 98.7%
      - 8.00
      - Met
 
 The rate of ``loop_fir.c`` is taken over the whole program, whose short
-blocks between the calls of the filter bring it below 8. The assertion
-that fails in both runs is ``InputContiguous_A`` of ``dif_uop_queue``. In
-the test list, ``uop_cache_rate`` measured 8.00 micro-ops per cycle from
-the cache with a hit rate of 100% over its window.
+blocks between the calls of the filter bring it below 8. No assertion
+fails in these runs. In the test list, ``uop_cache_rate`` measured 8.00
+micro-ops per cycle from the cache with a hit rate of 100% of the
+committed blocks of its window.
 
 Later predictor checks
 ~~~~~~~~~~~~~~~~~~~~~~

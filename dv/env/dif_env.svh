@@ -220,7 +220,7 @@ class dif_env;
     if (count_of("uop_cache_access") == 0)
       $display("stats: micro-op cache not built (no lookup event)");
     else
-      $display("stats: micro-op cache hit rate %0.1f%% of %0d lookups",
+      $display("stats: micro-op cache tag hit rate %0.1f%% of %0d lookups",
                100.0 * count_of("uop_cache_hit") / count_of("uop_cache_access"),
                count_of("uop_cache_access"));
     $display("stats: icache %0d lookups %0d misses, itlb %0d lookups %0d misses, %0d P2 overrides, %0d predecode redirects",
@@ -298,6 +298,7 @@ class dif_env;
     // Let the last commits and responses through
     repeat (20) begin
       @(posedge vif.clk);
+      uc.sample();
       axi.step(1'b1);
       tlb.step(1'b1);
       backend.step(1'b1);

@@ -2,6 +2,211 @@
 
 typedef class dif_backend;
 
+// Contents of the micro-op cache as the fill rules of the specification build them, from the fills
+// and fill writes on the trace. It keeps, for every block start and page, what last happened to
+// it, so that a block that misses can be given the reason why its lines are not there.
+class dif_uop_cache_shadow;
+
+  typedef struct {
+    bit                valid;
+    bit [VADDR_W-1:0]  start;
+    bit [PPN_W-1:0]    ppn;
+    bit [UC_SIG_W-1:0] sig;
+    int                end_offset;
+  } line_t;
+
+  typedef struct {
+    bit [VADDR_W-1:0] start;
+    bit [PPN_W-1:0]   ppn;
+    int               end_offset;
+    bit               two_lines;
+  } fill_t;
+
+  // What last happened to a block start and page, and when
+  typedef struct {
+    int              fate;
+    longint unsigned cycle;
+  } record_t;
+
+  line_t           lines[UC_SETS][UC_WAYS];
+  int              pointer[UC_SETS];
+  bit              buffered;
+  fill_t           buffer;
+  longint unsigned clear_cycle;
+  record_t         records[bit [VADDR_W+PPN_W-1:0]];
+  int              errors;
+  int              fate_present;
+  int              fate_buffered;
+  int              fate_replaced;
+  int              fate_signature;
+  int              fate_fence;
+  int              fate_reset;
+  int              fate_buffer_busy;
+  int              fate_collectors;
+
+  function new(int present, int buffered, int replaced, int signature, int fence, int reset,
+               int buffer_busy, int collectors);
+    fate_present = present;
+    fate_buffered = buffered;
+    fate_replaced = replaced;
+    fate_signature = signature;
+    fate_fence = fence;
+    fate_reset = reset;
+    fate_buffer_busy = buffer_busy;
+    fate_collectors = collectors;
+    foreach (pointer[set]) pointer[set] = 0;
+  endfunction
+
+  static function bit [VADDR_W+PPN_W-1:0] key(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    return {start, ppn};
+  endfunction
+
+  // XOR of the eleven bytes of {3'b0, tag, ppn}
+  static function bit [UC_SIG_W-1:0] signature(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    bit [87:0] value;
+    bit [UC_SIG_W-1:0] folded;
+    value = 88'({uc_tag_of(start), ppn});
+    folded = '0;
+    for (int index = 0; index < 11; index++) folded ^= value[index*8+:8];
+    return folded;
+  endfunction
+
+  static function bit never_cached(bit [VADDR_W-1:0] start, bit carry_in);
+    bit crosses;
+    crosses = start[5] && start[4:1] != '0 && &start[PAGE_OFFSET_W-1:6];
+    return crosses || (carry_in && start[PAGE_OFFSET_W-1:1] == '0);
+  endfunction
+
+  function void note(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn, int fate, longint unsigned cycle);
+    records[key(start, ppn)] = '{fate, cycle};
+  endfunction
+
+  function bit has_record(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    return records.exists(key(start, ppn));
+  endfunction
+
+  function record_t record_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    return records[key(start, ppn)];
+  endfunction
+
+  // Ways of the block's lines, or -1
+  function int way_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    int set;
+    set = int'(uc_set_of(start));
+    for (int way = 0; way < UC_WAYS; way++)
+      if (lines[set][way].valid && lines[set][way].start == start && lines[set][way].ppn == ppn)
+        return way;
+    return -1;
+  endfunction
+
+  function int end_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    int way;
+    way = way_of(start, ppn);
+    return way < 0 ? -1 : lines[int'(uc_set_of(start))][way].end_offset;
+  endfunction
+
+  // Take one line out of the cache, and the rest of its block with it
+  function void lose(int set, int way, int fate, longint unsigned cycle);
+    line_t line;
+    line = lines[set][way];
+    if (!line.valid) return;
+    for (int other = 0; other < UC_WAYS; other++)
+      if (lines[set][other].valid && lines[set][other].start == line.start &&
+          lines[set][other].ppn == line.ppn)
+        lines[set][other].valid = 1'b0;
+    note(line.start, line.ppn, fate, cycle);
+  endfunction
+
+  // Write the buffered fill by the way rules of the specification
+  function void write(longint unsigned cycle);
+    int set;
+    bit [UC_SIG_W-1:0] sig;
+    int first;
+    int second;
+    if (!buffered) begin
+      errors++;
+      $display("ERROR [%0d] uop_cache: fill write with no fill in the reference buffer", cycle);
+      return;
+    end
+    set = int'(uc_set_of(buffer.start));
+    sig = signature(buffer.start, buffer.ppn);
+    for (int way = 0; way < UC_WAYS; way++) begin
+      if (!lines[set][way].valid || lines[set][way].sig != sig) continue;
+      if (lines[set][way].start == buffer.start && lines[set][way].ppn == buffer.ppn)
+        lines[set][way].valid = 1'b0;
+      else lose(set, way, fate_signature, cycle);
+    end
+    first = pointer[set];
+    for (int step = 0; step < UC_WAYS; step++) begin
+      int way;
+      way = (pointer[set] + step) % UC_WAYS;
+      if (!lines[set][way].valid) begin
+        first = way;
+        break;
+      end
+    end
+    second = -1;
+    if (buffer.two_lines) begin
+      for (int step = 0; step < UC_WAYS; step++) begin
+        int way;
+        way = (pointer[set] + step) % UC_WAYS;
+        if (way != first && !lines[set][way].valid) begin
+          second = way;
+          break;
+        end
+      end
+      if (second < 0) second = (pointer[set] + (first == pointer[set] ? 1 : 0)) % UC_WAYS;
+    end
+    lose(set, first, fate_replaced, cycle);
+    if (second >= 0) lose(set, second, fate_replaced, cycle);
+    lines[set][first] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset};
+    if (second >= 0) lines[set][second] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset};
+    pointer[set] = (pointer[set] + (second >= 0 ? 2 : 1)) % UC_WAYS;
+    note(buffer.start, buffer.ppn, fate_present, cycle);
+    buffered = 1'b0;
+  endfunction
+
+  // One cycle of the fill port: the write, the offer, then the clear of a fence
+  function void step(trace_t tr, longint unsigned cycle);
+    bit was_buffered;
+    was_buffered = buffered;
+    if (tr.uc_fill_go) write(cycle);
+    if (tr.uc_fill_valid && !never_cached(tr.uc_fill_start, tr.uc_fill_carry_in)) begin
+      if (cycle == clear_cycle) begin
+        note(tr.uc_fill_start, tr.uc_fill_ppn, fate_fence, cycle);
+      end else if (!was_buffered || tr.uc_fill_go) begin
+        buffered = 1'b1;
+        buffer = '{tr.uc_fill_start, tr.uc_fill_ppn, int'(tr.uc_fill_end),
+                   tr.uc_fill_count > UC_COUNT_W'(UC_LINE_UOPS)};
+        note(tr.uc_fill_start, tr.uc_fill_ppn, fate_buffered, cycle);
+      end else begin
+        note(tr.uc_fill_start, tr.uc_fill_ppn, fate_buffer_busy, cycle);
+      end
+    end
+    if (cycle == clear_cycle) clear(fate_fence, cycle);
+  endfunction
+
+  // A fence accepted in cycle t clears the cache at the end of t+1
+  function void fence(longint unsigned cycle);
+    clear_cycle = cycle + 1;
+  endfunction
+
+  function void clear(int fate, longint unsigned cycle);
+    for (int set = 0; set < UC_SETS; set++)
+      for (int way = 0; way < UC_WAYS; way++) lose(set, way, fate, cycle);
+    if (buffered) note(buffer.start, buffer.ppn, fate, cycle);
+    buffered = 1'b0;
+  endfunction
+
+  function void reset(longint unsigned cycle);
+    clear(fate_reset, cycle);
+    foreach (pointer[set]) pointer[set] = 0;
+    clear_cycle = 0;
+  endfunction
+
+endclass
+
+
 class dif_uop_cache_monitor;
 
   localparam int PATH_DECODE = 0;
@@ -12,6 +217,44 @@ class dif_uop_cache_monitor;
 
   // Cycles after a decode-path block leaves the bus in which its fill may still wait
   localparam int FILL_WINDOW = 4;
+
+  // Why a committed block did not come from the micro-op cache
+  localparam int MISS_FIRST = 0;
+  localparam int MISS_COLLECTORS = 1;
+  localparam int MISS_BUFFER_BUSY = 2;
+  localparam int MISS_PAGE_CROSS = 3;
+  localparam int MISS_PAGE_CARRY = 4;
+  localparam int MISS_ILLEGAL = 5;
+  localparam int MISS_FETCH_FAULT = 6;
+  localparam int MISS_FLUSHED = 7;
+  localparam int MISS_PENDING = 8;
+  localparam int MISS_REPLACED = 9;
+  localparam int MISS_SIGNATURE = 10;
+  localparam int MISS_FENCE = 11;
+  localparam int MISS_RESET = 12;
+  localparam int MISS_LOOKUP_LOST = 13;
+  localparam int MISS_CARRY = 14;
+  localparam int MISS_NOT_COVERED = 15;
+  localparam int MISS_CORRECTION = 16;
+  localparam int MISS_WITHDRAWN = 17;
+  localparam int MISS_OTHER = 18;
+  localparam int MISS_CAUSES = 19;
+
+  // Fates of a block start in the reference contents that are not a miss cause
+  localparam int FATE_PRESENT = 100;
+  localparam int FATE_BUFFERED = 101;
+
+  // Why a cycle on the cached path gave fewer than eight micro-ops
+  localparam int SHORT_SHARED = 0;
+  localparam int SHORT_BACKEND = 1;
+  localparam int SHORT_PREDECODE = 2;
+  localparam int SHORT_OVERRIDE = 3;
+  localparam int SHORT_RESET = 4;
+  localparam int SHORT_DECODE_NEXT = 5;
+  localparam int SHORT_BLOCKS = 6;
+  localparam int SHORT_LATE = 7;
+  localparam int SHORT_END = 8;
+  localparam int SHORT_CAUSES = 9;
 
   typedef struct {
     bit               start_known;
@@ -34,7 +277,24 @@ class dif_uop_cache_monitor;
     int               cached_uops;
     longint unsigned  interval;
     bit               exact;
+    bit               illegal;
+    int               follows;
+    int               final_end;
+    bit               resp_seen;
+    bit               resp_hit;
+    bit               resp_no_fill;
+    bit               resp_carry_in;
+    bit [PARCELS-1:0] resp_covered;
+    bit [PPN_W-1:0]   resp_ppn;
+    longint unsigned  resp_cycle;
+    int               absent_cause;
   } block_t;
+
+  // Last decode-path delivery of a block start and page, and why it left no fill if that is known
+  typedef struct {
+    longint unsigned resp_cycle;
+    int              cause;
+  } decoded_t;
 
   // What the last delivery of a block start looked like
   typedef struct {
@@ -84,8 +344,6 @@ class dif_uop_cache_monitor;
   longint unsigned path_cycles[2];
   longint unsigned window_uops[2];
   longint unsigned window_cycles[2];
-  longint unsigned window_lookups;
-  longint unsigned window_hits;
   bit              window_open;
   bit              window_closed;
 
@@ -117,6 +375,24 @@ class dif_uop_cache_monitor;
   int              exit_return_runs[bit [63:0]];
   longint unsigned fence_replays;
 
+  // Hit rate of committed blocks, and why the others missed
+  dif_uop_cache_shadow shadow;
+  decoded_t            decoded[bit [VADDR_W+PPN_W-1:0]];
+  longint unsigned     committed;
+  longint unsigned     committed_cached;
+  longint unsigned     committed_events;
+  longint unsigned     cached_events;
+  longint unsigned     miss_count[MISS_CAUSES];
+  longint unsigned     window_committed;
+  longint unsigned     window_committed_cached;
+  int                  winner_pending;
+
+  // Cycles of the cached path below eight micro-ops, by cause
+  longint unsigned     short_count[SHORT_CAUSES];
+  longint unsigned     short_cycles;
+  bit                  short_pending;
+  longint unsigned     short_cycle;
+
   // Blocks checked against the rules of the cache
   longint unsigned page_cross_blocks;
   longint unsigned page_carry_blocks;
@@ -127,6 +403,9 @@ class dif_uop_cache_monitor;
     this.vif = vif;
     this.cfg = cfg;
     verbose = $test$plusargs("UC_TRACE");
+    shadow = new(FATE_PRESENT, FATE_BUFFERED, MISS_REPLACED, MISS_SIGNATURE, MISS_FENCE,
+                 MISS_RESET, MISS_BUFFER_BUSY, MISS_COLLECTORS);
+    winner_pending = -1;
     clear_state();
   endfunction
 
@@ -137,6 +416,8 @@ class dif_uop_cache_monitor;
 
   function void clear_state();
     foreach (blocks[i]) blocks[i] = '{default: 0};
+    if (shadow != null) shadow.reset(vif.cycle);
+    winner_pending = int'(RSRC_RESET);
     lookup_known = 1'b0;
     await_alloc = 1'b1;
     any_alloc = 1'b0;
@@ -160,12 +441,23 @@ class dif_uop_cache_monitor;
     trace_t tr;
     perf_events_t events;
     if (!vif.rst_n) begin
+      if (short_pending) short_count[SHORT_RESET]++;
+      short_pending = 1'b0;
       clear_state();
       return;
     end
     tr = vif.trace;
     events = vif.events;
     head = tr.head;
+
+    // Check the commit events against the blocks that rename took, then follow the cache's fills
+    check_commit(events);
+    if (tr.redirect_valid) winner_pending = int'(tr.redirect_src);
+    if (tr.resp_valid) take_response(tr);
+    if (tr.uc_busy_skip && blocks[tr.uc_busy_skip_idx].resp_seen)
+      shadow.note(blocks[tr.uc_busy_skip_idx].start, blocks[tr.uc_busy_skip_idx].resp_ppn,
+                  MISS_COLLECTORS, vif.cycle);
+    shadow.step(tr, vif.cycle);
 
     // Take the hit of the last lookup, then this cycle's lookup, because both belong to blocks
     // allocated before this cycle
@@ -178,6 +470,8 @@ class dif_uop_cache_monitor;
     if (events.uop_cache_hit) place_hit();
     if (events.uop_cache_access) place_lookup();
     if (tr.alloc_valid) allocate(tr);
+    if (tr.final_valid) blocks[tr.final_idx].final_end = int'(tr.final_pred.end_offset);
+    if (tr.final4_valid) blocks[tr.final4_idx].final_end = int'(tr.final4_pred.end_offset);
     if (tr.redirect_valid) winner(tr);
     watch_port();
     watch_bus();
@@ -190,7 +484,6 @@ class dif_uop_cache_monitor;
   function void place_lookup();
     lookups++;
     accesses_since_winner++;
-    if (window_open && !window_closed) window_lookups++;
     last_access_cycle = vif.cycle;
     last_access_placed = 1'b0;
     if (!lookup_known || !blocks[lookup_next].start_known || blocks[lookup_next].looked_up) begin
@@ -207,7 +500,6 @@ class dif_uop_cache_monitor;
   // A hit is reported in the cycle after its lookup
   function void place_hit();
     hits++;
-    if (window_open && !window_closed) window_hits++;
     if (last_access_cycle + 1 != vif.cycle) begin
       fail("uop_cache_hit not in the cycle after a uop_cache_access");
       return;
@@ -222,6 +514,8 @@ class dif_uop_cache_monitor;
     fresh.start = tr.alloc_pred.start;
     fresh.asid = vif.satp[59:44];
     fresh.interval = interval;
+    fresh.follows = winner_pending;
+    winner_pending = -1;
     blocks[tr.alloc_idx] = fresh;
     if (await_alloc || !any_alloc) begin
       fresh.after_backend = await_alloc && any_alloc;
@@ -264,23 +558,37 @@ class dif_uop_cache_monitor;
       sfence_form_after_hit[{redirect.sfence_asid_valid, redirect.sfence_addr_valid}] = 1'b1;
     hit_since_fence = 1'b0;
     epoch++;
+    shadow.fence(vif.cycle);
   endfunction
 
   function void watch_bus();
     int count[2];
+    int first_slot;
     trace_t tr;
     tr = vif.trace;
     count = '{0, 0};
+    first_slot = -1;
     for (int slot = 0; slot < BUS_SLOTS; slot++) begin
       uop_t uop;
       int path;
       if (!vif.uop_valid[slot]) continue;
+      if (first_slot < 0 && vif.uop_ready) first_slot = slot;
       uop = vif.uop[slot];
       if (!blocks[uop.ftq_idx].on_bus) first_uop(uop, blocks[uop.ftq_idx]);
       path = tr.bus_cached[slot] ? PATH_CACHE : PATH_DECODE;
       if (vif.uop_ready) begin
         count[path]++;
         note_uop(uop, tr.bus_cached[slot]);
+      end
+    end
+    if (first_slot >= 0) resolve_short(first_slot);
+    if (count[PATH_CACHE] > 0 && count[PATH_CACHE] < BUS_SLOTS) begin
+      short_cycles++;
+      if (count[PATH_DECODE] > 0) begin
+        short_count[SHORT_SHARED]++;
+      end else begin
+        short_pending = 1'b1;
+        short_cycle = vif.cycle;
       end
     end
     for (int path = 0; path < 2; path++) begin
@@ -308,6 +616,7 @@ class dif_uop_cache_monitor;
     if (cached && uop.op == OP_FENCE_I) fence_from_cache++;
     b.last_bus = vif.cycle;
     if (uop.exc_valid && uop.exc_cause inside {EXC_FETCH_PAGE, EXC_FETCH_ACCESS}) b.fault = 1'b1;
+    if (uop.exc_valid && uop.exc_cause == EXC_ILLEGAL) b.illegal = 1'b1;
     if (uop.block_last) begin
       b.complete = 1'b1;
       b.end_offset = int'(uop.offset);
@@ -406,6 +715,7 @@ class dif_uop_cache_monitor;
         hit_behind_decode++;
     end else begin
       last_decode_bus = vif.cycle;
+      note_decode(b, page_carry);
       if (b.carried_in && previous.cached_uops > 0) carry_to_miss++;
       if (hit && seen_before && earlier.epoch == epoch && earlier.path == PATH_CACHE &&
           earlier.end_offset < b.end_offset)
@@ -461,6 +771,161 @@ class dif_uop_cache_monitor;
     end
   endfunction
 
+  // A commit is a correct-path block, counted once. uop_cache_committed must pulse with
+  // block_committed exactly when rename took the block's micro-ops from the micro-op cache.
+  function void check_commit(perf_events_t events);
+    bit [FTQ_IDX_W-1:0] idx;
+    bit cached;
+    committed_events += events.block_committed;
+    cached_events += events.uop_cache_committed;
+    if (events.block_committed != vif.commit_valid)
+      fail($sformatf("block_committed %0d with commit_valid %0d", events.block_committed,
+                     vif.commit_valid));
+    if (!vif.commit_valid) begin
+      if (events.uop_cache_committed) fail("uop_cache_committed without a commit");
+      return;
+    end
+    idx = vif.commit.ftq_idx;
+    cached = from_cache(idx);
+    if (events.uop_cache_committed != cached)
+      fail($sformatf("uop_cache_committed %0d on the commit of block %0d at %h, whose micro-ops came from %s",
+                     events.uop_cache_committed, idx, blocks[idx].start,
+                     cached ? "the micro-op cache" : "decode"));
+    committed++;
+    committed_cached += cached;
+    if (window_open && !window_closed) begin
+      window_committed++;
+      window_committed_cached += cached;
+    end
+    if (!cached) miss_count[miss_cause(idx)]++;
+  endfunction
+
+  // Keep a block's lookup result as delivery takes it, and what the reference contents say
+  function void take_response(trace_t tr);
+    block_t b;
+    b = blocks[tr.resp_idx];
+    b.resp_seen = 1'b1;
+    b.resp_hit = tr.resp_uc_hit;
+    b.resp_no_fill = tr.resp_no_fill;
+    b.resp_carry_in = tr.resp_uc_carry_in;
+    b.resp_covered = tr.resp_uc_covered;
+    b.resp_ppn = tr.resp_ppn;
+    b.resp_cycle = vif.cycle;
+    b.absent_cause = absent_cause(b, tr);
+    blocks[tr.resp_idx] = b;
+  endfunction
+
+  // Why the cache held no line for a block that missed, from the reference contents and the last
+  // decode of its start
+  function int absent_cause(block_t b, trace_t tr);
+    dif_uop_cache_shadow::record_t record;
+    bit [VADDR_W+PPN_W-1:0] block_key;
+    int line_end;
+    line_end = shadow.end_of(b.start, tr.resp_ppn);
+    if (line_end >= 0) begin
+      if (tr.resp_fault_lo || (tr.resp_fault_hi && line_end >= int'(tr.resp_split)))
+        return MISS_WITHDRAWN;
+      return MISS_OTHER;
+    end
+    block_key = dif_uop_cache_shadow::key(b.start, tr.resp_ppn);
+    if (!shadow.has_record(b.start, tr.resp_ppn)) begin
+      if (decoded.exists(block_key)) return decoded[block_key].cause;
+      return MISS_FIRST;
+    end
+    record = shadow.record_of(b.start, tr.resp_ppn);
+    if (decoded.exists(block_key) && record.cycle < decoded[block_key].resp_cycle)
+      return decoded[block_key].cause;
+    if (record.fate == FATE_BUFFERED) return MISS_PENDING;
+    if (record.fate == FATE_PRESENT) return MISS_OTHER;
+    return record.fate;
+  endfunction
+
+  // Exactly one cause for a committed block that came through decode
+  function int miss_cause(bit [FTQ_IDX_W-1:0] idx);
+    block_t b;
+    b = blocks[idx];
+    if (!b.resp_seen || !b.start_known) return MISS_OTHER;
+    if (b.resp_no_fill)
+      return dif_uop_cache_shadow::never_cached(b.start, 1'b0) ? MISS_PAGE_CROSS : MISS_LOOKUP_LOST;
+    if (b.resp_hit) begin
+      if (b.illegal) return MISS_ILLEGAL;
+      if (b.resp_carry_in != b.carried_in) return MISS_CARRY;
+      if (!b.resp_covered[b.final_end]) return MISS_NOT_COVERED;
+      return MISS_CORRECTION;
+    end
+    if (b.absent_cause == MISS_WITHDRAWN) return MISS_WITHDRAWN;
+    if (b.fault) return MISS_FETCH_FAULT;
+    return b.absent_cause;
+  endfunction
+
+  // What the decode of a block leaves behind when no fill follows it
+  function void note_decode(block_t b, bit page_carry);
+    int cause;
+    if (!b.resp_seen) return;
+    cause = MISS_FLUSHED;
+    if (b.resp_no_fill)
+      cause = dif_uop_cache_shadow::never_cached(b.start, 1'b0) ? MISS_PAGE_CROSS : MISS_LOOKUP_LOST;
+    else if (page_carry) cause = MISS_PAGE_CARRY;
+    else if (b.fault) cause = MISS_FETCH_FAULT;
+    else if (b.illegal) cause = MISS_ILLEGAL;
+    decoded[dif_uop_cache_shadow::key(b.start, b.resp_ppn)] = '{b.resp_cycle, cause};
+  endfunction
+
+  // A cycle of the cached path below eight micro-ops waits for the next delivery to learn its cause
+  function void resolve_short(int first_slot);
+    uop_t uop;
+    block_t next;
+    if (!short_pending) return;
+    short_pending = 1'b0;
+    uop = vif.uop[first_slot];
+    next = blocks[uop.ftq_idx];
+    if (next.follows == int'(RSRC_BACKEND)) short_count[SHORT_BACKEND]++;
+    else if (next.follows == int'(RSRC_PREDECODE)) short_count[SHORT_PREDECODE]++;
+    else if (next.follows == int'(RSRC_RESET)) short_count[SHORT_RESET]++;
+    else if (next.follows >= 0) short_count[SHORT_OVERRIDE]++;
+    else if (!vif.trace.bus_cached[first_slot]) short_count[SHORT_DECODE_NEXT]++;
+    else if (vif.cycle == short_cycle + 1) short_count[SHORT_BLOCKS]++;
+    else short_count[SHORT_LATE]++;
+  endfunction
+
+  static function string miss_name(int cause);
+    case (cause)
+      MISS_FIRST: return "never filled: first decode of the block";
+      MISS_COLLECTORS: return "never filled: both collectors busy";
+      MISS_BUFFER_BUSY: return "never filled: fill buffer busy";
+      MISS_PAGE_CROSS: return "never filled: page crossing";
+      MISS_PAGE_CARRY: return "never filled: carry-in at a page start";
+      MISS_ILLEGAL: return "never filled: illegal instruction";
+      MISS_FETCH_FAULT: return "never filled: fetch fault";
+      MISS_FLUSHED: return "never filled: flushed before its fill";
+      MISS_PENDING: return "never filled: fill not yet written";
+      MISS_REPLACED: return "filled and lost: replacement";
+      MISS_SIGNATURE: return "filled and lost: signature clear";
+      MISS_FENCE: return "filled and lost: fence";
+      MISS_RESET: return "filled and lost: reset";
+      MISS_LOOKUP_LOST: return "lookup lost to a fill write";
+      MISS_CARRY: return "hit not used: carry-in";
+      MISS_NOT_COVERED: return "hit not used: end not covered";
+      MISS_CORRECTION: return "hit not used: correction";
+      MISS_WITHDRAWN: return "withdrawn";
+      default: return "other";
+    endcase
+  endfunction
+
+  static function string short_name(int cause);
+    case (cause)
+      SHORT_SHARED: return "shared with decode";
+      SHORT_BACKEND: return "next block after a back-end redirect";
+      SHORT_PREDECODE: return "next block after a predecode redirect";
+      SHORT_OVERRIDE: return "next block after an override";
+      SHORT_RESET: return "next block after reset";
+      SHORT_DECODE_NEXT: return "next block from decode";
+      SHORT_BLOCKS: return "blocks below eight, one a cycle";
+      SHORT_LATE: return "next cached block late";
+      default: return "end of the run";
+    endcase
+  endfunction
+
   // Rate window of the rate test, opened and closed by the back end's count
   function void window(longint unsigned checked);
     if (!window_open && checked >= longint'(cfg.instructions / 3)) window_open = 1'b1;
@@ -472,8 +937,12 @@ class dif_uop_cache_monitor;
   endfunction
 
   function void print_statistics(longint unsigned checked, longint unsigned commits);
-    $display("stats: micro-op cache %0d lookups, %0d hits (%0.1f%%, target 85%% on loop kernels), %0d not placed in fetch order",
+    $display("stats: micro-op cache hit rate %0.1f%% of %0d committed blocks, %0d from the micro-op cache (uop_cache_committed over block_committed, target 85%% on loop kernels)",
+             committed_events == 0 ? 0.0 : 100.0 * cached_events / committed_events,
+             committed_events, cached_events);
+    $display("stats: micro-op cache %0d lookups, %0d tag hits (%0.1f%%), %0d not placed in fetch order",
              lookups, hits, lookups == 0 ? 0.0 : 100.0 * hits / lookups, unplaced_lookups);
+    print_causes();
     $display("stats: %0d intervals after a back-end redirect lost a lookup to a fill, %0d blocks from the cache placed on a lookup without a hit",
              lookups_lost, placement_misses);
     $display("stats: SFENCE.VMA forms after a hit (address, ASID, both, neither): %0d %0d %0d %0d",
@@ -493,8 +962,40 @@ class dif_uop_cache_monitor;
              page_cross_blocks, page_carry_blocks, fault_blocks);
   endfunction
 
+  // Committed blocks that missed and cycles of the cached path below eight, by cause
+  function void print_causes();
+    longint unsigned total;
+    if (short_pending) short_count[SHORT_END]++;
+    short_pending = 1'b0;
+    total = 0;
+    foreach (miss_count[cause]) total += miss_count[cause];
+    $display("uc_miss: %0d committed blocks not from the micro-op cache, by cause", total);
+    for (int cause = 0; cause < MISS_CAUSES; cause++)
+      $display("uc_miss: %-42s %8d", miss_name(cause), miss_count[cause]);
+    total = 0;
+    foreach (short_count[cause]) total += short_count[cause];
+    $display("uc_short: %0d cycles of the cached path below eight micro-ops, by cause", total);
+    for (int cause = 0; cause < SHORT_CAUSES; cause++)
+      $display("uc_short: %-42s %8d", short_name(cause), short_count[cause]);
+  endfunction
+
   // Checks at the end of a test
   function void report();
+    longint unsigned miss_total;
+    longint unsigned short_total;
+    miss_total = 0;
+    foreach (miss_count[cause]) miss_total += miss_count[cause];
+    short_total = 0;
+    foreach (short_count[cause]) short_total += short_count[cause];
+    if (short_pending) short_total++;
+    if (committed != committed_events || committed_cached != cached_events)
+      fail($sformatf("%0d commits with %0d from the micro-op cache seen, events give %0d and %0d",
+                     committed, committed_cached, committed_events, cached_events));
+    if (miss_total != committed_events - cached_events)
+      fail($sformatf("miss causes add up to %0d, the events give %0d misses", miss_total,
+                     committed_events - cached_events));
+    if (short_total != short_cycles)
+      fail($sformatf("causes of short cycles add up to %0d of %0d", short_total, short_cycles));
     if (cfg.uc_min_hits > 0 && hit_blocks < longint'(cfg.uc_min_hits))
       fail($sformatf("%0d blocks delivered from the micro-op cache, at least %0d expected",
                      hit_blocks, cfg.uc_min_hits));
@@ -533,7 +1034,8 @@ class dif_uop_cache_monitor;
       real rate;
       real hit_rate;
       rate = ratio(window_uops[PATH_CACHE], window_cycles[PATH_CACHE]);
-      hit_rate = window_lookups == 0 ? 0.0 : 100.0 * window_hits / window_lookups;
+      hit_rate = window_committed == 0 ? 0.0 :
+                 100.0 * window_committed_cached / window_committed;
       $display("rate: %0.2f micro-ops per cycle from the micro-op cache in the kernel (target %0.1f), %0.2f from decode, hit rate %0.1f%% (target %0d%%)",
                rate, cfg.uc_rate_target, ratio(window_uops[PATH_DECODE], window_cycles[PATH_DECODE]),
                hit_rate, cfg.uc_hit_target);
