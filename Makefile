@@ -538,18 +538,19 @@ KERNEL_HIT    := 85
 KERNEL_RATE   := 8
 
 kernels:
-	@failed=0; \
+	@failed=0; runs=""; \
 	for prog in $(KERNELS); do \
 	  name=$$(basename $${prog%.*}); log=$(BUILD)/run/$$name/sim.log; \
 	  echo "kernels: running $$prog"; \
 	  if ! $(MAKE) --no-print-directory run PROG=$$prog SIM=$(SIM) > $(BUILD)/kernels.$$name.log 2>&1; then \
 	    echo "kernels: $$name FAILED, see $(BUILD)/kernels.$$name.log"; failed=1; continue; \
 	  fi; \
-	  hit=$$(sed -n 's/^stats: micro-op cache .* hits (\([0-9.]*\)%.*/\1/p' $$log); \
+	  hit=$$(sed -n 's/^stats: micro-op cache hit rate \([0-9.]*\)% of .*/\1/p' $$log); \
+	  tag=$$(sed -n 's/^stats: micro-op cache .* tag hits (\([0-9.]*\)%.*/\1/p' $$log); \
 	  rate=$$(sed -n 's/^stats: micro-ops per cycle from the micro-op cache \([0-9.]*\) .*/\1/p' $$log); \
 	  decode=$$(sed -n 's/^stats: micro-ops per cycle from decode \([0-9.]*\) .*/\1/p' $$log); \
 	  block=$$(sed -n 's/^stats: \([0-9.]*\) correct-path micro-ops per committed block.*/\1/p' $$log); \
-	  if [ -z "$$hit" ] || [ -z "$$rate" ] || [ -z "$$decode" ] || [ -z "$$block" ]; then \
+	  if [ -z "$$hit" ] || [ -z "$$tag" ] || [ -z "$$rate" ] || [ -z "$$decode" ] || [ -z "$$block" ]; then \
 	    echo "kernels: $$name printed no micro-op cache figures"; failed=1; continue; \
 	  fi; \
 	  verdict=met; \
@@ -560,10 +561,13 @@ kernels:
 	  else \
 	    scope="no target, blocks average below $(KERNEL_RATE)"; \
 	  fi; \
-	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% (target $(KERNEL_HIT)%),"\
-	    "$$rate per cycle from the micro-op cache ($$scope), $$decode from decode: $$verdict"; \
+	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% of committed blocks"\
+	    "(target $(KERNEL_HIT)%, tag hits $$tag% of lookups), $$rate per cycle from the micro-op cache"\
+	    "($$scope), $$decode from decode: $$verdict"; \
 	  [ $$verdict = met ] || failed=1; \
+	  runs="$$runs $$name=$$log"; \
 	done; \
+	if [ -n "$$runs" ]; then python3 scripts/uc_causes.py $$runs || failed=1; fi; \
 	exit $$failed
 
 # One short program goes through make run with the test list
