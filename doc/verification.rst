@@ -1101,8 +1101,18 @@ this order:
        withdraw rule of :doc:`fetch`.
    * - Never filled: fetch fault
      - The block holds a fetch-fault micro-op.
+   * - Never filled: fill not yet written
+     - The reference holds the block, and its lines were written in or
+       after the cycle of the block's lookup (the cycle before the
+       ``uop_cache_access`` placed on it, or where none was placed, the
+       cycle before its response).
+   * - Hit not used: carry-in
+     - The reference holds the block with its carry-in flag set, and the
+       block is the first after a back-end redirect or reset, which may not
+       hit such lines.
    * - Other
-     - The reference holds the block and the lookup missed.
+     - The reference holds the block and the lookup missed for none of
+       these reasons.
    * - Filled and lost: replacement, signature clear, fence, reset
      - What last took the block's lines out of the reference.
    * - Never filled: fill buffer busy, both collectors busy, fill not yet

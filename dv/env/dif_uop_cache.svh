@@ -13,6 +13,9 @@ class dif_uop_cache_shadow;
     bit [PPN_W-1:0]    ppn;
     bit [UC_SIG_W-1:0] sig;
     int                end_offset;
+    bit                carry_in;
+    bit                second;
+    bit                two_lines;
   } line_t;
 
   typedef struct {
@@ -20,6 +23,7 @@ class dif_uop_cache_shadow;
     bit [PPN_W-1:0]   ppn;
     int               end_offset;
     bit               two_lines;
+    bit               carry_in;
   } fill_t;
 
   // What last happened to a block start and page, and when
@@ -89,14 +93,22 @@ class dif_uop_cache_shadow;
     return records[key(start, ppn)];
   endfunction
 
-  // Ways of the block's lines, or -1
+  // Way of the block's first line when the block would hit, or -1
   function int way_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     int set;
+    int first;
+    bit second;
     set = int'(uc_set_of(start));
-    for (int way = 0; way < UC_WAYS; way++)
-      if (lines[set][way].valid && lines[set][way].start == start && lines[set][way].ppn == ppn)
-        return way;
-    return -1;
+    first = -1;
+    second = 1'b0;
+    for (int way = 0; way < UC_WAYS; way++) begin
+      if (!lines[set][way].valid || lines[set][way].start != start || lines[set][way].ppn != ppn)
+        continue;
+      if (lines[set][way].second) second = 1'b1;
+      else first = way;
+    end
+    if (first >= 0 && lines[set][first].two_lines && !second) return -1;
+    return first;
   endfunction
 
   function int end_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
@@ -105,16 +117,18 @@ class dif_uop_cache_shadow;
     return way < 0 ? -1 : lines[int'(uc_set_of(start))][way].end_offset;
   endfunction
 
-  // Take one line out of the cache, and the rest of its block with it
+  function bit carry_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+    int way;
+    way = way_of(start, ppn);
+    return way >= 0 && lines[int'(uc_set_of(start))][way].carry_in;
+  endfunction
+
+  // Take one line out of the cache. The other line of a two-line block stays valid and keeps its
+  // way, but the block no longer hits.
   function void lose(int set, int way, int fate, longint unsigned cycle);
-    line_t line;
-    line = lines[set][way];
-    if (!line.valid) return;
-    for (int other = 0; other < UC_WAYS; other++)
-      if (lines[set][other].valid && lines[set][other].start == line.start &&
-          lines[set][other].ppn == line.ppn)
-        lines[set][other].valid = 1'b0;
-    note(line.start, line.ppn, fate, cycle);
+    if (!lines[set][way].valid) return;
+    lines[set][way].valid = 1'b0;
+    note(lines[set][way].start, lines[set][way].ppn, fate, cycle);
   endfunction
 
   // Write the buffered fill by the way rules of the specification
@@ -159,8 +173,11 @@ class dif_uop_cache_shadow;
     end
     lose(set, first, fate_replaced, cycle);
     if (second >= 0) lose(set, second, fate_replaced, cycle);
-    lines[set][first] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset};
-    if (second >= 0) lines[set][second] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset};
+    lines[set][first] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset, buffer.carry_in,
+                          1'b0, buffer.two_lines};
+    if (second >= 0)
+      lines[set][second] = '{1'b1, buffer.start, buffer.ppn, sig, buffer.end_offset,
+                             buffer.carry_in, 1'b1, 1'b1};
     pointer[set] = (pointer[set] + (second >= 0 ? 2 : 1)) % UC_WAYS;
     note(buffer.start, buffer.ppn, fate_present, cycle);
     buffered = 1'b0;
@@ -177,7 +194,7 @@ class dif_uop_cache_shadow;
       end else if (!was_buffered || tr.uc_fill_go) begin
         buffered = 1'b1;
         buffer = '{tr.uc_fill_start, tr.uc_fill_ppn, int'(tr.uc_fill_end),
-                   tr.uc_fill_count > UC_COUNT_W'(UC_LINE_UOPS)};
+                   tr.uc_fill_count > UC_COUNT_W'(UC_LINE_UOPS), tr.uc_fill_carry_in};
         note(tr.uc_fill_start, tr.uc_fill_ppn, fate_buffered, cycle);
       end else begin
         note(tr.uc_fill_start, tr.uc_fill_ppn, fate_buffer_busy, cycle);
@@ -797,7 +814,16 @@ class dif_uop_cache_monitor;
       window_committed++;
       window_committed_cached += cached;
     end
-    if (!cached) miss_count[miss_cause(idx)]++;
+    if (!cached) begin
+      int cause;
+      cause = miss_cause(idx);
+      miss_count[cause]++;
+      if (cause == MISS_OTHER && miss_count[cause] <= 5)
+        $display("uop_cache: block %0d at %h missed for no cause found, response in %0d, hit %0d, follows %0d, carry-in %0d, lines in the reference to end %0d",
+                 idx, blocks[idx].start, blocks[idx].resp_cycle, blocks[idx].resp_hit,
+                 blocks[idx].follows, blocks[idx].carried_in,
+                 shadow.end_of(blocks[idx].start, blocks[idx].resp_ppn));
+    end
   endfunction
 
   // Keep a block's lookup result as delivery takes it, and what the reference contents say
@@ -821,13 +847,25 @@ class dif_uop_cache_monitor;
     dif_uop_cache_shadow::record_t record;
     bit [VADDR_W+PPN_W-1:0] block_key;
     int line_end;
+    block_key = dif_uop_cache_shadow::key(b.start, tr.resp_ppn);
     line_end = shadow.end_of(b.start, tr.resp_ppn);
     if (line_end >= 0) begin
       if (tr.resp_fault_lo || (tr.resp_fault_hi && line_end >= int'(tr.resp_split)))
         return MISS_WITHDRAWN;
+
+      // The lookup read the arrays in F1, a cycle before its event and at the latest a cycle
+      // before the response, and a block can wait in F2 while the fill writes
+      record = shadow.record_of(b.start, tr.resp_ppn);
+      if (record.fate == FATE_PRESENT &&
+          record.cycle + 1 >= (b.looked_up ? b.lookup_cycle : b.resp_cycle))
+        return MISS_PENDING;
+
+      // The first block after a back-end redirect or reset may not hit a carry-in line
+      if (shadow.carry_of(b.start, tr.resp_ppn) &&
+          b.follows inside {int'(RSRC_BACKEND), int'(RSRC_RESET)})
+        return MISS_CARRY;
       return MISS_OTHER;
     end
-    block_key = dif_uop_cache_shadow::key(b.start, tr.resp_ppn);
     if (!shadow.has_record(b.start, tr.resp_ppn)) begin
       if (decoded.exists(block_key)) return decoded[block_key].cause;
       return MISS_FIRST;
