@@ -417,11 +417,17 @@ class dif_uop_cache_monitor;
   longint unsigned fault_blocks;
 
   function new(virtual dif_ifu_if vif, dif_cfg cfg);
+    string random_state;
     this.vif = vif;
     this.cfg = cfg;
     verbose = $test$plusargs("UC_TRACE");
+
+    // Restore the thread's random state after building the reference. A new object draws its
+    // seed from the thread, which would shift the stimulus of every test and program run.
+    random_state = process::self().get_randstate();
     shadow = new(FATE_PRESENT, FATE_BUFFERED, MISS_REPLACED, MISS_SIGNATURE, MISS_FENCE,
                  MISS_RESET, MISS_BUFFER_BUSY, MISS_COLLECTORS);
+    process::self().set_randstate(random_state);
     winner_pending = -1;
     clear_state();
   endfunction
