@@ -296,6 +296,7 @@ class dif_env;
     end
 
     // Let the last commits and responses through
+    uc.measuring = 1'b0;
     repeat (20) begin
       @(posedge vif.clk);
       uc.sample();

@@ -327,6 +327,10 @@ class dif_uop_cache_monitor;
   dif_backend backend;
   int errors;
   bit verbose;
+
+  // Cleared for the last cycles of a run, which still follow blocks and commits but add nothing
+  // to the lookup, hit and bus rates
+  bit measuring = 1'b1;
   int max_messages = 20;
 
   // Lookups in FTQ order
@@ -505,12 +509,12 @@ class dif_uop_cache_monitor;
   // gives no event, so the order holds exactly only until a block reaches the bus ahead of the
   // lookups counted since the last winner.
   function void place_lookup();
-    lookups++;
+    lookups += measuring;
     accesses_since_winner++;
     last_access_cycle = vif.cycle;
     last_access_placed = 1'b0;
     if (!lookup_known || !blocks[lookup_next].start_known || blocks[lookup_next].looked_up) begin
-      unplaced_lookups++;
+      unplaced_lookups += measuring;
       return;
     end
     blocks[lookup_next].looked_up = 1'b1;
@@ -522,7 +526,7 @@ class dif_uop_cache_monitor;
 
   // A hit is reported in the cycle after its lookup
   function void place_hit();
-    hits++;
+    hits += measuring;
     if (last_access_cycle + 1 != vif.cycle) begin
       fail("uop_cache_hit not in the cycle after a uop_cache_access");
       return;
@@ -604,6 +608,7 @@ class dif_uop_cache_monitor;
         note_uop(uop, tr.bus_cached[slot]);
       end
     end
+    if (!measuring) return;
     if (first_slot >= 0) resolve_short(first_slot);
     if (count[PATH_CACHE] > 0 && count[PATH_CACHE] < BUS_SLOTS) begin
       short_cycles++;
