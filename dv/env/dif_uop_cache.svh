@@ -46,10 +46,9 @@ class dif_uop_cache_shadow;
   int              fate_fence;
   int              fate_reset;
   int              fate_buffer_busy;
-  int              fate_collectors;
 
   function new(int present, int buffered, int replaced, int signature, int fence, int reset,
-               int buffer_busy, int collectors);
+               int buffer_busy);
     fate_present = present;
     fate_buffered = buffered;
     fate_replaced = replaced;
@@ -57,7 +56,6 @@ class dif_uop_cache_shadow;
     fate_fence = fence;
     fate_reset = reset;
     fate_buffer_busy = buffer_busy;
-    fate_collectors = collectors;
     foreach (pointer[set]) pointer[set] = 0;
   endfunction
 
@@ -430,7 +428,7 @@ class dif_uop_cache_monitor;
     // seed from the thread, which would shift the stimulus of every test and program run.
     random_state = process::self().get_randstate();
     shadow = new(FATE_PRESENT, FATE_BUFFERED, MISS_REPLACED, MISS_SIGNATURE, MISS_FENCE,
-                 MISS_RESET, MISS_BUFFER_BUSY, MISS_COLLECTORS);
+                 MISS_RESET, MISS_BUFFER_BUSY);
     process::self().set_randstate(random_state);
     winner_pending = -1;
     clear_state();
@@ -1045,6 +1043,8 @@ class dif_uop_cache_monitor;
                      committed_events - cached_events));
     if (short_total != short_cycles)
       fail($sformatf("causes of short cycles add up to %0d of %0d", short_total, short_cycles));
+    if (shadow.errors > 0)
+      fail($sformatf("%0d fill writes with no fill in the reference buffer", shadow.errors));
     if (cfg.uc_min_hits > 0 && hit_blocks < longint'(cfg.uc_min_hits))
       fail($sformatf("%0d blocks delivered from the micro-op cache, at least %0d expected",
                      hit_blocks, cfg.uc_min_hits));
