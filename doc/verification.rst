@@ -1180,21 +1180,21 @@ committed blocks average eight micro-ops or more.
      - Outcome
    * - ``loop_crc32.c``
      - 7.48
-     - 99.4%
-     - 80.7%
-     - 6.25
+     - 99.5%
+     - 81.0%
+     - 6.24
      - Met
    * - ``loop_dot.c``
      - 6.87
      - 98.9%
-     - 90.8%
+     - 91.1%
      - 6.72
      - Met
    * - ``loop_fir.c``
      - 10.18
-     - 99.5%
-     - 98.4%
-     - 7.93
+     - 99.4%
+     - 98.5%
+     - 7.92
      - Rate missed
    * - ``loop_sort.c``
      - 5.71
@@ -1204,8 +1204,8 @@ committed blocks average eight micro-ops or more.
      - Met
    * - ``loop_wide.S``
      - 9.00
-     - 99.8%
-     - 98.7%
+     - 99.7%
+     - 98.9%
      - 8.00
      - Met
 

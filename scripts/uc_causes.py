@@ -18,7 +18,7 @@ def read_log(path):
     totals = {}
     with open(path, encoding="utf-8", errors="replace") as log:
         for line in log:
-            line = line.rstrip("\n")
+            line = line.rstrip()
             match = TOTAL.match(line)
             if match:
                 totals[match.group(1)] = int(match.group(2))

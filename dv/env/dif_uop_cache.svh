@@ -1018,12 +1018,12 @@ class dif_uop_cache_monitor;
     foreach (miss_count[cause]) total += miss_count[cause];
     $display("uc_miss: %0d committed blocks not from the micro-op cache, by cause", total);
     for (int cause = 0; cause < MISS_CAUSES; cause++)
-      $display("uc_miss: %-42s %8d", miss_name(cause), miss_count[cause]);
+      $display("uc_miss: %-42s %0d", miss_name(cause), miss_count[cause]);
     total = 0;
     foreach (short_count[cause]) total += short_count[cause];
     $display("uc_short: %0d cycles of the cached path below eight micro-ops, by cause", total);
     for (int cause = 0; cause < SHORT_CAUSES; cause++)
-      $display("uc_short: %-42s %8d", short_name(cause), short_count[cause]);
+      $display("uc_short: %-42s %0d", short_name(cause), short_count[cause]);
   endfunction
 
   // Checks at the end of a test
