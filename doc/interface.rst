@@ -486,54 +486,72 @@ under the old setting is delivered on the correct path.
 Performance events
 ------------------
 
-Each bit of ``events_o`` pulses for one cycle per event.
+Each bit of ``events_o`` pulses for one cycle per event. Bit 0 is the last
+field of ``perf_events_t``, and the register header gives the same bit
+numbers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 8 24 68
 
    * - Bit
      - Event
-   * - ``block_predicted``
+     - Pulse
+   * - 20
+     - ``uop_cache_committed``
+     - A commit was taken of a block whose micro-ops came from the
+       micro-op cache. It pulses in the same cycle as ``block_committed``.
+   * - 19
+     - ``block_predicted``
      - A block entered P1 and took an FTQ entry.
-   * - ``override_p2``, ``override_p3``, ``override_p4``
+   * - 18, 17, 16
+     - ``override_p2``, ``override_p3``, ``override_p4``
      - A later stage changed a block's prediction.
-   * - ``redirect_backend``, ``redirect_predecode``
+   * - 15, 14
+     - ``redirect_backend``, ``redirect_predecode``
      - A redirect from that source was taken.
-   * - ``ftq_full``
+   * - 13
+     - ``ftq_full``
      - P1 waited because the FTQ had fewer than two free entries.
-   * - ``ras_full``
+   * - 12
+     - ``ras_full``
      - P1 waited because every entry of the return stack's in-flight
        buffer was in flight.
-   * - ``l2_read_lost``
+   * - 11
+     - ``l2_read_lost``
      - A block took its FTQ entry in a cycle in which an L2 BTB update
        held the port for its read or write, so it got no L2 lookup.
-   * - ``icache_access``, ``icache_miss``
+   * - 10, 9
+     - ``icache_access``, ``icache_miss``
      - A demand lookup, and one that missed.
-   * - ``itlb_access``, ``itlb_miss``
+   * - 8, 7
+     - ``itlb_access``, ``itlb_miss``
      - A demand translation, and one that missed.
-   * - ``fill_issued``, ``prefetch_issued``
+   * - 6, 5
+     - ``fill_issued``, ``prefetch_issued``
      - A demand fill or a prefetch fill sent its burst.
-   * - ``uop_cache_access``
+   * - 4
+     - ``uop_cache_access``
      - Pulses in the cycle after a block is accepted in F1 and kept by any
        flush of that cycle, when its micro-op cache lookup was made, that
        is when no micro-op cache fill wrote in that cycle. Once per block.
-   * - ``uop_cache_hit``
+   * - 3
+     - ``uop_cache_hit``
      - Pulses in the cycle after the first F2 cycle of a block whose
        micro-op cache compare hit by the rule of :doc:`fetch`, unless a
        flush dropped the block in that F2 cycle. Once per block, and only
        for a block counted by ``uop_cache_access``. It counts tag hits on
        any path, so it also counts a hit that is withdrawn because its
        bytes fault and a hit that delivery does not use.
-   * - ``bus_stall``
+   * - 2
+     - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
-   * - ``bus_empty``
+   * - 1
+     - ``bus_empty``
      - No micro-op was valid on the bus.
-   * - ``block_committed``
+   * - 0
+     - ``block_committed``
      - A commit was taken.
-   * - ``uop_cache_committed``
-     - A commit was taken of a block whose micro-ops came from the
-       micro-op cache. It pulses in the same cycle as ``block_committed``.
 
 Micro-op cache hit rate
 ~~~~~~~~~~~~~~~~~~~~~~~
