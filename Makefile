@@ -546,11 +546,13 @@ kernels:
 	    echo "kernels: $$name FAILED, see $(BUILD)/kernels.$$name.log"; failed=1; continue; \
 	  fi; \
 	  hit=$$(sed -n 's/^stats: micro-op cache hit rate \([0-9.]*\)% of .*/\1/p' $$log); \
-	  tag=$$(sed -n 's/^stats: micro-op cache .* tag hits (\([0-9.]*\)%.*/\1/p' $$log); \
+	  blocks=$$(sed -n 's/^stats: micro-op cache hit rate .* of \([0-9]*\) committed blocks, \([0-9]*\) from .*/\2 of \1 committed blocks/p' $$log); \
+	  tag=$$(sed -n 's/^stats: micro-op cache \([0-9]*\) lookups, \([0-9]*\) tag hits (\([0-9.]*\)%.*/\3% (\2 of \1 lookups)/p' $$log); \
 	  rate=$$(sed -n 's/^stats: micro-ops per cycle from the micro-op cache \([0-9.]*\) .*/\1/p' $$log); \
 	  decode=$$(sed -n 's/^stats: micro-ops per cycle from decode \([0-9.]*\) .*/\1/p' $$log); \
 	  block=$$(sed -n 's/^stats: \([0-9.]*\) correct-path micro-ops per committed block.*/\1/p' $$log); \
-	  if [ -z "$$hit" ] || [ -z "$$tag" ] || [ -z "$$rate" ] || [ -z "$$decode" ] || [ -z "$$block" ]; then \
+	  if [ -z "$$hit" ] || [ -z "$$blocks" ] || [ -z "$$tag" ] || [ -z "$$rate" ] || [ -z "$$decode" ] \
+	     || [ -z "$$block" ]; then \
 	    echo "kernels: $$name printed no micro-op cache figures"; failed=1; continue; \
 	  fi; \
 	  verdict=met; \
@@ -561,8 +563,8 @@ kernels:
 	  else \
 	    scope="no target, blocks average below $(KERNEL_RATE)"; \
 	  fi; \
-	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% of committed blocks"\
-	    "(target $(KERNEL_HIT)%, tag hits $$tag% of lookups), $$rate per cycle from the micro-op cache"\
+	  echo "kernels: $$name $$block micro-ops per block, hit rate $$hit% ($$blocks, target"\
+	    "$(KERNEL_HIT)%), tag hit rate $$tag, $$rate per cycle from the micro-op cache"\
 	    "($$scope), $$decode from decode: $$verdict"; \
 	  [ $$verdict = met ] || failed=1; \
 	  runs="$$runs $$name=$$log"; \

@@ -148,8 +148,9 @@ Running tests
        altpred and allocation.
    * - ``make kernels``
      - ``make run`` on every ``sw/loop_*`` program, then one line per
-       kernel with its micro-ops per block, hit rate and micro-ops per
-       cycle from each path against the targets, then the miss cause
+       kernel with its micro-ops per block, hit rate of committed blocks,
+       tag hit rate and micro-ops per cycle from each path against the
+       targets, then the miss cause
        tables of all kernels side by side. It fails when a kernel misses a
        target or prints no figures or tables.
 
@@ -1163,10 +1164,11 @@ the first half of the carried instruction. A page that something else
 remaps keeps that mapping from then on.
 
 ``make kernels`` in the simulator gave these figures on this design. The
-hit rate is that of committed blocks, and the tag hit rate is
-``uop_cache_hit`` over ``uop_cache_access``, which the kernel figures
-were taken from before. The rate target applies to the kernels whose
-committed blocks average eight micro-ops or more.
+hit rate is that of committed blocks, and the 85% target is judged on it.
+The tag hit rate is ``uop_cache_hit`` over ``uop_cache_access``, which
+the kernel figures were taken from before, and ``make kernels`` prints it
+with its counts beside the hit rate. The rate target applies to the
+kernels whose committed blocks average eight micro-ops or more.
 
 .. list-table::
    :header-rows: 1
