@@ -91,7 +91,9 @@ The event check runs in every cycle out of reset. ``redirect_backend``,
 exactly when ``trace_o`` reports a winner from that source,
 ``l2_read_lost`` exactly when the block on ``alloc_*`` lost its L2 read, ``bus_stall`` when a
 micro-op is valid and ``uop_ready_i`` is low, and ``bus_empty`` when slot 0
-is not valid. The micro-op cache monitor checks ``block_committed`` and
+is not valid. Every run first checks that each event sits at the bit of
+``events_o`` that :doc:`interface` gives it. The micro-op cache monitor
+checks ``block_committed`` and
 ``uop_cache_committed`` (see Micro-op cache tests). The other bits of
 ``events_o`` are only counted.
 

@@ -171,6 +171,81 @@ class dif_env;
     if (events.bus_empty) event_count["bus_empty"]++;
   endfunction
 
+  // Bit of each event in events_o, as the interface numbers them
+  function void check_event_bits();
+    perf_events_t events;
+    if ($bits(perf_events_t) != 21)
+      fail($sformatf("events_o has %0d bits, 21 expected", $bits(perf_events_t)));
+    events = '0;
+    events.uop_cache_committed = 1'b1;
+    check_event_bit(events, 20, "uop_cache_committed");
+    events = '0;
+    events.block_predicted = 1'b1;
+    check_event_bit(events, 19, "block_predicted");
+    events = '0;
+    events.override_p2 = 1'b1;
+    check_event_bit(events, 18, "override_p2");
+    events = '0;
+    events.override_p3 = 1'b1;
+    check_event_bit(events, 17, "override_p3");
+    events = '0;
+    events.override_p4 = 1'b1;
+    check_event_bit(events, 16, "override_p4");
+    events = '0;
+    events.redirect_backend = 1'b1;
+    check_event_bit(events, 15, "redirect_backend");
+    events = '0;
+    events.redirect_predecode = 1'b1;
+    check_event_bit(events, 14, "redirect_predecode");
+    events = '0;
+    events.ftq_full = 1'b1;
+    check_event_bit(events, 13, "ftq_full");
+    events = '0;
+    events.ras_full = 1'b1;
+    check_event_bit(events, 12, "ras_full");
+    events = '0;
+    events.l2_read_lost = 1'b1;
+    check_event_bit(events, 11, "l2_read_lost");
+    events = '0;
+    events.icache_access = 1'b1;
+    check_event_bit(events, 10, "icache_access");
+    events = '0;
+    events.icache_miss = 1'b1;
+    check_event_bit(events, 9, "icache_miss");
+    events = '0;
+    events.itlb_access = 1'b1;
+    check_event_bit(events, 8, "itlb_access");
+    events = '0;
+    events.itlb_miss = 1'b1;
+    check_event_bit(events, 7, "itlb_miss");
+    events = '0;
+    events.fill_issued = 1'b1;
+    check_event_bit(events, 6, "fill_issued");
+    events = '0;
+    events.prefetch_issued = 1'b1;
+    check_event_bit(events, 5, "prefetch_issued");
+    events = '0;
+    events.uop_cache_access = 1'b1;
+    check_event_bit(events, 4, "uop_cache_access");
+    events = '0;
+    events.uop_cache_hit = 1'b1;
+    check_event_bit(events, 3, "uop_cache_hit");
+    events = '0;
+    events.bus_stall = 1'b1;
+    check_event_bit(events, 2, "bus_stall");
+    events = '0;
+    events.bus_empty = 1'b1;
+    check_event_bit(events, 1, "bus_empty");
+    events = '0;
+    events.block_committed = 1'b1;
+    check_event_bit(events, 0, "block_committed");
+  endfunction
+
+  function void check_event_bit(perf_events_t events, int position, string name);
+    if (events != perf_events_t'(1 << position))
+      fail($sformatf("event %s is not bit %0d of events_o", name, position));
+  endfunction
+
   function longint unsigned count_of(string name);
     return event_count.exists(name) ? event_count[name] : 0;
   endfunction
@@ -237,6 +312,7 @@ class dif_env;
 
   task run();
     bit finished;
+    check_event_bits();
     if (!configure() || !build()) begin
       finish_test();
       return;
