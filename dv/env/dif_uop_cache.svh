@@ -32,29 +32,29 @@ class dif_uop_cache_shadow;
     longint unsigned cycle;
   } record_t;
 
-  line_t           lines[UC_SETS][UC_WAYS];
-  int              pointer[UC_SETS];
-  bit              buffered;
-  fill_t           buffer;
-  longint unsigned clear_cycle;
-  record_t         records[bit [VADDR_W+PPN_W-1:0]];
-  int              errors;
-  int              fate_present;
-  int              fate_buffered;
-  int              fate_replaced;
-  int              fate_signature;
-  int              fate_fence;
-  int              fate_reset;
-  int              fate_buffer_busy;
+  static line_t           lines[UC_SETS][UC_WAYS];
+  static int              pointer[UC_SETS];
+  static bit              buffered;
+  static fill_t           buffer;
+  static longint unsigned clear_cycle;
+  static record_t         records[bit [VADDR_W+PPN_W-1:0]];
+  static int              errors;
+  static int              fate_present;
+  static int              fate_buffered;
+  static int              fate_replaced;
+  static int              fate_signature;
+  static int              fate_fence;
+  static int              fate_reset;
+  static int              fate_buffer_busy;
 
-  function new(int present, int buffered, int replaced, int signature, int fence, int reset,
-               int buffer_busy);
+  static function void init(int present, int waiting, int replaced, int signature, int fence,
+                            int cleared, int buffer_busy);
     fate_present = present;
-    fate_buffered = buffered;
+    fate_buffered = waiting;
     fate_replaced = replaced;
     fate_signature = signature;
     fate_fence = fence;
-    fate_reset = reset;
+    fate_reset = cleared;
     fate_buffer_busy = buffer_busy;
     foreach (pointer[set]) pointer[set] = 0;
   endfunction
@@ -79,20 +79,21 @@ class dif_uop_cache_shadow;
     return crosses || (carry_in && start[PAGE_OFFSET_W-1:1] == '0);
   endfunction
 
-  function void note(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn, int fate, longint unsigned cycle);
+  static function void note(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn, int fate,
+                            longint unsigned cycle);
     records[key(start, ppn)] = '{fate, cycle};
   endfunction
 
-  function bit has_record(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+  static function bit has_record(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     return records.exists(key(start, ppn));
   endfunction
 
-  function record_t record_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+  static function record_t record_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     return records[key(start, ppn)];
   endfunction
 
   // Way of the block's first line when the block would hit, or -1
-  function int way_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+  static function int way_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     int set;
     int first;
     bit second;
@@ -109,13 +110,13 @@ class dif_uop_cache_shadow;
     return first;
   endfunction
 
-  function int end_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+  static function int end_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     int way;
     way = way_of(start, ppn);
     return way < 0 ? -1 : lines[int'(uc_set_of(start))][way].end_offset;
   endfunction
 
-  function bit carry_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
+  static function bit carry_of(bit [VADDR_W-1:0] start, bit [PPN_W-1:0] ppn);
     int way;
     way = way_of(start, ppn);
     return way >= 0 && lines[int'(uc_set_of(start))][way].carry_in;
@@ -123,14 +124,14 @@ class dif_uop_cache_shadow;
 
   // Take one line out of the cache. The other line of a two-line block stays valid and keeps its
   // way, but the block no longer hits.
-  function void lose(int set, int way, int fate, longint unsigned cycle);
+  static function void lose(int set, int way, int fate, longint unsigned cycle);
     if (!lines[set][way].valid) return;
     lines[set][way].valid = 1'b0;
     note(lines[set][way].start, lines[set][way].ppn, fate, cycle);
   endfunction
 
   // Write the buffered fill by the way rules of the specification
-  function void write(longint unsigned cycle);
+  static function void write(longint unsigned cycle);
     int set;
     bit [UC_SIG_W-1:0] sig;
     int first;
@@ -182,7 +183,7 @@ class dif_uop_cache_shadow;
   endfunction
 
   // One cycle of the fill port: the write, the offer, then the clear of a fence
-  function void step(trace_t tr, longint unsigned cycle);
+  static function void step(trace_t tr, longint unsigned cycle);
     bit was_buffered;
     was_buffered = buffered;
     if (tr.uc_fill_go) write(cycle);
@@ -202,18 +203,18 @@ class dif_uop_cache_shadow;
   endfunction
 
   // A fence accepted in cycle t clears the cache at the end of t+1
-  function void fence(longint unsigned cycle);
+  static function void fence(longint unsigned cycle);
     clear_cycle = cycle + 1;
   endfunction
 
-  function void clear(int fate, longint unsigned cycle);
+  static function void clear(int fate, longint unsigned cycle);
     for (int set = 0; set < UC_SETS; set++)
       for (int way = 0; way < UC_WAYS; way++) lose(set, way, fate, cycle);
     if (buffered) note(buffer.start, buffer.ppn, fate, cycle);
     buffered = 1'b0;
   endfunction
 
-  function void reset(longint unsigned cycle);
+  static function void reset(longint unsigned cycle);
     clear(fate_reset, cycle);
     foreach (pointer[set]) pointer[set] = 0;
     clear_cycle = 0;
@@ -395,7 +396,6 @@ class dif_uop_cache_monitor;
   longint unsigned fence_replays;
 
   // Hit rate of committed blocks, and why the others missed
-  dif_uop_cache_shadow shadow;
   decoded_t            decoded[bit [VADDR_W+PPN_W-1:0]];
   longint unsigned     committed;
   longint unsigned     committed_cached;
@@ -419,17 +419,14 @@ class dif_uop_cache_monitor;
   longint unsigned fault_blocks;
 
   function new(virtual dif_ifu_if vif, dif_cfg cfg);
-    string random_state;
     this.vif = vif;
     this.cfg = cfg;
     verbose = $test$plusargs("UC_TRACE");
 
-    // Restore the thread's random state after building the reference. A new object draws its
-    // seed from the thread, which would shift the stimulus of every test and program run.
-    random_state = process::self().get_randstate();
-    shadow = new(FATE_PRESENT, FATE_BUFFERED, MISS_REPLACED, MISS_SIGNATURE, MISS_FENCE,
-                 MISS_RESET, MISS_BUFFER_BUSY);
-    process::self().set_randstate(random_state);
+    // The reference is static, because a new object would draw its seed from the thread and
+    // shift the stimulus of every test and program run
+    dif_uop_cache_shadow::init(FATE_PRESENT, FATE_BUFFERED, MISS_REPLACED, MISS_SIGNATURE,
+                               MISS_FENCE, MISS_RESET, MISS_BUFFER_BUSY);
     winner_pending = -1;
     clear_state();
   endfunction
@@ -441,7 +438,7 @@ class dif_uop_cache_monitor;
 
   function void clear_state();
     foreach (blocks[i]) blocks[i] = '{default: 0};
-    if (shadow != null) shadow.reset(vif.cycle);
+    dif_uop_cache_shadow::reset(vif.cycle);
     winner_pending = int'(RSRC_RESET);
     lookup_known = 1'b0;
     await_alloc = 1'b1;
@@ -480,9 +477,9 @@ class dif_uop_cache_monitor;
     if (tr.redirect_valid) winner_pending = int'(tr.redirect_src);
     if (tr.resp_valid) take_response(tr);
     if (tr.uc_busy_skip && blocks[tr.uc_busy_skip_idx].resp_seen)
-      shadow.note(blocks[tr.uc_busy_skip_idx].start, blocks[tr.uc_busy_skip_idx].resp_ppn,
-                  MISS_COLLECTORS, vif.cycle);
-    shadow.step(tr, vif.cycle);
+      dif_uop_cache_shadow::note(blocks[tr.uc_busy_skip_idx].start,
+                                 blocks[tr.uc_busy_skip_idx].resp_ppn, MISS_COLLECTORS, vif.cycle);
+    dif_uop_cache_shadow::step(tr, vif.cycle);
 
     // Take the hit of the last lookup, then this cycle's lookup, because both belong to blocks
     // allocated before this cycle
@@ -583,7 +580,7 @@ class dif_uop_cache_monitor;
       sfence_form_after_hit[{redirect.sfence_asid_valid, redirect.sfence_addr_valid}] = 1'b1;
     hit_since_fence = 1'b0;
     epoch++;
-    shadow.fence(vif.cycle);
+    dif_uop_cache_shadow::fence(vif.cycle);
   endfunction
 
   function void watch_bus();
@@ -831,7 +828,7 @@ class dif_uop_cache_monitor;
         $display("uop_cache: block %0d at %h missed for no cause found, response in %0d, hit %0d, follows %0d, carry-in %0d, lines in the reference to end %0d",
                  idx, blocks[idx].start, blocks[idx].resp_cycle, blocks[idx].resp_hit,
                  blocks[idx].follows, blocks[idx].carried_in,
-                 shadow.end_of(blocks[idx].start, blocks[idx].resp_ppn));
+                 dif_uop_cache_shadow::end_of(blocks[idx].start, blocks[idx].resp_ppn));
     end
   endfunction
 
@@ -857,29 +854,29 @@ class dif_uop_cache_monitor;
     bit [VADDR_W+PPN_W-1:0] block_key;
     int line_end;
     block_key = dif_uop_cache_shadow::key(b.start, tr.resp_ppn);
-    line_end = shadow.end_of(b.start, tr.resp_ppn);
+    line_end = dif_uop_cache_shadow::end_of(b.start, tr.resp_ppn);
     if (line_end >= 0) begin
       if (tr.resp_fault_lo || (tr.resp_fault_hi && line_end >= int'(tr.resp_split)))
         return MISS_WITHDRAWN;
 
       // The lookup read the arrays in F1, a cycle before its event and at the latest a cycle
       // before the response, and a block can wait in F2 while the fill writes
-      record = shadow.record_of(b.start, tr.resp_ppn);
+      record = dif_uop_cache_shadow::record_of(b.start, tr.resp_ppn);
       if (record.fate == FATE_PRESENT &&
           record.cycle + 1 >= (b.looked_up ? b.lookup_cycle : b.resp_cycle))
         return MISS_PENDING;
 
       // The first block after a back-end redirect or reset may not hit a carry-in line
-      if (shadow.carry_of(b.start, tr.resp_ppn) &&
+      if (dif_uop_cache_shadow::carry_of(b.start, tr.resp_ppn) &&
           b.follows inside {int'(RSRC_BACKEND), int'(RSRC_RESET)})
         return MISS_CARRY;
       return MISS_OTHER;
     end
-    if (!shadow.has_record(b.start, tr.resp_ppn)) begin
+    if (!dif_uop_cache_shadow::has_record(b.start, tr.resp_ppn)) begin
       if (decoded.exists(block_key)) return decoded[block_key].cause;
       return MISS_FIRST;
     end
-    record = shadow.record_of(b.start, tr.resp_ppn);
+    record = dif_uop_cache_shadow::record_of(b.start, tr.resp_ppn);
     if (decoded.exists(block_key) && record.cycle < decoded[block_key].resp_cycle)
       return decoded[block_key].cause;
     if (record.fate == FATE_BUFFERED) return MISS_PENDING;
@@ -911,7 +908,8 @@ class dif_uop_cache_monitor;
     if (!b.resp_seen) return;
     cause = MISS_FLUSHED;
     if (b.resp_no_fill)
-      cause = dif_uop_cache_shadow::never_cached(b.start, 1'b0) ? MISS_PAGE_CROSS : MISS_LOOKUP_LOST;
+      cause = dif_uop_cache_shadow::never_cached(b.start, 1'b0) ? MISS_PAGE_CROSS :
+                                                                  MISS_LOOKUP_LOST;
     else if (page_carry) cause = MISS_PAGE_CARRY;
     else if (b.fault) cause = MISS_FETCH_FAULT;
     else if (b.illegal) cause = MISS_ILLEGAL;
@@ -1043,8 +1041,9 @@ class dif_uop_cache_monitor;
                      committed_events - cached_events));
     if (short_total != short_cycles)
       fail($sformatf("causes of short cycles add up to %0d of %0d", short_total, short_cycles));
-    if (shadow.errors > 0)
-      fail($sformatf("%0d fill writes with no fill in the reference buffer", shadow.errors));
+    if (dif_uop_cache_shadow::errors > 0)
+      fail($sformatf("%0d fill writes with no fill in the reference buffer",
+                     dif_uop_cache_shadow::errors));
     if (cfg.uc_min_hits > 0 && hit_blocks < longint'(cfg.uc_min_hits))
       fail($sformatf("%0d blocks delivered from the micro-op cache, at least %0d expected",
                      hit_blocks, cfg.uc_min_hits));
