@@ -499,53 +499,94 @@ under the old setting is delivered on the correct path.
 Performance events
 ------------------
 
-Each bit of ``events_o`` pulses for one cycle per event.
+Each bit of ``events_o`` pulses for one cycle per event. Bit 0 is the last
+field of ``perf_events_t``, and the register header gives the same bit
+numbers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 8 24 68
 
    * - Bit
      - Event
-   * - ``block_predicted``
+     - Pulse
+   * - 20
+     - ``uop_cache_committed``
+     - A commit was taken of a block whose micro-ops came from the
+       micro-op cache. It pulses in the same cycle as ``block_committed``.
+   * - 19
+     - ``block_predicted``
      - A block entered P1 and took an FTQ entry.
-   * - ``override_p2``, ``override_p3``, ``override_p4``
+   * - 18, 17, 16
+     - ``override_p2``, ``override_p3``, ``override_p4``
      - A later stage changed a block's prediction.
-   * - ``redirect_backend``, ``redirect_predecode``
+   * - 15, 14
+     - ``redirect_backend``, ``redirect_predecode``
      - A redirect from that source was taken.
-   * - ``ftq_full``
+   * - 13
+     - ``ftq_full``
      - P1 waited because the FTQ had fewer than two free entries.
-   * - ``ras_full``
+   * - 12
+     - ``ras_full``
      - P1 waited because every entry of the return stack's in-flight
        buffer was in flight.
-   * - ``l2_read_lost``
+   * - 11
+     - ``l2_read_lost``
      - A block took its FTQ entry in a cycle in which an L2 BTB update
        held the port for its read or write, so it got no L2 lookup.
-   * - ``icache_access``, ``icache_miss``
+   * - 10, 9
+     - ``icache_access``, ``icache_miss``
      - A demand lookup, and one that missed.
-   * - ``itlb_access``, ``itlb_miss``
+   * - 8, 7
+     - ``itlb_access``, ``itlb_miss``
      - A demand translation, and one that missed.
-   * - ``fill_issued``, ``prefetch_issued``
+   * - 6, 5
+     - ``fill_issued``, ``prefetch_issued``
      - A demand fill or a prefetch fill sent its burst.
-   * - ``uop_cache_access``
+   * - 4
+     - ``uop_cache_access``
      - Pulses in the cycle after a block is accepted in F1 and kept by any
        flush of that cycle, when its micro-op cache lookup was made, that
        is when no micro-op cache fill wrote in that cycle. Once per block.
-   * - ``uop_cache_hit``
+   * - 3
+     - ``uop_cache_hit``
      - Pulses in the cycle after the first F2 cycle of a block whose
        micro-op cache compare hit by the rule of :doc:`fetch`, unless a
        flush dropped the block in that F2 cycle. Once per block, and only
-       for a block counted by ``uop_cache_access``. It counts tag hits, so
-       it also counts a hit that is withdrawn because its bytes fault and
-       a hit that delivery does not use because the carry-in differs or
-       the final end is not covered. A hit rate taken from it can
-       therefore be higher than the rate of hits that supply micro-ops.
-   * - ``bus_stall``
+       for a block counted by ``uop_cache_access``. It counts tag hits on
+       any path, so it also counts a hit that is withdrawn because its
+       bytes fault and a hit that delivery does not use.
+   * - 2
+     - ``bus_stall``
      - Valid micro-ops waited on ``uop_ready_i``.
-   * - ``bus_empty``
+   * - 1
+     - ``bus_empty``
      - No micro-op was valid on the bus.
-   * - ``block_committed``
+   * - 0
+     - ``block_committed``
      - A commit was taken.
+
+Micro-op cache hit rate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The hit rate of the micro-op cache is ``uop_cache_committed`` divided by
+``block_committed``. Only a block on the correct path commits, and it
+commits once, so the rate is the share of correct-path blocks whose
+micro-ops the micro-op cache supplied, each block counted once. A block
+whose micro-ops come from the cache takes every one of them from it. A
+committed block that a back-end redirect cut inside the block counts by
+the path of the micro-ops it delivered before the cut.
+
+The FTQ keeps one bit per entry for this (see :doc:`ftq`). It is
+cleared when the entry is allocated and written with every predecode
+information of the entry, set when that information comes from the
+block's micro-op cache lines, that is when delivery takes the cached
+block, and cleared when it comes from predecode.
+
+``uop_cache_hit`` over ``uop_cache_access`` is not a hit rate of
+delivered blocks. It also counts wrong-path blocks, withdrawn hits and
+hits that delivery declines, and it leaves out blocks whose lookup was
+lost to a fill write.
 
 Verification trace
 ------------------
@@ -562,6 +603,34 @@ training. The exact cycle of each is given in :doc:`predictors`.
 ``bus_cached`` has a bit set for each slot of the rename bus in the same
 cycle whose micro-op came from the micro-op cache, so you can count the
 micro-ops that rename takes from each path.
+
+The trace also shows the micro-op cache's side of each block, so that a
+testbench can tell why a block did not come from the cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``resp_valid``, ``resp_idx``
+     - Delivery took a block from fetch in this cycle, and its FTQ index.
+   * - ``resp_uc_hit``, ``resp_no_fill``, ``resp_uc_carry_in``,
+       ``resp_uc_covered``
+     - ``hit``, ``no_fill``, ``carry_in`` and ``covered`` of the block's
+       ``uc`` record, after any withdraw.
+   * - ``resp_ppn``, ``resp_split``, ``resp_fault_lo``, ``resp_fault_hi``
+     - ``ppn_lo``, ``split`` and the ``valid`` bits of ``fault_lo`` and
+       ``fault_hi`` of the block.
+   * - ``uc_fill_valid``, ``uc_fill_start``, ``uc_fill_carry_in``,
+       ``uc_fill_ppn``, ``uc_fill_end``, ``uc_fill_count``
+     - Delivery offered a fill in this cycle, with its block start,
+       carry-in flag, physical page, end offset and micro-op count.
+   * - ``uc_fill_go``
+     - The buffered fill writes the micro-op cache in this cycle.
+   * - ``uc_busy_skip``, ``uc_busy_skip_idx``
+     - A block that could be filled passed from F3 to F4 while both fill
+       collectors were busy, and its FTQ index.
 
 Collisions
 ----------
