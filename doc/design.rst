@@ -467,8 +467,8 @@ The tables of the design map as follows.
      - fakeregfile_64x64
      - 4
      - 2
-   * - FTQ, 5 arrays of 118 to 778 bits
-     - 65 x 1,607 in all
+   * - FTQ, 5 arrays of 118 to 806 bits
+     - 65 x 1,635 in all
      - fakeregfile_64x64
      - 1
      - 27, and entry 64 in flops

@@ -987,7 +987,7 @@ rows, so their last rows sit in flops or in a partly used row of macros.
      - Shapes (DEPTH x WIDTH)
    * - ``dif_ram_1r1w``
      - 4096x4, 2048x8, 1024x12, 512x12, 512x26, 512x36, 512x38, 65x30,
-       65x100, 65x118, 65x126, 65x179, 65x406, 65x778, 64x46, 128x64,
+       65x100, 65x118, 65x126, 65x179, 65x406, 65x806, 64x46, 128x64,
        512x64, 512x68, 1024x46, 256x9, 256x134, 32x44, 32x352, 4096x3,
        96x64, 200x64
    * - ``dif_ram_1rw``

@@ -239,9 +239,9 @@ module ram_tb;
 
   ram_1r1w_check #(
       .DEPTH (65),
-      .WIDTH (778),
+      .WIDTH (806),
       .STREAM(24)
-  ) two_port_65x778 (
+  ) two_port_65x806 (
       .clk_i (clk),
       .done_o(done[24])
   );
