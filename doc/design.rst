@@ -637,13 +637,12 @@ of the period on each side, so the whole path is timed only by
 ``make synth``.
 
 Of the 33 units of ``make pnr``, 32 meet both corners, and every unit
-routes with no violation. ``dif_uop_issue`` misses setup at the slow corner
-by 4.3 ps on a path from port to port, from the FTQ's final read to the
-micro-op queue (see the README's known issues). The five
-units that took the logic of the parents meet both corners in
-``make pnr``. The closest is ``dif_fetch_control``, at +168.1 ps of setup
-slack at WC from ``fetch_req_i`` to ``itlb_page_o``, and ``make equiv``
-proves all five equal to their RTL.
+routes with no violation. ``dif_bpu`` misses setup at the slow corner by
+19.3 ps on a P2 path from the L1 BTB read to its P2 prediction, after the
+metadata that it passes to the FTQ grew (see the README's known issues).
+The five units that took the logic of the parents meet both corners in
+``make pnr``. The closest is ``dif_fetch_control``, at +219.1 ps of setup
+slack at WC, and ``make equiv`` proves all five equal to their RTL.
 
 The micro-op cache selects its lines in F2 by tag from the way RAMs alone,
 and the physical page compare only gates the hit record at its end,

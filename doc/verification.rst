@@ -2525,55 +2525,55 @@ run.
      - Equivalent
      - 1
    * - ``dif_bpu``
-     - 26,720
+     - 27,952
      - 0
      - Equivalent
-     - 37
+     - 26
    * - ``dif_bpu_train``
-     - 11,095
+     - 11,556
      - 0
      - Equivalent
-     - 10
+     - 4
    * - ``dif_btb_l1``
      - 14,377
      - 36
      - Equivalent
      - 4
    * - ``dif_btb_l2``
-     - 21,447
+     - 21,785
      - 128
      - Equivalent
      - 6
    * - ``dif_ftq``
-     - 167,423
+     - 177,694
      - 27
      - Equivalent
-     - 636
+     - 224
    * - ``dif_hist``
      - 42,828
      - 0
      - Equivalent
      - 29
    * - ``dif_ittage``
-     - 7,172
+     - 7,757
      - 34
      - Equivalent
-     - 7
+     - 4
    * - ``dif_ittage_train``
-     - 16,955
+     - 24,748
      - 0
      - Equivalent
-     - 7
+     - 8
    * - ``dif_l0_btb``
      - 38,573
      - 0
      - Equivalent
      - 37
    * - ``dif_loop_pred``
-     - 18,658
+     - 36,454
      - 0
      - Equivalent
-     - 16
+     - 30
    * - ``dif_ras``
      - 13,791
      - 0
@@ -2600,10 +2600,10 @@ run.
      - Equivalent
      - 3
    * - ``dif_fetch_control``
-     - 16,488
+     - 16,475
      - 0
      - Equivalent
-     - 12
+     - 3
    * - ``dif_icache``
      - 38,011
      - 32
@@ -2628,17 +2628,17 @@ run.
      - 160,870
      - 40
      - Equivalent
-     - 103
+     - 25
    * - ``dif_aligner``
      - 18,436
      - 0
      - Equivalent
      - 12
    * - ``dif_decode``
-     - 9,722
+     - 9,687
      - 0
      - Equivalent
-     - 13
+     - 4
    * - ``dif_ibuf``
      - 39,303
      - 0
@@ -2650,20 +2650,20 @@ run.
      - Equivalent
      - 14
    * - ``dif_uop_fill``
-     - 39,378
+     - 39,008
      - 0
      - Equivalent
-     - 18
+     - 13
    * - ``dif_uop_issue``
-     - 59,782
+     - 61,736
      - 0
      - Equivalent
-     - 27
+     - 26
    * - ``dif_uop_queue``
-     - 162,284
+     - 167,429
      - 0
      - Equivalent
-     - 476
+     - 143
    * - ``dif_ckpt_keep``
      - 4,164
      - 0
@@ -2675,23 +2675,22 @@ run.
      - Equivalent
      - 3
    * - ``dif_path_merge``
-     - 1,747
+     - 1,752
      - 0
      - Equivalent
-     - 4
+     - 1
    * - ``dif_side_join``
-     - 104
+     - 109
      - 0
      - Equivalent
-     - 3
+     - 1
 
-All 33 units are equivalent, with 3 threads on a shared 8-core machine.
-The 22 units whose RTL did not change since their proof took 1,370 s for
-743,864 cells, most of it for ``dif_ftq`` and ``dif_uop_queue``. The 11
-units laid out last (``dif_bpu``, ``dif_btb_l1``, ``dif_tage``,
-``dif_uop_cache``, ``dif_uop_issue``, ``dif_predecode`` and the five units
-that hold the parents' logic) were proved on their final netlists against the RTL as
-it stands, 383,618 cells in 301 s.
+All 33 units are equivalent. The 18 units whose RTL and types did not
+change since their proof keep their earlier results, most of whose time
+was spent on ``dif_ftq`` and ``dif_uop_queue`` then. The 15 units laid
+out again on this design were proved on their new netlists against the
+RTL as it stands, 765,012 cells in 518 s with 3 threads on a shared
+8-core machine, ``dif_ftq`` taking 224 s of it.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two
