@@ -295,9 +295,9 @@ their die is narrower than the power grid's straps.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 44 of 46 killed, 2 waived (m001 and m010), 0 survived, in 264 s | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -978 ps by ideal clocks before buffering; the synthesis estimate of the layout misses the clock by 188 ps (see Known issues) | `make synth` |
-| Cells and area | none | 769,972 cells, 283,768 um2 | `make synth` |
-| RAM macros | none | 381 macros, 179,152 um2 by their LEF outlines (948 and 213,187 um2 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -799 ps by ideal clocks before buffering, total negative slack -7,932,825 ps; the synthesis estimate of the layout misses the clock by 313 ps (see Known issues) | `make synth` |
+| Cells and area | none | 787,748 cells, 285,524 um2 | `make synth` |
+| RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 769,591 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 31 of 33; every unit routes with no violation, and `dif_uop_issue` and `dif_uop_cache` miss setup at WC (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing units reach -4.3 ps (`dif_uop_issue`) and -125.5 ps (`dif_uop_cache`) at WC | `make pnr` |
@@ -481,21 +481,21 @@ come from it. The test build lowers the useful-reset period of TAGE to
   spans all 36 macros, and only a layout would show it. Its sweep writes
   land one cycle after the request, which is safe because the L1 rows are
   swept in the first 256 of the 4,096 sweep cycles.
-- Timing: `make synth` gives a worst slack of -978 ps by ideal clocks
+- Timing: `make synth` gives a worst slack of -799 ps by ideal clocks
   before buffering, from the P3 loop key of `dif_bpu` through the FTQ's
   final read into the micro-op queue's entries, a path through four units
-  that no unit layout sees whole. Its estimate of the layout misses the
-  clock by 188 ps, from the same loop key to the FTQ's prefetch pointer.
-  Before the changes to the P2 select, the issue stage and the L1 BTB,
-  these figures were -996 ps and 323 ps (then from the F3 block's
-  registers to the micro-op bus). The P2 override into the next start
+  that no unit layout sees whole, and a total negative slack of -7,932,825
+  ps. Its estimate of the layout misses the clock by 313 ps, from the
+  predecode unit's F3 registers to the FTQ's prefetch pointer. Before the
+  training, lookup and counting changes these figures were -978 ps,
+  -9,275,955 ps and 188 ps (then from the loop key to the prefetch
+  pointer), and a synthesis of the design before the event change gave
+  -664 ps and 258 ps, so the estimate moves by tens of picoseconds between
+  runs of similar RTL. The P2 override into the next start
   (`u_fag.start_q`, -151 ps) and the loop chain into the P3 registers of
-  `dif_bpu` (-213 ps) were measured on the P2 change alone with added path
-  reports, and not on this design. The design overview, Physical design,
-  gives the paths that the redirect port was taken off. The micro-op
-  cache's own F2 path reached its hit at 1.71 ns in a synthesis of the
-  fetch side alone before the RAM and tag changes, and was not measured
-  again.
+  `dif_bpu` (-213 ps) were measured on an earlier P2 change alone with
+  added path reports, and not on this design. The design overview,
+  Physical design, gives the paths that the redirect port was taken off.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
