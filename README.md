@@ -311,16 +311,24 @@ come from it. The test build lowers the useful-reset period of TAGE to
 
 ## Known issues
 
-- Loop kernels that miss the micro-op cache targets (`make kernels`):
-  `loop_fir.c` gives 7.92 micro-ops per cycle from the micro-op cache
-  against 8, with 10.18 micro-ops per block and a 98.5% hit rate, and
-  `loop_crc32.c` (81.0%) and `loop_sort.c` (78.1%) miss the 85% hit rate.
-  The causes have not been analysed.
-- On the straight-line test the decode path delivers 5.48 micro-ops per
-  cycle over its own cycles, below the 6 of the target, because decode
-  cuts its group where a cached block waits and the paths alternate. The
-  test's overall rate is 6.41. A decode-only figure was not measured on
-  this design.
+- `loop_fir.c` gives 7.93 micro-ops per cycle from the micro-op cache
+  against 8 (`make kernels`), with 10.18 micro-ops per block. Of its 147
+  cycles below eight on the cached path, 137 are blocks of fewer than
+  eight micro-ops arriving one a cycle. The causes are printed by `make
+  kernels` and were not yet fixed in the design. Every loop kernel meets
+  the 85% hit rate by the count on committed blocks, which the
+  specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
+  below it by the earlier count of tag hits over all lookups (80.9% and
+  78.1%).
+- On straight code that the micro-op cache does not hold, decode gives
+  4.14 instructions per cycle on a cold first pass (`decode_rate` seed 1,
+  a listed known failure) against 6, and 6.00 from a warm instruction
+  cache (`decode_rate_warm`). Every short cycle of the cold pass is fetch
+  waiting for the instruction cache: each 64-byte line holds the cache
+  arrays for four cycles (two demand reads, the install and the prefetch
+  probe), and a probe waits up to 8 cycles behind demand reads, so
+  prefetch stays about two lines ahead. A probe with a tag read of its own
+  and a shorter wait would be needed, and this was not attempted.
 - `interp_dispatch.c` gives 209 to 237 wrong ITTAGE targets of 4,138 on
   seeds 1 to 15 (`make run PROG=sw/interp_dispatch.c SEED=n`). At seed 1,
   150 of its 237 wrong targets were predicted before the last update of
@@ -339,11 +347,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   its bytes and shows a predecode error is corrected from its lines in the
   same way when they cover the corrected end, and otherwise goes through
   decode and costs 6 cycles.
-- The event `uop_cache_hit` counts tag hits, including hits that are
-  withdrawn or that delivery does not use, and the hit rates above are
-  taken from these events, so they can overstate the share of blocks
-  delivered from the micro-op cache. The micro-ops per cycle from the
-  cache are counted on the bus (`bus_cached`).
+- The event `uop_cache_hit` still counts tag hits on any path, and the hit
+  rate is taken from `uop_cache_committed` over `block_committed`. Across
+  the test list 15 of about 276,000 committed misses of the micro-op cache
+  fall in no cause of the miss table ("other"), possibly an ITLB miss at
+  lookup, which was not checked.
 - Only two fill collectors follow decode, so a block that passes while
   both are busy is not filled, and a fill that meets a busy fill buffer is
   dropped. A fill clears any line of its set with the same 8-bit
@@ -543,3 +551,14 @@ come from it. The test build lowers the useful-reset period of TAGE to
   FENCE.I, because a fill buffer that FENCE.I discards before it sends its
   address cannot be seen at the port, and the predictor model could not
   place such an error.
+
+- A replaced first line of a two-line cached block leaves its second line
+  valid in its way, where it blocks the choice of an invalid way until the
+  next fill of that start clears it.
+
+- The AXI model tells a prefetch from a demand fill by an event that
+  arrives a cycle late, so some prefetches of an error site also get an
+  error. The predictor model accepts a fault from such a line either way,
+  because the specification does not say whether a block takes the fault
+  of a prefetched line or of a line found in a buffer that is full or in
+  its last beat.
