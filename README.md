@@ -560,5 +560,5 @@ come from it. The test build lowers the useful-reset period of TAGE to
   arrives a cycle late, so some prefetches of an error site also get an
   error. The predictor model accepts a fault from such a line either way,
   because the specification does not say whether a block takes the fault
-  of a prefetched line or of a line found in a buffer that is full or in
-  its last beat.
+  of a prefetched line or of a line found in a fill buffer in its Full or Last
+  state.
