@@ -3248,10 +3248,11 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run ``make coverage`` passed all 142 runs of the test list
+In its last run ``make coverage`` passed all 158 runs of the test list
 under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 142. It took 559 s with
-eight jobs on 8 cores.
+``lint/coverage_exclusions.txt``, and merged all 158. The listed known
+failure (``decode_rate`` seed 1) was run and reported apart, and its data
+was not merged. It took 573 s with eight jobs on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -3262,32 +3263,22 @@ eight jobs on 8 cores.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.6% (4,394 of 4,411)
+     - 99.6% (4,459 of 4,477)
    * - Branches of the RTL
      - 90%
-     - 99.1% (1,816 of 1,833)
+     - 99.1% (1,819 of 1,836)
    * - Cover points reached
-     - 137
-     - 137
+     - 152
+     - 152
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
-round-robin replacement once all 48 entries are full, guard arms of the
-decode and micro-op queue reads that no index reaches, one arm of the
-counter step in the corrector's training (``dif_sc_train``, line 44),
-which is not yet traced, and a branch of the issue stage that turned a
-cached indirect call between two different link registers into a swap,
-because no coroutine swap came from the micro-op cache. Every line and
-branch of the return stack, ITTAGE, loop predictor and L2 BTB units is
-reached.
-
-These figures come from a run made before two changes, and coverage was
-not measured again after them. Decode now gives a swap its own kind, so
-the issue stage takes a cached micro-op's stored kind as it is and the
-branch above no longer exists. ``uissue_unit`` delivers a stored swap
-through that path and checks its kind. The micro-op queue now reads its
-entries through a 32-entry view with a 5-bit index.
+round-robin replacement once all 48 entries are full, one guard arm of the
+micro-op queue's refill, and one arm of the counter step in the
+corrector's training (``dif_sc_train``, line 44), which is not yet traced.
+Every line and branch of the return stack, ITTAGE, loop predictor and L2
+BTB units is reached.
 
 ``redirect_cause_offset`` needs every cause at offset 0, a middle offset
 and offset 15 in one run. With the history and TAGE build, seeds 1, 17
