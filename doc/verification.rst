@@ -3274,8 +3274,8 @@ was not merged. It took 573 s with eight jobs on 8 cores.
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
-round-robin replacement once all 48 entries are full, one guard arm of the
-micro-op queue's refill, and one arm of the counter step in the
+round-robin replacement once all 48 entries are full, guard arms of the
+decode and micro-op queue reads that no index reaches, and one arm of the counter step in the
 corrector's training (``dif_sc_train``, line 44), which is not yet traced.
 Every line and branch of the return stack, ITTAGE, loop predictor and L2
 BTB units is reached.
