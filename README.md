@@ -298,12 +298,12 @@ their die is narrower than the power grid's straps.
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -799 ps by ideal clocks before buffering, total negative slack -7,932,825 ps; the synthesis estimate of the layout misses the clock by 313 ps (see Known issues) | `make synth` |
 | Cells and area | none | 787,748 cells, 285,524 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 769,591 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 31 of 33; every unit routes with no violation, and `dif_uop_issue` and `dif_uop_cache` miss setup at WC (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +17.5 ps at WC and +207.8 ps at BC (`dif_bpu`); the failing units reach -4.3 ps (`dif_uop_issue`) and -125.5 ps (`dif_uop_cache`) at WC | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +5.2 ps at BC (`dif_bpu_train`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 17,679 s over the 25 units of the first run (in up to eleven batches at once on a shared machine, 81 minutes from the first start to the last finish, 2,568 s for the longest, `dif_ftq`), 2,854 s for the six units laid out again (two at a time, 34 minutes), and 10,516 s over the 10 units laid out last, one or two at a time on a machine loaded by the test lists (3,738 s for the longest, `dif_uop_issue`) | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 23 units unchanged since their proof with 956,587 cells in 1,413 s (most of it `dif_ftq` and `dif_uop_queue`), and the 10 units laid out last with 222,748 cells in 198 s | `make equiv`, which `make pnr` runs |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (212 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 787,367 cells and 381 macros | `make gate-test` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_bpu` misses setup at WC by 19.3 ps (see Layout and Known issues) | `make pnr` |
+| Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +2.8 ps at BC (`dif_fetch_control`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the 18 unchanged units took 17,679 s, 2,854 s and 10,516 s in the three earlier rounds in which they were last laid out | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 15 units laid out on this design with 765,012 cells in 518 s (224 s for `dif_ftq`), and the 18 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
