@@ -302,7 +302,7 @@ their die is narrower than the power grid's straps.
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_bpu` misses setup at WC by 19.3 ps (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +2.8 ps at BC (`dif_fetch_control`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the 18 unchanged units took 17,679 s, 2,854 s and 10,516 s in the three earlier rounds in which they were last laid out | `make pnr` |
+| Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the other 18 units keep the run times of their earlier rounds, given in the table | `make pnr` |
 | Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 15 units laid out on this design with 765,012 cells in 518 s (224 s for `dif_ftq`), and the 18 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
