@@ -957,8 +957,8 @@ the group cut at a waiting cached block.
 
 On this design ``decode_rate_warm`` gives 6.00 instructions per cycle at
 seeds 1 and 17 with no short cycle, so the decode path itself keeps up
-with its target. ``decode_rate`` gives 4.14 at seed 1 and 4.13 at seed 17,
-and every short cycle is fetch late with a request waiting. On the cold
+with its target. ``decode_rate`` gives 4.16 at seed 1 (4.14, and 4.13 at seed
+17, on the design the test was written on), and every short cycle is fetch late with a request waiting. On the cold
 pass every 64-byte line holds the instruction cache arrays for four cycles
 (two demand reads, its install and its prefetch probe, see :doc:`fetch`,
 Array arbitration), and a probe waits up to 8 cycles behind demand reads,

@@ -269,8 +269,8 @@ their die is narrower than the power grid's straps.
 | Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, from a warm instruction cache (seeds 1 and 17, both simulators); 4.14 on a cold first pass, where every short cycle is fetch waiting for the instruction cache (see Known issues) | `make test TEST=decode_rate_warm SEED=1`, `make test TEST=decode_rate SEED=1` |
-| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.41 and 6.37 (seeds 1 and 17) | `make test TEST=straight_line_rate SEED=1` |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, from a warm instruction cache (seeds 1 and 17); 4.16 on a cold first pass, where every short cycle is fetch waiting for the instruction cache (see Known issues) | `make test TEST=decode_rate_warm SEED=1`, `make test TEST=decode_rate SEED=1` |
+| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.38 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
 | P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,662 ITTAGE overrides in `interp_dispatch.c`) | `make run`, `make test` |
@@ -280,13 +280,13 @@ their die is narrower than the power grid's straps.
 | L2 BTB writes and lost reads, `interp_dispatch.c`, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 22 and 39, 8 and 14, 10 and 18, 11 and 20, 10 and 17, 21 and 34 (before the L2 update changes: 22 and 41, 8 and 13, 11 and 21, 11 and 20, 10 and 19, 22 and 35) | `make run`, `make kernels` |
 | L2 BTB writes and lost reads of a loop predicted from the L2 | none after warm-up | `l2_coherence` seed 1: 7,247 writes and 12,089 lost reads, 9,260 and 17,789 before the L2 update changes; `l2_quiet_loop`: 0 writes and 0 lost reads after warm-up over 2,956 blocks final from the L2 | `make test TEST=l2_coherence SEED=1`, `make test TEST=l2_quiet_loop SEED=1` |
 | L1 BTB misses on straight code at 16 alignments, after warm-up | none | 0 of 2,748 and 0 of 2,757 aligned blocks | `make test TEST=btb_alignment` (seeds 1 and 17) |
-| Coroutine swaps predicted from the return stack | all | 2,537 and 2,700 of 2,537 and 2,700, of them 977 and 1,096 delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
-| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,445 and 0 of 14,573 | `make test TEST=loop_repair` (seeds 1 and 17) |
+| Coroutine swaps predicted from the return stack | all | 2,541 and 2,759 of 2,541 and 2,759, with 943 and 1,119 swaps delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
+| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,459 and 0 of 14,286 | `make test TEST=loop_repair` (seeds 1 and 17) |
 | Loop trips confirmed wrong when exits lie in no slot or behind a trained slot 1 | none | 0 of 158 and 0 of 128 | `make test TEST=loop_train_gaps` (seeds 1 and 17) |
-| TAGE allocations whose table the useful reset's epoch rule or stale rule decided | at least 10 and 4 | 34 and 14, 36 and 18 | `make test TEST=tage_reset_alloc` (seeds 1 and 17) |
+| TAGE allocations whose table the useful reset's epoch rule or stale rule decided | at least 10 and 4 | 36 and 13, 29 and 12 | `make test TEST=tage_reset_alloc` (seeds 1 and 17) |
 | ITTAGE wrong targets of `interp_dispatch.c` over seeds 1 to 15 | none | 209 to 237 of 4,138 on the ITTAGE tag change alone, no seed above; 209 to 234 on 12 seeds and about 300 on three before it | `make run PROG=sw/interp_dispatch.c SEED=n` |
-| Corrector decisions wrong on biased branches, after warm-up | none | 114 of 814 and 193 of 1,493 | `make test TEST=corrector` (seeds 1 and 17) |
-| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 834 to 3,013 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
+| Corrector decisions wrong on biased branches, after warm-up | none | 115 of 805 and 191 of 1,487 | `make test TEST=corrector` (seeds 1 and 17) |
+| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, and the one listed known failure (`decode_rate` seed 1, which misses its rate) reported apart | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
@@ -321,7 +321,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   below it by the earlier count of tag hits over all lookups (80.9% and
   78.1%).
 - On straight code that the micro-op cache does not hold, decode gives
-  4.14 instructions per cycle on a cold first pass (`decode_rate` seed 1,
+  4.16 instructions per cycle on a cold first pass (`decode_rate` seed 1,
   a listed known failure) against 6, and 6.00 from a warm instruction
   cache (`decode_rate_warm`). Every short cycle of the cold pass is fetch
   waiting for the instruction cache: each 64-byte line holds the cache
