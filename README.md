@@ -123,7 +123,7 @@ vector differ between instances.
 | `make test SIM=verilator` | The test list in Verilator |
 | `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
 | `make run PROG=sw/rvc_split.S DUMP=ftq` | As above, and logs every fetch block with its provider table, altpred and allocation |
-| `make kernels` | Runs the loop kernels through `make run` and compares their micro-op cache hit rate and micro-ops per cycle with the targets |
+| `make kernels` | Runs the loop kernels through `make run`, compares their micro-op cache hit rate and micro-ops per cycle with the targets, and prints the committed blocks that missed the micro-op cache and the cached cycles below eight micro-ops, by cause |
 | `make synth` | Synthesizes the whole design to ASAP7 |
 | `make gate-test` | Runs the netlist of `make synth` from X in the simulator: one top-level test, and a check that every control output is known after reset |
 | `make pnr` | Synthesizes each unit of `PNR_UNITS`, lays it out at both corners and proves its routed netlist equal to the RTL, then runs `make synth` and `make gate-test` and prints the layout report (see Layout). It is run by hand, outside CI |
