@@ -329,11 +329,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   probe), and a probe waits up to 8 cycles behind demand reads, so
   prefetch stays about two lines ahead. A probe with a tag read of its own
   and a shorter wait would be needed, and this was not attempted.
-- `interp_dispatch.c` gives 209 to 237 wrong ITTAGE targets of 4,138 on
-  seeds 1 to 15 (`make run PROG=sw/interp_dispatch.c SEED=n`). At seed 1,
-  150 of its 237 wrong targets were predicted before the last update of
-  the same start was visible, so most of what remains is the cost of
-  training at commit.
+- `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
+  (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
+  predicted before the last update of the same start was visible, so most
+  of what remains is the cost of training at commit. With the ITTAGE tag
+  change alone, seeds 1 to 15 gave 209 to 237.
 - Only the first block after a back-end redirect is offered from the
   micro-op cache before its bytes arrive. Every other hit waits for the
   instruction cache, because fetch cannot know the block's carry-in, so a
@@ -413,7 +413,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `alloc_pred_o`), and the layout of the RTL that lands missed by 19.3 ps.
   Taking the ITTAGE metadata around `dif_bpu` straight to the FTQ was not
   tried.
-
 - Layout: the worst path of `dif_uop_cache` (+58.2 ps at WC) runs from the
   ITLB's hit register through the page compare, which gates the hit record
   of the line that the start selected, and continues in the same cycle
@@ -443,23 +442,23 @@ come from it. The test build lowers the useful-reset period of TAGE to
   port, but its F2 paths continue through its neighbours in the same
   cycle. The ITLB's lookup result selects the pages that the instruction
   cache and the micro-op cache compare, and their hits decide the fill
-  buffer requests, whose grants return to the part state. Each of the
-  five units on this chain was laid out against a quarter of the period
-  on each side, so their shares add up to more than one period, and no
-  split of the period could be given to `dif_fetch_control` alone that
-  agrees with the layouts of `dif_itlb` and `dif_icache`. Inside
+  buffer requests, whose grants return to the part state. Each of the five
+  units on this chain was laid out against a quarter of the period on each
+  side, so their shares add up to more than one period, and no split of
+  the period could be given to `dif_fetch_control` alone that agrees with
+  the layouts of `dif_itlb` and `dif_icache`. In an earlier layout of
   `dif_fetch_control` the slowest of these paths, from `icache_half_a_i`
-  and `uc_rec_i` to `resp_o`, keeps 650 ps of slack at WC against the
+  and `uc_rec_i` to `resp_o`, kept 650 ps of slack at WC against the
   quarter budgets. Only `make synth` times the whole chain.
 - Layout: `dif_path_merge`, `dif_ckpt_keep`, `dif_sweep_limit` and
   `dif_side_join` join the units of a side, so most of their paths run
   from port to port and continue through a neighbour in the same cycle.
   Their ports keep a quarter of the period on each side, because a split
   would change the budgets that the neighbours were laid out with, and the
-  whole paths are timed only by `make synth`, which was not run after the
-  split. The longest is the decode count of `dif_path_merge`, from
-  `ftq_head_i` to `decode_count_o` (about 1,070 ps inside the unit at
-  WC), which continues through `dif_decode` into `dif_ibuf`.
+  whole paths are timed only by `make synth`. The longest is the decode
+  count of `dif_path_merge`, from `ftq_head_i` to `decode_count_o` (about
+  1,070 ps inside the unit at WC), which continues through `dif_decode`
+  into `dif_ibuf`.
 - Layout: port budgets other than the P1 loop and the P2 reads assume a
   quarter of the period on the far side. Paths that pass combinationally
   through a neighbour, such as the FTQ's redirect index to its return-stack
@@ -537,25 +536,20 @@ come from it. The test build lowers the useful-reset period of TAGE to
   predictor.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
-
 - The reset test `uop_cache_reset` cannot catch a micro-op queue that
   drives the bus in reset, because at the top level nothing reaches the
   queue in reset and the sweep keeps fetch idle afterwards. Only the two
   queue benches check that rule.
-
 - `l2_quiet_loop` requires no L2 writes and no lost reads after warm-up,
   but the earlier L2 rules also settled in that loop, so it fails on them
   only through the predictor model's checks of every update.
-
 - The L2 model sends no error to an error site in the 16 cycles after a
   FENCE.I, because a fill buffer that FENCE.I discards before it sends its
   address cannot be seen at the port, and the predictor model could not
   place such an error.
-
 - A replaced first line of a two-line cached block leaves its second line
   valid in its way, where it blocks the choice of an invalid way until the
   next fill of that start clears it.
-
 - The AXI model tells a prefetch from a demand fill by an event that
   arrives a cycle late, so some prefetches of an error site also get an
   error. The predictor model accepts a fault from such a line either way,
