@@ -993,6 +993,17 @@ review.
      - low
      - The unit was laid out and proved again on the RTL that lands.
      - ``make pnr-unit-dif_uop_cache`` and ``make equiv``
+   * - 74
+     - The ITTAGE text said that with equal history and path bits two
+       starts share both row and tag only when every bit of ``S[18:1]``
+       differs. Starts 512 KiB apart differ only in bit 19 and share both
+       in I1 and I2, so the sentence was false, although the formulas
+       were exact.
+     - low
+     - Two starts that differ in ``S[18:1]`` share both only when they
+       differ in every bit of it and agree in ``S[V+9:19]``.
+     - ``ittage_unit`` (a region pair with equal rows must have different
+       tags)
 
 The reviewer also worked through the lookup by tag alone: two fills of one
 start on two pages back to back, a two-line block whose first line is
