@@ -285,12 +285,12 @@ as well.
        call after ``o``, taken with its decoded target, or else to parcel
        15 not taken with target ``start + 32``. The other slot is kept as
        predicted when it is conditional or is the predicted taken slot
-       and shows no error of this row itself, and a conditional one past
-       ``E`` is kept as not taken. When both slots are wrong, both are
-       removed, because a kept taken slot would cut the block inside an
-       instruction. When the kept taken slot comes before any such jump,
-       the block keeps its end and direction, and its target is replaced
-       as in the row above when the decoded target differs.
+       and shows no error of this row itself. A slot that the final
+       prediction does not list is not kept. When both slots are wrong,
+       both are removed, because a kept taken slot would cut the block
+       inside an instruction. When the kept taken slot comes before any
+       such jump, the block keeps its end and direction, and its target is
+       replaced as in the row above when the decoded target differs.
 
 A corrected block is marked ``SRC_PREDECODE`` in ``btb_src``. Its
 correction is registered and presented on ``pd_redirect`` in the cycle

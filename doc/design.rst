@@ -545,10 +545,10 @@ added in F2 by a carry-select sum and placed at their parcels in F3.
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -978 ps by ideal clocks, from the P3 loop key of
+worst slack is -799 ps by ideal clocks, from the P3 loop key of
 ``dif_bpu`` through the FTQ's final read into the micro-op queue's entries.
-The estimate misses the clock by 188 ps, from the same loop key to the
-FTQ's prefetch pointer. The
+The estimate misses the clock by 313 ps, from the predecode unit's F3
+registers to the FTQ's prefetch pointer. The
 table gives the paths as measured before the RAM wrappers weighed macro
 area and the cache tags moved into macros, when the worst slack was
 -1,330 ps and the estimate missed by 616 ps. The estimate lists only the four

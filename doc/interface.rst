@@ -363,8 +363,8 @@ Fetch faults
    * - Condition
      - ``exc_cause``
      - ``exc_tval``
-   * - Fetch address not canonical for Sv39 or Sv48 (bits 63 to 39 or 63 to
-       47 not all equal), in S or U mode with translation
+   * - Fetch address not canonical for Sv39 or Sv48 (bits 63 to 38 (Sv39)
+       or 63 to 47 (Sv48) not all equal), in S or U mode with translation
      - ``EXC_FETCH_PAGE``
      - The instruction's address
    * - Page without execute permission, a U page in S mode, or an S page in

@@ -2462,15 +2462,12 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 769,591 cells and 381 macros
+     - 787,367 cells and 381 macros
    * - X-start bench
-     - Passed in 226 s. No control output was unknown in the 6,000
-       cycles, the redirect was taken in the first cycle, and the back end
-       took 11,144 micro-ops and committed 1,393 blocks from 6 fills.
+     - Passed in 39 s. No control output was unknown in the 6,000
+       cycles, and the redirect was taken in the first cycle.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 319 s. 16,009 instructions in 24,216 cycles, with 730
-       mispredicts, 316 exceptions, 303 trap returns, 316 replays, 97
-       FENCE.I and 65 SFENCE.VMA redirects.
+     - Passed in 212 s.
 
 Each bench builds in about 10 s and runs in at most 2.2 GB of memory. The
 whole target took about 4.5 minutes on a busy machine. Note that the

@@ -118,7 +118,7 @@ vector differ between instances.
 | Command | Does |
 |---|---|
 | `make lint elab test coverage formal mutants` | The CI checks: lint of every shipped build, the design rule check of the whole design, the test list with one program, coverage, the FTQ, folded-history, return-stack and loop-tracker proofs, and the mutant table |
-| `make coverage` | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,459 of 4,477), 99.1% of branches (1,819 of 1,836), 152 of 152 cover points, in 573 s on 8 cores | `make coverage` |
+| `make coverage` | Line and branch coverage of the RTL over the test list in Verilator, and the test plan's cover points |
 | `make test TEST=ftq_flush_storm SEED=17` | One constrained-random test |
 | `make test SIM=verilator` | The test list in Verilator |
 | `make run PROG=sw/interp_dispatch.c` | Compiles a program, takes its committed path from the ISA simulator, replays it and checks every micro-op on it, then prints MPKI by predictor, bubbles by redirect cause and the micro-op cache hit rate |
@@ -289,7 +289,7 @@ their die is narrower than the power grid's straps.
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, and the one listed known failure (`decode_rate` seed 1, which misses its rate) reported apart | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,459 of 4,477), 99.1% of branches (1,819 of 1,836), 152 of 152 cover points, in 573 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 134 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
