@@ -88,4 +88,5 @@ The TLB request of the first page is accepted in t+2, and that of a
 second page in the cycle after the first response. A fill's address is
 accepted in t+3, or in r+3 when the translation missed. A line that is
 never installed, such as an error line, is fetched again by the next block
-that needs it, and that fill belongs to that block.
+that needs it once its buffer is freed, and that fill belongs to that
+block.

@@ -263,7 +263,9 @@ and only before the first instruction that takes a fetch fault. It looks
 for three errors and corrects the first in parcel order. Where a missed
 jump and a wrong slot fall on the same parcel, the missed jump is taken.
 The rule sits in ``dif_pd_correct``, which the micro-op cache path uses
-as well.
+as well. On the cache path the lines hold nothing after a stored illegal
+instruction, so a jump there is not corrected, and a slot there makes
+delivery decline the hit.
 
 .. list-table::
    :header-rows: 1

@@ -162,29 +162,30 @@ its last beat it counts as a hit, so the block is offered at the later of
 ``t+2`` (or ``r+2``) and ``d+2`` in every case.
 
 For a block over two pages whose translations both miss, ``r`` is the
-response to the second request, which is sent in the cycle after the first
-response. For a block over two missing lines, ``d`` is the last beat of
-the line that completes later, and the second line's address follows the
-first one's by one cycle. A TLB response with a fault gives the block at
-``r+2`` with the fault. A translation installed in the cycle in which a
-translated block is in F1 counts as a response at that cycle, and the
-block is offered at ``r+2`` as well. An untranslated block ignores such an
-install, and so does a block whose first page is not canonical, because
-its fault does not depend on the translation. A response with a fault in that cycle is installed
-nowhere, but it serves the block in the same way when it is for the
-block's page. If a TLB request of a flushed block is still
-outstanding, the new request waits for its response and is sent in the
-following cycle, unless it is for the same page and no SFENCE.VMA came in
-between, in which case the outstanding response serves the new block.
+response to the second request. For a block over two missing lines, ``d``
+is the last beat of the line that completes later, and the second line's
+address follows the first one's by one cycle. A TLB response with a fault
+gives the block at ``r+2`` with the fault. A translation of the block's
+page installed in the cycle in which a translated block is in F1 counts as
+a response at that cycle, and the block is offered at ``r+2`` as well. An
+untranslated block ignores such an install, and so does a block whose first
+page is not canonical, because its fault does not depend on the
+translation. A response with a fault in that cycle is installed nowhere,
+but it serves the block in the same way when it is for the block's page. If
+a TLB request of a flushed block is still outstanding, the new request
+waits for its response and is sent in the following cycle, unless it is for
+the same page and no SFENCE.VMA came in between, in which case the
+outstanding response serves only the new block's first request. When both
+pages of the block missed at its lookup, the second page is requested in
+the cycle after the first response.
 
 Translation
 -----------
 
 Fetch translates when ``priv_i`` is S or U and the satp mode is Sv39 or
 Sv48. In M mode, or with any other satp mode, the address is used as
-physical and bits 63 to 48 must be zero. ``priv_i`` and ``satp_i`` are used
-in the cycle of the lookup, so a change takes effect for the next block
-that reaches the ITLB.
+physical and bits 63 to 48 must be zero. A change of ``priv_i`` or
+``satp_i`` applies as :doc:`interface` states (Privilege and satp).
 
 Each part is checked in this order, and the first match gives its fault.
 
@@ -211,12 +212,13 @@ The ITLB holds 48 entries in flops with page levels 0 to 3 (4 KiB to
 512 GiB), ASID and G bits, and the X and U bits of the leaf. A lookup
 compares the entries in one cycle and reads and checks the hitting entry in
 the next. If an install overwrites the hitting entry at the edge between
-the two, the lookup counts as a miss. Port 0 translates the first page. Port 1 translates the second page of a
-page-crossing block. The prefetcher uses it whenever the offered request
-does not start in the last half line of its page, or F2 waits, or the
-probe is forced. Only the miss port fills the ITLB, and only with a
-response without a fault. The new entry replaces every entry that overlaps
-it and goes into the first invalid entry, else into the entry named by a
+the two, the lookup counts as a miss. Port 0 translates the first page.
+Port 1 translates the second page of a page-crossing block. The prefetcher
+uses it whenever the offered request does not start in the last half line
+of its page, or F2 waits, or the probe is forced. Only the miss port fills
+the ITLB, and only with a response without a fault. The new entry replaces
+every overlapping entry that has its ASID, or where either entry is global,
+and goes into the first invalid entry, else into the entry named by a
 round-robin pointer that advances on each such install.
 
 The miss port sends one request at a time. The request for the first part
@@ -261,15 +263,16 @@ different buffers may interleave.
        new misses no longer merge. Freed in the next cycle.
 
 A lookup that misses the tags but finds its line in a Full or Last buffer
-takes the line from there and allocates nothing. Otherwise a demand miss
-merges into a buffer that holds the same line unless that buffer is
-discarded or in Last, and takes demand status there. Otherwise it
-takes the lowest free buffer. Two parts that miss in one cycle take two
-buffers. A part that finds no buffer is read again until one is free.
+takes the line from there, or its access fault when the line is an error,
+and allocates nothing. Otherwise a demand miss merges into a buffer that
+holds the same line unless that buffer is discarded or in Last, and takes
+demand status there. Otherwise it takes the lowest free buffer. Two parts
+that miss in one cycle take two buffers. A part that finds no buffer is
+read again until one is free.
 
 A SLVERR or DECERR on either beat marks the line as an error. It is never
 installed, and every part that waits on it gets ``EXC_FETCH_ACCESS``. A
-prefetch line with an error is dropped, because no part waits on it.
+prefetch line with an error is not installed.
 
 A FENCE.I marks every buffer that is not free as discarded. A discarded
 buffer takes no merges, installs nothing and is freed after its last beat,

@@ -161,9 +161,9 @@ micro-op. A slot whose valid bit is low carries no defined micro-op.
    * - ``ftq_idx``, ``offset``
      - The block that holds the instruction and its end-parcel offset.
    * - ``block_last``
-     - Set on the last micro-op of the block, that is the instruction that
-       ends at the block's final end offset, or an exception micro-op that
-       ends the block early.
+     - Set on the last micro-op delivered from the block: the instruction
+       that ends at its final end offset, the one before a carried-out
+       first half, or an exception micro-op that ends the block early.
    * - ``rvc``
      - The instruction is compressed.
    * - ``raw``
@@ -347,11 +347,12 @@ Hints that the ISA defines are legal and decode as their base instruction.
 
 An exception micro-op has ``op`` ``OP_EXCEPTION``, ``fu`` ``FU_NONE``,
 every register type ``REG_NONE``, ``imm`` zero, ``br_kind`` ``BR_NONE`` and
-``block_last`` set, and no later micro-op of its block is delivered.
-Its ``pc``, ``raw``, ``rvc`` and ``offset`` describe the instruction it
-replaces. For a fetch fault whose instruction cannot be delimited, the
-micro-op takes the offset of the faulting instruction's first parcel, and
-``raw`` holds what was fetched (zero for parcels that were not).
+``block_last`` set, and no later micro-op of its block is delivered. Its
+``pc``, ``raw``, ``rvc`` and ``offset`` describe the instruction it
+replaces. Its ``rm``, ``aq``, ``rl``, ``pred_taken`` and ``pred_target``
+carry no meaning. For a fetch fault whose instruction cannot be delimited,
+the micro-op takes the offset of the faulting instruction's first parcel,
+and ``raw`` holds what was fetched (zero for parcels that were not).
 
 Fetch faults
 ~~~~~~~~~~~~
@@ -426,8 +427,8 @@ afterwards.
 
 ``redirect_ready_o`` is low during reset and in a cycle where the FTQ holds
 all 65 of its entries and the redirect names the youngest, because such a
-redirect would leave no entry for the next block. It rises when a commit
-frees the oldest entry. It is high in every other cycle.
+redirect would leave no entry for the next block. It rises in the cycle
+after a commit frees the oldest entry. It is high in every other cycle.
 
 When the FTQ holds no block (after reset, or after every block has been
 committed or flushed), ``ftq_idx`` and ``offset`` are ignored and fetch
@@ -477,24 +478,25 @@ TLB miss port
 
 The ITLB sends one request at a time, and waits for the response. A request
 is accepted in a cycle with ``tlb_req_valid_o`` and ``tlb_req_ready_i``
-high, and its payload is stable while valid is high. The response comes in
-a later cycle, one cycle with ``tlb_resp_valid_i`` high, and carries the
-leaf's PPN, the page level (0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB, 3 for
-512 GiB), and the X, U and G bits, or a page fault or access fault. The
-walker resolves A and D bits itself and returns a page fault where it does
-not set them. A response that arrives after an SFENCE.VMA accepted after
-its request is used for the waiting fetch and not installed. A response
-with no outstanding request is a protocol error.
+high, and its payload is stable while valid is high. Once raised,
+``tlb_req_valid_o`` stays high until the request is accepted. The response
+comes in a later cycle, one cycle with ``tlb_resp_valid_i`` high, and
+carries the leaf's PPN, the page level (0 for 4 KiB, 1 for 2 MiB, 2
+for 1 GiB, 3 for 512 GiB), and the X, U and G bits, or a page fault or
+access fault. The walker resolves A and D bits itself and returns a page
+fault where it does not set them. A response that arrives after an
+SFENCE.VMA accepted after its request is used for the waiting fetch and not
+installed. A response with no outstanding request is a protocol error.
 
 Privilege and satp
 ------------------
 
 Fetch translates in S and U mode when the satp mode is Sv39 or Sv48, and
 uses the address as physical in M mode or with a Bare satp. A change of
-``priv_i`` or ``satp_i`` takes effect for blocks that reach the ITLB two
-cycles later or after. The back end must redirect after such a change, as
-it does for every CSR write that alters translation, so no block fetched
-under the old setting is delivered on the correct path.
+``priv_i`` or ``satp_i`` applies from its own cycle on to every ITLB
+lookup, to every TLB request first offered and to the check of every TLB
+response. The back end must redirect after such a change, so no block
+fetched under the old setting is delivered on the correct path.
 
 Performance events
 ------------------
@@ -565,6 +567,9 @@ numbers.
    * - 0
      - ``block_committed``
      - A commit was taken.
+
+Bits 10 to 3 pulse one cycle after their event, every other bit in the
+cycle of its event.
 
 Micro-op cache hit rate
 ~~~~~~~~~~~~~~~~~~~~~~~

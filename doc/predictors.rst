@@ -49,10 +49,11 @@ empty, ``target`` is the stack's top address (``TGT_RAS``), so a predicted
 return costs no bubble. P1 of the next cycle starts at ``target``.
 
 P1 runs every cycle once the sweep has ended. The block in P1 takes an FTQ
-entry (and appears on ``alloc_*``) only when the FTQ has two free entries,
-or one for the first block after reset, a redirect or an override, and no
-redirect or override wins in the same cycle. Otherwise P1 holds its address
-and looks up again in the next cycle. A wait for FTQ space pulses
+entry (and appears on ``alloc_*``) only when the FTQ has two free entries
+(counted at the start of the cycle, so a commit of the same cycle does not
+count), or one for the first block after reset, a redirect or an override,
+and no redirect or override wins in the same cycle. Otherwise P1 holds its
+address and looks up again in the next cycle. A wait for FTQ space pulses
 ``ftq_full``, and a wait of the block whose cost is measured adds to that
 cost in :doc:`costs`.
 
@@ -749,16 +750,17 @@ when the tracker's count equals ``trip``, and ``dir`` otherwise, with the
 entry's ``dir`` and ``trip``. The slot
 reports ``DIR_LOOP``. This decision overrides the corrector and TAGE.
 
-In the same P3 cycle, each conditional slot of the P3 prediction that
-adds a history bit and whose entry hit updates its tracker. A slot without
-a tracker allocates the one that the pointer names, with the entry's
-``dir``, count 0 and ``begun`` clear, only when its entry is confident,
-and the pointer then advances by one. An outcome equal to the tracker's
-``dir`` increments the count, saturating. The other outcome clears the count and sets
-``begun``, because the next occurrence starts a new run. Slot 0 is
-applied before slot 1, so slot 1 sees slot 0's allocation. Every block
-updates the trackers in its P3 cycle, including one that goes on to P4. A
-block freed by a winner in its P3 cycle updates nothing.
+In the same P3 cycle, each conditional slot of the P3 prediction that adds
+a history bit and whose entry hit updates its tracker. A slot without a
+tracker allocates the one that the pointer names, with the entry's ``dir``,
+count 0 and ``begun`` clear, only when its entry is confident, and the
+pointer then advances by one. The slot's outcome then updates the new
+tracker as below. An outcome equal to the tracker's ``dir`` increments the
+count, saturating. The other outcome clears the count and sets ``begun``,
+because the next occurrence starts a new run. Slot 0 is applied before
+slot 1, so slot 1 sees slot 0's allocation. Every block updates the
+trackers in its P3 cycle, including one that goes on to P4. A block freed
+by a winner in its P3 cycle updates nothing.
 
 The block's tracker checkpoint (``loop_ckpt_t``, the four trackers and the
 pointer) is the state before its own P3 update, and P3 writes it into the

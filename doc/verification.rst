@@ -857,8 +857,8 @@ without the stale rule).
 L2 errors
 ~~~~~~~~~
 
-An error line serves only the parts that wait on its fill buffer, and
-those belong to the block in F2. A later block that uses the same line
+An error line serves the parts that wait on its fill buffer, and those
+belong to the block in F2. A later block that uses the same line
 can wait in the FTQ behind an older block that holds F2. When the error
 arrives first, no part waits on it, the buffer is freed, and the later
 block misses again and fetches the line with a new burst. The AXI port
@@ -878,10 +878,9 @@ demand burst with an error on its line ended in that window and no good
 burst of the line followed, because the line is then in no buffer and not
 in the cache.
 
-The specification does not say whether a lookup that finds an error line
-in a Full or Last buffer takes its fault, and it says that a prefetch with
-an error serves no part. In the RTL such a lookup takes the fault, also
-from a prefetch line, and the model accepts a fault in either case.
+The model fails a run on a missing fault only after a demand burst, so
+it does not check the fault that a lookup takes from a prefetch line
+with an error in a Full or Last buffer (see :doc:`fetch`, Fills).
 
 The AXI model sends no error to an error site in the 16 cycles after a
 FENCE.I, because a buffer that the FENCE.I discarded can still send its

@@ -552,7 +552,4 @@ come from it. The test build lowers the useful-reset period of TAGE to
   next fill of that start clears it.
 - The AXI model tells a prefetch from a demand fill by an event that
   arrives a cycle late, so some prefetches of an error site also get an
-  error. The predictor model accepts a fault from such a line either way,
-  because the specification does not say whether a block takes the fault
-  of a prefetched line or of a line found in a fill buffer in its Full or Last
-  state.
+  error.
