@@ -140,6 +140,55 @@ falls through to it. Every offset at the ports is the
 offset of an instruction's last parcel from its block's start, from 0
 to 15.
 
+Upper address bits
+------------------
+
+Fetch addresses are 64 bits wide. The predictors, the FTQ's address fields
+and the address fields of the rename bus keep bits 47 to 0 only, and bits
+63 to 48 of every block start are formed as follows, in Bare, Sv39 and
+Sv48 alike:
+
+1. The first block after reset takes them as zero, because
+   ``reset_vector_i`` has 48 bits.
+2. The first block after an accepted back-end redirect takes them from
+   the redirect's ``target_hi``.
+3. Every other block start ``S`` is formed from the 64-bit start ``P`` of
+   the block before it in FTQ order, which is the block whose prediction,
+   override (P2, P3 or P4) or predecode correction named ``S``. ``S`` is
+   the 64-bit address with the given bits 47 to 0 that lies nearest to
+   ``P``, that is ``S = P + sext48(S[47:0] - P[47:0])`` modulo 2^64, where
+   ``sext48`` sign-extends the 48-bit difference. A difference of exactly
+   2^47 counts as negative.
+
+Sequential fetch and every direct target (branch or JAL) therefore land on
+the architectural 64-bit address in every mode. This includes the wrap
+from 2^64 - 32 to 0 and the step from 2^48 - 32 to 2^48, where Bare
+translation takes the access fault of an address with bits 63 to 48 set
+(``exc_tval`` 0x0001_0000_0000_0000 for the first instruction there). Bare
+code between 2^47 and 2^48 runs without a fault. Under Sv39 and Sv48 a
+predicted jump between the two halves of the address space reaches the
+right half when it is less than 2^47 away, measured across zero.
+
+An indirect target 2^47 or more away from its block start, which only
+Sv48 allows (for example from 0x0000_7fff_0000_0000 to
+0xffff_8000_0000_0000), is fetched with the wrong bits 63 to 48. The back
+end sees the wrong 64-bit ``pred_target`` and redirects with the right
+``target_hi``, so the jump costs a mispredict and no wrong micro-op is
+delivered as correct.
+
+A back end recovers bits 63 to 48 of ``pc`` and ``pred_target`` by the
+same rule. Let ``D`` be the distance of an instruction from its block
+start, ``2 * offset`` for a compressed instruction and ``2 * offset - 2``
+for a 32-bit one (``-2`` for a carried instruction). Bits 47 to 0 of the
+block start are ``pc - D``. The 64-bit block start follows by rule 3 from
+the 64-bit start of the block before it in FTQ order, or is the redirect
+target for the first block after a back-end redirect (the reset vector
+after reset). The 64-bit ``pc`` is the 64-bit block start plus ``D``, a
+64-bit add whose carry or borrow reaches bit 48. The 64-bit
+``pred_target`` follows by rule 3 from the micro-op's 64-bit block start.
+``exc_tval`` of an exception micro-op always holds the full 64-bit
+address.
+
 Rename bus
 ----------
 
@@ -156,8 +205,9 @@ micro-op. A slot whose valid bit is low carries no defined micro-op.
    * - Field
      - Meaning
    * - ``pc``
-     - Address of the instruction's first parcel. For a carried instruction
-       this lies in the previous block.
+     - Bits 47 to 0 of the address of the instruction's first parcel (see
+       Upper address bits). For a carried instruction this lies in the
+       previous block.
    * - ``ftq_idx``, ``offset``
      - The block that holds the instruction and its end-parcel offset.
    * - ``block_last``
@@ -193,7 +243,7 @@ micro-op. A slot whose valid bit is low carries no defined micro-op.
        only on the instruction that ends at the block's final end offset
        when the block's final prediction is taken, and ``pred_target`` is
        then the block's predicted target. Otherwise ``pred_target`` is
-       ``pc`` plus the instruction's length.
+       ``pc`` plus the instruction's length. Both carry bits 47 to 0.
    * - ``exc_valid``, ``exc_cause``, ``exc_tval``
      - Exception micro-op, see below.
 
@@ -385,7 +435,7 @@ Fetch faults
 The first faulting byte is the instruction's address, or, for a 32-bit
 instruction whose second half alone lies in a faulting page or line, the
 address of that second half. Note that Bare fetch is limited to the low
-256 TiB because fetch addresses are 48 bits wide. A fault in the second
+256 TiB. A fault in the second
 line or page of a block matters only to the instructions that use its
 bytes.
 
@@ -395,8 +445,9 @@ Redirect
 A redirect is accepted in a cycle with ``redirect_valid_i`` and
 ``redirect_ready_o`` high. The payload must be stable while valid is high
 and ready low. ``target`` and ``target_hi`` give the full 64-bit address at
-which fetch resumes. ``ftq_idx`` and ``offset`` name the instruction that
-causes the redirect.
+which fetch resumes, and the blocks that follow take their bits 63 to 48
+as Upper address bits gives. ``ftq_idx`` and ``offset`` name the
+instruction that causes the redirect.
 
 .. list-table:: Causes
    :header-rows: 1

@@ -211,9 +211,12 @@ zero. The slots and sources are not changed. When the named block commits
 in the same cycle, the commit retires it and it is not freed twice. A
 predecode redirect replaces the whole prediction of its block.
 
-Only the first block after a back-end redirect carries bits 63 to 48 of
-its start from ``target_hi``. After reset these bits are zero, and after
-any other restart they are the sign extension of bit 47.
+Bits 63 to 48 of every block start follow the rule of :doc:`interface`
+(Upper address bits). The address generator forms them in the cycle after
+it chooses a start, from the start and upper bits of the block that named
+it, so the P1 loop does not see them. P2, P3 and P4 carry the upper bits
+of their block for the overrides, and a predecode redirect takes those of
+its block from the FTQ.
 
 Training
 --------

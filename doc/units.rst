@@ -128,10 +128,10 @@ Channels
        (``fetch_req_t``)
      - predict, fetch
      - One block per transfer in FTQ order. ``restart`` is set on the first
-       block after reset, a redirect or an override, whose ``start_hi``
-       then holds target bits 63 to 48. Other blocks carry the sign
-       extension of ``start[47]`` there. A block is offered in the cycle
-       it enters P1 when no older block waits.
+       block after reset, a redirect or an override. ``start_hi`` holds
+       bits 63 to 48 of the block start, formed as :doc:`interface` (Upper
+       address bits) gives. A block is offered in the cycle it enters P1
+       when no older block waits.
    * - ``prefetch_req_valid``, ``prefetch_req_ready``, ``prefetch_req``
      - predict, fetch
      - Blocks ahead of the fetch pointer, in FTQ order, each offered once.

@@ -521,9 +521,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `dif_fetch_control`, and m052 only by the queue's `BusInOrder_A`. Mutant
   m051 feeds only an assertion and is proved equivalent by `make mutants`
   on every run.
-- Bare-mode fetch is limited to addresses below 2^48, because fetch
-  addresses are 48 bits wide. A Bare address with bits 63 to 48 set takes
-  an access fault.
+- Bare-mode fetch is limited to addresses below 2^48, because the
+  predictors and the FTQ keep only bits 47 to 0 of an address. A Bare
+  address with bits 63 to 48 set takes an access fault.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
   is unknown until its first read.
 - The RAM wrappers weigh each macro with a 5 um ring around its outline.
