@@ -119,21 +119,22 @@ module dif_bpu
     input logic [    FTQ_IDX_W:0] keep_i,
 
     // Redirects and the winner
-    input  logic                         redirect_valid_i,
-    input  logic                         redirect_ready_i,
+    input  logic                          redirect_valid_i,
+    input  logic                          redirect_ready_i,
     // Repair uses only the slots and start bits of the named block, and the
     // fence fields of a redirect are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t                    redirect_i,
-    input  block_pred_t                  redirect_pred_i,
+    input  redirect_t                     redirect_i,
+    input  block_pred_t                   redirect_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ras_op_e                      redirect_ras_op_i,
-    input  logic                         pd_redirect_valid_i,
-    input  pd_redirect_t                 pd_redirect_i,
-    output win_t                         win_o,
-    output flush_t                       flush_o,
-    output logic                         override_due_o,
-    output logic         [FTQ_IDX_W-1:0] override_idx_o,
+    input  ras_op_e                       redirect_ras_op_i,
+    input  logic                          pd_redirect_valid_i,
+    input  pd_redirect_t                  pd_redirect_i,
+    input  logic         [VADDR_HI_W-1:0] pd_start_hi_i,
+    output win_t                          win_o,
+    output flush_t                        flush_o,
+    output logic                          override_due_o,
+    output logic         [ FTQ_IDX_W-1:0] override_idx_o,
 
     // Stack operation of the winner, recorded for its block
     output logic                    ras_op_write_o,
@@ -203,6 +204,7 @@ module dif_bpu
   logic         [ FTQ_IDX_W-1:0]                               p2_idx_q;
   logic         [ FTQ_IDX_W-1:0]                               ckpt_p2_idx_q;
   logic         [   VADDR_W-1:0]                               p2_start_q;
+  logic         [VADDR_HI_W-1:0]                               p2_start_hi_q;
   logic         [  OFFSET_W-1:0]                               p2_p1_end_q;
   logic                                                        p2_p1_taken_q;
   logic         [   VADDR_W-1:0]                               p2_p1_target_q;
@@ -255,9 +257,11 @@ module dif_bpu
   logic                                                        p3_override;
   logic         [ FTQ_IDX_W-1:0]                               p3_idx;
   block_pred_t                                                 p3_pred;
+  logic         [      XLEN-1:0]                               p3_base;
   logic                                                        p4_valid;
   logic                                                        p4_override;
   block_pred_t                                                 p4_pred;
+  logic         [      XLEN-1:0]                               p4_base;
   loop_ckpt_t                                                  p4_loop_ckpt;
   // The late stages fill only the final fields of the trace.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,11 +308,15 @@ module dif_bpu
       .rst_ni(rst_ni),
       .win_i(win_o),
       .override_i(p4_override || p3_override),
+      .override_p4_i(p4_override),
       .override_target_i(p4_override ? p4_pred.target : p3_pred.target),
       .p2_override_i(p2_override),
       .p2_target_i(p2_pred.target),
       .fire_i(p1_fire),
       .pred_target_i(p1_pred.target),
+      .p2_base_i({p2_start_hi_q, p2_start_q}),
+      .p3_base_i(p3_base),
+      .p4_base_i(p4_base),
       .start_o(p1_start),
       .start_hi_o(p1_start_hi),
       .restart_o(p1_restart),
@@ -542,6 +550,7 @@ module dif_bpu
       .p2_write_i     (p2_write_o),
       .p2_idx_i       (p2_idx_q),
       .p2_start_i     (p2_start_q),
+      .p2_start_hi_i  (p2_start_hi_q),
       .p2_pred_i      (p2_pred),
       .p2_entry_i     (p2_entry),
       .p2_l1_hit_i    (l1_hit),
@@ -580,6 +589,7 @@ module dif_bpu
       .p3_write_o     (p3_write_o),
       .p3_idx_o       (p3_idx),
       .p3_pred_o      (p3_pred),
+      .p3_base_o      (p3_base),
       .final_set_o    (final_set_o),
       .final_meta_o   (final_meta_o),
       .loop_write_o   (loop_write_o),
@@ -589,6 +599,7 @@ module dif_bpu
       .p4_write_o     (p4_write_o),
       .p4_idx_o       (p4_idx_o),
       .p4_pred_o      (p4_pred),
+      .p4_base_o      (p4_base),
       .p4_loop_ckpt_o (p4_loop_ckpt),
       .p4_final_o     (p4_final_o),
       .p4_final_meta_o(p4_final_meta_o),
@@ -620,6 +631,7 @@ module dif_bpu
     if (p1_fire) begin
       p2_idx_q       <= alloc_idx_i;
       p2_start_q     <= p1_start;
+      p2_start_hi_q  <= p1_start_hi;
       p2_p1_end_q    <= p1_pred.end_offset;
       p2_p1_taken_q  <= p1_pred.taken;
       p2_p1_target_q <= p1_pred.target;
@@ -685,39 +697,37 @@ module dif_bpu
   always_comb begin
     win_o = '0;
     if (backend_win) begin
-      win_o.valid     = 1'b1;
-      win_o.src       = RSRC_BACKEND;
-      win_o.ftq_idx   = redirect_i.ftq_idx;
-      win_o.target    = redirect_i.target;
-      win_o.target_hi = redirect_i.target_hi;
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_BACKEND;
+      win_o.ftq_idx = redirect_i.ftq_idx;
+      win_o.target  = redirect_i.target;
+      win_o.base    = {redirect_i.target_hi, redirect_i.target};
     end else if (pd_win) begin
-      win_o.valid     = 1'b1;
-      win_o.src       = RSRC_PREDECODE;
-      win_o.ftq_idx   = pd_redirect_i.ftq_idx;
-      win_o.target    = pd_redirect_i.pred.target;
-      win_o.target_hi = {VADDR_HI_W{pd_redirect_i.pred.target[VADDR_W-1]}};
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_PREDECODE;
+      win_o.ftq_idx = pd_redirect_i.ftq_idx;
+      win_o.target  = pd_redirect_i.pred.target;
+      win_o.base    = {pd_start_hi_i, pd_redirect_i.pred.start};
     end else if (p4_win) begin
-      win_o.valid     = 1'b1;
-      win_o.src       = RSRC_P4;
-      win_o.ftq_idx   = override4_idx_q;
-      win_o.target    = override4_target_q;
-      win_o.target_hi = {VADDR_HI_W{override4_target_q[VADDR_W-1]}};
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_P4;
+      win_o.ftq_idx = override4_idx_q;
+      win_o.target  = override4_target_q;
     end else if (p3_win) begin
-      win_o.valid     = 1'b1;
-      win_o.src       = RSRC_P3;
-      win_o.ftq_idx   = override3_idx_q;
-      win_o.target    = override3_target_q;
-      win_o.target_hi = {VADDR_HI_W{override3_target_q[VADDR_W-1]}};
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_P3;
+      win_o.ftq_idx = override3_idx_q;
+      win_o.target  = override3_target_q;
     end else if (p2_win) begin
-      win_o.valid     = 1'b1;
-      win_o.src       = RSRC_P2;
-      win_o.ftq_idx   = override_idx_q;
-      win_o.target    = override_target_q;
-      win_o.target_hi = {VADDR_HI_W{override_target_q[VADDR_W-1]}};
+      win_o.valid   = 1'b1;
+      win_o.src     = RSRC_P2;
+      win_o.ftq_idx = override_idx_q;
+      win_o.target  = override_target_q;
     end else if (reset_win) begin
       win_o.valid  = 1'b1;
       win_o.src    = RSRC_RESET;
       win_o.target = reset_vector_i;
+      win_o.base   = XLEN'(reset_vector_i);
     end
   end
 
@@ -882,6 +892,8 @@ module dif_bpu
   `DIF_ASSERT(PredecodeBeforeOverride4_A, pd_valid && override4_q |-> pd_key <= override4_key,
               clk_i, rst_ni)
   `DIF_ASSERT(P2Held_A, p2_valid_q |-> held_i[p2_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(P2StartHiKnown_A, p2_valid_q ? p2_start_hi_q : '0, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(PdStartHiKnown_A, pd_win ? pd_start_hi_i : '0, clk_i, rst_ni)
   `DIF_ASSERT(P3Held_A, p3_valid |-> held_i[p3_idx], clk_i, rst_ni)
   `DIF_ASSERT(P4Held_A, p4_valid |-> held_i[p4_idx_o], clk_i, rst_ni)
   `DIF_ASSERT(OverrideHeld_A, override_q |-> held_i[override_idx_q], clk_i, rst_ni)

@@ -12,6 +12,7 @@ module dif_bpu_late
     input logic                                           p2_write_i,
     input logic        [   FTQ_IDX_W-1:0]                 p2_idx_i,
     input logic        [     VADDR_W-1:0]                 p2_start_i,
+    input logic        [  VADDR_HI_W-1:0]                 p2_start_hi_i,
     input block_pred_t                                    p2_pred_i,
     input btb_entry_t                                     p2_entry_i,
     input logic                                           p2_l1_hit_i,
@@ -56,6 +57,7 @@ module dif_bpu_late
     output logic                        p3_write_o,
     output logic        [FTQ_IDX_W-1:0] p3_idx_o,
     output block_pred_t                 p3_pred_o,
+    output logic        [     XLEN-1:0] p3_base_o,
     output logic                        final_set_o,
     output pred_final_t                 final_meta_o,
     output logic                        loop_write_o,
@@ -67,6 +69,7 @@ module dif_bpu_late
     output logic                        p4_write_o,
     output logic        [FTQ_IDX_W-1:0] p4_idx_o,
     output block_pred_t                 p4_pred_o,
+    output logic        [     XLEN-1:0] p4_base_o,
     output loop_ckpt_t                  p4_loop_ckpt_o,
     output logic                        p4_final_o,
     output pred_final_t                 p4_final_meta_o,
@@ -153,6 +156,7 @@ module dif_bpu_late
   logic                                           p3_valid_q;
   logic        [   FTQ_IDX_W-1:0]                 p3_idx_q;
   logic        [     VADDR_W-1:0]                 p3_start_q;
+  logic        [  VADDR_HI_W-1:0]                 p3_start_hi_q;
   block_pred_t                                    p3_p2_pred_q;
   btb_entry_t                                     p3_entry_q;
   logic                                           p3_l1_hit_q;
@@ -197,6 +201,7 @@ module dif_bpu_late
   logic        [   FTQ_IDX_W-1:0]                 p4_idx_q;
   block_pred_t                                    p4_p3_pred_q;
   block_pred_t                                    p4_pred_q;
+  logic        [  VADDR_HI_W-1:0]                 p4_start_hi_q;
   btb_entry_t                                     p4_l2_entry_q;
   loop_ckpt_t                                     p4_loop_q;
   dir_src_e    [       SLOTS-1:0]                 p4_alt_q;
@@ -298,6 +303,7 @@ module dif_bpu_late
   assign p3_write_o = p3_valid_q && !override3_i && !override4_i;
   assign p3_idx_o = p3_idx_q;
   assign p3_pred_o = p3_pred;
+  assign p3_base_o = {p3_start_hi_q, p3_start_q};
   assign final_set_o = p3_valid_q && p3_final && !override3_i && !override4_i;
   assign final_meta_o.slots = p3_pred.slots;
   assign final_meta_o.from_l2 = 1'b0;
@@ -342,6 +348,7 @@ module dif_bpu_late
   assign p4_write_o = p4_valid_q && !override4_i;
   assign p4_idx_o = p4_idx_q;
   assign p4_pred_o = p4_pred_q;
+  assign p4_base_o = {p4_start_hi_q, p4_pred_q.start};
   assign p4_loop_ckpt_o = p4_loop_q;
   assign p4_final_o = p4_valid_q && !override4_i;
   assign p4_final_meta_o.slots = p4_pred_q.slots;
@@ -365,6 +372,7 @@ module dif_bpu_late
     if (p2_write_i) begin
       p3_idx_q        <= p2_idx_i;
       p3_start_q      <= p2_start_i;
+      p3_start_hi_q   <= p2_start_hi_i;
       p3_p2_pred_q    <= p2_pred_i;
       p3_entry_q      <= p2_entry_i;
       p3_l1_hit_q     <= p2_l1_hit_i;
@@ -389,6 +397,7 @@ module dif_bpu_late
       p4_idx_q <= p3_idx_q;
       p4_p3_pred_q <= p3_pred;
       p4_pred_q <= l2_pred;
+      p4_start_hi_q <= p3_start_hi_q;
       p4_l2_entry_q <= p3_l2_entry_q;
       p4_loop_q <= loop_ckpt_i;
       p4_alt_q <= p3_alt_q;
@@ -421,6 +430,9 @@ module dif_bpu_late
   // Stage invariants
   `DIF_ASSERT(P3OverrideKept_A, p3_override_o |-> !p3_kill, clk_i, rst_ni)
   `DIF_ASSERT(P4OverrideKept_A, p4_override_o |-> !p4_kill, clk_i, rst_ni)
+  `DIF_ASSERT(P3StartKept_A, p3_valid_q |-> p3_pred.start == p3_start_q, clk_i, rst_ni)
+  `DIF_ASSERT(P4StartKept_A, p4_valid_q |-> p4_p3_pred_q.start == p4_pred_q.start, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(P3StartHiKnown_A, p3_valid_q ? p3_start_hi_q : '0, clk_i, rst_ni)
   `DIF_ASSERT(P4BlockOlder_A, p4_valid_q && p3_valid_q |-> p4_idx_q != p3_idx_q, clk_i, rst_ni)
   `DIF_ASSERT(FirstNeverInP4_A, p4_valid_q |-> !p4_from_first_q, clk_i, rst_ni)
   `DIF_ASSERT(FirstFinalInP3_A,

@@ -1371,14 +1371,26 @@ package dif_pkg;
     pred_final_t        final_meta;
   } ftq_retire_t;
 
-  // Winner of redirect and override arbitration
+  // Winner of redirect and override arbitration. The target's bits 63 to 48
+  // are those of the address nearest to base, the full start of the named
+  // block, or the target itself after reset or a back-end redirect.
+  // Overrides leave base zero, because the address generator takes their
+  // targets in the cycle before they win.
   typedef struct packed {
-    logic                  valid;
-    redirect_src_e         src;
-    logic [FTQ_IDX_W-1:0]  ftq_idx;
-    logic [VADDR_W-1:0]    target;
-    logic [VADDR_HI_W-1:0] target_hi;
+    logic                 valid;
+    redirect_src_e        src;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic [VADDR_W-1:0]   target;
+    logic [XLEN-1:0]      base;
   } win_t;
+
+  // Block whose full start gives the upper bits of the start in P1
+  typedef enum logic [1:0] {
+    BASE_OWN = 2'd0,
+    BASE_P2  = 2'd1,
+    BASE_P3  = 2'd2,
+    BASE_P4  = 2'd3
+  } base_src_e;
 
   // ---------------------------------------------------------------------------
   // Delivery side: predecoded blocks, instruction buffer and micro-op queue
