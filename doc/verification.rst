@@ -28,8 +28,10 @@ Testbench
        next address, direction and branch kind.
    * - Back-end model
      - Walks the correct path and checks each micro-op that rename takes.
-       It sends a mispredict redirect when a correct-path micro-op's
-       ``pred_target`` is wrong, injects redirects of the other causes,
+       It forms the 64-bit ``pc`` and ``pred_target`` of every micro-op as
+       described under Upper address bits below, and compares them with
+       the 64-bit path. It sends a mispredict redirect when a correct-path
+       micro-op's ``pred_target`` is wrong, injects redirects of the other causes,
        commits one block per cycle at most and drives rename backpressure.
        A test can pause commits now and then while fewer than 48 blocks
        are held, so that they come in bursts.
@@ -853,6 +855,25 @@ predictor model, seed 1 fails on its first allocation that the rule
 placed, where the RTL reports on ``train_alloc`` the table below the one
 that the copy expects (T3 against T4 without the epoch rule, T5 against T6
 without the stale rule).
+
+Upper address bits
+~~~~~~~~~~~~~~~~~~
+
+The bus carries bits 47 to 0 of ``pc`` and ``pred_target``, and the back-end
+model forms bits 63 to 48 by the rule of :doc:`interface` (Upper address
+bits). It takes each block's start from ``alloc_*`` on the trace. The first
+block after reset takes zero upper bits, the first block after a back-end
+winner on the trace takes those of the redirect that was accepted in that
+cycle, and the first block after the sweep's ``RSRC_RESET`` winner takes
+zero. Every other block takes the 64-bit address nearest to the start of
+the block before it in FTQ order, which is the entry before it in the
+ring. The 64-bit ``pc`` and ``pred_target`` of a micro-op are then the
+addresses nearest to its block's 64-bit start. The back end compares the
+64-bit ``pc`` with the path and redirects on a wrong 64-bit
+``pred_target``, whose ``target_hi`` then comes from the path. Wrong upper
+bits in fetch show as wrong or missing fetch faults, wrong ``exc_tval`` or
+wrong bytes, which the common checks catch. The predictor model reads each
+block's bytes and faults at the 64-bit start that the same rule gives.
 
 L2 errors
 ~~~~~~~~~

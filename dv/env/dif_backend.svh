@@ -33,7 +33,8 @@ class dif_backend;
   bit idx_known;
   bit [FTQ_IDX_W-1:0] next_idx;
 
-  // Prediction side as reported by the trace
+  // Prediction side as reported by the trace, and the full start of each block
+  dif_block_starts starts;
   bit [VADDR_W-1:0] block_start[1 << FTQ_IDX_W];
   bit start_known[1 << FTQ_IDX_W];
   block_pred_t final_pred[1 << FTQ_IDX_W];
@@ -187,6 +188,7 @@ class dif_backend;
     this.mem = mem;
     this.axi = axi;
     this.tlb = tlb;
+    starts = new();
     foreach (bubble_min[i]) bubble_min[i] = 1 << 30;
   endfunction
 
@@ -195,8 +197,14 @@ class dif_backend;
     if (errors <= cfg.max_errors) $display("ERROR [%0d] backend: %s", vif.cycle, message);
   endfunction
 
-  static function bit [63:0] sign_extend(bit [VADDR_W-1:0] address);
-    return {{(64 - VADDR_W) {address[VADDR_W-1]}}, address};
+  // Full address of a bus field that carries bits 47 to 0, by the start of the micro-op's block
+  function bit [63:0] full_of(uop_t uop, bit [VADDR_W-1:0] low);
+    if (!start_known[uop.ftq_idx]) begin
+      fail($sformatf("pc %h in block %0d, which the trace never allocated", uop.pc,
+                     uop.ftq_idx));
+      return {{(64 - VADDR_W) {1'b0}}, low};
+    end
+    return starts.full(uop.ftq_idx, low);
   endfunction
 
   static function string cause_name(int cause);
@@ -248,6 +256,7 @@ class dif_backend;
     foreach (kept_final_known[i]) kept_final_known[i] = 1'b0;
     foreach (timing_known[i]) timing_known[i] = 1'b0;
     backend_first_due = 1'b0;
+    starts.reset(vif.reset_vector);
     loop_run_dirty.delete();
     oracle.reset();
     vif.redirect_valid <= 1'b0;
@@ -433,10 +442,18 @@ class dif_backend;
     bit [63:0] length;
     bit [63:0] end_pc;
     bit [VADDR_W-1:0] distance;
+    bit [63:0] pc_full;
     retry = 1'b0;
     length = expected.rvc ? 2 : 4;
     if (uop.pc != expected.pc[VADDR_W-1:0]) begin
       fail($sformatf("pc %h, expected %h (raw %h)", uop.pc, expected.pc, expected.raw));
+      return 1'b0;
+    end
+    pc_full = full_of(uop, uop.pc);
+    if (pc_full != expected.pc) begin
+      fail($sformatf("pc %h is %h by the full start %h of block %0d, expected %h (raw %h)",
+                     uop.pc, pc_full, starts.start[uop.ftq_idx], uop.ftq_idx, expected.pc,
+                     expected.raw));
       return 1'b0;
     end
     if (start_known[uop.ftq_idx]) begin
@@ -548,7 +565,7 @@ class dif_backend;
     if (uop.block_last) block_ends_checked++;
     end_parcel = prediction.start + VADDR_W'(2 * prediction.end_offset);
     carried = uop.offset + 1 == prediction.end_offset && !prediction.taken &&
-              !dif_isa::is_rvc(mem.read_parcel(sign_extend(end_parcel)));
+              !dif_isa::is_rvc(mem.read_parcel(full_of(uop, end_parcel)));
 
     // Accept an early hit cut at its lines that follows the correct path
     if (uop_cached && uop.block_last && uop.offset < prediction.end_offset && !carried &&
@@ -595,7 +612,7 @@ class dif_backend;
     bit direct;
     direct = expected.kind inside {K_JUMP, K_CALL};
     if (uop.pred_taken != direct) return 1'b0;
-    if (direct) return sign_extend(uop.pred_target) == expected.next_pc;
+    if (direct) return full_of(uop, uop.pred_target) == expected.next_pc;
     return uop.pred_target == prediction.start + VADDR_W'(2 * (int'(uop.offset) + 1));
   endfunction
 
@@ -637,7 +654,7 @@ class dif_backend;
     bit first_after_winner;
     int depth;
     depth = oracle.ras_depth;
-    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    missed = full_of(uop, uop.pred_target) != expected.next_pc;
     first_after_winner = returns_since_repair == 0;
     returns_since_repair++;
     returns_total++;
@@ -739,7 +756,7 @@ class dif_backend;
 
     check_block_end(uop, expected);
     if (uc != null)
-      uc.correct_path(uop, expected, sign_extend(uop.pred_target),
+      uc.correct_path(uop, expected, full_of(uop, uop.pred_target),
                       oracle.uc_return_sites.exists(expected.pc));
     if (expected.kind == K_RET) check_return(uop, expected);
     if (rules != null) rules.take_uop(uop, expected);
@@ -748,7 +765,7 @@ class dif_backend;
       watch_biased_branch(uop, expected);
     end
     if (expected.kind inside {K_IJUMP, K_ICALL} && oracle.correlated_sites.exists(expected.pc))
-      indirect_missed[expected.pc].push_back(sign_extend(uop.pred_target) != expected.next_pc);
+      indirect_missed[expected.pc].push_back(full_of(uop, uop.pred_target) != expected.next_pc);
 
     // Commit the instruction
     blocks[$].committed[uop.offset] = 1'b1;
@@ -782,7 +799,7 @@ class dif_backend;
     endcase
 
     // Redirect on a mispredict, or force one that repeats the outcome
-    predicted = sign_extend(uop.pred_target);
+    predicted = full_of(uop, uop.pred_target);
     foreach (oracle.copy_pcs[i])
       if (expected.pc == oracle.copy_pcs[i]) copy_missed[i].push_back(predicted != expected.next_pc);
 
@@ -836,7 +853,7 @@ class dif_backend;
     bit decided;
     bit run_dirty;
     if (!oracle.loop_sites.exists(expected.pc)) return;
-    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    missed = full_of(uop, uop.pred_target) != expected.next_pc;
     late = checked > longint'(cfg.instructions) * cfg.loop_warmup_percent / 100;
     slot = -1;
     prediction = '0;
@@ -881,7 +898,7 @@ class dif_backend;
     bit missed;
     if (!oracle.biased_sites.exists(expected.pc)) return;
     if (checked <= longint'(cfg.instructions) * cfg.sc_warmup_percent / 100) return;
-    missed = sign_extend(uop.pred_target) != expected.next_pc;
+    missed = full_of(uop, uop.pred_target) != expected.next_pc;
     biased_late++;
     biased_late_missed += missed;
     if (!kept_final_known[uop.ftq_idx]) return;
@@ -980,6 +997,7 @@ class dif_backend;
   function void watch_trace();
     trace_t trace;
     trace = vif.trace;
+    void'(starts.sample(trace, vif.redirect));
     if (trace.alloc_valid) begin
       block_start[trace.alloc_idx] = trace.alloc_pred.start;
       start_known[trace.alloc_idx] = 1'b1;

@@ -315,6 +315,7 @@ package dif_model_pkg;
     bit                 valid;
     int                 idx;
     bit [VADDR_W-1:0]   start;
+    bit [63:0]          start_full;
     longint unsigned    p1_cycle;
     longint unsigned    f1_cycle;
     bit                 carry_in;
@@ -416,6 +417,7 @@ package dif_model_pkg;
   endclass
 
   `include "dif_decode_model.svh"
+  `include "dif_block_starts.svh"
   `include "dif_pred_model.svh"
   `include "dif_cost_checker.svh"
 

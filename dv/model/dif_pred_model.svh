@@ -5,6 +5,7 @@ class dif_pred_model;
   virtual dif_ifu_if vif;
   dif_mem_pkg::dif_mem_image mem;
   dif_fault_map faults;
+  dif_block_starts starts;
 
   int errors;
   int max_messages = 40;
@@ -229,6 +230,7 @@ class dif_pred_model;
   function new(virtual dif_ifu_if bus, dif_mem_pkg::dif_mem_image image);
     vif = bus;
     mem = image;
+    starts = new();
     errors = 0;
     messages = 0;
     seed = 0;
@@ -1339,16 +1341,11 @@ class dif_pred_model;
 
   // Instruction boundaries and branches of one block
 
-  function automatic bit [63:0] full_address(bit [VADDR_W-1:0] vaddr);
-    if (mem.translating()) return {{(XLEN - VADDR_W) {vaddr[VADDR_W-1]}}, vaddr};
-    return {{(XLEN - VADDR_W) {1'b0}}, vaddr};
-  endfunction
-
   function automatic void scan_block(ref block_record_t b);
     bit [PARCEL_W-1:0] parcel[PARCELS];
     int i;
     for (int n = 0; n < PARCELS; n++)
-      parcel[n] = mem.read_parcel_held(full_address(b.start + VADDR_W'(2 * n)));
+      parcel[n] = mem.read_parcel_held(b.start_full + 64'(2 * n));
     b.inst_end = '0;
     b.inst_start = '0;
     b.wide_start = '0;
@@ -1363,7 +1360,7 @@ class dif_pred_model;
     i = 0;
     if (b.carry_in) begin
       bit [15:0] low;
-      low = mem.read_parcel_held(full_address(b.start - VADDR_W'(2)));
+      low = mem.read_parcel_held(b.start_full - 64'd2);
       record_inst(b, 0, {parcel[0], low}, 0, b.start - VADDR_W'(2));
       i = 1;
     end
@@ -1959,6 +1956,7 @@ class dif_pred_model;
     b.valid = 1;
     b.idx = int'(tr.alloc_idx);
     b.start = tr.alloc_pred.start;
+    b.start_full = starts.start[tr.alloc_idx];
     b.p1_cycle = cycle;
     b.f1_cycle = cycle;
     b.carry_in = carries_in(b.start);
@@ -3095,7 +3093,7 @@ class dif_pred_model;
                                   loop_entry_t e);
     loop_confirm_t confirm;
     confirm.cycle = cycle;
-    confirm.last_parcel = 64'(b.start) + 64'(2 * offset);
+    confirm.last_parcel = b.start_full + 64'(2 * offset);
     confirm.dir = e.dir;
     confirm.trip = int'(e.trip);
     loop_confirms.push_back(confirm);
@@ -3717,10 +3715,15 @@ class dif_pred_model;
     trace_t tr;
     if (!vif.rst_n) begin
       reset_state();
+      starts.reset(vif.reset_vector);
       return;
     end
     cycle = vif.cycle;
     tr = vif.trace;
+
+    // Full start of each block by the rule of bits 63 to 48
+    if (!starts.sample(tr, vif.redirect))
+      fail(cycle, starts.problem);
     if (tr.sweep_busy) lfsr = LFSR_SEED ^ {8'h00, vif.hart_id[7:0]};
     apply_pending(cycle);
     if (verbose) print_trace(cycle, tr);
@@ -3778,7 +3781,7 @@ class dif_pred_model;
   function void limit_to_fault(ref block_record_t b);
     int first;
     if (faults == null) return;
-    first = faults.first_fault(full_address(b.start));
+    first = faults.first_fault(b.start_full);
     if (first >= b.fault_end) return;
     for (int n = first; n < b.fault_end; n++)
       if (b.inst_end[n] && b.br_kind[n] != BR_NONE) faulted_branches++;
@@ -3879,7 +3882,7 @@ class dif_pred_model;
     // Skip an early micro-op cache hit, which carries no bytes and is used as its lines hold it
     if (!resp.parcels_valid) return;
 
-    memory_fault = faults == null ? PARCELS : faults.first_fault(full_address(resp.start));
+    memory_fault = faults == null ? PARCELS : faults.first_fault(blocks[idx].start_full);
     split = (resp.start[5] && resp.start[4:1] != 0) ? PARCELS - int'(resp.start[4:1]) : PARCELS;
     check_l2_part(cycle, idx, 0, resp.fault_lo, memory_fault);
     if (split < PARCELS && !resp.fault_lo.valid)
@@ -3891,13 +3894,13 @@ class dif_pred_model;
   function void check_l2_part(longint unsigned cycle, int idx, int part, fetch_fault_t fault,
                               int memory_fault);
     longint unsigned error_end;
-    bit [VADDR_W-1:0] address;
+    bit [63:0] address;
     bit [PADDR_W-1:0] pa;
     bit [PADDR_W-1:0] line;
     if (memory_fault <= part) return;
-    address = blocks[idx].start;
-    if (part > 0) address = {address[VADDR_W-1:6], 6'd0} + VADDR_W'(64);
-    if (!mem.to_pa(full_address(address), pa)) return;
+    address = blocks[idx].start_full;
+    if (part > 0) address = {address[63:6], 6'd0} + 64'd64;
+    if (!mem.to_pa(address, pa)) return;
     line = {pa[PADDR_W-1:6], 6'd0};
 
     // Fail a good part after a demand error on its line, unless a good burst of the line followed
