@@ -51,7 +51,8 @@ Testbench
        late, and some prefetches of an error site therefore get an error
        too. It checks the rules of the AXI4 read master.
    * - Page-table model
-     - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes,
+     - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes in
+       both halves of the address space,
        with chosen page and access faults and random latency. It checks
        that one request is outstanding at a time.
    * - Decode model

@@ -111,7 +111,7 @@ package dif_mem_pkg;
       walk_t result;
       leaf_t leaf;
       bit [63:0] va;
-      va = {{(64 - VADDR_W) {1'b0}}, vpn, 12'h000};
+      va = {{(64 - VADDR_W) {vpn[VPN_W-1]}}, vpn, 12'h000};
       if (!sv48) va = {{25{va[38]}}, va[38:0]};
       result.status = TLB_PAGE_FAULT;
       result.mapped = 1'b0;
