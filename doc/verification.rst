@@ -207,8 +207,12 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now, ``decode_rate`` seed 1, which misses the decode
-path target on a cold first pass (see Decode path rate).
+Nine runs are listed now. ``decode_rate`` seed 1 misses the decode path
+target on a cold first pass (see Decode path rate). Both seeds of
+``hibits_bare_high``, ``hibits_bare_edge``, ``hibits_sv39`` and
+``hibits_sv48`` fail because fetch gives the blocks that follow a block
+the sign extension of bit 47 as bits 63 to 48, not the rule of
+:doc:`interface` (Upper address bits).
 
 Common checks
 -------------
@@ -596,6 +600,53 @@ Tests
        these sets. Each loop enters its window through another random
        branch.
      - The trip check of Training rule tests below.
+   * - ``hibits_bare_high``
+     - The main loop, its functions and the targets of its indirect calls
+       between 2^47 and 2^48 in M mode, with the reset vector there:
+       straight code with 50% compressed instructions, split instructions,
+       branches, loops, calls and returns, for 20,000 instructions. 2%
+       injected exceptions, trap returns and replays, and two resets in
+       mid-traffic.
+     - The checks of Upper address bits below in that area: at least
+       10,000 micro-ops, 100 carried instructions, 500 taken transfers
+       predicted within the area, 50 first blocks after a back-end redirect
+       and one after reset.
+   * - ``hibits_bare_edge``
+     - In M mode, with the code between 2^48 - 2^32 and 2^48, the main loop
+       jumps to one of the last 32 windows below 2^48 and runs straight
+       into 2^48, where the fault resumes after the jump, for 20,000
+       instructions. With an odd seed the last instruction before 2^48 is
+       32 bits wide and starts in the last parcel.
+     - At least 20 access faults at 2^48 with ``exc_tval``
+       0x0001_0000_0000_0000 in blocks that fall through from the block
+       before, no fault before them, and 6,000 micro-ops between 2^47 and
+       2^48.
+   * - ``hibits_sv39``
+     - In U mode under Sv39, the main loop calls code in the top page that
+       runs straight across zero into page zero, with a 32-bit instruction
+       split across zero. A loop there branches back across zero 2 to 5
+       times, then jumps back into the top page, forward into page zero,
+       and indirectly to the top page and back before it returns. Other
+       segments jump to the non-canonical address 0x0000_8000_0000_1000
+       and resume after the jump. 40,000 instructions.
+     - At least 50 steps across zero, 50 split instructions across zero
+       (20 of them carried and 10 in a block that holds both halves), 5,000
+       micro-ops in the top page, and after two runs of each site 40 jumps
+       across zero that never mispredict, 40 predicted taken back edges
+       across zero, 40 predicted indirect jumps across zero with at most
+       10% mispredicted, and 10 predicted jumps to the non-canonical
+       address, whose fault has that ``exc_tval``.
+   * - ``hibits_sv48``
+     - As ``hibits_sv39`` in S mode under Sv48, with two more cases. Calls
+       to 0x0000_7fff_0000_0100 jump on to 0xffff_8000_0000_0200, more
+       than 2^47 away, and from there into the code before zero. Other
+       segments run straight from the last 32 windows below 2^47 into
+       0x0000_8000_0000_0000, which is not canonical, while
+       0xffff_8000_0000_0000 is mapped, and resume after their jump.
+     - The checks of ``hibits_sv39``, and at least 10 jumps more than
+       2^47 away, each of which the back end must redirect and which fetch
+       then follows to the right target, and 10 page faults at
+       0x0000_8000_0000_0000 reached by sequential fetch.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -875,6 +926,22 @@ addresses nearest to its block's 64-bit start. The back end compares the
 bits in fetch show as wrong or missing fetch faults, wrong ``exc_tval`` or
 wrong bytes, which the common checks catch. The predictor model reads each
 block's bytes and faults at the 64-bit start that the same rule gives.
+
+The back end counts, on the correct path, the micro-ops of each area of the
+address space (below 2^47, from 2^47 to 2^48, the upper half of Sv39 and
+Sv48), with their carried instructions, predicted taken transfers within
+the area and first blocks after a back-end redirect and after reset. It
+also counts sequential steps and split instructions where bits 63 to 47
+change, faults at the test's edge address in blocks that fall through from
+the block before, and the transfers at the sites that the program marks.
+A jump across zero may not mispredict after two runs of its site, because
+predecode corrects every direct target before its micro-op reaches the bus.
+An indirect jump across zero may mispredict in up to 10% of its runs after
+two runs of its site, because a block that starts at a new alignment misses
+the BTB. A jump more than 2^47 away always mispredicts, and the first
+micro-op at its target must come from the first block after the back end's
+redirect. Each test fails when a count stays below the floor that its row
+in the table above gives.
 
 L2 errors
 ~~~~~~~~~

@@ -28,6 +28,7 @@ class dif_backend;
 
   // Correct-path blocks not yet committed, oldest first
   block_t blocks[$];
+  bit block_first;
   bit open;
   int last_offset;
   bit idx_known;
@@ -179,6 +180,30 @@ class dif_backend;
   longint unsigned finals_in_p3;
   longint unsigned finals_in_p4;
   longint unsigned first_blocks_timed;
+
+  // Upper-bits tests: micro-ops, carried instructions, predicted taken transfers and first blocks
+  // after a restart by area, and the cases at the edges and between the halves
+  longint unsigned hb_uops[4];
+  longint unsigned hb_carried[4];
+  longint unsigned hb_taken[4];
+  longint unsigned hb_backend_entries[4];
+  longint unsigned hb_reset_entries[4];
+  longint unsigned hb_edge_faults;
+  longint unsigned hb_carried_across;
+  longint unsigned hb_straddles;
+  longint unsigned hb_crossings;
+  longint unsigned hb_split_crossings;
+  longint unsigned hb_jumps_across;
+  longint unsigned hb_jumps_across_missed;
+  longint unsigned hb_conds_across;
+  longint unsigned hb_indirect_across;
+  longint unsigned hb_indirect_across_missed;
+  longint unsigned hb_far;
+  longint unsigned hb_far_resumed;
+  longint unsigned hb_non_canonical;
+  int hb_runs[bit [63:0]];
+  bit hb_far_pending;
+  bit [63:0] hb_far_target;
 
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
                dif_axi_model axi, dif_tlb_model tlb);
@@ -351,6 +376,7 @@ class dif_backend;
         fail($sformatf("pc %h offset %0d not after %0d in block %0d", uop.pc, uop.offset,
                        last_offset, uop.ftq_idx));
     end else begin
+      block_first = 1'b1;
       if (open) begin
         fail($sformatf("block %0d ended without block_last", blocks[$].idx));
         blocks[$].complete = 1'b1;
@@ -702,6 +728,163 @@ class dif_backend;
     end
   endfunction
 
+  static function area_e area_of(bit [63:0] address);
+    if (address[63:47] == '0) return AREA_LOW;
+    if (address[63:48] == '0) return AREA_BARE_HIGH;
+    if (address[63:47] == '1) return AREA_HIGH_HALF;
+    return AREA_OTHER;
+  endfunction
+
+  // Count the cases of the upper-bits tests on one checked micro-op of the correct path
+  function void watch_hibits(uop_t uop, path_entry_t expected);
+    area_e area;
+    bit [63:0] next_full;
+    bit [63:0] second_half;
+    bit missed;
+    bit plain;
+    int runs;
+    dif_program::hb_site_e site;
+    area = area_of(expected.pc);
+    plain = !expected.fault && !expected.illegal;
+    next_full = full_of(uop, uop.pred_target);
+    missed = next_full != expected.next_pc || uop.pred_taken != expected.taken;
+    hb_uops[area]++;
+
+    // Count the first blocks after a restart and the carried instructions
+    if (block_first) begin
+      if (starts.origin[uop.ftq_idx] == dif_block_starts::FROM_BACKEND) hb_backend_entries[area]++;
+      if (starts.origin[uop.ftq_idx] == dif_block_starts::FROM_RESET) hb_reset_entries[area]++;
+    end
+    if (uop.offset == 0 && !expected.rvc && expected.pc == starts.start[uop.ftq_idx] - 64'd2) begin
+      hb_carried[area]++;
+      if (expected.pc[63:47] != starts.start[uop.ftq_idx][63:47]) hb_carried_across++;
+    end
+
+    // Count faults at the edge that sequential fetch reached
+    if (expected.fault && cfg.edge_address != 0 && expected.exc_tval == cfg.edge_address &&
+        starts.origin[uop.ftq_idx] == dif_block_starts::FROM_BLOCK_BEFORE)
+      hb_edge_faults++;
+    if (!plain) return;
+
+    // Count steps where bits 63 to 47 change, within an instruction or to the next one
+    if (!expected.taken && expected.pc[63:47] != expected.next_pc[63:47]) hb_crossings++;
+    second_half = expected.pc + 64'd2;
+    if (!expected.rvc && expected.pc[63:47] != second_half[63:47]) begin
+      hb_split_crossings++;
+      if (expected.pc[63:47] == starts.start[uop.ftq_idx][63:47]) hb_straddles++;
+    end
+    if (expected.taken && !missed && area_of(expected.next_pc) == area) hb_taken[area]++;
+
+    // Take the first micro-op at the target of a jump between the halves
+    if (hb_far_pending && expected.pc == hb_far_target) begin
+      hb_far_pending = 1'b0;
+      if (starts.origin[uop.ftq_idx] == dif_block_starts::FROM_BACKEND) hb_far_resumed++;
+    end
+
+    // Count the transfers of each site after its warm-up
+    if (!oracle.hb_sites.exists(expected.pc)) return;
+    site = oracle.hb_sites[expected.pc];
+    runs = hb_runs.exists(expected.pc) ? hb_runs[expected.pc] + 1 : 1;
+    hb_runs[expected.pc] = runs;
+    case (site)
+      dif_program::HB_COND_ACROSS: if (expected.taken && !missed) hb_conds_across++;
+      dif_program::HB_FAR: begin
+        hb_far++;
+        hb_far_pending = 1'b1;
+        hb_far_target = expected.next_pc;
+      end
+      default: begin
+        if (runs <= cfg.hb_warmup_runs) return;
+        if (site == dif_program::HB_NON_CANONICAL) begin
+          if (!missed) hb_non_canonical++;
+          return;
+        end
+        if (site == dif_program::HB_INDIRECT_ACROSS) begin
+          hb_indirect_across++;
+          hb_indirect_across_missed += missed;
+          return;
+        end
+        hb_jumps_across++;
+        if (!missed) return;
+        hb_jumps_across_missed++;
+        fail($sformatf("jump at %h on run %0d predicted taken %0d to %h (bits 47 to 0 %h), expected %h",
+                       expected.pc, runs, uop.pred_taken, next_full, uop.pred_target,
+                       expected.next_pc));
+      end
+    endcase
+  endfunction
+
+  // Upper-bits cases against their floors
+  function void check_hibits();
+    $display("hibits: %0d blocks started from a restart and %0d from the block before them",
+             starts.restarts, starts.chained);
+    for (int a = 0; a < 4; a++) begin
+      area_e area;
+      area = area_e'(a);
+      if (hb_uops[a] > 0)
+        $display("hibits: %s %0d micro-ops, %0d carried, %0d taken transfers predicted within it, %0d first blocks after a back-end redirect and %0d after reset",
+                 area.name(), hb_uops[a], hb_carried[a], hb_taken[a], hb_backend_entries[a],
+                 hb_reset_entries[a]);
+    end
+    $display("hibits: %0d sequential steps and %0d split instructions across a change of bits 63 to 47, %0d of them carried and %0d in a block that holds both halves, %0d faults at the edge %h",
+             hb_crossings, hb_split_crossings, hb_carried_across, hb_straddles, hb_edge_faults,
+             cfg.edge_address);
+    $display("hibits: after %0d warm-up runs, %0d of %0d jumps (bound 0) and %0d of %0d indirect jumps (bound %0d%%) between the halves mispredicted, %0d taken back edges across zero",
+             cfg.hb_warmup_runs, hb_jumps_across_missed, hb_jumps_across,
+             hb_indirect_across_missed, hb_indirect_across, cfg.hb_indirect_bound_percent,
+             hb_conds_across);
+    $display("hibits: %0d jumps 2^47 or more away, %0d resumed at their target after the redirect, %0d predicted jumps to a non-canonical address",
+             hb_far, hb_far_resumed, hb_non_canonical);
+    if (!cfg.check_hibits) return;
+    if (hb_uops[cfg.hb_area] < longint'(cfg.hb_min_uops))
+      fail($sformatf("%0d micro-ops in %s, at least %0d expected", hb_uops[cfg.hb_area],
+                     cfg.hb_area.name(), cfg.hb_min_uops));
+    if (hb_carried[cfg.hb_area] < longint'(cfg.hb_min_carried))
+      fail($sformatf("%0d carried instructions in %s, at least %0d expected",
+                     hb_carried[cfg.hb_area], cfg.hb_area.name(), cfg.hb_min_carried));
+    if (hb_taken[cfg.hb_area] < longint'(cfg.hb_min_taken))
+      fail($sformatf("%0d predicted taken transfers in %s, at least %0d expected",
+                     hb_taken[cfg.hb_area], cfg.hb_area.name(), cfg.hb_min_taken));
+    if (hb_backend_entries[cfg.hb_area] < longint'(cfg.hb_min_backend_entries))
+      fail($sformatf("%0d first blocks after a back-end redirect in %s, at least %0d expected",
+                     hb_backend_entries[cfg.hb_area], cfg.hb_area.name(),
+                     cfg.hb_min_backend_entries));
+    if (hb_reset_entries[cfg.hb_area] < longint'(cfg.hb_min_reset_entries))
+      fail($sformatf("%0d first blocks after reset in %s, at least %0d expected",
+                     hb_reset_entries[cfg.hb_area], cfg.hb_area.name(), cfg.hb_min_reset_entries));
+    if (hb_edge_faults < longint'(cfg.hb_min_edge_faults))
+      fail($sformatf("%0d faults at the edge reached sequentially, at least %0d expected",
+                     hb_edge_faults, cfg.hb_min_edge_faults));
+    if (hb_crossings < longint'(cfg.hb_min_wraps) ||
+        hb_split_crossings < longint'(cfg.hb_min_wrap_splits))
+      fail($sformatf("%0d sequential steps and %0d split instructions across a change of bits 63 to 47, at least %0d and %0d expected",
+                     hb_crossings, hb_split_crossings, cfg.hb_min_wraps, cfg.hb_min_wrap_splits));
+    if (hb_carried_across < longint'(cfg.hb_min_wrap_carried) ||
+        hb_straddles < longint'(cfg.hb_min_wrap_straddles))
+      fail($sformatf("%0d carried split instructions and %0d in a block that holds both halves, at least %0d and %0d expected",
+                     hb_carried_across, hb_straddles, cfg.hb_min_wrap_carried,
+                     cfg.hb_min_wrap_straddles));
+    if (hb_jumps_across < longint'(cfg.hb_min_jumps_across))
+      fail($sformatf("%0d jumps between the halves after warm-up, at least %0d expected",
+                     hb_jumps_across, cfg.hb_min_jumps_across));
+    if (hb_conds_across < longint'(cfg.hb_min_conds_across))
+      fail($sformatf("%0d predicted taken back edges across zero, at least %0d expected",
+                     hb_conds_across, cfg.hb_min_conds_across));
+    if (hb_indirect_across - hb_indirect_across_missed < longint'(cfg.hb_min_indirect_across))
+      fail($sformatf("%0d indirect jumps between the halves predicted after warm-up, at least %0d expected",
+                     hb_indirect_across - hb_indirect_across_missed, cfg.hb_min_indirect_across));
+    else if (hb_indirect_across_missed * 100 > cfg.hb_indirect_bound_percent * hb_indirect_across)
+      fail($sformatf("%0d of %0d indirect jumps between the halves mispredicted after warm-up, bound %0d%%",
+                     hb_indirect_across_missed, hb_indirect_across,
+                     cfg.hb_indirect_bound_percent));
+    if (hb_far < longint'(cfg.hb_min_far) || hb_far_resumed < longint'(cfg.hb_min_far))
+      fail($sformatf("%0d jumps 2^47 or more away and %0d resumed at their target, at least %0d expected",
+                     hb_far, hb_far_resumed, cfg.hb_min_far));
+    if (hb_non_canonical < longint'(cfg.hb_min_non_canonical))
+      fail($sformatf("%0d predicted jumps to a non-canonical address after warm-up, at least %0d expected",
+                     hb_non_canonical, cfg.hb_min_non_canonical));
+  endfunction
+
   // One accepted micro-op of the correct path
   task take_uop(uop_t uop);
     path_entry_t expected;
@@ -725,6 +908,8 @@ class dif_backend;
       return;
     end
     checked++;
+    watch_hibits(uop, expected);
+    block_first = 1'b0;
     last_progress = vif.cycle;
     if (cfg.measure_rate && checked == cfg.instructions / 3) begin
       rate_start_cycle = vif.cycle;
@@ -1507,6 +1692,7 @@ class dif_backend;
     check_loops();
     check_corrector();
     check_l2();
+    check_hibits();
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);

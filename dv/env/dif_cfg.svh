@@ -8,6 +8,14 @@ typedef enum int {
   READY_MIXED
 } ready_mode_e;
 
+// Areas of the address space, in which the upper-bits tests count their events
+typedef enum int {
+  AREA_LOW,
+  AREA_BARE_HIGH,
+  AREA_HIGH_HALF,
+  AREA_OTHER
+} area_e;
+
 // Privilege and translation regime
 typedef struct {
   priv_e     priv;
@@ -271,6 +279,36 @@ class dif_cfg;
   bit uc_measure_rate = 1'b0;
   real uc_rate_target = 8.0;
   int uc_hit_target = 85;
+
+  // Upper-bits tests: an offset of the main loop and its functions, the regions around zero,
+  // between the halves of Sv48 and below an edge where bits 63 to 47 change, and the fewest
+  // events of each case that a run must see
+  bit [63:0] code_offset = 64'h0;
+  bit zero_region = 1'b0;
+  bit [63:0] edge_address = 64'h0;
+  int w_hb_zero = 0;
+  int w_hb_far = 0;
+  int w_hb_edge = 0;
+  int w_hb_non_canonical = 0;
+  bit check_hibits = 1'b0;
+  area_e hb_area = AREA_LOW;
+  int hb_warmup_runs = 4;
+  int hb_indirect_bound_percent = 10;
+  int hb_min_uops = 0;
+  int hb_min_carried = 0;
+  int hb_min_taken = 0;
+  int hb_min_backend_entries = 0;
+  int hb_min_reset_entries = 0;
+  int hb_min_edge_faults = 0;
+  int hb_min_wraps = 0;
+  int hb_min_wrap_splits = 0;
+  int hb_min_wrap_carried = 0;
+  int hb_min_wrap_straddles = 0;
+  int hb_min_jumps_across = 0;
+  int hb_min_conds_across = 0;
+  int hb_min_indirect_across = 0;
+  int hb_min_far = 0;
+  int hb_min_non_canonical = 0;
 
   // Replay of a committed path
   string trace_file = "";
@@ -909,7 +947,8 @@ class dif_cfg;
         instructions = 0;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
-      default: if (!apply_rule_test(test) && !apply_train_test(test)) return 1'b0;
+      default: if (!apply_rule_test(test) && !apply_train_test(test) && !apply_hibits_test(test))
+        return 1'b0;
     endcase
     foreach (regimes[i]) if (regimes[i].priv == PRIV_M) identity_map = 1'b1;
     return 1'b1;
@@ -1089,6 +1128,102 @@ class dif_cfg;
         min_loop_not_taken_no_slot = 10;
         min_loop_taken_after_slot1 = 10;
         add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Settings of the upper-bits tests
+  function bit apply_hibits_test(string test);
+    case (test)
+      "hibits_bare_high": begin
+        instructions = 20000;
+        code_offset = 64'h0000_8000_0000_0000;
+        rvc_percent = 50;
+        w_straight = 4;
+        w_split = 4;
+        w_cond = 2;
+        w_loop = 2;
+        w_call = 3;
+        w_indirect = 1;
+        inject_percent = 2;
+        mid_resets = 2;
+        check_hibits = 1'b1;
+        hb_area = AREA_BARE_HIGH;
+        hb_min_uops = 10000;
+        hb_min_carried = 100;
+        hb_min_taken = 500;
+        hb_min_backend_entries = 50;
+        hb_min_reset_entries = 1;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "hibits_bare_edge": begin
+        instructions = 20000;
+        segments = 40;
+        code_offset = 64'h0000_ffff_0000_0000;
+        edge_address = 64'h0001_0000_0000_0000;
+        w_straight = 3;
+        w_cond = 1;
+        w_loop = 1;
+        w_call = 1;
+        w_hb_edge = 3;
+        check_hibits = 1'b1;
+        hb_area = AREA_BARE_HIGH;
+        hb_min_uops = 6000;
+        hb_min_edge_faults = 20;
+        add_regime(PRIV_M, SATP_BARE, 0);
+      end
+      "hibits_sv39": begin
+        instructions = 40000;
+        segments = 40;
+        zero_region = 1'b1;
+        w_straight = 3;
+        w_cond = 1;
+        w_call = 1;
+        w_hb_zero = 3;
+        w_hb_non_canonical = 1;
+        check_hibits = 1'b1;
+        hb_area = AREA_HIGH_HALF;
+        hb_warmup_runs = 2;
+        hb_min_uops = 5000;
+        hb_min_wraps = 50;
+        hb_min_wrap_splits = 50;
+        hb_min_wrap_carried = 20;
+        hb_min_wrap_straddles = 10;
+        hb_min_jumps_across = 40;
+        hb_min_conds_across = 40;
+        hb_min_indirect_across = 40;
+        hb_min_non_canonical = 10;
+        add_regime(PRIV_U, SATP_SV39, 16'h81);
+      end
+      "hibits_sv48": begin
+        instructions = 40000;
+        segments = 40;
+        zero_region = 1'b1;
+        edge_address = 64'h0000_8000_0000_0000;
+        w_straight = 3;
+        w_cond = 1;
+        w_call = 1;
+        w_hb_zero = 2;
+        w_hb_far = 1;
+        w_hb_edge = 2;
+        w_hb_non_canonical = 1;
+        check_hibits = 1'b1;
+        hb_area = AREA_HIGH_HALF;
+        hb_warmup_runs = 2;
+        hb_min_uops = 5000;
+        hb_min_wraps = 50;
+        hb_min_wrap_splits = 50;
+        hb_min_wrap_carried = 20;
+        hb_min_wrap_straddles = 10;
+        hb_min_jumps_across = 40;
+        hb_min_conds_across = 40;
+        hb_min_indirect_across = 40;
+        hb_min_far = 10;
+        hb_min_non_canonical = 10;
+        hb_min_edge_faults = 10;
+        add_regime(PRIV_S, SATP_SV48, 16'h82);
       end
       default: return 1'b0;
     endcase

@@ -1719,6 +1719,7 @@ class dif_program extends dif_fault_map;
                  1'b1, user, $urandom_range(0, 1));
     if (cfg.regimes.size() == 1 && cfg.regimes[0].mode == SATP_SV48)
       mem.map_page(HUGE_BASE, 56'h00_0200_0000_0000, 3, 1'b1, user, 1'b1);
+    map_hibits_pages(user);
     setup_probes(user, 1'b1);
   endfunction
 
@@ -1764,7 +1765,7 @@ class dif_program extends dif_fault_map;
   endfunction
 
   function int pick_segment();
-    int weights[48];
+    int weights[52];
     int total;
     int draw;
     weights = '{cfg.w_straight, cfg.w_cond, cfg.w_loop, cfg.w_call, cfg.w_call_return_window,
@@ -1778,7 +1779,8 @@ class dif_program extends dif_fault_map;
                 cfg.w_swept_prologue, cfg.w_itt_same_offset, cfg.w_loop_pair, cfg.w_loop_alias,
                 cfg.w_l2_alias, cfg.w_fault_branch, cfg.w_l2_stale, cfg.w_l2_quiet_loop,
                 cfg.w_l2_window_group, cfg.w_loop_gaps, cfg.w_region_alias, cfg.w_useful_alias,
-                cfg.w_l2_error_branch};
+                cfg.w_l2_error_branch, cfg.w_hb_zero, cfg.w_hb_far, cfg.w_hb_edge,
+                cfg.w_hb_non_canonical};
     total = 0;
     foreach (weights[i]) total += weights[i];
     draw = $urandom_range(0, total - 1);
@@ -1791,10 +1793,12 @@ class dif_program extends dif_fault_map;
 
   // Build the whole image
   function void generate_image();
+    bit [63:0] main_base;
+    main_base = MAIN_BASE + cfg.code_offset;
     setup_mappings();
 
     // Place far functions for indirect calls
-    cursor = FAR_BASE + 64'h100;
+    cursor = FAR_BASE + cfg.code_offset + 64'h100;
     repeat (3) begin
       far_functions.push_back(cursor);
       emit_plains($urandom_range(1, 6));
@@ -1808,18 +1812,20 @@ class dif_program extends dif_fault_map;
       emit_return(1'b0);
     end
 
+    emit_hibits_regions();
+
     // Stagger the region cursors over the cache sets
     foreach (region_cursor[i]) region_cursor[i] = REGION_BASE + REGION_BYTES * i + 64'h80 * i;
     next_region = 0;
 
     // Emit the main loop
     repeat ($urandom_range(4, 8)) function_labels.push_back(new_label());
-    cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
+    cursor = main_base + 2 * $urandom_range(0, 15);
     start_pc = cursor;
     if (cfg.uc_asid_trips > 0) seg_uc_asid_switch();
     for (int i = 0; i < cfg.segments; i++) begin
       if (emit_uop_cache_segment()) begin
-        if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
+        if (cursor > main_base + 64'h1000 * (MAIN_PAGES - 2)) break;
         continue;
       end
       case (pick_segment())
@@ -1870,9 +1876,13 @@ class dif_program extends dif_fault_map;
         44: seg_loop_gaps();
         45: seg_region_alias();
         46: seg_useful_alias();
-        default: seg_l2_error_branch();
+        47: seg_l2_error_branch();
+        48: seg_hb_zero();
+        49: seg_hb_far();
+        50: seg_hb_edge();
+        default: seg_hb_non_canonical();
       endcase
-      if (cursor > MAIN_BASE + 64'h1000 * (MAIN_PAGES - 2)) break;
+      if (cursor > main_base + 64'h1000 * (MAIN_PAGES - 2)) break;
     end
 
     // Clear the micro-op cache before each pass of the main loop
@@ -1885,7 +1895,7 @@ class dif_program extends dif_fault_map;
     end
 
     // Emit the near functions and resolve labels
-    cursor = FUNC_BASE + 2 * $urandom_range(0, 31);
+    cursor = FUNC_BASE + cfg.code_offset + 2 * $urandom_range(0, 31);
     foreach (function_labels[i]) emit_function(function_labels[i], i);
     resolve();
     reset();
@@ -2970,5 +2980,6 @@ class dif_program extends dif_fault_map;
   endfunction
 
   `include "dif_program_train.svh"
+  `include "dif_program_hibits.svh"
 
 endclass
