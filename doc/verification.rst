@@ -204,8 +204,10 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now, ``decode_rate`` seed 1, which misses the decode
-path target on a cold first pass (see Decode path rate).
+Three runs are listed now: ``decode_rate`` seed 1, which misses the
+decode path target on a cold first pass (see Decode path rate), and
+``uop_cache_loop_shapes`` seeds 1 and 17, which miss eight micro-ops per
+cycle on four of their loops (see Micro-op cache tests).
 
 Common checks
 -------------
@@ -1262,6 +1264,25 @@ patches, and short loops at a page boundary.
        an exit.
      - From the first third of the run to its end, at least 8 micro-ops
        per cycle from the micro-op cache and a hit rate of at least 85%.
+   * - ``uop_cache_loop_shapes``
+     - Eight loops in M mode, run one after another, each from a reset
+       with the reset vector at its first block. Their blocks hold 16,
+       16, 16, 1, 1 and 1 micro-ops, 16, 16, 1 and 1, 16, 16, 16, 2, 2, 2
+       and 2, seven of 16 and then eight of 1, 16 and 1, 12 and 5, 8 and
+       8, and 16, 16, 3 and 3. Each block has a 32-byte window of its own.
+       A block of eight micro-ops or more that is not the last fills its
+       window exactly with compressed and 32-bit instructions in random
+       order and falls through. Every other block holds compressed
+       instructions and ends with a C.J to the next block, the last one
+       to the first. Rename is always ready, commits follow at once and
+       the L2 answers in 4 cycles.
+     - Exactly 9,600 micro-ops taken by rename in the 1,200 cycles that
+       follow 600 cycles of warm-up, which start when rename takes the
+       loop's first micro-op. In that window every micro-op must come from
+       the micro-op cache by ``bus_cached``, every lookup must hit, every
+       commit must set ``uop_cache_committed``, and every block must have
+       the start, micro-op count and loop position of its block in the
+       shape. Prints the rate and the cycles below eight of each shape.
    * - ``uop_cache_loop``
      - Called loops whose back edge ends in parcel 15, so that the first
        trip decodes the exit block on the wrong path before the loop exit
@@ -1504,6 +1525,81 @@ blocks between the calls of the filter bring it below 8. No assertion
 fails in these runs. In the test list, ``uop_cache_rate`` measured 8.00
 micro-ops per cycle from the cache with a hit rate of 100% of the
 committed blocks of its window.
+
+``uop_cache_loop_shapes`` gives each cycle of its window that carries
+fewer than eight micro-ops one cause, from what the bus carries in that
+cycle and in the next: a part-full bus followed by the next cached block,
+by the rest of the same block or by an empty bus, an empty bus, a next
+micro-op from decode, or a redirect or override in the eight cycles
+before. It also prints the cycles of the window in which delivery took no
+block (``resp_valid`` low on the trace) and in which P1 allocated none.
+The reset before each shape clears the micro-op cache, so each shape
+starts cold. Seeds 1 and 17 in the simulator gave the same figures on
+this design, and the test is a listed known failure at both seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 14 12 12
+
+   * - Micro-ops per block, in loop order
+     - Average per block
+     - Micro-ops per cycle
+     - Cycles below eight
+     - Cycles with no block taken by delivery
+     - Outcome
+   * - 16, 16, 16, 1, 1, 1
+     - 8.50
+     - 7.29
+     - 171
+     - 172
+     - Failed
+   * - 16, 16, 1, 1
+     - 8.50
+     - 7.55
+     - 134
+     - 133
+     - Failed
+   * - 16, 16, 16, 2, 2, 2, 2
+     - 8.00
+     - 7.00
+     - 300
+     - 150
+     - Failed
+   * - Seven of 16, then eight of 1
+     - 8.00
+     - 6.00
+     - 360
+     - 300
+     - Failed
+   * - 16, 1
+     - 8.50
+     - 8.00
+     - 0
+     - 71
+     - Passed
+   * - 12, 5
+     - 8.50
+     - 8.00
+     - 0
+     - 71
+     - Passed
+   * - 8, 8
+     - 8.00
+     - 8.00
+     - 0
+     - 0
+     - Passed
+   * - 16, 16, 3, 3
+     - 9.50
+     - 8.00
+     - 0
+     - 190
+     - Passed
+
+Every cycle below eight in the failing shapes is a part-full bus followed
+by the next cached block in the next cycle. In every shape each block of
+the window came from the micro-op cache, each lookup hit and each commit
+set ``uop_cache_committed``.
 
 The lookup that selects lines by tag alone was once withdrawn because
 ``loop_repair`` seed 1 failed with it in Verilator at cycle 151,244. The
@@ -3897,8 +3993,8 @@ Targets
    * - Micro-ops per cycle from the micro-op cache on loop kernels that fit
        and whose blocks average eight micro-ops or more
      - 8
-     - ``make kernels`` (``sw/loop_fir.c``, ``sw/loop_wide.S``) and
-       ``uop_cache_rate``
+     - ``make kernels`` (``sw/loop_fir.c``, ``sw/loop_wide.S``),
+       ``uop_cache_rate`` and ``uop_cache_loop_shapes``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
      - ``decode_rate`` and ``decode_rate_warm`` for the decode path alone,

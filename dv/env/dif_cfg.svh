@@ -272,10 +272,22 @@ class dif_cfg;
   real uc_rate_target = 8.0;
   int uc_hit_target = 85;
 
+  // Loop shapes run one after another from reset: micro-ops of each block in loop order, blocks
+  // per shape, and the warm-up and window of each measurement in cycles
+  int uc_shape_uops[$];
+  int uc_shape_blocks[$];
+  int uc_shape_warmup = 600;
+  int uc_shape_window = 1200;
+
   // Replay of a committed path
   string trace_file = "";
   string image_file = "";
   bit dump_ftq = 1'b0;
+
+  function void add_shape(int uops[$]);
+    foreach (uops[i]) uc_shape_uops.push_back(uops[i]);
+    uc_shape_blocks.push_back(uops.size());
+  endfunction
 
   function void add_regime(priv_e priv, bit [3:0] mode, bit [15:0] asid);
     regime_t regime;
@@ -904,6 +916,24 @@ class dif_cfg;
         uc_min_hits = 200;
         uc_min_carry_hits = 1;
         add_regime(PRIV_S, SATP_SV48, 16'h75);
+      end
+      "uop_cache_loop_shapes": begin
+        instructions = 1000000;
+        max_cycles = 120000;
+        max_errors = 60;
+        commit_delay_max = 0;
+        axi_latency_min = 4;
+        axi_latency_max = 4;
+        axi_ar_ready_percent = 100;
+        add_shape('{16, 16, 16, 1, 1, 1});
+        add_shape('{16, 16, 1, 1});
+        add_shape('{16, 16, 16, 2, 2, 2, 2});
+        add_shape('{16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1});
+        add_shape('{16, 1});
+        add_shape('{12, 5});
+        add_shape('{8, 8});
+        add_shape('{16, 16, 3, 3});
+        add_regime(PRIV_M, SATP_BARE, 0);
       end
       "replay": begin
         instructions = 0;

@@ -108,6 +108,7 @@ class dif_env;
     backend.uc = uc;
     cover_monitor.uc = uc;
     backend.cover_monitor = cover_monitor;
+    dif_loop_shapes::init(cfg, oracle);
     return 1'b1;
   endfunction
 
@@ -346,6 +347,15 @@ class dif_env;
       reset_sampled = !vif.rst_n;
       if (reset_sampled) check_quiet();
       else count_events();
+      dif_loop_shapes::step(vif);
+
+      // Reset the block before each loop shape after the first, and start it from the shape
+      if (dif_loop_shapes::reset_due()) begin
+        oracle.start_pc = dif_loop_shapes::next_entry();
+        vif.reset_vector <= oracle.start_pc[VADDR_W-1:0];
+        reset_cycles_left = 5;
+        $display("[%0d] env: reset for the next loop shape at %h", vif.cycle, oracle.start_pc);
+      end
       active = next_active();
       if (active != vif.rst_n) drive_reset(active);
       uc.sample();
@@ -361,6 +371,7 @@ class dif_env;
       end
       if (backend.checked >= cfg.instructions && cfg.instructions > 0) finished = 1'b1;
       if (oracle.done_replay()) finished = 1'b1;
+      if (cfg.uc_shape_blocks.size() > 0 && dif_loop_shapes::finished()) finished = 1'b1;
       if (active && vif.cycle > backend.last_progress + cfg.watchdog_cycles) begin
         path_entry_t expected;
         expected = oracle.peek();
@@ -403,6 +414,7 @@ class dif_env;
     if (train != null) total += train.errors;
     if (uc != null) total += uc.errors;
     total += dif_decode_rate::errors;
+    total += dif_loop_shapes::errors;
     return total;
   endfunction
 
@@ -420,6 +432,7 @@ class dif_env;
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       dif_decode_rate::report(cfg);
+      dif_loop_shapes::report();
       if (cover_monitor.p4_after_override < longint'(cfg.min_p4_after_override))
         fail($sformatf("%0d P4 overrides of a block that P2 or P3 overrode, at least %0d expected",
                        cover_monitor.p4_after_override, cfg.min_p4_after_override));

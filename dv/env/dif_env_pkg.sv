@@ -122,6 +122,7 @@ package dif_env_pkg;
   typedef class dif_cover;
   `include "dif_uop_cache.svh"
   `include "dif_decode_rate.svh"
+  `include "dif_loop_shapes.svh"
   `include "dif_backend.svh"
   `include "dif_rule_monitor.svh"
   `include "dif_train_monitor.svh"

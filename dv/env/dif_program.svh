@@ -1791,6 +1791,10 @@ class dif_program extends dif_fault_map;
 
   // Build the whole image
   function void generate_image();
+    if (cfg.uc_shape_blocks.size() > 0) begin
+      generate_loop_shapes();
+      return;
+    end
     setup_mappings();
 
     // Place far functions for indirect calls
@@ -2814,6 +2818,70 @@ class dif_program extends dif_fault_map;
     top = cursor;
     fill_to(top + 32 * blocks - 4);
     emit_back_edge(top, $urandom_range(cfg.uc_trip_min, cfg.uc_trip_max));
+  endfunction
+
+  // Entry of each loop shape, and the micro-op count and loop position of each of its blocks
+  bit [63:0] shape_entries[$];
+  int shape_block_uops[bit [63:0]];
+  int shape_block_position[bit [63:0]];
+
+  // Fill a 32-byte block exactly with the given number of instructions, compressed and 32-bit in
+  // random order
+  function void emit_full_block(int uops);
+    int wide;
+    int narrow;
+    wide = 16 - uops;
+    narrow = 2 * uops - 16;
+    while (wide + narrow > 0) begin
+      if (narrow == 0 || (wide > 0 && $urandom_range(1, wide + narrow) <= wide)) begin
+        emit32(dif_isa::random_plain32());
+        wide--;
+      end else begin
+        emit16(dif_isa::random_plain16());
+        narrow--;
+      end
+    end
+  endfunction
+
+  // Loops of the shape test, each on a page of its own from a random 32-byte window, with every
+  // block in a window of its own. A block of eight micro-ops or more that is not the last falls
+  // through. Any other block holds compressed instructions and ends with a C.J to the next block,
+  // the last one to the first.
+  function void generate_loop_shapes();
+    int first;
+    setup_mappings();
+    first = 0;
+    foreach (cfg.uc_shape_blocks[shape]) begin
+      int entry;
+      int blocks;
+      blocks = cfg.uc_shape_blocks[shape];
+      entry = new_label();
+      cursor = MAIN_BASE + 64'h1000 * shape + 32 * $urandom_range(0, 128 - blocks);
+      shape_entries.push_back(cursor);
+      place(entry);
+      for (int block = 0; block < blocks; block++) begin
+        bit [63:0] start;
+        int uops;
+        int next;
+        start = cursor;
+        uops = cfg.uc_shape_uops[first + block];
+        shape_block_uops[start] = uops;
+        shape_block_position[start] = block;
+        if (uops >= 8 && block < blocks - 1) begin
+          emit_full_block(uops);
+          continue;
+        end
+        next = block == blocks - 1 ? entry : new_label();
+        repeat (uops - 1) emit16(dif_isa::random_plain16());
+        emit_jump(next, 1'b1);
+        cursor = start + 32;
+        if (block < blocks - 1) place(next);
+      end
+      first += blocks;
+    end
+    start_pc = shape_entries[0];
+    resolve();
+    reset();
   endfunction
 
   // Called loop of one 32-byte block whose back edge ends in parcel 15, and an exit block that
