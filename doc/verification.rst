@@ -760,8 +760,11 @@ Tests
        nothing else.
    * - ``uopq_spec``
      - Micro-op queue testbench written from the documents alone
-       (``dv/uopq_spec``): the four cases of the delivery chapter's
-       Throughput section, then 100,000 cycles of decode groups of one to
+       (``dv/uopq_spec``): the nine loops of the delivery chapter's Cached
+       loops table and four more at its deficit bound of 65, one of them
+       with its longest run across the end of the loop, offered one block
+       per cycle with rename always ready, and decode groups of six. Then
+       100,000 cycles of decode groups of one to
        six micro-ops that run across blocks and cached blocks of 1 to 16
        micro-ops, some delivered short of their count. Rename readiness,
        the share of cached blocks and the flush rate change in spells.
@@ -771,9 +774,12 @@ Tests
        it.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
-       references). Exactly eight micro-ops per cycle over 600 cycles in
-       each cached case and six in the decode case, and 16 cover points
-       with floors.
+       references). Exactly eight micro-ops taken from the bus per cycle
+       over 1,200 cycles after 600 cycles of warm-up on each cached loop
+       whose blocks average eight or more and whose deficit, worked out by
+       the bench, is at most 65, and six on the decode groups. The loop
+       beyond the bound is checked against the reference alone. 16 cover
+       points with floors.
    * - ``ucache_spec``
      - Micro-op cache testbench written from the documents alone
        (``dv/ucache_spec``): 60,000 cycles of lookups, compares and fills
@@ -1061,8 +1067,10 @@ micro-ops, first from the queue and then from the input of the cycle, and
 the rest goes into the queue. A cached block that arrives while both are
 empty is on the bus in its own cycle. The flush of the cycle then drops
 every younger micro-op from both, and a flush with ``all`` empties both.
-``dec_ready_o`` is expected while the queue holds at most 18 micro-ops,
-and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 24. The
+``dec_ready_o`` is expected while the queue holds at most 74 micro-ops,
+and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 80, both
+taken from the queue at the start of the cycle. The bench holds these
+depths itself, as :doc:`deliver` gives them, rather than the package's. The
 bench keeps the rules of the queue's input ports. A decode group is
 contiguous and offered only while the reference says ready, a cached block
 is never offered with a group, is held until taken and has
@@ -2421,8 +2429,8 @@ coverage``.
        does not take in that cycle
      - ``uopq_spec``
    * - ``uq_hit_wait``, ``uq_decode_wait``, ``uq_queue_full``
-     - A cached block that does not fit, a cycle with more than 18
-       micro-ops queued, and a queue of 24
+     - A cached block that does not fit, a cycle with more than 74
+       micro-ops queued, and a queue of 80
      - ``uopq_spec``
    * - ``uq_mixed_group``, ``uq_three_blocks``
      - A bus group with micro-ops of both paths, and one with three blocks
@@ -2437,7 +2445,8 @@ coverage``.
      - ``uopq_spec``
    * - ``uq_reset_traffic``, ``uq_first_cycle_access``, ``uq_rate``
      - A reset with micro-ops queued, a decode group in the first cycle
-       after reset, and each of the four rate cases passed
+       after reset, and each of the 13 rate cases with a required rate
+       passed
      - ``uopq_spec``
    * - ``uq_reset_hit_offered``, ``uq_first_cycle_hit``
      - A cached block offered while ``rst_ni`` is low, and one offered in

@@ -5,9 +5,15 @@ module uopq_spec_tb;
 
   localparam int REPORT_LIMIT = 12;
   localparam int PROGRESS_STEP = 5_000;
-  localparam int RATE_WARMUP = 40;
-  localparam int RATE_WINDOW = 600;
+  localparam int RATE_WARMUP = 600;
+  localparam int RATE_WINDOW = 1200;
   localparam int LIVE_LIMIT = 56;
+
+  // Queue depth behind the bus register, the fullest queue that decode may write, and the largest
+  // deficit of a cached loop that must keep the bus full
+  localparam int QUEUE_ENTRIES = 80;
+  localparam int DECODE_READY_MAX = 74;
+  localparam int DEFICIT_BOUND = 65;
 
   typedef struct packed {
     uop_t uop;
@@ -89,6 +95,7 @@ module uopq_spec_tb;
   int unsigned errors;
   int unsigned checks;
   int unsigned taken_uops;
+  int unsigned bus_uops;
   bit          hit_taken;
 
   // Cover counts
@@ -224,13 +231,13 @@ module uopq_spec_tb;
   endfunction
 
   function automatic bit dec_ready_model();
-    return queue_q.size() <= UOPQ_ENTRIES - DECODE_WIDTH;
+    return queue_q.size() <= DECODE_READY_MAX;
   endfunction
 
   // Take no cached block in reset or in the first cycle after it
   function automatic bit hit_ready_model();
     if (in_reset || first_after_reset) return 1'b0;
-    return queue_q.size() + int'(hit_count) <= UOPQ_ENTRIES;
+    return queue_q.size() + int'(hit_count) <= QUEUE_ENTRIES;
   endfunction
 
   function automatic bit flush_drops(int unsigned idx);
@@ -292,7 +299,7 @@ module uopq_spec_tb;
     end
     if (hit_valid && !hit_drop && !hit_ready_model()) cover_hit_wait++;
     if (!dec_ready_model()) cover_decode_wait++;
-    if (queue_q.size() == UOPQ_ENTRIES) cover_queue_full++;
+    if (queue_q.size() == QUEUE_ENTRIES) cover_queue_full++;
     if (group.size() > 0) begin
       int unsigned blocks;
       bit has_cached;
@@ -471,6 +478,7 @@ module uopq_spec_tb;
     uop_ready = rate_mode ? 1'b1 : rename_ready();
     #1;
     check_outputs(out_of_reset);
+    if (out_of_reset && uop_ready) bus_uops += $countones(uop_valid);
     @(posedge clk);
     cycle++;
     if (out_of_reset) begin
@@ -511,37 +519,71 @@ module uopq_spec_tb;
     first_after_reset = 1'b0;
   endtask
 
-  // Offer two block sizes in turn, one block per cycle, and count the bus over the window
-  task automatic rate_phase(bit cached, int unsigned first, int unsigned second);
+  // Deficit of a loop: the largest shortfall from eight per block of any run of its blocks,
+  // runs across the end of the loop included
+  function automatic int loop_deficit(int unsigned sizes[$]);
+    int largest;
+    largest = 0;
+    foreach (sizes[first]) begin
+      int run;
+      run = 0;
+      for (int unsigned length = 0; length < sizes.size(); length++) begin
+        run += BUS_SLOTS - int'(sizes[(first + length) % sizes.size()]);
+        if (run > largest) largest = run;
+      end
+    end
+    return largest;
+  endfunction
+
+  function automatic string sizes_text(int unsigned sizes[$]);
+    string text;
+    text = "";
+    foreach (sizes[index]) text = {text, index == 0 ? "" : " ", $sformatf("%0d", sizes[index])};
+    return text;
+  endfunction
+
+  // Offer a loop of blocks in order, one block per cycle, and count what rename takes from the
+  // queue's bus over the window. A cached loop must keep the bus full when its blocks average
+  // eight or more and its deficit is within the bound, and decode groups of six must keep six
+  // on it.
+  task automatic rate_phase(bit cached, int unsigned sizes[$]);
     int unsigned earlier;
     int unsigned total;
-    bit          toggle;
-    string       kind;
+    int unsigned position;
+    int unsigned sum;
+    int deficit;
+    bit required;
+    int unsigned expected;
+    string kind;
+    sum = 0;
+    foreach (sizes[index]) sum += sizes[index];
+    deficit = loop_deficit(sizes);
+    required = !cached || (sum >= BUS_SLOTS * sizes.size() && deficit <= DEFICIT_BOUND);
+    expected = (cached ? BUS_SLOTS : DECODE_WIDTH) * RATE_WINDOW;
     apply_reset(2);
     rate_mode = 1'b1;
     total = 0;
-    toggle = 1'b0;
+    position = 0;
     for (int unsigned index = 0; index < RATE_WARMUP + RATE_WINDOW; index++) begin
       while (pending.size() < 4) begin
-        int unsigned size;
-        size = toggle ? second : first;
-        toggle = !toggle;
-        pending.push_back(new_block(cached, size, size));
+        pending.push_back(new_block(cached, sizes[position], sizes[position]));
+        position = (position + 1) % sizes.size();
       end
       if (age(next_idx) > LIVE_LIMIT) head = step_idx(next_idx, FTQ_ENTRIES - LIVE_LIMIT);
-      earlier = taken_uops;
+      earlier = bus_uops;
       run_cycle(1'b1);
-      if (index >= RATE_WARMUP) total += taken_uops - earlier;
+      if (index >= RATE_WARMUP) total += bus_uops - earlier;
     end
     rate_mode = 1'b0;
     kind = cached ? "cached" : "decoded";
-    if (total != (cached ? BUS_SLOTS : DECODE_WIDTH) * RATE_WINDOW)
-      report($sformatf("%s blocks of %0d and %0d gave %0d micro-ops in %0d cycles, expected %0d",
-                       kind, first, second, total, RATE_WINDOW,
-                       (cached ? BUS_SLOTS : DECODE_WIDTH) * RATE_WINDOW));
+    $display("uopq: %s blocks of %s, %0.2f per block, deficit %0d, %0d micro-ops in %0d cycles%s",
+             kind, sizes_text(sizes), real'(sum) / real'(sizes.size()), deficit, total,
+             RATE_WINDOW, required ? $sformatf(", %0d required", expected) : ", beyond the bound");
+    if (!required) return;
+    if (total != expected)
+      report($sformatf("%s blocks of %s gave %0d micro-ops in %0d cycles, expected %0d", kind,
+                       sizes_text(sizes), total, RATE_WINDOW, expected));
     else cover_rate_runs++;
-    $display("uopq: %s blocks of %0d and %0d, %0d micro-ops in %0d cycles", kind, first, second,
-             total, RATE_WINDOW);
   endtask
 
   function automatic void floor_check(string name, int unsigned count, int unsigned floor);
@@ -572,11 +614,23 @@ module uopq_spec_tb;
     resets_applied = 0;
     new_spell();
 
-    // Run the rate cases of the throughput table
-    rate_phase(1'b1, 16, 1);
-    rate_phase(1'b1, 12, 5);
-    rate_phase(1'b1, 8, 8);
-    rate_phase(1'b0, 6, 6);
+    // Run the loops of the throughput table, then loops at the bound, one with its longest run
+    // across the end of the loop, and decode groups of six
+    rate_phase(1'b1, '{16, 1});
+    rate_phase(1'b1, '{12, 5});
+    rate_phase(1'b1, '{8, 8});
+    rate_phase(1'b1, '{16, 16, 3, 3});
+    rate_phase(1'b1, '{16, 16, 1, 1});
+    rate_phase(1'b1, '{16, 16, 16, 1, 1, 1});
+    rate_phase(1'b1, '{16, 16, 16, 2, 2, 2, 2});
+    rate_phase(1'b1, '{16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1});
+    rate_phase(1'b1, '{16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1,
+                       1, 1, 1, 1, 1, 1, 1, 1, 1});
+    rate_phase(1'b1, '{16, 16, 16, 16, 16, 16, 16, 16, 9, 1, 1, 1, 1, 1, 1, 1, 1, 1, 6});
+    rate_phase(1'b1, '{16, 16, 16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1, 1, 6});
+    rate_phase(1'b1, '{1, 1, 1, 1, 1, 16, 16, 16, 16, 16, 16, 16, 16, 9, 1, 1, 1, 1, 6});
+    rate_phase(1'b1, '{16, 16, 16, 16, 16, 16, 16, 16, 9, 2, 1, 3, 1, 1, 2, 1, 1, 1, 2});
+    rate_phase(1'b0, '{6, 6});
 
     // Run random traffic with a few resets in the middle of it
     apply_reset(1 + below(4));
@@ -610,7 +664,7 @@ module uopq_spec_tb;
     floor_check("uq_first_cycle_access", cover_first_access, 4);
     floor_check("uq_reset_hit_offered", cover_reset_hit, 2);
     floor_check("uq_first_cycle_hit", cover_first_hit, 2);
-    floor_check("uq_rate", cover_rate_runs, 4);
+    floor_check("uq_rate", cover_rate_runs, 13);
     if (checks < 2 * cycles) report($sformatf("%0d checks, below the floor of %0d", checks, 2 * cycles));
     $display("uopq: %0d checks, %0d micro-ops taken, %0d errors", checks, taken_uops, errors);
     if (errors == 0) begin
