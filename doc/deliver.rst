@@ -118,15 +118,17 @@ Throughput
 The instruction buffer holds 24 instructions. The aligner writes a whole
 block at once, and it may do so when at most 8 entries remain after the
 read of the same cycle, so a block of 16 compressed instructions always
-fits. The micro-op queue holds 24 micro-ops behind the bus register and
+fits. The micro-op queue holds 80 micro-ops behind the bus register and
 takes one of two inputs in a cycle: a decode group of up to six micro-ops,
 or a cached block of up to 16, which is two groups. Decode takes every
 available instruction up to six in a cycle where the queue holds at most
-18 micro-ops. A cached block enters in a cycle where the queue's
-micro-ops and the block's ``count`` together fit in 24. The bus register
-is refilled in every cycle where it is empty or rename takes it, first
-from the queue and then straight from the input of the same cycle, with up
-to eight micro-ops, across block boundaries.
+74 micro-ops. A cached block enters in a cycle where the queue's
+micro-ops and the block's ``count`` together fit in 80. Both rules use the
+queue's count at the start of the cycle, so ``hit_ready_o`` depends only
+on that count, ``hit_count_i`` and reset, and never on ``uop_ready_i`` or
+the flush. The bus register is refilled in every cycle where it is empty
+or rename takes it, first from the queue and then straight from the input
+of the same cycle, with up to eight micro-ops, across block boundaries.
 
 On straight-line code of 32-bit instructions from the decode path, with
 one block offered per cycle and rename always ready, the buffer never runs
@@ -139,37 +141,92 @@ instruction split across two blocks shortens a group. A group is cut only
 in front of an older cached block that waits (see Leaving F3), and lanes
 are dropped only behind an illegal instruction of the same block.
 Otherwise decode gives fewer than six instructions in a cycle only when
-the buffer holds fewer or the queue holds more than 18 micro-ops.
+the buffer holds fewer or the queue holds more than 74 micro-ops.
 
-On a loop whose blocks all hit and average at least eight micro-ops, the
-bus carries eight micro-ops per cycle after the first few blocks. A block
-waits only when the queue holds more than 24 micro-ops less its
-``count``. Because no block holds more than 16, the queue then holds at
-least nine, so the bus is still filled in that cycle and the block enters
-in the next one. The micro-op queue testbench offers two block sizes in
-turn, one block per cycle with rename always ready, and requires exactly
-eight micro-ops per cycle over 600 cycles after a warm-up of 40.
+Cached loops
+~~~~~~~~~~~~
+
+The micro-op cache supplies at most one block per cycle and the bus takes
+at most eight micro-ops, so a loop of cached blocks can keep the bus full
+only when its blocks average at least eight and the queue absorbs the
+swing between its large and small blocks. The deficit of a run of
+consecutive blocks is eight for each block less the run's micro-ops, and
+the deficit of a loop is the largest deficit of any of its runs, runs
+across the end of the loop included. On a loop whose blocks all hit,
+offered one per cycle with rename always ready, the bus carries eight
+micro-ops in every cycle from the third pass of the loop on when two
+conditions hold:
+
+* the blocks average at least eight micro-ops;
+* the deficit of the loop is at most 65.
+
+Let ``Q`` be the number of micro-ops that the queue holds at the start of
+a cycle. In a cycle where a block of ``c`` micro-ops enters, the bus
+register takes eight when ``Q + c`` is at least eight, and the queue then
+holds ``Q + c - 8`` at the end of the cycle. Otherwise the register takes all of them and the queue runs
+empty, which raises the level of the queue for the rest of the loop. After
+one pass from the first block of more than eight micro-ops, the queue
+never runs empty again while no block waits, because on a loop that
+averages eight or more no later run can take the level below the lowest
+point of the first pass. A block waits only when ``Q + c`` exceeds 80, so
+the queue holds at least 65 micro-ops then, and the bus is full in every
+cycle that the block waits. It enters in the first cycle where ``Q + c``
+is at most 80, one cycle after the queue held eight micro-ops more, so
+``Q + c`` is then at least 73 and the queue holds at least 65 micro-ops
+after that cycle. No run that follows takes more than 65 from it before
+the next block waits. A loop that averages exactly eight settles with the queue
+between 0 and the loop's deficit, so none of its blocks waits. A loop that
+averages more fills the queue until blocks wait, and each wait costs the
+input a cycle but never the bus.
+
+Beyond the bound the bus can fall short of eight, and the queue still holds
+off every block that does not fit and loses or reorders no micro-op.
+The queue's testbenches offer the loops below one block per cycle with
+rename always ready and require exactly eight micro-ops per cycle over
+1,200 cycles after 600 cycles of warm-up, except for the last loop, which
+lies beyond the bound.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 46 27 27
 
-   * - Block sizes (micro-ops)
+   * - Block sizes in loop order (micro-ops)
      - Average per block
-     - Measured per cycle
-   * - 16 and 1
-     - 8.5
+     - Deficit of the loop
+   * - 16, 1
+     - 8.50
+     - 7
+   * - 12, 5
+     - 8.50
+     - 3
+   * - 8, 8
      - 8.00
-   * - 12 and 5
-     - 8.5
+     - 0
+   * - 16, 16, 3, 3
+     - 9.50
+     - 10
+   * - 16, 16, 1, 1
+     - 8.50
+     - 14
+   * - 16, 16, 16, 1, 1, 1
+     - 8.50
+     - 21
+   * - 16, 16, 16, 2, 2, 2, 2
      - 8.00
-   * - 8 and 8
-     - 8.0
+     - 24
+   * - Seven of 16, then eight of 1
      - 8.00
+     - 56
+   * - Fourteen of 16, then sixteen of 1
+     - 8.00
+     - 112
+
+Storage
+~~~~~~~
 
 The instruction buffer stays in flops because its read and write widths
 rule out a RAM macro, and it stays below 4,096 bits (24 entries of
-``inst_entry_t``). The queue's 24 entries of ``uop_t`` take 7,008 bits,
+``inst_entry_t``). The queue's 80 entries of ``uop_t`` take 23,360 bits,
 above the 4,096 bits that the RAM wrapper keeps in flops. They stay in
 flops because a cycle writes up to 16 entries and reads eight.
 
@@ -182,6 +239,15 @@ selects of the read are registered together with the head. A flush by
 index compares every entry in place and counts the survivors, which is
 enough because the dropped entries are always the youngest. The buffer's
 behaviour at its ports does not depend on this layout.
+
+The micro-op queue is built in the same way as 16 banks of five rows,
+and entry ``m`` sits in bank ``m mod 16``. The up to 16 lanes of a
+cycle's input then fall into 16 different banks, so one rotation by the
+tail's bank steers them and each bank writes at most one row. The eight
+oldest entries lie in eight different banks, so each bank reads one of
+its five rows, with row selects registered together with the head, and
+one rotation by the head's bank puts them in slot order. The queue's
+behaviour at its ports does not depend on this layout either.
 
 Instruction boundaries
 ----------------------
@@ -548,10 +614,11 @@ Assertions
      - A fill has its predecode information and 1 to 16 micro-ops, and two
        collectors never track one block.
    * - ``dif_uop_queue``
-     - No overflow, a head within the 24 entries, decode input only while
+     - No overflow, a head within the 80 entries, row selects that match
+       the head, writes only into free entries, decode input only while
        ready, a cached block's lanes within its ``count``, one input per
-       cycle, contiguous input lanes, an empty queue behind an empty bus
-       register, an empty bus in the first cycle after reset, valid slots
+       cycle, contiguous input lanes, a flush that drops only the young
+       end, an empty queue behind an empty bus register, an empty bus in the first cycle after reset, valid slots
        contiguous from slot 0 and in FTQ order, and the group and its
        payload held while rename is not ready.
    * - ``dif_path_merge``

@@ -243,8 +243,11 @@ to six instructions per cycle from it, expands compressed instructions and
 decodes all of RV64GC. Illegal encodings and
 fetch faults become exception micro-ops.
 
-The micro-op queue holds 24 micro-ops in FTQ order and takes either a
-decode group or a cached block of up to 16 micro-ops per cycle. Its output
+The micro-op queue holds 80 micro-ops in FTQ order, in 16 banks of five
+rows, and takes either a decode group or a cached block of up to 16
+micro-ops per cycle. A cached block enters while the queue and its own
+micro-ops fit, and that depth keeps the bus full on cached loops within
+the bound that :doc:`deliver` gives (Throughput). Its output
 register drives the bus and is refilled with up to eight micro-ops
 whenever it is empty or rename takes it, first from the queue and then
 straight from the input, across block boundaries. A cached block that

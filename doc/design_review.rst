@@ -1004,6 +1004,23 @@ review.
        differ in every bit of it and agree in ``S[V+9:19]``.
      - ``ittage_unit`` (a region pair with equal rows must have different
        tags)
+   * - 75
+     - A loop of cached blocks of 16, 16, 16, 1, 1 and 1 micro-ops averages
+       8.5, but with the queue at 24 entries a block of 16 waits while the
+       queue holds 9. The bus is full in that cycle, but every later block
+       arrives one cycle late, and the three blocks of 1 then drain the
+       queue, so the loop gives 7.29 per cycle. Seven blocks of 16 followed
+       by eight of 1 average exactly 8 and give 6.00, because the queue
+       must absorb a swing of 56 micro-ops. Row 59 claimed eight per cycle
+       for every mix that averages eight or more.
+     - medium
+     - The queue holds 80 entries, and the guarantee is stated with its
+       bound: every loop that averages eight or more and whose runs fall
+       short of eight per block by at most 65 in total. A block that waits
+       finds at least 65 micro-ops queued, so the bus stays full.
+     - ``uopq_unit`` (the loops of the Throughput table of :doc:`deliver`
+       at exactly 8.00 per cycle, and one beyond the bound with every
+       micro-op in order)
 
 The reviewer also worked through the lookup by tag alone: two fills of one
 start on two pages back to back, a two-line block whose first line is

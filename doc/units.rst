@@ -471,7 +471,7 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - in, in, out
      - ``[5:0]``, ``uop_t [5:0]``, logic
      - Decode group, contiguous from lane 0. Ready while the queue holds
-       at most 18 micro-ops. A group offered while ``rst_ni`` is low is
+       at most 74 micro-ops. A group offered while ``rst_ni`` is low is
        discarded, and one offered in the first cycle after it rises is
        taken as in any other cycle.
    * - ``hit_valid_i``, ``hit_drop_i``, ``hit_mask_i``, ``hit_uops_i``,
@@ -480,7 +480,7 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
      - see ``dif_uop_issue``
      - Cached block, with the micro-op count of its lines, which is at
        least the number of lanes set. Ready while the queue's micro-ops
-       and that count fit in 24, except that ready is low while ``rst_ni``
+       and that count fit in 80, except that ready is low while ``rst_ni``
        is low and in the first cycle after it rises. Never valid together
        with a decode group.
    * - ``uop_valid_o``, ``uop_o``, ``uop_ready_i``, ``uop_cached_o``

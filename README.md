@@ -103,9 +103,11 @@ vector differ between instances.
   It is looked up beside the instruction cache,
   filled from decode, cleared by FENCE.I and SFENCE.VMA, and never holds a
   page-crossing block, a carry-in block at a page start or a fault. A
-  micro-op queue takes a whole cached block or a decode group per cycle
-  and issues eight micro-ops per cycle to rename, and keeps the bus empty
-  in reset and in the first cycle after it. Its hit rate is counted at
+  micro-op queue of 80 entries in 16 banks takes a whole cached block or a
+  decode group per cycle and issues eight micro-ops per cycle to rename,
+  which holds on every cached loop that averages eight or more micro-ops
+  per block and whose runs fall short of eight per block by at most 65 in
+  total. It keeps the bus empty in reset and in the first cycle after it. Its hit rate is counted at
   commit, on the blocks whose micro-ops came from it.
 - Fixed redirect costs, measured by the testbench on every event: 0
   bubbles for an L0 hit and for a return from the stack, 1 for a P2
@@ -366,9 +368,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   the flush cycle itself, so a waiting fill can still take its lookup.
   A forced install or probe of the instruction cache can still delay the
   first block after a back-end redirect when P1 waits.
-- The micro-op queue holds 24 micro-ops in flops (7,008 bits), above the
+- The micro-op queue holds 80 micro-ops in flops (23,360 bits), above the
   wrapper's 4,096-bit threshold, because a cycle writes up to 16 entries
-  and reads eight. The bus valid mask of a block issued in its P3 cycle
+  and reads eight. A cached loop whose runs fall short of eight micro-ops
+  per block by more than 65 in total can leave the bus below eight per
+  cycle. The bus valid mask of a block issued in its P3 cycle
   depends on the final read and the coverage check of the same cycle, a
   path from the F3 registers to the bus that misses the clock (see
   Timing).
