@@ -217,6 +217,9 @@ lies beyond the bound.
    * - Seven of 16, then eight of 1
      - 8.00
      - 56
+   * - Nine of 16, nine of 1, then 6
+     - 8.37
+     - 65
    * - Fourteen of 16, then sixteen of 1
      - 8.00
      - 112
