@@ -30,23 +30,121 @@ module dif_uop_queue
     output logic [BUS_SLOTS-1:0] uop_cached_o
 );
 
+  // Entry m sits in bank m mod Banks and row m / Banks. The lanes of one input then fall into
+  // different banks, and so do the entries that one bus group reads.
+  localparam int unsigned Banks = UOPQ_BANKS;
+  localparam int unsigned Rows = UOPQ_ROWS;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned RowW = $clog2(Rows);
+
+  typedef struct packed {
+    logic [RowW-1:0]  row;
+    logic [BankW-1:0] bank;
+  } position_t;
+
+  typedef struct packed {
+    logic cached;
+    uop_t uop;
+  } entry_t;
+
   function automatic logic [UOPQ_PTR_W-1:0] wrap(logic [UOPQ_PTR_W:0] ptr);
     return (ptr >= (UOPQ_PTR_W + 1)'(UOPQ_ENTRIES)) ? UOPQ_PTR_W'(ptr - (UOPQ_PTR_W + 1)'(UOPQ_ENTRIES))
                                                      : UOPQ_PTR_W'(ptr);
   endfunction
 
-  uop_t [UOPQ_ENTRIES-1:0] mem_q;
-  logic [UOPQ_ENTRIES-1:0] mem_cached_q;
-  logic [  UOPQ_PTR_W-1:0] head_q;
-  logic [  UOPQ_CNT_W-1:0] count_q;
-  logic [   BUS_SLOTS-1:0] out_valid_q;
-  uop_t [   BUS_SLOTS-1:0] out_q;
-  logic [   BUS_SLOTS-1:0] out_cached_q;
+  // Advance a position by at most one row
+  function automatic position_t advance(position_t from, logic [BankW:0] step);
+    logic      [BankW:0] bank;
+    position_t           result;
+    bank       = {1'b0, from.bank} + step;
+    result.row = from.row;
+    if (bank >= (BankW + 1)'(Banks)) begin
+      bank       = bank - (BankW + 1)'(Banks);
+      result.row = (from.row == RowW'(Rows - 1)) ? '0 : from.row + 1'b1;
+    end
+    result.bank = BankW'(bank);
+    return result;
+  endfunction
+
+  // Add a count of entries to a position, the sum wrapping around the queue
+  function automatic position_t add(position_t from, logic [UOPQ_CNT_W-1:0] count);
+    position_t          result;
+    logic      [RowW:0] row;
+    result = advance(from, {1'b0, count[BankW-1:0]});
+    row    = {1'b0, result.row} + (RowW + 1)'(count >> BankW);
+    if (row >= (RowW + 1)'(Rows)) row = row - (RowW + 1)'(Rows);
+    result.row = RowW'(row);
+    return result;
+  endfunction
+
+  // Decode a head into the one-hot row that each bank reads
+  function automatic logic [Banks-1:0][Rows-1:0] row_selects(position_t from);
+    logic [Banks-1:0][Rows-1:0] selects;
+    logic [ RowW-1:0]           row;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      row = (BankW'(bank) >= from.bank) ? from.row
+          : (from.row == RowW'(Rows - 1)) ? '0 : from.row + 1'b1;
+      selects[bank] = Rows'(1) << row;
+    end
+    return selects;
+  endfunction
+
+  // Rotate lanes toward higher banks, lane k moving to bank k + shift, in one stage per bit
+  function automatic entry_t [Banks-1:0] rotate_up(entry_t [Banks-1:0] lanes,
+                                                   logic [BankW-1:0] shift);
+    entry_t [Banks-1:0] stage;
+    entry_t [Banks-1:0] result;
+    result = lanes;
+    for (int unsigned s = 0; s < BankW; s++) begin
+      stage = result;
+      for (int unsigned k = 0; k < Banks; k++) begin
+        if (shift[s]) result[k] = stage[(k+Banks-(1<<s))%Banks];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [Banks-1:0] rotate_mask_up(logic [Banks-1:0] lanes,
+                                                      logic [BankW-1:0] shift);
+    logic [Banks-1:0] stage;
+    logic [Banks-1:0] result;
+    result = lanes;
+    for (int unsigned s = 0; s < BankW; s++) begin
+      stage = result;
+      for (int unsigned k = 0; k < Banks; k++) begin
+        if (shift[s]) result[k] = stage[(k+Banks-(1<<s))%Banks];
+      end
+    end
+    return result;
+  endfunction
+
+  // Rotate banks toward lower slots, bank first + j moving to slot j
+  function automatic entry_t [Banks-1:0] rotate_down(entry_t [Banks-1:0] banks,
+                                                     logic [BankW-1:0] first);
+    entry_t [Banks-1:0] stage;
+    entry_t [Banks-1:0] result;
+    result = banks;
+    for (int unsigned s = 0; s < BankW; s++) begin
+      stage = result;
+      for (int unsigned k = 0; k < Banks; k++) begin
+        if (first[s]) result[k] = stage[(k+(1<<s))%Banks];
+      end
+    end
+    return result;
+  endfunction
+
+  entry_t    [      Rows-1:0][Banks-1:0] mem_q;
+  position_t                             head_q;
+  logic      [UOPQ_CNT_W-1:0]            count_q;
+  logic      [     Banks-1:0][ Rows-1:0] row_select_q;
+  logic      [ BUS_SLOTS-1:0]            out_valid_q;
+  uop_t      [ BUS_SLOTS-1:0]            out_q;
+  logic      [ BUS_SLOTS-1:0]            out_cached_q;
 
   // Hold off cached blocks in reset and in the cycle after it. A block taken then would reach
   // the bus on the straight path below, which no register stops, so a flag that reset clears
   // gates it here.
-  logic active_q;
+  logic                                  active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,7 +156,7 @@ module dif_uop_queue
 
   // Take a decode group while one fits, and a cached block while its own micro-ops fit.
   // The block's count comes from its record, not from the masked lanes, which keeps the
-  // final prediction out of this path.
+  // final prediction out of this path. Neither ready depends on rename or the flush.
   assign dec_ready_o = count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES - DECODE_WIDTH);
   assign hit_ready_o = active_q && (UOPQ_CNT_W + 1)'(count_q) + (UOPQ_CNT_W + 1)'(hit_count_i) <=
                        (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES);
@@ -75,23 +173,47 @@ module dif_uop_queue
   assign uop_o        = direct ? hit_uops_i[BUS_SLOTS-1:0] : out_q;
   assign uop_cached_o = direct ? '1 : out_cached_q;
 
-  // Apply a flush to the stored entries and the bus group
-  logic [ BUS_SLOTS-1:0] out_keep;
-  logic [UOPQ_CNT_W-1:0] kept;
+  // Locate the tail and mark occupied entries
+  logic      [  UOPQ_PTR_W-1:0] head;
+  position_t                    tail;
+  logic      [UOPQ_ENTRIES-1:0] valid;
+
+  // Read the position as an entry number, which holds because Banks is a power of two
+  assign head = UOPQ_PTR_W'(head_q);
+  assign tail = add(head_q, count_q);
 
   always_comb begin
     logic [UOPQ_PTR_W-1:0] age;
+    for (int unsigned m = 0; m < UOPQ_ENTRIES; m++) begin
+      age      = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, head});
+      valid[m] = age < count_q;
+    end
+  end
+
+  // Apply a flush to the stored entries and the bus group. Dropped entries always form the
+  // young end, so a count of survivors in any order is enough, and the compares run on every
+  // entry in place.
+  logic [   BUS_SLOTS-1:0] out_keep;
+  logic [UOPQ_ENTRIES-1:0] dropped;
+  logic [  UOPQ_CNT_W-1:0] cut_kept;
+  logic [  UOPQ_CNT_W-1:0] kept;
+
+  always_comb begin
     for (int j = 0; j < BUS_SLOTS; j++) begin
       out_keep[j] = out_valid_q[j] && !flush_drops(flush_i, ftq_head_i, out_q[j].ftq_idx);
     end
-    kept = '0;
-    for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-      age = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, head_q});
-      if (age < count_q && !flush_drops(flush_i, ftq_head_i, mem_q[m].ftq_idx)) begin
-        kept = kept + 1'b1;
+    cut_kept = '0;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        dropped[row*Banks+bank] = valid[row*Banks+bank] &&
+            (ftq_age(mem_q[row][bank].uop.ftq_idx, ftq_head_i) >
+             ftq_age(flush_i.ftq_idx, ftq_head_i));
+        if (valid[row*Banks+bank] && !dropped[row*Banks+bank]) cut_kept = cut_kept + 1'b1;
       end
     end
   end
+
+  assign kept = !flush_i.valid ? count_q : flush_i.all ? '0 : cut_kept;
 
   // Merge both inputs into one contiguous row of lanes
   logic                               hit_take;
@@ -141,21 +263,24 @@ module dif_uop_queue
     end
   end
 
-  // Repeat the first entries past the end of the ring, so that the head plus a slot indexes a
-  // full power-of-two array and no read can fall outside it
-  localparam int unsigned ReadSlots = 2 ** UOPQ_PTR_W;
-
-  uop_t [ReadSlots-1:0] read_mem;
-  logic [ReadSlots-1:0] read_cached;
+  // Read one row per bank, then rotate the banks into slot order
+  entry_t [Banks-1:0] bank_out;
+  entry_t [Banks-1:0] read_entry;
 
   always_comb begin
-    for (int r = 0; r < ReadSlots; r++) begin
-      read_mem[r]    = mem_q[r%UOPQ_ENTRIES];
-      read_cached[r] = mem_cached_q[r%UOPQ_ENTRIES];
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_out[bank] = '0;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        bank_out[bank] = bank_out[bank] |
+            (mem_q[row][bank] & {$bits(entry_t) {row_select_q[bank][row]}});
+      end
     end
   end
 
-  // Refill the bus group from the queue, then from the incoming lanes
+  assign read_entry = rotate_down(bank_out, head_q.bank);
+
+  // Refill the bus group from the queue, then from the incoming lanes. A lane is picked by the
+  // stored count, because a cycle with input never drops a stored entry.
   logic                 load;
   logic [ UOPQ_CNT_W:0] total;
   logic [BUS_CNT_W-1:0] fill;
@@ -168,24 +293,18 @@ module dif_uop_queue
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
   always_comb begin
-    logic [  UOPQ_CNT_W:0] lane;
-    logic [UOPQ_PTR_W-1:0] slot;
+    logic [UOPQ_CNT_W:0] lane;
     out_valid_d  = out_keep;
     out_d        = out_q;
     out_cached_d = out_cached_q;
     lane         = '0;
-    slot         = '0;
     if (load) begin
       for (int j = 0; j < BUS_SLOTS; j++) begin
         out_valid_d[j]  = BUS_CNT_W'(j) < fill;
-        lane            = (UOPQ_CNT_W + 1)'(j) - (UOPQ_CNT_W + 1)'(kept);
-        out_d[j]        = '0;
-        out_cached_d[j] = 1'b0;
-        slot            = head_q + UOPQ_PTR_W'(j);
-        if (UOPQ_CNT_W'(j) < kept) begin
-          out_d[j]        = read_mem[slot];
-          out_cached_d[j] = read_cached[slot];
-        end else if (lane < (UOPQ_CNT_W + 1)'(BUS_SLOTS)) begin
+        lane            = (UOPQ_CNT_W + 1)'(j) - (UOPQ_CNT_W + 1)'(count_q);
+        out_d[j]        = read_entry[j].uop;
+        out_cached_d[j] = read_entry[j].cached;
+        if (UOPQ_CNT_W'(j) >= count_q && lane < (UOPQ_CNT_W + 1)'(BUS_SLOTS)) begin
           out_d[j]        = in_uops[lane[BUS_CNT_W-2:0]];
           out_cached_d[j] = in_cached;
         end
@@ -193,43 +312,62 @@ module dif_uop_queue
     end
   end
 
-  // Write each lane at its distance from the tail
-  logic [UOPQ_ENTRIES-1:0] write_en;
-  uop_t [UOPQ_ENTRIES-1:0] write_data;
+  // Steer lane k to bank tail + k, in the tail's row or the next one
+  entry_t [Banks-1:0]            in_entries;
+  entry_t [Banks-1:0]            write_lanes;
+  logic   [Banks-1:0]            write_mask;
+  logic   [ Rows-1:0][Banks-1:0] write_en;
 
   always_comb begin
-    logic [UOPQ_PTR_W-1:0] tail;
-    logic [UOPQ_PTR_W-1:0] distance;
-    tail = wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(count_q));
-    for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-      distance      = wrap((UOPQ_PTR_W + 1)'(m + UOPQ_ENTRIES) - {1'b0, tail});
-      write_en[m]   = (UOPQ_CNT_W + 1)'(distance) < (UOPQ_CNT_W + 1)'(in_count);
-      write_data[m] = in_uops[distance[$clog2(UOPQ_IN_LANES)-1:0]];
+    logic [RowW-1:0] row;
+    for (int unsigned k = 0; k < Banks; k++) begin
+      in_entries[k].cached = in_cached;
+      in_entries[k].uop    = in_uops[k];
+    end
+    write_lanes = rotate_up(in_entries, tail.bank);
+    write_mask  = rotate_mask_up(in_keep, tail.bank);
+    write_en    = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      row = (BankW'(bank) >= tail.bank) ? tail.row
+          : (tail.row == RowW'(Rows - 1)) ? '0 : tail.row + 1'b1;
+      write_en[row][bank] = write_mask[bank];
     end
   end
 
   // Append the incoming lanes and retire what the bus register took
-  logic [BUS_CNT_W-1:0] pop;
+  logic      [BUS_CNT_W-1:0] pop;
+  position_t                 head_next;
 
-  assign pop = load ? fill : '0;
+  assign pop       = load ? fill : '0;
+  assign head_next = advance(head_q, (BankW + 1)'(pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_q        <= '0;
-      mem_cached_q <= '0;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          mem_q[row][bank] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned row = 0; row < Rows; row++) begin
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (write_en[row][bank]) mem_q[row][bank] <= write_lanes[bank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       head_q       <= '0;
+      row_select_q <= row_selects('0);
       count_q      <= '0;
       out_valid_q  <= '0;
       out_q        <= '0;
       out_cached_q <= '0;
     end else begin
-      for (int m = 0; m < UOPQ_ENTRIES; m++) begin
-        if (write_en[m]) begin
-          mem_q[m]        <= write_data[m];
-          mem_cached_q[m] <= in_cached;
-        end
-      end
-      head_q       <= wrap({1'b0, head_q} + (UOPQ_PTR_W + 1)'(pop));
+      head_q       <= head_next;
+      row_select_q <= row_selects(head_next);
       count_q      <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
       out_valid_q  <= out_valid_d;
       out_q        <= out_d;
@@ -237,8 +375,31 @@ module dif_uop_queue
     end
   end
 
+  // Order the stored entries by age for the checks
+  logic   [UOPQ_ENTRIES-1:0] kept_mask;
+  entry_t [   BUS_SLOTS-1:0] oldest;
+
+  always_comb begin
+    logic      [UOPQ_PTR_W-1:0] entry;
+    position_t                  at;
+    oldest = '0;
+    at     = '0;
+    for (int unsigned j = 0; j < UOPQ_ENTRIES; j++) begin
+      entry = wrap({1'b0, head} + (UOPQ_PTR_W + 1)'(j));
+
+      // Guard the reads, which only a head past the last row could take past the end
+      kept_mask[j] = 1'b0;
+      if (entry < UOPQ_PTR_W'(UOPQ_ENTRIES)) begin
+        kept_mask[j] = valid[entry] && !(flush_i.valid && (flush_i.all || dropped[entry]));
+        at = position_t'(entry);
+        if (j < BUS_SLOTS && at.row < RowW'(Rows)) oldest[j] = mem_q[at.row][at.bank];
+      end
+    end
+  end
+
   // Assertions
   logic [BUS_SLOTS-1:0] in_order;
+  logic [BUS_SLOTS-1:0] read_oldest;
 
   always_comb begin
     for (int j = 0; j < BUS_SLOTS - 1; j++) begin
@@ -247,10 +408,19 @@ module dif_uop_queue
            ftq_age(uop_o[j+1].ftq_idx, ftq_head_i) > ftq_age(uop_o[j].ftq_idx, ftq_head_i));
     end
     in_order[BUS_SLOTS-1] = 1'b1;
+    for (int j = 0; j < BUS_SLOTS; j++) begin
+      read_oldest[j] = UOPQ_CNT_W'(j) >= count_q || read_entry[j] == oldest[j];
+    end
   end
 
-  `DIF_ASSERT_INIT(ReadSlotsCoverBus_A, UOPQ_ENTRIES + BUS_SLOTS - 1 <= ReadSlots)
-  `DIF_ASSERT(HeadInRange_A, head_q < UOPQ_PTR_W'(UOPQ_ENTRIES), clk_i, rst_ni)
+  `DIF_ASSERT_INIT(
+      BanksFit_A,
+      Banks == 2 ** BankW && UOPQ_ENTRIES == Banks * Rows && UOPQ_IN_LANES <= Banks && BUS_SLOTS <= Banks)
+  `DIF_ASSERT(HeadInRange_A, head_q.row < RowW'(Rows), clk_i, rst_ni)
+  `DIF_ASSERT(QueueRowSelect_A, row_select_q == row_selects(head_q), clk_i, rst_ni)
+  `DIF_ASSERT(QueueReadOldest_A, &read_oldest, clk_i, rst_ni)
+  `DIF_ASSERT(QueueWriteFree_A, (write_en & valid) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(QueueDropSuffix_A, (kept_mask & (kept_mask + 1'b1)) == '0, clk_i, rst_ni)
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueInOnlyWhenReady_A, |dec_valid_i |-> dec_ready_o, clk_i, rst_ni)
