@@ -709,13 +709,17 @@ Tests
        cached blocks of 1 to 16 micro-ops, random rename backpressure and
        flushes, four resets in mid-traffic with a cached block offered in
        every reset cycle and a decode group in the first cycle after it,
-       then loops of cached blocks of 16 and 1, 12 and 5, and 8 and 8
-       micro-ops with rename always ready.
+       then the loops of cached blocks of the Throughput table of
+       :doc:`deliver` and six loops drawn within its bound, one block per
+       cycle with rename always ready.
      - Every micro-op that rename takes, in order and with its source,
-       against a list model, an empty bus and ``hit_ready_o`` low in reset
-       and in the first cycle after it, the decode group taken in that
-       cycle, and exactly eight micro-ops per cycle over 600 cycles of
-       each loop.
+       against a list model, both readies in every cycle against the
+       queue's count by the rule of :doc:`deliver`, an empty bus and
+       ``hit_ready_o`` low in reset and in the first cycle after it, the
+       decode group taken in that cycle, a queue filled to both limits by
+       the random traffic, exactly eight micro-ops per cycle over 1,200
+       cycles after 600 of warm-up in each loop within the bound, and
+       blocks that wait in the loop beyond it.
    * - ``uissue_unit``
      - ``dif_uop_issue`` driven through directed cases on three stored
        blocks, with and without their bytes: an aliased slot on an ADDI,

@@ -9,8 +9,10 @@ module uopq_tb;
   localparam int PROGRESS_STEP = 10_000;
   localparam int REPORT_LIMIT = 20;
   localparam int DRAIN_LIMIT = 200;
-  localparam int MIX_WARMUP = 40;
-  localparam int MIX_CYCLES = 600;
+  localparam int MIX_WARMUP = 600;
+  localparam int MIX_CYCLES = 1200;
+  localparam int DEFICIT_BOUND = 65;
+  localparam int RANDOM_LOOPS = 6;
   localparam int RESET_STEP = 10_000;
 
   logic                             clk;
@@ -87,11 +89,18 @@ module uopq_tb;
   int                     ready_percent;
   int                     hit_percent;
   bit                     mix_mode;
-  int                     mix_sizes      [2];
+  int                     mix_sizes      [$];
   int unsigned            mix_blocks;
+  int unsigned            mix_waits;
+  int unsigned            mix_loops;
   int unsigned            taken_now;
   int unsigned            resets;
   int unsigned            reset_checks;
+  int unsigned            ready_checks;
+  int unsigned            hit_waits;
+  int unsigned            dec_waits;
+  int                     max_queued;
+  bit                     first_cycle;
 
   function automatic void report(string text);
     errors++;
@@ -120,7 +129,7 @@ module uopq_tb;
     current.sent   = 0;
     current.cached = $urandom_range(0, 99) < hit_percent;
     if (mix_mode) begin
-      current.size   = mix_sizes[mix_blocks%2];
+      current.size   = mix_sizes[mix_blocks%mix_sizes.size()];
       current.cached = 1'b1;
       mix_blocks++;
     end
@@ -190,7 +199,23 @@ module uopq_tb;
   // Follow the inputs into the reference, check what rename takes, then apply the flush
   task automatic sample();
     int taken;
+    int queued;
     taken_now = 0;
+
+    // Check both readies against the count behind the bus register at the start of the cycle
+    queued = model.size() == 0 ? 0 : model.size() - $countones(uop_valid);
+    max_queued = queued > max_queued ? queued : max_queued;
+    ready_checks++;
+    if (dec_ready !== (queued <= UOPQ_ENTRIES - DECODE_WIDTH))
+      report($sformatf("decode ready %0b with %0d queued", dec_ready, queued));
+    if (hit_ready !== (!first_cycle && queued + int'(hit_count) <= UOPQ_ENTRIES))
+      report($sformatf("cached ready %0b with %0d queued and a block of %0d", hit_ready, queued,
+                       hit_count));
+    if (!dec_ready) dec_waits++;
+    if (hit_valid && !hit_ready) begin
+      hit_waits++;
+      if (mix_mode) mix_waits++;
+    end
 
     // Append what the queue takes, which rename may take straight from the input
     if (hit_valid && hit_ready) begin
@@ -319,19 +344,47 @@ module uopq_tb;
         report($sformatf("cached block ready %0d cycles after reset began", cycle));
       if (cycle == length) begin
         if (!dec_ready) report("decode group not ready in the first cycle after reset");
+        first_cycle = 1'b1;
         sample();
+        first_cycle = 1'b0;
       end
     end
   endtask
 
-  // Offer two block sizes in turn with rename always ready, and require a full bus once warm
-  task automatic run_mix(int first, int second);
+  // Offer a loop of cached blocks one per cycle with rename always ready. A loop that averages
+  // eight or more micro-ops per block and whose deficit is within the bound must fill the bus
+  // in every cycle once warm. Blocks of a loop beyond it must wait, and the scoreboard and the
+  // drain still require every micro-op in order.
+  task automatic run_mix(input int sizes[$]);
     int unsigned window_uops;
-    mix_mode     = 1'b1;
-    mix_sizes[0] = first;
-    mix_sizes[1] = second;
-    mix_blocks   = 0;
-    window_uops  = 0;
+    int          total;
+    int          deficit;
+    int          run;
+    bit          bounded;
+    string       shape;
+    total   = 0;
+    deficit = 0;
+    shape   = "";
+    foreach (sizes[k]) begin
+      total += sizes[k];
+      shape = {shape, $sformatf("%0s%0d", k == 0 ? "" : " ", sizes[k])};
+    end
+
+    // Find the largest shortfall from eight per block over runs of up to one pass
+    for (int first = 0; first < sizes.size(); first++) begin
+      run = 0;
+      for (int k = 0; k < sizes.size(); k++) begin
+        run += BUS_SLOTS - sizes[(first+k)%sizes.size()];
+        deficit = run > deficit ? run : deficit;
+      end
+    end
+    bounded = total >= BUS_SLOTS * sizes.size() && deficit <= DEFICIT_BOUND;
+
+    mix_mode    = 1'b1;
+    mix_sizes   = sizes;
+    mix_blocks  = 0;
+    mix_waits   = 0;
+    window_uops = 0;
     for (int cycle = 0; cycle < MIX_WARMUP + MIX_CYCLES; cycle++) begin
       @(negedge clk);
       drive();
@@ -340,11 +393,51 @@ module uopq_tb;
     end
     mix_mode = 1'b0;
     drain();
-    $display("uopq: blocks of %0d and %0d micro-ops, %0d micro-ops in %0d cycles (%0.2f per cycle)",
-             first, second, window_uops, MIX_CYCLES, real'(window_uops) / MIX_CYCLES);
-    if (window_uops != BUS_SLOTS * MIX_CYCLES)
-      report($sformatf("blocks of %0d and %0d micro-ops gave %0d micro-ops in %0d cycles, expected %0d",
-                       first, second, window_uops, MIX_CYCLES, BUS_SLOTS * MIX_CYCLES));
+    mix_loops++;
+    $display("uopq: loop %0s, %0.2f per block, deficit %0d, %0d micro-ops in %0d cycles (%0.2f per cycle), %0d cycles waiting",
+             shape, real'(total) / sizes.size(), deficit, window_uops, MIX_CYCLES,
+             real'(window_uops) / MIX_CYCLES, mix_waits);
+    if (bounded && window_uops != BUS_SLOTS * MIX_CYCLES)
+      report($sformatf("loop %0s gave %0d micro-ops in %0d cycles, expected %0d", shape,
+                       window_uops, MIX_CYCLES, BUS_SLOTS * MIX_CYCLES));
+    if (!bounded && mix_waits == 0)
+      report($sformatf("loop %0s lies beyond the bound, and no block waited", shape));
+  endtask
+
+  // Draw a loop of large and small blocks within the bound
+  task automatic run_random_mix(input int first_attempt);
+    int sizes[$];
+    int total;
+    int deficit;
+    int run;
+    for (int attempt = first_attempt; attempt < first_attempt + 1000; attempt++) begin
+      sizes.delete();
+      total = 0;
+      // Keep the large blocks together on odd draws, which gives the largest swings
+      if (attempt % 2 == 1) begin
+        repeat ($urandom_range(1, 10)) sizes.push_back($urandom_range(9, UC_BLOCK_UOPS));
+        repeat ($urandom_range(1, 14)) sizes.push_back($urandom_range(1, BUS_SLOTS));
+      end else begin
+        repeat ($urandom_range(2, 20)) begin
+          sizes.push_back($urandom_range(0, 1) ? $urandom_range(9, UC_BLOCK_UOPS) :
+                          $urandom_range(1, BUS_SLOTS));
+        end
+      end
+      foreach (sizes[k]) total += sizes[k];
+      deficit = 0;
+      for (int first = 0; first < sizes.size(); first++) begin
+        run = 0;
+        for (int k = 0; k < sizes.size(); k++) begin
+          run += BUS_SLOTS - sizes[(first+k)%sizes.size()];
+          deficit = run > deficit ? run : deficit;
+        end
+      end
+      if (total >= BUS_SLOTS * sizes.size() && deficit <= DEFICIT_BOUND) begin
+        run_mix(sizes);
+        return;
+      end
+    end
+    report("no loop within the bound was drawn");
   endtask
 
   initial begin
@@ -384,10 +477,26 @@ module uopq_tb;
 
     drain();
 
-    // Loop kernels of cached blocks whose sizes average eight or more
-    run_mix(16, 1);
-    run_mix(12, 5);
-    run_mix(8, 8);
+    // Check that random traffic filled the queue for both inputs
+    if (hit_waits == 0 || dec_waits == 0)
+      report($sformatf("random traffic never filled the queue: %0d cached and %0d decode waits",
+                       hit_waits, dec_waits));
+    $display("uopq: random traffic queued up to %0d micro-ops, %0d cached and %0d decode waits",
+             max_queued, hit_waits, dec_waits);
+
+    // Run the loops of the delivery chapter, then loops drawn within the bound
+    run_mix('{16, 1});
+    run_mix('{12, 5});
+    run_mix('{8, 8});
+    run_mix('{16, 16, 3, 3});
+    run_mix('{16, 16, 1, 1});
+    run_mix('{16, 16, 16, 1, 1, 1});
+    run_mix('{16, 16, 16, 2, 2, 2, 2});
+    run_mix('{16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1});
+    run_mix('{16, 16, 16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1, 1, 6});
+    run_mix('{16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 16, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+              1, 1, 1, 1, 1, 1, 1});
+    for (int loop = 0; loop < RANDOM_LOOPS; loop++) run_random_mix(loop);
     if (checked == 0 || direct_groups == 0 || cached_uops == 0 || holes == 0 || flushes == 0 ||
         offered_drops == 0 || resets == 0)
       report($sformatf("traffic missed a case: %0d checked, %0d direct groups, %0d cached, %0d holes, %0d flushes, %0d offered blocks dropped, %0d resets",
@@ -397,6 +506,8 @@ module uopq_tb;
              checked, cached_uops, direct_groups, holes, flushes, offered_drops, stalls);
     $display("uopq: %0d resets in traffic, %0d cycles checked in or right after them", resets,
              reset_checks);
+    $display("uopq: %0d loops of cached blocks, %0d cycles of readies checked", mix_loops,
+             ready_checks);
     if (errors == 0) begin
       $display("TEST PASSED uopq_unit seed %0d (%0d checks)", seed, checked);
       $finish;
