@@ -288,7 +288,10 @@ module dif_uop_queue
   uop_t [BUS_SLOTS-1:0] out_d;
   logic [BUS_SLOTS-1:0] out_cached_d;
 
-  assign load  = !(|out_keep) || uop_ready_i;
+  // Refill when rename takes the group or the register is empty. A flush that drops the whole
+  // group drops every younger micro-op too and leaves nothing to refill, which keeps the flush
+  // off the register's enables.
+  assign load  = uop_ready_i || out_valid_q == '0;
   assign total = (UOPQ_CNT_W + 1)'(kept) + (UOPQ_CNT_W + 1)'(in_count);
   assign fill  = (total > (UOPQ_CNT_W + 1)'(BUS_SLOTS)) ? BUS_CNT_W'(BUS_SLOTS) : BUS_CNT_W'(total);
 
@@ -335,11 +338,25 @@ module dif_uop_queue
   end
 
   // Append the incoming lanes and retire what the bus register took
-  logic      [BUS_CNT_W-1:0] pop;
-  position_t                 head_next;
+  logic      [BUS_CNT_W-1:0]           pop;
+  position_t                           head_next;
+  logic      [    Banks-1:0][Rows-1:0] row_select_d;
 
   assign pop       = load ? fill : '0;
   assign head_next = advance(head_q, (BankW + 1)'(pop));
+
+  // Move a bank's read row on when its oldest entry leaves, which keeps the decode of the new
+  // head off the path from the flush
+  always_comb begin
+    logic [BankW-1:0] distance;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      distance           = BankW'(bank) - head_q.bank;
+      row_select_d[bank] = row_select_q[bank];
+      if ((BankW + 1)'(distance) < (BankW + 1)'(pop)) begin
+        row_select_d[bank] = {row_select_q[bank][Rows-2:0], row_select_q[bank][Rows-1]};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +384,7 @@ module dif_uop_queue
       out_cached_q <= '0;
     end else begin
       head_q       <= head_next;
-      row_select_q <= row_selects(head_next);
+      row_select_q <= row_select_d;
       count_q      <= UOPQ_CNT_W'(total - (UOPQ_CNT_W + 1)'(pop));
       out_valid_q  <= out_valid_d;
       out_q        <= out_d;
@@ -429,6 +446,8 @@ module dif_uop_queue
   `DIF_ASSERT(QueueOneSource_A, !(hit_valid_i && |dec_valid_i), clk_i, rst_ni)
   `DIF_ASSERT(QueueWriteKeepsAll_A, in_count != '0 |-> kept == count_q, clk_i, rst_ni)
   `DIF_ASSERT(QueueEmptyBehindBus_A, out_valid_q == '0 |-> count_q == '0, clk_i, rst_ni)
+  `DIF_ASSERT(QueueFlushDropsYounger_A,
+              out_valid_q != '0 && out_keep == '0 |-> kept == '0 && in_count == '0, clk_i, rst_ni)
   `DIF_ASSERT(InputContiguous_A, ((in_keep + 1'b1) & in_keep) == '0, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(BusIdleAfterReset_A, !active_q && |uop_valid_o, clk_i, rst_ni)
   `DIF_ASSERT(BusContiguous_A, ((uop_valid_o + 1'b1) & uop_valid_o) == '0, clk_i, rst_ni)
