@@ -204,10 +204,8 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-Three runs are listed now: ``decode_rate`` seed 1, which misses the
-decode path target on a cold first pass (see Decode path rate), and
-``uop_cache_loop_shapes`` seeds 1 and 17, which miss eight micro-ops per
-cycle on four of their loops (see Micro-op cache tests).
+One run is listed now, ``decode_rate`` seed 1, which misses the decode
+path target on a cold first pass (see Decode path rate).
 
 Common checks
 -------------
@@ -1099,9 +1097,13 @@ after a fence.
 
 Each comparison was checked by planting one fault at a time into a copy
 of a reference and running it against the unchanged RTL. Every fault
-failed the run: in the queue a decode ready threshold of 17, no straight
-path to the bus, a flush with ``all`` that leaves the bus group, and one
-lane of a cached block reported as decoded; in the cache the full-set
+failed the run: in the queue a decode ready threshold of 73, a cached
+block that must fit in 79, a ``hit_ready_o`` that allows eight more
+micro-ops while rename is ready or one fewer during a flush, no straight
+path to the bus, a flush with ``all`` that leaves the bus group, one lane
+of a cached block reported as decoded, and a deficit bound of 112, which
+requires eight per cycle from the loop beyond the bound and fails on its
+8,219 micro-ops in 1,200 cycles; in the cache the full-set
 victim at ``P+1``, a signature clear limited to the fill's own tag, a
 lookup after a fence that still sees its lines, an end offset that is not
 covered when a carry leaves, a write one cycle late, a pointer that
@@ -1109,6 +1111,10 @@ advances by one for two lines, and a carry-in check limited to two-line
 blocks. Rows m021, m031 and m032 of the mutant table, run against
 ``uopq_spec`` and ``ucache_spec`` seed 1 in place of their own tests, are
 all killed.
+
+On the queue of 80 entries, ``uopq_spec`` seeds 1 and 17 pass in the
+simulator and in Verilator, every loop within the bound gives exactly
+9,600 micro-ops in its window, and the loop beyond it gives 8,219.
 
 Seeds 1 to 40 of both tests passed in the simulator, and seeds 1 and 17 in
 Verilator, while the queue bench still kept cached blocks back in reset
@@ -1277,11 +1283,14 @@ patches, and short loops at a page boundary.
      - From the first third of the run to its end, at least 8 micro-ops
        per cycle from the micro-op cache and a hit rate of at least 85%.
    * - ``uop_cache_loop_shapes``
-     - Eight loops in M mode, run one after another, each from a reset
+     - Eleven loops in M mode, run one after another, each from a reset
        with the reset vector at its first block. Their blocks hold 16,
        16, 16, 1, 1 and 1 micro-ops, 16, 16, 1 and 1, 16, 16, 16, 2, 2, 2
        and 2, seven of 16 and then eight of 1, 16 and 1, 12 and 5, 8 and
-       8, and 16, 16, 3 and 3. Each block has a 32-byte window of its own.
+       8, and 16, 16, 3 and 3, and three loops at the deficit bound of
+       :doc:`deliver`: eight of 16, 9, nine of 1 and 6, nine of 16, nine
+       of 1 and 6, and eight of 16, 9, 2, 1, 3, 1, 1, 2, 1, 1, 1 and 2.
+       Each block has a 32-byte window of its own.
        A block of eight micro-ops or more that is not the last fills its
        window exactly with compressed and 32-bit instructions in random
        order and falls through. Every other block holds compressed
@@ -1546,72 +1555,82 @@ micro-op from decode, or a redirect or override in the eight cycles
 before. It also prints the cycles of the window in which delivery took no
 block (``resp_valid`` low on the trace) and in which P1 allocated none.
 The reset before each shape clears the micro-op cache, so each shape
-starts cold. Seeds 1 and 17 in the simulator gave the same figures on
-this design, and the test is a listed known failure at both seeds.
+starts cold. Seeds 1 and 17 in the simulator gave these figures on this
+design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 14 14 12 12
+   :widths: 40 15 15 15 15
 
    * - Micro-ops per block, in loop order
      - Average per block
+     - Deficit
      - Micro-ops per cycle
      - Cycles below eight
-     - Cycles with no block taken by delivery
-     - Outcome
    * - 16, 16, 16, 1, 1, 1
      - 8.50
-     - 7.29
-     - 171
-     - 172
-     - Failed
+     - 21
+     - 8.00
+     - 0
    * - 16, 16, 1, 1
      - 8.50
-     - 7.55
-     - 134
-     - 133
-     - Failed
+     - 14
+     - 8.00
+     - 0
    * - 16, 16, 16, 2, 2, 2, 2
      - 8.00
-     - 7.00
-     - 300
-     - 150
-     - Failed
+     - 24
+     - 8.00
+     - 0
    * - Seven of 16, then eight of 1
      - 8.00
-     - 6.00
-     - 360
-     - 300
-     - Failed
+     - 56
+     - 8.00
+     - 0
    * - 16, 1
      - 8.50
+     - 7
      - 8.00
      - 0
-     - 71
-     - Passed
    * - 12, 5
      - 8.50
+     - 3
      - 8.00
      - 0
-     - 71
-     - Passed
    * - 8, 8
      - 8.00
+     - 0
      - 8.00
      - 0
-     - 0
-     - Passed
    * - 16, 16, 3, 3
      - 9.50
+     - 10
      - 8.00
      - 0
-     - 190
-     - Passed
+   * - Eight of 16, 9, nine of 1, 6
+     - 8.00
+     - 65
+     - 8.00
+     - 0
+   * - Nine of 16, nine of 1, 6
+     - 8.37
+     - 65
+     - 8.00
+     - 0
+   * - Eight of 16, 9, 2, 1, 3, 1, 1, 2, 1, 1, 1, 2
+     - 8.00
+     - 65
+     - 8.00
+     - 0
 
-Every cycle below eight in the failing shapes is a part-full bus followed
-by the next cached block in the next cycle. In every shape each block of
-the window came from the micro-op cache, each lookup hit and each commit
-set ``uop_cache_committed``.
+In every shape each block of the window came from the micro-op cache,
+each lookup hit and each commit set ``uop_cache_committed``. On the loops
+that average exactly eight, delivery took a block in every cycle of the
+window. On the others it took none in 52 to 190 cycles of the window,
+which is where blocks wait for room in the micro-op queue, and the bus
+stayed full. With fourteen of 16 and then sixteen of 1 added as a twelfth
+loop, beyond the bound, a run by hand gave 6.86 micro-ops per cycle and
+failed, and that loop is not in the test.
 
 The lookup that selects lines by tag alone was once withdrawn because
 ``loop_repair`` seed 1 failed with it in Verilator at cycle 151,244. The
