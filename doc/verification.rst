@@ -204,10 +204,8 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-Three runs are listed now: ``decode_rate`` seed 1, which misses the
-decode path target on a cold first pass (see Decode path rate), and
-``uop_cache_loop_shapes`` seeds 1 and 17, which miss eight micro-ops per
-cycle on four of their loops (see Micro-op cache tests).
+One run is listed now, ``decode_rate`` seed 1, which misses the decode
+path target on a cold first pass (see Decode path rate).
 
 Common checks
 -------------
@@ -1546,8 +1544,9 @@ micro-op from decode, or a redirect or override in the eight cycles
 before. It also prints the cycles of the window in which delivery took no
 block (``resp_valid`` low on the trace) and in which P1 allocated none.
 The reset before each shape clears the micro-op cache, so each shape
-starts cold. Seeds 1 and 17 in the simulator gave the same figures on
-this design, and the test is a listed known failure at both seeds.
+starts cold. The table gives seed 1 in the simulator. Seed 17 gave the
+same rates and cycles below eight, and cycles with no block taken that
+differ by at most one.
 
 .. list-table::
    :header-rows: 1
@@ -1561,39 +1560,39 @@ this design, and the test is a listed known failure at both seeds.
      - Outcome
    * - 16, 16, 16, 1, 1, 1
      - 8.50
-     - 7.29
-     - 171
-     - 172
-     - Failed
+     - 8.00
+     - 0
+     - 70
+     - Passed
    * - 16, 16, 1, 1
-     - 8.50
-     - 7.55
-     - 134
-     - 133
-     - Failed
-   * - 16, 16, 16, 2, 2, 2, 2
-     - 8.00
-     - 7.00
-     - 300
-     - 150
-     - Failed
-   * - Seven of 16, then eight of 1
-     - 8.00
-     - 6.00
-     - 360
-     - 300
-     - Failed
-   * - 16, 1
      - 8.50
      - 8.00
      - 0
      - 71
      - Passed
+   * - 16, 16, 16, 2, 2, 2, 2
+     - 8.00
+     - 8.00
+     - 0
+     - 0
+     - Passed
+   * - Seven of 16, then eight of 1
+     - 8.00
+     - 8.00
+     - 0
+     - 0
+     - Passed
+   * - 16, 1
+     - 8.50
+     - 8.00
+     - 0
+     - 70
+     - Passed
    * - 12, 5
      - 8.50
      - 8.00
      - 0
-     - 71
+     - 70
      - Passed
    * - 8, 8
      - 8.00
@@ -1605,13 +1604,15 @@ this design, and the test is a listed known failure at both seeds.
      - 9.50
      - 8.00
      - 0
-     - 190
+     - 189
      - Passed
 
-Every cycle below eight in the failing shapes is a part-full bus followed
-by the next cached block in the next cycle. In every shape each block of
-the window came from the micro-op cache, each lookup hit and each commit
-set ``uop_cache_committed``.
+The cycles with no block taken fall in the shapes that average more than
+eight, where a cached block waits for room in the micro-op queue, and the
+bus is full in each of them. The two shapes that average exactly eight
+take a block in every cycle. In every shape each block of the window came
+from the micro-op cache, each lookup hit and each commit set
+``uop_cache_committed``.
 
 The lookup that selects lines by tag alone was once withdrawn because
 ``loop_repair`` seed 1 failed with it in Verilator at cycle 151,244. The

@@ -271,7 +271,7 @@ their die is narrower than the power grid's straps.
 | Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
-| Micro-ops per cycle from the micro-op cache, eight loop shapes whose blocks all hit and average eight or more | 8 on each | 8.00 on four (blocks of 16 and 1, 12 and 5, 8 and 8, and 16, 16, 3 and 3); 7.29, 7.55, 7.00 and 6.00 on blocks of 16, 16, 16, 1, 1 and 1, of 16, 16, 1 and 1, of 16, 16, 16, 2, 2, 2 and 2, and of seven of 16 then eight of 1 (seeds 1 and 17, see Known issues) | `make test TEST=uop_cache_loop_shapes SEED=1` |
+| Micro-ops per cycle from the micro-op cache, eight loop shapes whose blocks all hit and average eight or more | 8 on each | 8.00 on each of the eight, with no cycle below eight in any window (blocks of 16, 16, 16, 1, 1 and 1, of 16, 16, 1 and 1, of 16, 16, 16, 2, 2, 2 and 2, of seven of 16 then eight of 1, of 16 and 1, of 12 and 5, of 8 and 8, and of 16, 16, 3 and 3; seeds 1 and 17) | `make test TEST=uop_cache_loop_shapes SEED=1` |
 | Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, from a warm instruction cache (seeds 1 and 17); 4.16 on a cold first pass, where every short cycle is fetch waiting for the instruction cache (see Known issues) | `make test TEST=decode_rate_warm SEED=1`, `make test TEST=decode_rate SEED=1` |
 | Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.38 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
@@ -323,13 +323,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
   below it by the earlier count of tag hits over all lookups (80.9% and
   78.1%).
-- Cached loops whose blocks average eight micro-ops or more do not all
-  reach eight micro-ops per cycle. `uop_cache_loop_shapes` (seeds 1 and
-  17, listed known failures) gives 7.29, 7.55, 7.00 and 6.00 on four of its
-  eight loops, in which runs of blocks of 16 are followed by runs of
-  blocks of one or two. In each pass delivery takes no block in one or
-  more cycles, and every cycle below eight is a part-full bus followed by
-  the next cached block.
 - On straight code that the micro-op cache does not hold, decode gives
   4.16 instructions per cycle on a cold first pass (`decode_rate` seed 1,
   a listed known failure) against 6, and 6.00 from a warm instruction
