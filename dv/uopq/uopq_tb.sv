@@ -100,6 +100,7 @@ module uopq_tb;
   int unsigned            hit_waits;
   int unsigned            dec_waits;
   int                     max_queued;
+  int                     stall_left;
   bit                     first_cycle;
 
   function automatic void report(string text);
@@ -150,6 +151,14 @@ module uopq_tb;
     hit_count = '0;
     flush     = '0;
     uop_ready = mix_mode || $urandom_range(0, 99) < ready_percent;
+
+    // Stall rename for a spell now and then, long enough to fill the queue
+    if (!mix_mode && stall_left == 0 && $urandom_range(0, 999) == 0)
+      stall_left = $urandom_range(20, 60);
+    if (stall_left > 0) begin
+      uop_ready = 1'b0;
+      stall_left--;
+    end
     head      = flight.size() > 0 ? flight[0] : next_idx;
     open_block();
 
