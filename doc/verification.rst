@@ -707,8 +707,9 @@ Tests
    * - ``uopq_unit``
      - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
        cached blocks of 1 to 16 micro-ops, random rename backpressure with
-       spells of 20 to 60 cycles of rename not ready, flushes, four resets in mid-traffic with a cached block offered in
-       every reset cycle and a decode group in the first cycle after it,
+       spells of 20 to 60 cycles of rename not ready, flushes, four resets
+       in mid-traffic with a cached block offered in every reset cycle and
+       a decode group in the first cycle after it,
        then the loops of cached blocks of the Throughput table of
        :doc:`deliver` and six loops drawn within its bound, one block per
        cycle with rename always ready.
