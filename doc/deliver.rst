@@ -618,12 +618,14 @@ Assertions
        collectors never track one block.
    * - ``dif_uop_queue``
      - No overflow, a head within the 80 entries, row selects that match
-       the head, writes only into free entries, decode input only while
-       ready, a cached block's lanes within its ``count``, one input per
-       cycle, contiguous input lanes, a flush that drops only the young
-       end, an empty queue behind an empty bus register, an empty bus in the first cycle after reset, valid slots
-       contiguous from slot 0 and in FTQ order, and the group and its
-       payload held while rename is not ready.
+       the head, bus reads that return the oldest entries, writes only
+       into free entries, decode input only while ready, a cached block's
+       lanes within its ``count``, one input per cycle, contiguous input
+       lanes, a flush that drops only the young end and, when it drops the
+       whole bus group, every younger micro-op, an empty queue behind an
+       empty bus register, an empty bus in the first cycle after reset,
+       valid slots contiguous from slot 0 and in FTQ order, and the group
+       and its payload held while rename is not ready.
    * - ``dif_path_merge``
      - The two paths never write ``pd_info`` or ``pd_redirect`` in the same
        cycle.
