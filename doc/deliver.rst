@@ -163,24 +163,24 @@ conditions hold:
 Let ``Q`` be the number of micro-ops that the queue holds at the start of
 a cycle. In a cycle where a block of ``c`` micro-ops enters, the bus
 register takes eight when ``Q + c`` is at least eight, and the queue then
-holds ``Q + c - 8`` at the end of the cycle. Otherwise the register takes all of them and the queue runs
-empty, which raises the level of the queue for the rest of the loop. After
-one pass from the first block of more than eight micro-ops, the queue
-never runs empty again while no block waits, because on a loop that
-averages eight or more no later run can take the level below the lowest
-point of the first pass. A block waits only when ``Q + c`` exceeds 80, so
-the queue holds at least 65 micro-ops then, and the bus is full in every
-cycle that the block waits. It enters in the first cycle where ``Q + c``
-is at most 80, one cycle after the queue held eight micro-ops more, so
-``Q + c`` is then at least 73 and the queue holds at least 65 micro-ops
-after that cycle. No run that follows takes more than 65 from it before
-the next block waits. A loop that averages exactly eight settles with the queue
-between 0 and the loop's deficit, so none of its blocks waits. A loop that
-averages more fills the queue until blocks wait, and each wait costs the
-input a cycle but never the bus.
+holds ``Q + c - 8`` at the end of the cycle. Otherwise the register takes
+all of them and the queue runs empty, which raises the level of the queue
+for the rest of the loop. After one pass from the first block of more than
+eight micro-ops, the queue never runs empty again while no block waits,
+because on a loop that averages eight or more no later run can take the
+level below the lowest point of the first pass. A block waits only when
+``Q + c`` exceeds 80, so the queue holds at least 65 micro-ops then, and
+the bus is full in every cycle that the block waits. It enters in the
+first cycle where ``Q + c`` is at most 80, one cycle after the queue held
+eight micro-ops more, so ``Q + c`` is then at least 73 and the queue holds
+at least 65 micro-ops after that cycle. No run that follows takes more
+than 65 from it before the next block waits. A loop that averages exactly
+eight settles with the queue between 0 and the loop's deficit, so none of
+its blocks waits. A loop that averages more fills the queue until blocks
+wait, and each wait costs the input a cycle but never the bus.
 
-Beyond the bound the bus can fall short of eight, and the queue still holds
-off every block that does not fit and loses or reorders no micro-op.
+Beyond the bound the bus can fall short of eight, and the queue still
+holds off every block that does not fit and loses or reorders no micro-op.
 The queue's testbenches offer the loops below one block per cycle with
 rename always ready and require exactly eight micro-ops per cycle over
 1,200 cycles after 600 cycles of warm-up, except for the last loop, which
