@@ -376,7 +376,7 @@ module uopq_tb;
     shape   = "";
     foreach (sizes[k]) begin
       total += sizes[k];
-      shape = {shape, $sformatf("%0s%0d", k == 0 ? "" : " ", sizes[k])};
+      shape = k == 0 ? $sformatf("%0d", sizes[k]) : {shape, $sformatf(" %0d", sizes[k])};
     end
 
     // Find the largest shortfall from eight per block over runs of up to one pass
