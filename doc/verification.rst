@@ -2771,10 +2771,10 @@ run.
      - Equivalent
      - 26
    * - ``dif_uop_queue``
-     - 167,429
+     - 183,092
      - 0
      - Equivalent
-     - 143
+     - 99
    * - ``dif_ckpt_keep``
      - 4,164
      - 0
@@ -2801,7 +2801,9 @@ change since their proof keep their earlier results, most of whose time
 was spent on ``dif_ftq`` and ``dif_uop_queue`` then. The 15 units laid
 out again on this design were proved on their new netlists against the
 RTL as it stands, 765,012 cells in 518 s with 3 threads on a shared
-8-core machine, ``dif_ftq`` taking 224 s of it.
+8-core machine, ``dif_ftq`` taking 224 s of it. ``dif_uop_queue`` was
+laid out and proved again alone after its change to 80 entries, on a
+netlist of 183,092 cells in 99 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two

@@ -244,7 +244,7 @@ synthesis and layout.
 | `dif_predecode` | 46,761 | 5,059 | 0 | 89.5 | 30.0 | 649.5 | 13.0 | 0 | 374 | passed |
 | `dif_uop_fill` | 39,008 | 5,255 | 0 | 414.4 | 27.9 | 814.3 | 9.8 | 0 | 248 | passed |
 | `dif_uop_issue` | 61,736 | 7,045 | 0 | 17.4 | 35.0 | 594.5 | 12.6 | 0 | 487 | passed |
-| `dif_uop_queue` | 167,429 | 20,215 | 0 | 143.7 | 43.1 | 659.4 | 18.5 | 0 | 628 | passed |
+| `dif_uop_queue` | 183,092 | 26,448 | 0 | 217.7 | 23.9 | 677.9 | 11.9 | 0 | 458 | passed |
 | `dif_path_merge` | 1,752 | 157 | 0 | 237.8 | 114.2 | 770.9 | 72.3 | 0 | 155 | passed |
 | `dif_side_join` | 109 | 11 | 0 | 1168.8 | 107.9 | 1227.6 | 70.9 | 0 | 149 | passed |
 
@@ -256,8 +256,10 @@ one to four at a time, and proved again by `make equiv`: `dif_bpu`,
 `dif_bpu_train`, `dif_btb_l2`, `dif_ftq`, `dif_ittage`,
 `dif_ittage_train`, `dif_loop_pred`, `dif_fetch_control`,
 `dif_uop_cache`, `dif_decode`, `dif_uop_fill`, `dif_uop_issue`,
-`dif_uop_queue`, `dif_path_merge` and `dif_side_join`. The other 18 units
-keep the figures of their earlier runs, because neither their RTL nor the
+`dif_uop_queue`, `dif_path_merge` and `dif_side_join`. `dif_uop_queue`
+was laid out and proved again alone after its change to 80 entries, in
+458 s of synthesis and layout and 99 s of proof. The other 18 units keep
+the figures of their earlier runs, because neither their RTL nor the
 types that they use changed. `dif_ckpt_keep` and `dif_sweep_limit` were
 laid out one at a time on a heavily loaded machine, so their run times are
 long for their size. `dif_sweep_limit` and `dif_side_join` have a fixed
@@ -268,12 +270,12 @@ their die is narrower than the power grid's straps.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
+| Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 125 of its 145 cycles below eight are the start-up code's loop that clears the BSS, four micro-ops a block, and the rest fall where the filter's loop exits and restarts) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
 | Micro-ops per cycle from the micro-op cache, eight loop shapes whose blocks all hit and average eight or more | 8 on each | 8.00 on each of the eight, with no cycle below eight in any window (blocks of 16, 16, 16, 1, 1 and 1, of 16, 16, 1 and 1, of 16, 16, 16, 2, 2, 2 and 2, of seven of 16 then eight of 1, of 16 and 1, of 12 and 5, of 8 and 8, and of 16, 16, 3 and 3; seeds 1 and 17) | `make test TEST=uop_cache_loop_shapes SEED=1` |
 | Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, from a warm instruction cache (seeds 1 and 17); 4.16 on a cold first pass, where every short cycle is fetch waiting for the instruction cache (see Known issues) | `make test TEST=decode_rate_warm SEED=1`, `make test TEST=decode_rate SEED=1` |
-| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.38 | `make test TEST=straight_line_rate SEED=1` |
+| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.42 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
 | P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,662 ITTAGE overrides in `interp_dispatch.c`) | `make run`, `make test` |
@@ -306,7 +308,7 @@ their die is narrower than the power grid's straps.
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +2.8 ps at BC (`dif_fetch_control`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the other 18 units keep the run times of their earlier rounds, given in the table | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 15 units laid out on this design with 765,012 cells in 518 s (224 s for `dif_ftq`), and the 18 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 15 units laid out on this design with 765,012 cells in 518 s (224 s for `dif_ftq`), `dif_uop_queue` again at 80 entries with 183,092 cells in 99 s, and the 18 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -315,10 +317,14 @@ come from it. The test build lowers the useful-reset period of TAGE to
 ## Known issues
 
 - `loop_fir.c` gives 7.93 micro-ops per cycle from the micro-op cache
-  against 8 (`make kernels`), with 10.18 micro-ops per block. Of its 147
-  cycles below eight on the cached path, 137 are blocks of fewer than
-  eight micro-ops arriving one a cycle. The causes are printed by `make
-  kernels` and were not yet fixed in the design. Every loop kernel meets
+  against 8 (`make kernels`), with 10.18 micro-ops per block, because the
+  rate counts every cycle of the cached path of the whole program. Of its
+  145 cycles below eight, 135 are blocks of fewer than eight micro-ops
+  arriving one a cycle. A probe of the bus placed 125 of them in the
+  start-up code's loop that clears the BSS, whose blocks hold four
+  micro-ops, below the eight that the queue's rate needs, and the other
+  ten in the first passes of the filter's loop after it restarts and at
+  its exit, in its eight rounds. Every loop kernel meets
   the 85% hit rate by the count on committed blocks, which the
   specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
   below it by the earlier count of tag hits over all lookups (80.9% and
