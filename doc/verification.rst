@@ -706,9 +706,10 @@ Tests
        the ``uop_cache_access`` and ``uop_cache_hit`` counts.
    * - ``uopq_unit``
      - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
-       cached blocks of 1 to 16 micro-ops, random rename backpressure and
-       flushes, four resets in mid-traffic with a cached block offered in
-       every reset cycle and a decode group in the first cycle after it,
+       cached blocks of 1 to 16 micro-ops, random rename backpressure with
+       spells of 20 to 60 cycles of rename not ready, flushes, four resets
+       in mid-traffic with a cached block offered in every reset cycle and
+       a decode group in the first cycle after it,
        then the loops of cached blocks of the Throughput table of
        :doc:`deliver` and six loops drawn within its bound, one block per
        cycle with rename always ready.
@@ -2788,10 +2789,10 @@ run.
      - Equivalent
      - 26
    * - ``dif_uop_queue``
-     - 167,429
+     - 183,092
      - 0
      - Equivalent
-     - 143
+     - 99
    * - ``dif_ckpt_keep``
      - 4,164
      - 0
@@ -2818,7 +2819,9 @@ change since their proof keep their earlier results, most of whose time
 was spent on ``dif_ftq`` and ``dif_uop_queue`` then. The 15 units laid
 out again on this design were proved on their new netlists against the
 RTL as it stands, 765,012 cells in 518 s with 3 threads on a shared
-8-core machine, ``dif_ftq`` taking 224 s of it.
+8-core machine, ``dif_ftq`` taking 224 s of it. ``dif_uop_queue`` was
+laid out and proved again alone after its change to 80 entries, on a
+netlist of 183,092 cells in 99 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two
