@@ -760,16 +760,21 @@ Tests
        the ``uop_cache_access`` and ``uop_cache_hit`` counts.
    * - ``uopq_unit``
      - Micro-op queue testbench (``dv/uopq``): decode groups with holes,
-       cached blocks of 1 to 16 micro-ops, random rename backpressure and
-       flushes, four resets in mid-traffic with a cached block offered in
-       every reset cycle and a decode group in the first cycle after it,
-       then loops of cached blocks of 16 and 1, 12 and 5, and 8 and 8
-       micro-ops with rename always ready.
+       cached blocks of 1 to 16 micro-ops, random rename backpressure with
+       spells of 20 to 60 cycles of rename not ready, flushes, four resets
+       in mid-traffic with a cached block offered in every reset cycle and
+       a decode group in the first cycle after it,
+       then the loops of cached blocks of the Throughput table of
+       :doc:`deliver` and six loops drawn within its bound, one block per
+       cycle with rename always ready.
      - Every micro-op that rename takes, in order and with its source,
-       against a list model, an empty bus and ``hit_ready_o`` low in reset
-       and in the first cycle after it, the decode group taken in that
-       cycle, and exactly eight micro-ops per cycle over 600 cycles of
-       each loop.
+       against a list model, both readies in every cycle against the
+       queue's count by the rule of :doc:`deliver`, an empty bus and
+       ``hit_ready_o`` low in reset and in the first cycle after it, the
+       decode group taken in that cycle, a queue filled to both limits by
+       the random traffic, exactly eight micro-ops per cycle over 1,200
+       cycles after 600 of warm-up in each loop within the bound, and
+       blocks that wait in the loop beyond it.
    * - ``uissue_unit``
      - ``dif_uop_issue`` driven through directed cases on three stored
        blocks, with and without their bytes: an aliased slot on an ADDI,
@@ -812,8 +817,11 @@ Tests
        nothing else.
    * - ``uopq_spec``
      - Micro-op queue testbench written from the documents alone
-       (``dv/uopq_spec``): the four cases of the delivery chapter's
-       Throughput section, then 100,000 cycles of decode groups of one to
+       (``dv/uopq_spec``): the nine loops of the delivery chapter's Cached
+       loops table and four more at its deficit bound of 65, one of them
+       with its longest run across the end of the loop, offered one block
+       per cycle with rename always ready, and decode groups of six. Then
+       100,000 cycles of decode groups of one to
        six micro-ops that run across blocks and cached blocks of 1 to 16
        micro-ops, some delivered short of their count. Rename readiness,
        the share of cached blocks and the flush rate change in spells.
@@ -823,9 +831,12 @@ Tests
        it.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
-       references). Exactly eight micro-ops per cycle over 600 cycles in
-       each cached case and six in the decode case, and 16 cover points
-       with floors.
+       references). Exactly eight micro-ops taken from the bus per cycle
+       over 1,200 cycles after 600 cycles of warm-up on each cached loop
+       whose blocks average eight or more and whose deficit, worked out by
+       the bench, is at most 65, and six on the decode groups. The loop
+       beyond the bound is checked against the reference alone. 16 cover
+       points with floors.
    * - ``ucache_spec``
      - Micro-op cache testbench written from the documents alone
        (``dv/ucache_spec``): 60,000 cycles of lookups, compares and fills
@@ -1147,8 +1158,10 @@ micro-ops, first from the queue and then from the input of the cycle, and
 the rest goes into the queue. A cached block that arrives while both are
 empty is on the bus in its own cycle. The flush of the cycle then drops
 every younger micro-op from both, and a flush with ``all`` empties both.
-``dec_ready_o`` is expected while the queue holds at most 18 micro-ops,
-and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 24. The
+``dec_ready_o`` is expected while the queue holds at most 74 micro-ops,
+and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 80, both
+taken from the queue at the start of the cycle. The bench holds these
+depths itself, as :doc:`deliver` gives them, rather than the package's. The
 bench keeps the rules of the queue's input ports. A decode group is
 contiguous and offered only while the reference says ready, a cached block
 is never offered with a group, is held until taken and has
@@ -1173,9 +1186,13 @@ after a fence.
 
 Each comparison was checked by planting one fault at a time into a copy
 of a reference and running it against the unchanged RTL. Every fault
-failed the run: in the queue a decode ready threshold of 17, no straight
-path to the bus, a flush with ``all`` that leaves the bus group, and one
-lane of a cached block reported as decoded; in the cache the full-set
+failed the run: in the queue a decode ready threshold of 73, a cached
+block that must fit in 79, a ``hit_ready_o`` that allows eight more
+micro-ops while rename is ready or one fewer during a flush, no straight
+path to the bus, a flush with ``all`` that leaves the bus group, one lane
+of a cached block reported as decoded, and a deficit bound of 112, which
+requires eight per cycle from the loop beyond the bound and fails on its
+8,219 micro-ops in 1,200 cycles; in the cache the full-set
 victim at ``P+1``, a signature clear limited to the fill's own tag, a
 lookup after a fence that still sees its lines, an end offset that is not
 covered when a carry leaves, a write one cycle late, a pointer that
@@ -1183,6 +1200,10 @@ advances by one for two lines, and a carry-in check limited to two-line
 blocks. Rows m021, m031 and m032 of the mutant table, run against
 ``uopq_spec`` and ``ucache_spec`` seed 1 in place of their own tests, are
 all killed.
+
+On the queue of 80 entries, ``uopq_spec`` seeds 1 and 17 pass in the
+simulator and in Verilator, every loop within the bound gives exactly
+9,600 micro-ops in its window, and the loop beyond it gives 8,219.
 
 Seeds 1 to 40 of both tests passed in the simulator, and seeds 1 and 17 in
 Verilator, while the queue bench still kept cached blocks back in reset
@@ -1350,6 +1371,28 @@ patches, and short loops at a page boundary.
        an exit.
      - From the first third of the run to its end, at least 8 micro-ops
        per cycle from the micro-op cache and a hit rate of at least 85%.
+   * - ``uop_cache_loop_shapes``
+     - Eleven loops in M mode, run one after another, each from a reset
+       with the reset vector at its first block. Their blocks hold 16,
+       16, 16, 1, 1 and 1 micro-ops, 16, 16, 1 and 1, 16, 16, 16, 2, 2, 2
+       and 2, seven of 16 and then eight of 1, 16 and 1, 12 and 5, 8 and
+       8, and 16, 16, 3 and 3, and three loops at the deficit bound of
+       :doc:`deliver`: eight of 16, 9, nine of 1 and 6, nine of 16, nine
+       of 1 and 6, and eight of 16, 9, 2, 1, 3, 1, 1, 2, 1, 1, 1 and 2.
+       Each block has a 32-byte window of its own.
+       A block of eight micro-ops or more that is not the last fills its
+       window exactly with compressed and 32-bit instructions in random
+       order and falls through. Every other block holds compressed
+       instructions and ends with a C.J to the next block, the last one
+       to the first. Rename is always ready, commits follow at once and
+       the L2 answers in 4 cycles.
+     - Exactly 9,600 micro-ops taken by rename in the 1,200 cycles that
+       follow 600 cycles of warm-up, which start when rename takes the
+       loop's first micro-op. In that window every micro-op must come from
+       the micro-op cache by ``bus_cached``, every lookup must hit, every
+       commit must set ``uop_cache_committed``, and every block must have
+       the start, micro-op count and loop position of its block in the
+       shape. Prints the rate and the cycles below eight of each shape.
    * - ``uop_cache_loop``
      - Called loops whose back edge ends in parcel 15, so that the first
        trip decodes the exit block on the wrong path before the loop exit
@@ -1592,6 +1635,91 @@ blocks between the calls of the filter bring it below 8. No assertion
 fails in these runs. In the test list, ``uop_cache_rate`` measured 8.00
 micro-ops per cycle from the cache with a hit rate of 100% of the
 committed blocks of its window.
+
+``uop_cache_loop_shapes`` gives each cycle of its window that carries
+fewer than eight micro-ops one cause, from what the bus carries in that
+cycle and in the next: a part-full bus followed by the next cached block,
+by the rest of the same block or by an empty bus, an empty bus, a next
+micro-op from decode, or a redirect or override in the eight cycles
+before. It also prints the cycles of the window in which delivery took no
+block (``resp_valid`` low on the trace) and in which P1 allocated none.
+The reset before each shape clears the micro-op cache, so each shape
+starts cold. Seeds 1 and 17 in the simulator gave these figures on this
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Micro-ops per block, in loop order
+     - Average per block
+     - Deficit
+     - Micro-ops per cycle
+     - Cycles below eight
+   * - 16, 16, 16, 1, 1, 1
+     - 8.50
+     - 21
+     - 8.00
+     - 0
+   * - 16, 16, 1, 1
+     - 8.50
+     - 14
+     - 8.00
+     - 0
+   * - 16, 16, 16, 2, 2, 2, 2
+     - 8.00
+     - 24
+     - 8.00
+     - 0
+   * - Seven of 16, then eight of 1
+     - 8.00
+     - 56
+     - 8.00
+     - 0
+   * - 16, 1
+     - 8.50
+     - 7
+     - 8.00
+     - 0
+   * - 12, 5
+     - 8.50
+     - 3
+     - 8.00
+     - 0
+   * - 8, 8
+     - 8.00
+     - 0
+     - 8.00
+     - 0
+   * - 16, 16, 3, 3
+     - 9.50
+     - 10
+     - 8.00
+     - 0
+   * - Eight of 16, 9, nine of 1, 6
+     - 8.00
+     - 65
+     - 8.00
+     - 0
+   * - Nine of 16, nine of 1, 6
+     - 8.37
+     - 65
+     - 8.00
+     - 0
+   * - Eight of 16, 9, 2, 1, 3, 1, 1, 2, 1, 1, 1, 2
+     - 8.00
+     - 65
+     - 8.00
+     - 0
+
+In every shape each block of the window came from the micro-op cache,
+each lookup hit and each commit set ``uop_cache_committed``. On the loops
+that average exactly eight, delivery took a block in every cycle of the
+window. On the others it took none in 52 to 190 cycles of the window,
+which is where blocks wait for room in the micro-op queue, and the bus
+stayed full. With fourteen of 16 and then sixteen of 1 added as a twelfth
+loop, beyond the bound, a run by hand gave 6.86 micro-ops per cycle and
+failed, and that loop is not in the test.
 
 The lookup that selects lines by tag alone was once withdrawn because
 ``loop_repair`` seed 1 failed with it in Verilator at cycle 151,244. The
@@ -2413,8 +2541,8 @@ coverage``.
        does not take in that cycle
      - ``uopq_spec``
    * - ``uq_hit_wait``, ``uq_decode_wait``, ``uq_queue_full``
-     - A cached block that does not fit, a cycle with more than 18
-       micro-ops queued, and a queue of 24
+     - A cached block that does not fit, a cycle with more than 74
+       micro-ops queued, and a queue of 80
      - ``uopq_spec``
    * - ``uq_mixed_group``, ``uq_three_blocks``
      - A bus group with micro-ops of both paths, and one with three blocks
@@ -2429,7 +2557,8 @@ coverage``.
      - ``uopq_spec``
    * - ``uq_reset_traffic``, ``uq_first_cycle_access``, ``uq_rate``
      - A reset with micro-ops queued, a decode group in the first cycle
-       after reset, and each of the four rate cases passed
+       after reset, and each of the 13 rate cases with a required rate
+       passed
      - ``uopq_spec``
    * - ``uq_reset_hit_offered``, ``uq_first_cycle_hit``
      - A cached block offered while ``rst_ni`` is low, and one offered in
@@ -2745,10 +2874,10 @@ run.
      - Equivalent
      - 26
    * - ``dif_uop_queue``
-     - 167,429
+     - 183,092
      - 0
      - Equivalent
-     - 143
+     - 99
    * - ``dif_ckpt_keep``
      - 4,164
      - 0
@@ -2775,7 +2904,9 @@ change since their proof keep their earlier results, most of whose time
 was spent on ``dif_ftq`` and ``dif_uop_queue`` then. The 15 units laid
 out again on this design were proved on their new netlists against the
 RTL as it stands, 765,012 cells in 518 s with 3 threads on a shared
-8-core machine, ``dif_ftq`` taking 224 s of it.
+8-core machine, ``dif_ftq`` taking 224 s of it. ``dif_uop_queue`` was
+laid out and proved again alone after its change to 80 entries, on a
+netlist of 183,092 cells in 99 s.
 
 The check finds faults in a routed netlist. In copies of two routed
 netlists of an earlier layout run, one hold buffer of ``dif_ras`` was turned into an inverter, and two
@@ -3982,8 +4113,8 @@ Targets
    * - Micro-ops per cycle from the micro-op cache on loop kernels that fit
        and whose blocks average eight micro-ops or more
      - 8
-     - ``make kernels`` (``sw/loop_fir.c``, ``sw/loop_wide.S``) and
-       ``uop_cache_rate``
+     - ``make kernels`` (``sw/loop_fir.c``, ``sw/loop_wide.S``),
+       ``uop_cache_rate`` and ``uop_cache_loop_shapes``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
      - ``decode_rate`` and ``decode_rate_warm`` for the decode path alone,
