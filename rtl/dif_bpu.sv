@@ -150,7 +150,7 @@ module dif_bpu
   localparam int unsigned KeyW = FTQ_IDX_W + OFFSET_W;
   localparam logic [OFFSET_W-1:0] BlockEnd = OFFSET_W'(PARCELS - 1);
   localparam int unsigned Candidates = L1_WAYS + 1;
-  localparam int unsigned Endings = SLOTS + 1;
+  localparam int unsigned Outcomes = 1 << SLOTS;
 
   // Check an index from another unit, which may lie outside the ring
   function automatic logic held(logic [FTQ_ENTRIES-1:0] held_vector, logic [FTQ_IDX_W-1:0] idx);
@@ -184,6 +184,18 @@ module dif_bpu
     differs = (pred.end_offset != p1_end) || (pred.taken != p1_taken);
     differs = differs || (pred.target != p1_target) || (history != p1_update);
     return differs || (stack.op != p1_op);
+  endfunction
+
+  // Tell whether each conditional slot that a prediction reaches has the given direction
+  function automatic logic follows_directions(block_pred_t pred, logic [SLOTS-1:0] taken);
+    logic follows;
+    follows = 1'b1;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (pred.slots[slot].valid && (pred.slots[slot].kind == BR_COND)) begin
+        follows = follows && (pred.slots[slot].taken == taken[slot]);
+      end
+    end
+    return follows;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -238,11 +250,13 @@ module dif_bpu
   logic         [Candidates-1:0]                               candidate_hit;
   btb_entry_t   [Candidates-1:0]                               candidate_raw;
   btb_entry_t   [Candidates-1:0]                               candidate_entry;
-  block_pred_t  [Candidates-1:0][ Endings-1:0]                 candidate_pred;
-  logic         [Candidates-1:0][ Endings-1:0]                 candidate_differs;
-  block_pred_t  [   Endings-1:0]                               ending_pred;
-  logic         [   Endings-1:0]                               ending_differs;
-  logic         [   Endings-1:0]                               ends_at;
+  block_pred_t  [Candidates-1:0][Outcomes-1:0]                 candidate_pred;
+  logic         [Candidates-1:0][Outcomes-1:0]                 candidate_differs;
+  logic         [Candidates-1:0][Outcomes-1:0][     SLOTS-1:0] candidate_reached;
+  block_pred_t  [  Outcomes-1:0]                               outcome_pred;
+  logic         [  Outcomes-1:0]                               outcome_differs;
+  logic         [  Outcomes-1:0][   SLOTS-1:0]                 outcome_reached;
+  logic         [  Outcomes-1:0]                               outcome_sel;
   logic         [Candidates-1:0][   SLOTS-1:0]                 candidate_cond;
   logic         [Candidates-1:0][   SLOTS-1:0][LOOP_KEY_W-1:0] candidate_key;
 
@@ -408,38 +422,43 @@ module dif_bpu
   assign candidate_hit[L1_WAYS] = p2_l0_hit_q;
   assign candidate_raw[L1_WAYS] = p2_l0_entry_q;
 
-  // Predict every candidate once for each slot that can end the block and once
-  // not taken, before the directions are known. The tag compare selects the
-  // candidate, and TAGE's directions then pick the ending in the last select,
-  // because they arrive after the L1 BTB read.
+  // Predict every candidate once for each outcome of TAGE's directions, before
+  // they are known. The tag compare selects the candidate, and the directions
+  // then pick the outcome in the last select, because they arrive after the L1
+  // BTB read. A slot that the outcome reaches as a conditional branch takes its
+  // provider from TAGE.
   for (genvar candidate = 0; candidate < Candidates; candidate++) begin : gen_candidate
     localparam btb_src_e Src = (candidate < L1_WAYS) ? SRC_L1 : SRC_L0;
 
     assign candidate_entry[candidate] = candidate_hit[candidate] ? candidate_raw[candidate] : '0;
 
-    for (genvar ending = 0; ending < Endings; ending++) begin : gen_ending
-      localparam logic [SLOTS-1:0] Taken = SLOTS'(~((Endings'(1) << ending) - 1'b1));
-
-      assign candidate_pred[candidate][ending] = return_from_stack(
+    for (genvar outcome = 0; outcome < Outcomes; outcome++) begin : gen_outcome
+      assign candidate_pred[candidate][outcome] = return_from_stack(
           btb_predict(
               p2_start_q,
               candidate_hit[candidate],
               candidate_raw[candidate],
-              Taken,
+              SLOTS'(outcome),
               Src,
               {SLOTS{DIR_NONE}}
           ),
           p2_top_valid_q,
           p2_top_addr_q
       );
-      assign candidate_differs[candidate][ending] = differs_from_p1(
-          candidate_pred[candidate][ending],
+      assign candidate_differs[candidate][outcome] = differs_from_p1(
+          candidate_pred[candidate][outcome],
           p2_p1_end_q,
           p2_p1_taken_q,
           p2_p1_target_q,
           p2_p1_update_q,
           p2_p1_ras_op_q
       );
+
+      for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_reached
+        assign candidate_reached[candidate][outcome][slot] =
+            candidate_pred[candidate][outcome].slots[slot].valid &&
+            (candidate_pred[candidate][outcome].slots[slot].kind == BR_COND);
+      end
     end
 
     // Form the loop keys of every slot before the candidate is known
@@ -454,52 +473,50 @@ module dif_bpu
 
   // Select the candidate by its one-hot hit
   always_comb begin
-    ending_pred    = '0;
-    ending_differs = '0;
-    p2_entry       = '0;
-    loop_p2_cond_o = '0;
-    loop_p2_key_o  = '0;
+    outcome_pred    = '0;
+    outcome_differs = '0;
+    outcome_reached = '0;
+    p2_entry        = '0;
+    loop_p2_cond_o  = '0;
+    loop_p2_key_o   = '0;
     for (int candidate = 0; candidate < Candidates; candidate++) begin
       if (candidate_sel[candidate]) begin
-        for (int ending = 0; ending < Endings; ending++) begin
-          ending_pred[ending] = ending_pred[ending] | candidate_pred[candidate][ending];
-          ending_differs[ending] = ending_differs[ending] || candidate_differs[candidate][ending];
+        for (int outcome = 0; outcome < Outcomes; outcome++) begin
+          outcome_pred[outcome] = outcome_pred[outcome] | candidate_pred[candidate][outcome];
+          outcome_differs[outcome] = outcome_differs[outcome] ||
+              candidate_differs[candidate][outcome];
+          outcome_reached[outcome] = outcome_reached[outcome] |
+              candidate_reached[candidate][outcome];
         end
         p2_entry       = p2_entry | candidate_entry[candidate];
         loop_p2_cond_o = loop_p2_cond_o | candidate_cond[candidate];
         loop_p2_key_o  = loop_p2_key_o | candidate_key[candidate];
       end
     end
-  end
 
-  // End the block at the first slot that is taken, or nowhere
-  always_comb begin
-    logic ended;
-    ended = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      ends_at[slot] = !ended && p2_entry.slots[slot].valid &&
-          ((p2_entry.slots[slot].kind != BR_COND) || tage_taken_i[slot]);
-      ended = ended || ends_at[slot];
+    // Give the reached conditional slots TAGE's providers
+    for (int outcome = 0; outcome < Outcomes; outcome++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (outcome_reached[outcome][slot]) begin
+          outcome_pred[outcome].dir_src[slot] = tage_dir_src_i[slot];
+        end
+      end
     end
-    ends_at[SLOTS] = !ended;
   end
 
-  // Take the ending's prediction, with the providers of the slots it reaches
+  // Decode TAGE's directions into the outcome select
+  for (genvar outcome = 0; outcome < Outcomes; outcome++) begin : gen_outcome_sel
+    assign outcome_sel[outcome] = tage_taken_i == SLOTS'(outcome);
+  end
+
+  // Take the prediction of the outcome that TAGE's directions name
   always_comb begin
-    logic reached;
     p2_pred    = '0;
     p2_differs = 1'b0;
-    for (int ending = 0; ending < Endings; ending++) begin
-      p2_pred =
-          block_pred_t'(p2_pred | (ending_pred[ending] & {$bits(block_pred_t) {ends_at[ending]}}));
-      p2_differs = p2_differs || (ending_differs[ending] && ends_at[ending]);
-    end
-    reached = 1'b1;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (reached && loop_p2_cond_o[slot]) begin
-        p2_pred.dir_src[slot] = tage_dir_src_i[slot];
-      end
-      reached = reached && !ends_at[slot];
+    for (int outcome = 0; outcome < Outcomes; outcome++) begin
+      p2_pred = block_pred_t
+          '(p2_pred | (outcome_pred[outcome] & {$bits(block_pred_t) {outcome_sel[outcome]}}));
+      p2_differs = p2_differs || (outcome_differs[outcome] && outcome_sel[outcome]);
     end
     p2_pred.start = p2_start_q;
   end
@@ -892,6 +909,9 @@ module dif_bpu
   `DIF_ASSERT(PredecodeBeforeOverride4_A, pd_valid && override4_q |-> pd_key <= override4_key,
               clk_i, rst_ni)
   `DIF_ASSERT(P2Held_A, p2_valid_q |-> held_i[p2_idx_q], clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(P2DirectionsKnown_A, p2_valid_q ? tage_taken_i : '0, clk_i, rst_ni)
+  `DIF_ASSERT(P2FollowsDirections_A, p2_valid_q |-> follows_directions(p2_pred, tage_taken_i),
+              clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(P2StartHiKnown_A, p2_valid_q ? p2_start_hi_q : '0, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(PdStartHiKnown_A, pd_win ? pd_start_hi_i : '0, clk_i, rst_ni)
   `DIF_ASSERT(P3Held_A, p3_valid |-> held_i[p3_idx], clk_i, rst_ni)
