@@ -628,7 +628,7 @@ Tests
        times, then jumps back into the top page, forward into page zero,
        and indirectly to the top page and back before it returns. Other
        segments jump to the non-canonical address 0x0000_8000_0000_1000
-       and resume after the jump. 40,000 instructions.
+       and resume after the jump. 60,000 instructions.
      - At least 50 steps across zero, 50 split instructions across zero
        (20 of them carried and 10 in a block that holds both halves), 5,000
        micro-ops in the top page, and after two runs of each site 40 jumps

@@ -1175,7 +1175,7 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "hibits_sv39": begin
-        instructions = 40000;
+        instructions = 60000;
         segments = 40;
         zero_region = 1'b1;
         w_straight = 3;
@@ -1198,7 +1198,7 @@ class dif_cfg;
         add_regime(PRIV_U, SATP_SV39, 16'h81);
       end
       "hibits_sv48": begin
-        instructions = 40000;
+        instructions = 60000;
         segments = 40;
         zero_region = 1'b1;
         edge_address = 64'h0000_8000_0000_0000;
@@ -1206,9 +1206,9 @@ class dif_cfg;
         w_cond = 1;
         w_call = 1;
         w_hb_zero = 2;
-        w_hb_far = 1;
+        w_hb_far = 2;
         w_hb_edge = 2;
-        w_hb_non_canonical = 1;
+        w_hb_non_canonical = 2;
         check_hibits = 1'b1;
         hb_area = AREA_HIGH_HALF;
         hb_warmup_runs = 2;
