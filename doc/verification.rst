@@ -207,12 +207,8 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-Nine runs are listed now. ``decode_rate`` seed 1 misses the decode path
-target on a cold first pass (see Decode path rate). Both seeds of
-``hibits_bare_high``, ``hibits_bare_edge``, ``hibits_sv39`` and
-``hibits_sv48`` fail because fetch gives the blocks that follow a block
-the sign extension of bit 47 as bits 63 to 48, not the rule of
-:doc:`interface` (Upper address bits).
+One run is listed now, ``decode_rate`` seed 1, which misses the decode
+path target on a cold first pass (see Decode path rate).
 
 Common checks
 -------------
