@@ -633,16 +633,20 @@ Tests
        10% mispredicted, and 10 predicted jumps to the non-canonical
        address, whose fault has that ``exc_tval``.
    * - ``hibits_sv48``
-     - As ``hibits_sv39`` in S mode under Sv48, with two more cases. Calls
-       to 0x0000_7fff_0000_0100 jump on to 0xffff_8000_0000_0200, more
-       than 2^47 away, and from there into the code before zero. Other
-       segments run straight from the last 32 windows below 2^47 into
-       0x0000_8000_0000_0000, which is not canonical, while
+     - As ``hibits_sv39`` in S mode under Sv48, with three more cases.
+       Calls to 0x0000_7fff_0000_0100 jump on to 0xffff_8000_0000_0200,
+       more than 2^47 away, and from there into the code before zero. Other
+       calls go to a block near 0x0000_4000_0000_0100 whose jump lands
+       exactly 2^47 below the block's start, which the rule counts as
+       negative. Other segments run straight from the last 32 windows below
+       2^47 into 0x0000_8000_0000_0000, which is not canonical, while
        0xffff_8000_0000_0000 is mapped, and resume after their jump.
-     - The checks of ``hibits_sv39``, and at least 10 jumps more than
-       2^47 away, each of which the back end must redirect and which fetch
-       then follows to the right target, and 10 page faults at
-       0x0000_8000_0000_0000 reached by sequential fetch.
+     - The checks of ``hibits_sv39``, at least 10 jumps more than 2^47
+       away, each of which the back end must redirect and which fetch then
+       follows to the right target, 10 jumps exactly 2^47 below their
+       block's start predicted after two runs of their site with at most
+       10% mispredicted, and 10 page faults at 0x0000_8000_0000_0000
+       reached by sequential fetch.
    * - ``ftq_unit``
      - FTQ testbench: allocation, fetch, redirects of all causes and
        offsets, commits and full queue.
@@ -934,9 +938,12 @@ A jump across zero may not mispredict after two runs of its site, because
 predecode corrects every direct target before its micro-op reaches the bus.
 An indirect jump across zero may mispredict in up to 10% of its runs after
 two runs of its site, because a block that starts at a new alignment misses
-the BTB. A jump more than 2^47 away always mispredicts, and the first
-micro-op at its target must come from the first block after the back end's
-redirect. Each test fails when a count stays below the floor that its row
+the BTB. A jump whose target lies exactly 2^47 below its block's start takes the
+same bound. Its target block begins with 32 bytes of plain code, because
+its start differs from the jump's block start in bit 47 alone, which no BTB
+tag holds, and a branch there would take over the jump's BTB entry. A jump
+more than 2^47 away always mispredicts, and the first micro-op at its
+target must come from the first block after the back end's redirect. Each test fails when a count stays below the floor that its row
 in the table above gives.
 
 L2 errors

@@ -200,6 +200,8 @@ class dif_backend;
   longint unsigned hb_indirect_across_missed;
   longint unsigned hb_far;
   longint unsigned hb_far_resumed;
+  longint unsigned hb_ties;
+  longint unsigned hb_ties_missed;
   longint unsigned hb_non_canonical;
   int hb_runs[bit [63:0]];
   bit hb_far_pending;
@@ -799,6 +801,11 @@ class dif_backend;
           if (!missed) hb_non_canonical++;
           return;
         end
+        if (site == dif_program::HB_TIE) begin
+          hb_ties++;
+          hb_ties_missed += missed;
+          return;
+        end
         if (site == dif_program::HB_INDIRECT_ACROSS) begin
           hb_indirect_across++;
           hb_indirect_across_missed += missed;
@@ -835,6 +842,8 @@ class dif_backend;
              hb_conds_across);
     $display("hibits: %0d jumps 2^47 or more away, %0d resumed at their target after the redirect, %0d predicted jumps to a non-canonical address",
              hb_far, hb_far_resumed, hb_non_canonical);
+    $display("hibits: after %0d warm-up runs, %0d of %0d jumps from a block start exactly 2^47 above their target mispredicted (bound %0d%%)",
+             cfg.hb_warmup_runs, hb_ties_missed, hb_ties, cfg.hb_indirect_bound_percent);
     if (!cfg.check_hibits) return;
     if (hb_uops[cfg.hb_area] < longint'(cfg.hb_min_uops))
       fail($sformatf("%0d micro-ops in %s, at least %0d expected", hb_uops[cfg.hb_area],
@@ -880,6 +889,12 @@ class dif_backend;
     if (hb_far < longint'(cfg.hb_min_far) || hb_far_resumed < longint'(cfg.hb_min_far))
       fail($sformatf("%0d jumps 2^47 or more away and %0d resumed at their target, at least %0d expected",
                      hb_far, hb_far_resumed, cfg.hb_min_far));
+    if (hb_ties - hb_ties_missed < longint'(cfg.hb_min_ties))
+      fail($sformatf("%0d jumps from a block start exactly 2^47 above their target predicted after warm-up, at least %0d expected",
+                     hb_ties - hb_ties_missed, cfg.hb_min_ties));
+    else if (hb_ties_missed * 100 > cfg.hb_indirect_bound_percent * hb_ties)
+      fail($sformatf("%0d of %0d jumps from a block start exactly 2^47 above their target mispredicted after warm-up, bound %0d%%",
+                     hb_ties_missed, hb_ties, cfg.hb_indirect_bound_percent));
     if (hb_non_canonical < longint'(cfg.hb_min_non_canonical))
       fail($sformatf("%0d predicted jumps to a non-canonical address after warm-up, at least %0d expected",
                      hb_non_canonical, cfg.hb_min_non_canonical));

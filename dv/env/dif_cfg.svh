@@ -308,6 +308,7 @@ class dif_cfg;
   int hb_min_conds_across = 0;
   int hb_min_indirect_across = 0;
   int hb_min_far = 0;
+  int hb_min_ties = 0;
   int hb_min_non_canonical = 0;
 
   // Replay of a committed path
@@ -1221,6 +1222,7 @@ class dif_cfg;
         hb_min_conds_across = 40;
         hb_min_indirect_across = 40;
         hb_min_far = 10;
+        hb_min_ties = 10;
         hb_min_non_canonical = 10;
         hb_min_edge_faults = 10;
         add_regime(PRIV_S, SATP_SV48, 16'h82);

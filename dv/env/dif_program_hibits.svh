@@ -7,6 +7,8 @@
   localparam bit [63:0] ZERO_PAGE = 64'h0000_0000_0000_0000;
   localparam bit [63:0] LOW_HALF_PAGE = 64'h0000_7fff_0000_0000;
   localparam bit [63:0] HIGH_HALF_PAGE = 64'hffff_8000_0000_0000;
+  localparam bit [63:0] TIE_PAGE = 64'h0000_4000_0000_0000;
+  localparam bit [63:0] TIE_TARGET_PAGE = 64'hffff_c000_0000_0000;
   localparam bit [63:0] NON_CANONICAL = 64'h0000_8000_0000_1000;
 
   // Control transfers that the back end counts by kind
@@ -15,6 +17,7 @@
     HB_COND_ACROSS,
     HB_INDIRECT_ACROSS,
     HB_FAR,
+    HB_TIE,
     HB_NON_CANONICAL
   } hb_site_e;
 
@@ -24,6 +27,7 @@
   bit [63:0] edge_entries[$];
   bit [63:0] far_entry;
   bit [63:0] far_target;
+  bit [63:0] tie_entry;
 
   // Emit plain instructions up to an address at or after the cursor, also across zero
   function void fill_up_to(bit [63:0] address);
@@ -40,6 +44,8 @@
     if (cfg.w_hb_far > 0) begin
       mem.map_page(LOW_HALF_PAGE, alloc_page(), 0, 1'b1, user, 1'b0);
       mem.map_page(HIGH_HALF_PAGE, alloc_page(), 0, 1'b1, user, 1'b0);
+      mem.map_page(TIE_PAGE, alloc_page(), 0, 1'b1, user, 1'b0);
+      mem.map_page(TIE_TARGET_PAGE, alloc_page(), 0, 1'b1, user, 1'b0);
     end
     if (cfg.edge_address != 0)
       mem.map_page(cfg.edge_address - 64'h1000, alloc_page(), 0, 1'b1, user, 1'b0);
@@ -66,6 +72,9 @@
       if (cursor[4:0] == 5'd0) zero_aligned_entries.push_back(cursor);
       emit_plain();
     end
+    // Align the loop top, so that every pass of the loop carries the split instruction into the
+    // block at zero, while the unaligned entries split it inside one block
+    if (cursor[4:0] != 5'd0) fill_up_to({cursor[63:5], 5'd0} + 64'd32);
     loop_top = cursor;
     fill_up_to(TOP_PAGE + 64'hffe);
     emit32(dif_isa::random_plain32());
@@ -110,9 +119,11 @@
   endfunction
 
   // Jump from the top of the low half to the bottom of the high half of Sv48, 2^47 or more away,
-  // then on into the code before zero
+  // then on into the code before zero. A second jump lies in a block whose start is exactly 2^47
+  // above its target, which the rule counts as negative, so that one is predicted.
   function void emit_far_region();
     bit [63:0] targets[$];
+    bit [63:0] tie_target;
     far_entry = LOW_HALF_PAGE + 64'h100 + 2 * $urandom_range(0, 63);
     far_target = HIGH_HALF_PAGE + 64'h200 + 2 * $urandom_range(0, 63);
     cursor = far_entry;
@@ -122,6 +133,23 @@
     emit_indirect(targets, 1'b0, 1'b0);
     cursor = far_target;
     emit_plains($urandom_range(2, 8));
+    targets.delete();
+    targets.push_back(zero_entries[$urandom_range(0, zero_entries.size() - 1)]);
+    emit_indirect(targets, 1'b0, 1'b0);
+
+    // Jump from a block start exactly 2^47 above the target
+    tie_entry = TIE_PAGE + 64'h100 + 64'h20 * $urandom_range(0, 15);
+    tie_target = tie_entry - 64'h0000_8000_0000_0000;
+    cursor = tie_entry;
+    emit_plain();
+    targets.delete();
+    targets.push_back(tie_target);
+    hb_sites[cursor] = HB_TIE;
+    emit_indirect(targets, 1'b0, 1'b0);
+    // Keep branches out of the target's first block, whose start aliases the jump's block start
+    // in every BTB tag because the two differ in bit 47 alone
+    cursor = tie_target;
+    fill_up_to(tie_target + 64'h40 + 2 * $urandom_range(0, 15));
     targets.delete();
     targets.push_back(zero_entries[$urandom_range(0, zero_entries.size() - 1)]);
     emit_indirect(targets, 1'b0, 1'b0);
@@ -158,10 +186,10 @@
     emit_plains($urandom_range(1, 3));
   endfunction
 
-  // Call the jump between the halves, which returns through the code across zero
+  // Call one of the jumps between the halves, which return through the code across zero
   function void seg_hb_far();
     bit [63:0] targets[$];
-    targets.push_back(far_entry);
+    targets.push_back($urandom_range(0, 1) ? far_entry : tie_entry);
     emit_plains($urandom_range(0, 3));
     emit_indirect(targets, 1'b1, 1'b0);
     emit_plains($urandom_range(1, 3));
