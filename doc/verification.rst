@@ -623,8 +623,9 @@ Tests
        split across zero. A loop there branches back across zero 2 to 5
        times, then jumps back into the top page, forward into page zero,
        and indirectly to the top page and back before it returns. Other
-       segments jump to the non-canonical address 0x0000_8000_0000_1000
-       and resume after the jump. 60,000 instructions.
+       segments jump four times in a loop to the non-canonical address
+       0x0000_8000_0000_1000 and resume after the jump. 60,000
+       instructions.
      - At least 50 steps across zero, 50 split instructions across zero
        (20 of them carried and 10 in a block that holds both halves), 5,000
        micro-ops in the top page, and after two runs of each site 40 jumps
@@ -635,10 +636,10 @@ Tests
    * - ``hibits_sv48``
      - As ``hibits_sv39`` in S mode under Sv48, with three more cases.
        Calls to 0x0000_7fff_0000_0100 jump on to 0xffff_8000_0000_0200,
-       more than 2^47 away, and from there into the code before zero. Other
-       calls go to a block near 0x0000_4000_0000_0100 whose jump lands
-       exactly 2^47 below the block's start, which the rule counts as
-       negative. Other segments run straight from the last 32 windows below
+       more than 2^47 away, and from there into the code before zero. Each
+       such call is followed by a call to a block near
+       0x0000_4000_0000_0100 whose jump lands exactly 2^47 below the
+       block's start, which the rule counts as negative. Other segments run straight from the last 32 windows below
        2^47 into 0x0000_8000_0000_0000, which is not canonical, while
        0xffff_8000_0000_0000 is mapped, and resume after their jump.
      - The checks of ``hibits_sv39``, at least 10 jumps more than 2^47

@@ -186,11 +186,15 @@
     emit_plains($urandom_range(1, 3));
   endfunction
 
-  // Call one of the jumps between the halves, which return through the code across zero
+  // Call both jumps between the halves, which return through the code across zero
   function void seg_hb_far();
     bit [63:0] targets[$];
-    targets.push_back($urandom_range(0, 1) ? far_entry : tie_entry);
+    targets.push_back(far_entry);
     emit_plains($urandom_range(0, 3));
+    emit_indirect(targets, 1'b1, 1'b0);
+    targets.delete();
+    targets.push_back(tie_entry);
+    emit_plains($urandom_range(1, 3));
     emit_indirect(targets, 1'b1, 1'b0);
     emit_plains($urandom_range(1, 3));
   endfunction
@@ -212,17 +216,23 @@
   endfunction
 
   // Jump to an address that is not canonical, whose bits 63 to 48 are zero and bit 47 is set, and
-  // resume after the jump
+  // resume after the jump, four times in a loop
   function void seg_hb_non_canonical();
     bit [63:0] targets[$];
     bit [63:0] site;
+    bit [63:0] top;
+    bit [63:0] offset;
     targets.push_back(NON_CANONICAL + 2 * $urandom_range(0, 100));
+    top = cursor;
     emit_plains($urandom_range(0, 3));
     site = cursor;
     hb_sites[site] = HB_NON_CANONICAL;
     emit_indirect(targets, 1'b0, 1'b0);
     resume_after[site] = cursor;
     emit_plains($urandom_range(1, 3));
+    cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, 4);
+    offset = top - cursor;
+    emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
   endfunction
 
   // Place the code that the main loop reaches through these segments
