@@ -2,7 +2,8 @@
   // Segments of the upper-bits tests
   // ---------------------------------------------------------------------------
 
-  // Pages at either side of zero, and the two pages of the jump between the halves of Sv48
+  // Pages at either side of zero, pages of the jumps between the halves of Sv48, and a target that
+  // is not canonical
   localparam bit [63:0] TOP_PAGE = 64'hffff_ffff_ffff_f000;
   localparam bit [63:0] ZERO_PAGE = 64'h0000_0000_0000_0000;
   localparam bit [63:0] LOW_HALF_PAGE = 64'h0000_7fff_0000_0000;
@@ -72,6 +73,7 @@
       if (cursor[4:0] == 5'd0) zero_aligned_entries.push_back(cursor);
       emit_plain();
     end
+
     // Align the loop top, so that every pass of the loop carries the split instruction into the
     // block at zero, while the unaligned entries split it inside one block
     if (cursor[4:0] != 5'd0) fill_up_to({cursor[63:5], 5'd0} + 64'd32);
