@@ -609,9 +609,9 @@ Tests
        and one after reset.
    * - ``hibits_bare_edge``
      - In M mode, with the code between 2^48 - 2^32 and 2^48, the main loop
-       jumps to one of the last 32 windows below 2^48 and runs straight
-       into 2^48, where the fault resumes after the jump, for 20,000
-       instructions. With an odd seed the last instruction before 2^48 is
+       jumps four times in a loop to one of the last 32 windows below 2^48
+       and runs straight into 2^48, where the fault resumes after the jump,
+       for 20,000 instructions. With an odd seed the last instruction before 2^48 is
        32 bits wide and starts in the last parcel.
      - At least 20 access faults at 2^48 with ``exc_tval``
        0x0001_0000_0000_0000 in blocks that fall through from the block
@@ -620,9 +620,12 @@ Tests
    * - ``hibits_sv39``
      - In U mode under Sv39, the main loop calls code in the top page that
        runs straight across zero into page zero, with a 32-bit instruction
-       split across zero. A loop there branches back across zero 2 to 5
-       times, then jumps back into the top page, forward into page zero,
-       and indirectly to the top page and back before it returns. Other
+       split across zero. Two nested loops there branch back across zero,
+       the inner one to a 32-byte aligned top and the outer one to an
+       unaligned top, so that the split instruction is carried into the
+       block at zero and split inside one block. The code then jumps back
+       into the top page, forward into page zero, and indirectly to the
+       top page and back before it returns. Other
        segments jump four times in a loop to the non-canonical address
        0x0000_8000_0000_1000 and resume after the jump. 60,000
        instructions.
@@ -634,17 +637,19 @@ Tests
        10% mispredicted, and 10 predicted jumps to the non-canonical
        address, whose fault has that ``exc_tval``.
    * - ``hibits_sv48``
-     - As ``hibits_sv39`` in S mode under Sv48, with three more cases.
-       Calls to 0x0000_7fff_0000_0100 jump on to 0xffff_8000_0000_0200,
-       more than 2^47 away, and from there into the code before zero. Each
-       such call is followed by a call to a block near
-       0x0000_4000_0000_0100 whose jump lands exactly 2^47 below the
-       block's start, which the rule counts as negative. Other segments run straight from the last 32 windows below
-       2^47 into 0x0000_8000_0000_0000, which is not canonical, while
-       0xffff_8000_0000_0000 is mapped, and resume after their jump.
+     - As ``hibits_sv39`` in S mode under Sv48, with three more cases, for
+       120,000 instructions. Calls to 0x0000_7fff_0000_0100 jump on to
+       0xffff_8000_0000_0200, more than 2^47 away, and from there into the
+       code before zero. Each such call is followed by a call to
+       0xffff_c000_0000_0800 or a little above, which calls a return
+       placed exactly 2^47 above the return address, which the rule counts
+       as negative. Other segments run four times in a loop straight from
+       the last 32 windows below 2^47 into 0x0000_8000_0000_0000, which is
+       not canonical, while 0xffff_8000_0000_0000 is mapped, and resume
+       after their jump.
      - The checks of ``hibits_sv39``, at least 10 jumps more than 2^47
        away, each of which the back end must redirect and which fetch then
-       follows to the right target, 10 jumps exactly 2^47 below their
+       follows to the right target, 10 returns exactly 2^47 below their
        block's start predicted after two runs of their site with at most
        10% mispredicted, and 10 page faults at 0x0000_8000_0000_0000
        reached by sequential fetch.
@@ -934,18 +939,22 @@ Sv48), with their carried instructions, predicted taken transfers within
 the area and first blocks after a back-end redirect and after reset. It
 also counts sequential steps and split instructions where bits 63 to 47
 change, faults at the test's edge address in blocks that fall through from
-the block before, and the transfers at the sites that the program marks.
-A jump across zero may not mispredict after two runs of its site, because
+the block before, and the transfers at the sites that the program marks. A
+jump across zero may not mispredict after two runs of its site, because
 predecode corrects every direct target before its micro-op reaches the bus.
 An indirect jump across zero may mispredict in up to 10% of its runs after
 two runs of its site, because a block that starts at a new alignment misses
-the BTB. A jump whose target lies exactly 2^47 below its block's start takes the
-same bound. Its target block begins with 32 bytes of plain code, because
-its start differs from the jump's block start in bit 47 alone, which no BTB
-tag holds, and a branch there would take over the jump's BTB entry. A jump
-more than 2^47 away always mispredicts, and the first micro-op at its
-target must come from the first block after the back end's redirect. Each test fails when a count stays below the floor that its row
-in the table above gives.
+the BTB. A return whose target lies exactly 2^47 below its block's start
+takes the same bound. Its target comes from the return stack, because
+ITTAGE can give an indirect jump the target of another one and miss for
+reasons that have nothing to do with the upper bits. The block at the
+return address begins with 32 bytes of plain code, because its start
+differs from the return's block start in bit 47 alone, which no BTB tag
+holds, and a branch there would take over the return's BTB entry. The call
+of the return is itself more than 2^47 away. A jump more than 2^47 away
+always mispredicts, and the first micro-op at its target must come from the
+first block after the back end's redirect. Each test fails when a count
+stays below the floor that its row in the table above gives.
 
 L2 errors
 ~~~~~~~~~

@@ -842,7 +842,7 @@ class dif_backend;
              hb_conds_across);
     $display("hibits: %0d jumps 2^47 or more away, %0d resumed at their target after the redirect, %0d predicted jumps to a non-canonical address",
              hb_far, hb_far_resumed, hb_non_canonical);
-    $display("hibits: after %0d warm-up runs, %0d of %0d jumps from a block start exactly 2^47 above their target mispredicted (bound %0d%%)",
+    $display("hibits: after %0d warm-up runs, %0d of %0d returns from a block start exactly 2^47 above their target mispredicted (bound %0d%%)",
              cfg.hb_warmup_runs, hb_ties_missed, hb_ties, cfg.hb_indirect_bound_percent);
     if (!cfg.check_hibits) return;
     if (hb_uops[cfg.hb_area] < longint'(cfg.hb_min_uops))
@@ -890,10 +890,10 @@ class dif_backend;
       fail($sformatf("%0d jumps 2^47 or more away and %0d resumed at their target, at least %0d expected",
                      hb_far, hb_far_resumed, cfg.hb_min_far));
     if (hb_ties - hb_ties_missed < longint'(cfg.hb_min_ties))
-      fail($sformatf("%0d jumps from a block start exactly 2^47 above their target predicted after warm-up, at least %0d expected",
+      fail($sformatf("%0d returns from a block start exactly 2^47 above their target predicted after warm-up, at least %0d expected",
                      hb_ties - hb_ties_missed, cfg.hb_min_ties));
     else if (hb_ties_missed * 100 > cfg.hb_indirect_bound_percent * hb_ties)
-      fail($sformatf("%0d of %0d jumps from a block start exactly 2^47 above their target mispredicted after warm-up, bound %0d%%",
+      fail($sformatf("%0d of %0d returns from a block start exactly 2^47 above their target mispredicted after warm-up, bound %0d%%",
                      hb_ties_missed, hb_ties, cfg.hb_indirect_bound_percent));
     if (hb_non_canonical < longint'(cfg.hb_min_non_canonical))
       fail($sformatf("%0d predicted jumps to a non-canonical address after warm-up, at least %0d expected",

@@ -1199,7 +1199,7 @@ class dif_cfg;
         add_regime(PRIV_U, SATP_SV39, 16'h81);
       end
       "hibits_sv48": begin
-        instructions = 60000;
+        instructions = 120000;
         segments = 40;
         zero_region = 1'b1;
         edge_address = 64'h0000_8000_0000_0000;

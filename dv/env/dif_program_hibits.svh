@@ -52,11 +52,12 @@
       mem.map_page(cfg.edge_address - 64'h1000, alloc_page(), 0, 1'b1, user, 1'b0);
   endfunction
 
-  // Straight code from the top page across zero into page zero, a loop whose body holds the
-  // wrap, jumps and indirect jumps between the halves, and a return. The instruction at the last
+  // Straight code from the top page across zero into page zero, two nested loops whose bodies
+  // hold the wrap, jumps and indirect jumps between the halves, and a return. The instruction at the last
   // parcel of the top page is 32 bits wide, so it is split across zero.
   function void emit_zero_region();
     bit [63:0] loop_top;
+    bit [63:0] outer_top;
     bit [63:0] site;
     bit [63:0] target;
     bit [63:0] offset;
@@ -74,20 +75,28 @@
       emit_plain();
     end
 
-    // Align the loop top, so that every pass of the loop carries the split instruction into the
-    // block at zero, while the unaligned entries split it inside one block
+    // Align the inner loop top, so that every pass of the inner loop carries the split instruction
+    // into the block at zero. Every pass of the outer loop starts at an unaligned instruction and
+    // splits it inside one block.
+    foreach (zero_entries[i]) if (zero_entries[i][4:0] != 5'd0) outer_top = zero_entries[i];
     if (cursor[4:0] != 5'd0) fill_up_to({cursor[63:5], 5'd0} + 64'd32);
     loop_top = cursor;
     fill_up_to(TOP_PAGE + 64'hffe);
     emit32(dif_isa::random_plain32());
 
-    // Close the loop in page zero, then jump back into the top page
+    // Close both loops in page zero, then jump back into the top page
     emit_plains($urandom_range(2, 8));
     site = cursor;
-    cond_rules[site] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(2, 5));
+    cond_rules[site] = fixed_rule(DIR_LOOP_FIXED, $urandom_range(2, 3));
     hb_sites[site] = HB_COND_ACROSS;
     offset = loop_top - site;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+    emit_plains($urandom_range(1, 4));
+    site = cursor;
+    cond_rules[site] = fixed_rule(DIR_LOOP_FIXED, 2);
+    hb_sites[site] = HB_COND_ACROSS;
+    offset = outer_top - site;
+    emit32(dif_isa::enc_b(3'b001, 5'd9, 5'd0, offset[12:0]));
     emit_plains($urandom_range(2, 8));
     hb_sites[cursor] = HB_JUMP_ACROSS;
     emit_ref(back_jump, FIX_JAL, dif_isa::enc_jal(5'd0, 21'd0));
@@ -121,11 +130,13 @@
   endfunction
 
   // Jump from the top of the low half to the bottom of the high half of Sv48, 2^47 or more away,
-  // then on into the code before zero. A second jump lies in a block whose start is exactly 2^47
-  // above its target, which the rule counts as negative, so that one is predicted.
+  // then on into the code before zero. A return lies in a block whose start is exactly 2^47 above
+  // its target, which the rule counts as negative, so that one is predicted.
   function void emit_far_region();
     bit [63:0] targets[$];
-    bit [63:0] tie_target;
+    bit [63:0] site;
+    bit [63:0] tie_return;
+    indirect_rule_t rule;
     far_entry = LOW_HALF_PAGE + 64'h100 + 2 * $urandom_range(0, 63);
     far_target = HIGH_HALF_PAGE + 64'h200 + 2 * $urandom_range(0, 63);
     cursor = far_entry;
@@ -139,22 +150,28 @@
     targets.push_back(zero_entries[$urandom_range(0, zero_entries.size() - 1)]);
     emit_indirect(targets, 1'b0, 1'b0);
 
-    // Jump from a block start exactly 2^47 above the target
-    tie_entry = TIE_PAGE + 64'h100 + 64'h20 * $urandom_range(0, 15);
-    tie_target = tie_entry - 64'h0000_8000_0000_0000;
+    // Call a return whose block starts exactly 2^47 above its return address. The call itself
+    // is 2^47 or more away.
+    tie_entry = TIE_TARGET_PAGE + 64'h800 + 64'h20 * $urandom_range(0, 15);
     cursor = tie_entry;
-    emit_plain();
-    targets.delete();
-    targets.push_back(tie_target);
+    emit_plains($urandom_range(1, 4));
+    site = cursor;
+    tie_return = site + 64'd4 + 64'h0000_8000_0000_0000;
+    rule.count = 1;
+    rule.random_order = 1'b0;
+    rule.selector_count = 0;
+    rule.targets[0] = tie_return;
+    indirect_rules[site] = rule;
+    hb_sites[site] = HB_FAR;
+    emit32(dif_isa::enc_jalr(5'd1, 5'($urandom_range(6, 15)), 12'd0));
+
+    // Keep branches out of the first block after the return, whose start aliases the return's
+    // block start in every BTB tag because the two differ in bit 47 alone
+    fill_up_to(cursor + 64'h40 + 2 * $urandom_range(0, 15));
+    emit_return(1'b0);
+    cursor = tie_return;
     hb_sites[cursor] = HB_TIE;
-    emit_indirect(targets, 1'b0, 1'b0);
-    // Keep branches out of the target's first block, whose start aliases the jump's block start
-    // in every BTB tag because the two differ in bit 47 alone
-    cursor = tie_target;
-    fill_up_to(tie_target + 64'h40 + 2 * $urandom_range(0, 15));
-    targets.delete();
-    targets.push_back(zero_entries[$urandom_range(0, zero_entries.size() - 1)]);
-    emit_indirect(targets, 1'b0, 1'b0);
+    emit_return(1'b0);
   endfunction
 
   // Straight code in the page below the edge, up to the edge. With an odd seed its last
@@ -201,40 +218,36 @@
     emit_plains($urandom_range(1, 3));
   endfunction
 
-  // Run sequentially into the edge from one of its last 32 windows. The fault resumes after the
-  // jump.
-  function void seg_hb_edge();
-    bit [63:0] targets[$];
-    bit [63:0] site;
-    bit [63:0] entry;
-    do entry = edge_entries[$urandom_range(0, edge_entries.size() - 1)];
-    while (entry < cfg.edge_address - 64'h400);
-    targets.push_back(entry);
-    emit_plains($urandom_range(0, 3));
-    site = cursor;
-    emit_indirect(targets, 1'b0, 1'b0);
-    resume_after[site] = cursor;
-    emit_plains($urandom_range(1, 3));
-  endfunction
-
-  // Jump to an address that is not canonical, whose bits 63 to 48 are zero and bit 47 is set, and
-  // resume after the jump, four times in a loop
-  function void seg_hb_non_canonical();
+  // Jump to a target whose path faults, resume after the jump, and repeat four times in a loop
+  function void emit_fault_loop(bit [63:0] target, bit non_canonical);
     bit [63:0] targets[$];
     bit [63:0] site;
     bit [63:0] top;
     bit [63:0] offset;
-    targets.push_back(NON_CANONICAL + 2 * $urandom_range(0, 100));
+    targets.push_back(target);
     top = cursor;
     emit_plains($urandom_range(0, 3));
     site = cursor;
-    hb_sites[site] = HB_NON_CANONICAL;
+    if (non_canonical) hb_sites[site] = HB_NON_CANONICAL;
     emit_indirect(targets, 1'b0, 1'b0);
     resume_after[site] = cursor;
     emit_plains($urandom_range(1, 3));
     cond_rules[cursor] = fixed_rule(DIR_LOOP_FIXED, 4);
     offset = top - cursor;
     emit32(dif_isa::enc_b(3'b001, 5'd8, 5'd0, offset[12:0]));
+  endfunction
+
+  // Run sequentially into the edge from one of its last 32 windows
+  function void seg_hb_edge();
+    bit [63:0] entry;
+    do entry = edge_entries[$urandom_range(0, edge_entries.size() - 1)];
+    while (entry < cfg.edge_address - 64'h400);
+    emit_fault_loop(entry, 1'b0);
+  endfunction
+
+  // Jump to an address that is not canonical, whose bits 63 to 48 are zero and bit 47 is set
+  function void seg_hb_non_canonical();
+    emit_fault_loop(NON_CANONICAL + 2 * $urandom_range(0, 100), 1'b1);
   endfunction
 
   // Place the code that the main loop reaches through these segments
