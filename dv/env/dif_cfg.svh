@@ -308,6 +308,7 @@ class dif_cfg;
   int hb_min_conds_across = 0;
   int hb_min_indirect_across = 0;
   int hb_min_far = 0;
+  int hb_min_ties = 0;
   int hb_min_non_canonical = 0;
 
   // Loop shapes run one after another from reset: micro-ops of each block in loop order, blocks
@@ -1208,7 +1209,7 @@ class dif_cfg;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
       "hibits_sv39": begin
-        instructions = 40000;
+        instructions = 60000;
         segments = 40;
         zero_region = 1'b1;
         w_straight = 3;
@@ -1231,7 +1232,7 @@ class dif_cfg;
         add_regime(PRIV_U, SATP_SV39, 16'h81);
       end
       "hibits_sv48": begin
-        instructions = 40000;
+        instructions = 120000;
         segments = 40;
         zero_region = 1'b1;
         edge_address = 64'h0000_8000_0000_0000;
@@ -1239,9 +1240,9 @@ class dif_cfg;
         w_cond = 1;
         w_call = 1;
         w_hb_zero = 2;
-        w_hb_far = 1;
+        w_hb_far = 2;
         w_hb_edge = 2;
-        w_hb_non_canonical = 1;
+        w_hb_non_canonical = 2;
         check_hibits = 1'b1;
         hb_area = AREA_HIGH_HALF;
         hb_warmup_runs = 2;
@@ -1254,6 +1255,7 @@ class dif_cfg;
         hb_min_conds_across = 40;
         hb_min_indirect_across = 40;
         hb_min_far = 10;
+        hb_min_ties = 10;
         hb_min_non_canonical = 10;
         hb_min_edge_faults = 10;
         add_regime(PRIV_S, SATP_SV48, 16'h82);
