@@ -215,21 +215,11 @@ Ports
      - Back-end redirect payload. Its ``offset``, ``cause``, ``taken`` and
        ``target`` cut the named block when ``win_i.src`` is
        ``RSRC_BACKEND``.
-   * - ``pd_idx_i``
-     - in
-     - ``[FTQ_IDX_W-1:0]``
-     - Entry named by the predecode redirect of this cycle.
    * - ``pd_pred_i``
      - in
      - ``block_pred_t``
      - Corrected prediction written to the named entry when ``win_i.src``
-       is ``RSRC_PREDECODE``. Its ``start`` must equal the entry's.
-   * - ``pd_start_hi_o``
-     - out
-     - ``[VADDR_HI_W-1:0]``
-     - Combinational. Bits 63 to 48 of the start of the entry that
-       ``pd_idx_i`` names, from which the pipeline forms the upper bits of
-       the redirect target. Zero for an index outside the ring.
+       is ``RSRC_PREDECODE``.
    * - ``keep_o``
      - out
      - ``[FTQ_IDX_W:0]``

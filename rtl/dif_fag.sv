@@ -11,6 +11,7 @@ module dif_fag
     // Next address sources, of which the winner's block is not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input win_t               win_i,
+    input logic [   XLEN-1:0] win_base_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               override_i,
     input logic               override_p4_i,
@@ -103,7 +104,7 @@ module dif_fag
   // has left its stage by the next cycle, so every stage's start is kept one
   // cycle and a late override only sets the source.
   always_comb begin
-    base_d     = redirect ? win_i.base : {start_hi_o, start_q};
+    base_d     = redirect ? win_base_i : {start_hi_o, start_q};
     base_src_d = BASE_OWN;
     if (!redirect && override_i) begin
       base_src_d = override_p4_i ? BASE_P4 : BASE_P3;
@@ -169,7 +170,7 @@ module dif_fag
               {start_hi_o, start_q} - p1_base == {{VADDR_HI_W{step[VADDR_W-1]}}, step}, clk_i,
               rst_ni)
   `DIF_ASSERT(RedirectBaseOwn_A,
-              redirect && win_i.src != RSRC_PREDECODE |-> win_i.base[VADDR_W-1:0] == win_i.target,
+              redirect && win_i.src != RSRC_PREDECODE |-> win_base_i[VADDR_W-1:0] == win_i.target,
               clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(StartHiKnown_A, start_hi_o, clk_i, rst_ni)
 

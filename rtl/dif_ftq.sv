@@ -63,20 +63,18 @@ module dif_ftq
     input logic                     pd_info_cached_i,
 
     // Redirect and override winner, of which only the block and the cut are used here
-    input  logic        [ FTQ_IDX_W-1:0] redirect_idx_i,
-    output logic                         redirect_ready_o,
-    output block_pred_t                  redirect_pred_o,
-    output ras_op_e                      redirect_ras_op_o,
+    input  logic        [FTQ_IDX_W-1:0] redirect_idx_i,
+    output logic                        redirect_ready_o,
+    output block_pred_t                 redirect_pred_o,
+    output ras_op_e                     redirect_ras_op_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  win_t                         win_i,
-    input  redirect_t                    redirect_i,
+    input  win_t                        win_i,
+    input  redirect_t                   redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         override_due_i,
-    input  logic        [ FTQ_IDX_W-1:0] override_idx_i,
-    input  logic        [ FTQ_IDX_W-1:0] pd_idx_i,
-    input  block_pred_t                  pd_pred_i,
-    output logic        [VADDR_HI_W-1:0] pd_start_hi_o,
-    output logic        [   FTQ_IDX_W:0] keep_o,
+    input  logic                        override_due_i,
+    input  logic        [FTQ_IDX_W-1:0] override_idx_i,
+    input  block_pred_t                 pd_pred_i,
+    output logic        [  FTQ_IDX_W:0] keep_o,
 
     // Stack operation of a repair, recorded for the named block
     input logic                    ras_op_write_i,
@@ -239,7 +237,6 @@ module dif_ftq
   assign redirect_pred_o = in_ring(redirect_idx_i) ? pred_q[redirect_idx_i] : '0;
   assign fetch_start = in_ring(fetch_ptr_q) ? pred_q[fetch_ptr_q].start : '0;
   assign prefetch_start = in_ring(prefetch_ptr_q) ? pred_q[prefetch_ptr_q].start : '0;
-  assign pd_start_hi_o = in_ring(pd_idx_i) ? start_hi_q[pd_idx_i] : '0;
 
   // Find the stack operation of a branch ending at the redirect's offset, from
   // the entry's slots, else from the calls and returns that predecode found.
@@ -747,9 +744,6 @@ module dif_ftq
   `DIF_ASSERT(CommitOldest_A, commit_valid_i |-> commit_fire_o, clk_i, rst_ni)
   `DIF_ASSERT(PdInfoHeld_A, pd_info_valid_i |-> held_q[pd_info_idx_i], clk_i, rst_ni)
   `DIF_ASSERT(WinHeld_A, cut |-> held_q[win_i.ftq_idx], clk_i, rst_ni)
-  `DIF_ASSERT(PdStartKept_A,
-              cut_predecode |-> pd_idx_i == win_i.ftq_idx && pd_pred_i.start == win_pred.start,
-              clk_i, rst_ni)
   `DIF_ASSERT(
       OverrideYoung_A,
       win_i.valid && (win_i.src == RSRC_P2) && (count_q != '0) |-> (win_i.ftq_idx == youngest) || ((count_q > CountW'(1)) && (win_next == youngest)),

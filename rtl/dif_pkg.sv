@@ -1371,17 +1371,15 @@ package dif_pkg;
     pred_final_t        final_meta;
   } ftq_retire_t;
 
-  // Winner of redirect and override arbitration. The target's bits 63 to 48
-  // are those of the address nearest to base, the full start of the named
-  // block, or the target itself after reset or a back-end redirect.
-  // Overrides leave base zero, because the address generator takes their
-  // targets in the cycle before they win.
+  // Winner of redirect and override arbitration. Only a back-end winner sets
+  // target_hi, and the address generator forms the upper bits of every other
+  // start itself.
   typedef struct packed {
-    logic                 valid;
-    redirect_src_e        src;
-    logic [FTQ_IDX_W-1:0] ftq_idx;
-    logic [VADDR_W-1:0]   target;
-    logic [XLEN-1:0]      base;
+    logic                  valid;
+    redirect_src_e         src;
+    logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [VADDR_W-1:0]    target;
+    logic [VADDR_HI_W-1:0] target_hi;
   } win_t;
 
   // Block whose full start gives the upper bits of the start in P1

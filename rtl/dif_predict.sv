@@ -182,7 +182,6 @@ module dif_predict
   logic                                             alloc_valid;
   logic                                             alloc_restart;
   logic          [  VADDR_HI_W-1:0]                 alloc_start_hi;
-  logic          [  VADDR_HI_W-1:0]                 pd_start_hi;
   block_pred_t                                      alloc_pred;
   logic                                             alloc_ready;
   logic          [   FTQ_IDX_W-1:0]                 alloc_idx;
@@ -318,7 +317,6 @@ module dif_predict
       .redirect_ras_op_i    (redirect_ras_op),
       .pd_redirect_valid_i  (pd_redirect_valid_i),
       .pd_redirect_i        (pd_redirect_i),
-      .pd_start_hi_i        (pd_start_hi),
       .win_o                (win),
       .flush_o              (flush_o),
       .override_due_o       (override_due),
@@ -376,9 +374,7 @@ module dif_predict
       .override_due_i      (override_due),
       .override_idx_i      (override_idx),
       .redirect_i          (redirect_i),
-      .pd_idx_i            (pd_redirect_i.ftq_idx),
       .pd_pred_i           (pd_redirect_i.pred),
-      .pd_start_hi_o       (pd_start_hi),
       .keep_o              (keep),
       .ras_op_write_i      (ras_op_write),
       .ras_op_idx_i        (ras_op_idx),
