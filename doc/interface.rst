@@ -149,7 +149,8 @@ and the address fields of the rename bus keep bits 47 to 0 only, and bits
 Sv48 alike:
 
 1. The first block after reset takes them as zero, because
-   ``reset_vector_i`` has 48 bits.
+   ``reset_vector_i`` has 48 bits. A back-end redirect accepted before that
+   block, during the sweep, replaces it, and rule 2 applies.
 2. The first block after an accepted back-end redirect takes them from
    the redirect's ``target_hi``.
 3. Every other block start ``S`` is formed from the 64-bit start ``P`` of
@@ -169,9 +170,16 @@ code between 2^47 and 2^48 runs without a fault. Under Sv39 and Sv48 a
 predicted jump between the two halves of the address space reaches the
 right half when it is less than 2^47 away, measured across zero.
 
-An indirect target 2^47 or more away from its block start, which only
-Sv48 allows (for example from 0x0000_7fff_0000_0000 to
-0xffff_8000_0000_0000), is fetched with the wrong bits 63 to 48. The back
+Every address inside a block is the 64-bit block start plus its distance
+from the start. The second line and page of a block that crosses 2^48 or
+wraps past 2^64 are translated and checked with the carried bits 63 to 48,
+and ``exc_tval`` of a fault there holds the carried address.
+
+An indirect target 2^47 or more away from its block start, which Bare
+translation and Sv48 allow (for example from 0x0000_7fff_0000_0000 to
+0xffff_8000_0000_0000 under Sv48, or from 0x8000_0000 to
+0x0000_8000_8000_0000 under Bare), is fetched with the wrong bits 63 to
+48. The back
 end sees the wrong 64-bit ``pred_target`` and redirects with the right
 ``target_hi``, so the jump costs a mispredict and no wrong micro-op is
 delivered as correct.
@@ -183,7 +191,9 @@ for a 32-bit one (``-2`` for a carried instruction). Bits 47 to 0 of the
 block start are ``pc - D``. The 64-bit block start follows by rule 3 from
 the 64-bit start of the block before it in FTQ order, or is the redirect
 target for the first block after a back-end redirect (the reset vector
-after reset). The 64-bit ``pc`` is the 64-bit block start plus ``D``, a
+after reset). A block that delivers no micro-op of its own holds only the
+first half of an instruction carried out to the next block, at its start,
+so its start is the ``pc`` of that carried micro-op. The 64-bit ``pc`` is the 64-bit block start plus ``D``, a
 64-bit add whose carry or borrow reaches bit 48. The 64-bit
 ``pred_target`` follows by rule 3 from the micro-op's 64-bit block start.
 ``exc_tval`` of an exception micro-op always holds the full 64-bit
@@ -417,7 +427,7 @@ Fetch faults
    * - Fetch address not canonical for Sv39 or Sv48 (bits 63 to 38 (Sv39)
        or 63 to 47 (Sv48) not all equal), in S or U mode with translation
      - ``EXC_FETCH_PAGE``
-     - The instruction's address
+     - The address of the first faulting byte
    * - Page without execute permission, a U page in S mode, or an S page in
        U mode
      - ``EXC_FETCH_PAGE``
@@ -431,7 +441,7 @@ Fetch faults
    * - Bare translation (M mode, or satp mode Bare) with any of address
        bits 63 to 48 set
      - ``EXC_FETCH_ACCESS``
-     - The instruction's address
+     - The address of the first faulting byte
 
 The first faulting byte is the instruction's address, or, for a 32-bit
 instruction whose second half alone lies in a faulting page or line, the
