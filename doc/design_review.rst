@@ -1013,3 +1013,282 @@ tag give all of ``start[47:1]`` and every fill clears every valid line of
 its tag, so a set holds at most one first and one second line of a start,
 and selecting by tag and then gating by page gives the same hit as the
 page compare in front. No fault was found in that rule.
+
+Review of the upper address bits, the queue depth and cold fetch
+----------------------------------------------------------------
+
+The rule for address bits 63 to 48, the 80-entry micro-op queue with its
+bound on cached loops, and the array arbitration, probes and prefetch
+queue for cold fetch went to a reviewer with the requirements and their
+specification text alone, before their RTL had landed, and where a row
+does not name the revised plan's own fix, its fix and its tests are the
+reviewer's proposals, still to be confirmed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 34 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 76
+     - In M mode a jump to 0x0000_ffff_ffff_ffe8 gives a block whose
+       second part (parcels 12 to 15) lies at 2^48, so the 32-bit
+       instruction at parcels 12 and 13 must take an access fault with
+       ``exc_tval`` 0x0001_0000_0000_0000. The new rule forms bits 63 to
+       48 for block starts only. Fetch checks each part, but the text
+       gives the second part no upper bits other than the block's
+       ``start_hi``, which is zero, and delivery takes the upper bits of
+       ``tval`` from ``start_hi``. Read that way the part passes the Bare
+       check and line 0 is fetched and delivered, and a model written from
+       the delivery chapter expects a ``tval`` of 0. Under Sv39 or Sv48
+       the second part of a block at 2^64 - 16 lies at 0, reads in the
+       same way as 0xffff_0000_0000_0000 and takes a false page fault,
+       although the interface states that the wrap to 0 works.
+     - medium
+     - Bits 63 to 48 of the second part are ``start_hi`` plus the carry
+       out of bit 47 of its line address. Fetch uses them for the Bare
+       and canonical checks of that part and its second page, and
+       ``tval`` is the 64-bit sum of the block start and ``2p``.
+     - ``hibits_sv39`` and ``hibits_sv48`` (split instructions in a block
+       that holds both halves across zero), and ``hibits_bare_edge`` once
+       its jumps also land at parcels other than 0 (to be confirmed)
+   * - 77
+     - In M mode a 32-bit instruction at 0x0000_ffff_ffff_fffe is carried
+       into the block at 2^48, whose first part takes the Bare access
+       fault. The Exceptions table of :doc:`deliver` gives ``exc_tval``
+       0x0001_0000_0000_0000, the address of the second half. The Fetch
+       faults table of :doc:`interface` gives the instruction's own
+       address, 0x0000_ffff_ffff_fffe, in its Bare and non-canonical rows,
+       so a model written from the interface fails on a correct RTL. The
+       same case arises at 2^47 under Sv48, which the new rule makes
+       reachable for a carried instruction, because the block after
+       0x0000_7fff_ffff_ffe0 is now 0x0000_8000_0000_0000 and not
+       canonical. The privileged architecture gives the address of the
+       portion that faulted.
+     - medium
+     - The Bare and non-canonical rows give the first faulting byte, as
+       the other rows of the table do.
+     - ``hibits_bare_edge`` with an odd seed, and ``hibits_sv48`` with a
+       32-bit instruction carried into 0x0000_8000_0000_0000 (to be
+       confirmed)
+   * - 78
+     - Under Sv39 a redirect to 0xffff_ffff_8000_0000 (``target_hi``
+       0xffff) is accepted during the sweep after reset. The first block
+       is then both the first after reset, which rule 1 gives zero upper
+       bits, and the first after an accepted back-end redirect, which rule
+       2 gives ``target_hi``. Read by rule 1 the block is not canonical
+       and takes a page fault.
+     - low
+     - Rule 1 applies only when no redirect was accepted during the sweep.
+     - ``hibits_sv39`` with a redirect to the upper half during the
+       sweep, checked by the back-end model (to be confirmed)
+   * - 79
+     - Under Sv48 block K-2 at 0xffff_8000_0000_0000 ends with an indirect
+       jump to 0xffff_ffff_ffff_fffe, 2^47 - 2 away, which rule 3 forms
+       correctly. Block K-1 there ends at offset 0 by a stale BTB end and
+       holds only the first half of a 32-bit instruction, so none of its
+       micro-ops reaches the bus, and block K starts at 0. The back-end
+       rule asks for the 64-bit start of K-1, which the bus does not show.
+       A back end that uses the last block it saw forms K from K-2,
+       exactly 2^47 away, which rule 3 counts as negative. It gets
+       0xffff_0000_0000_0000, so the carried instruction's ``pc`` is wrong
+       by 2^48.
+     - low
+     - The text states that only a block holding nothing but the first
+       half of the next block's carried instruction has no micro-op, that
+       its start is that micro-op's ``pc``, and that a back end forms it
+       by rule 3 from the block before it and then the next block from it.
+     - The back-end model, with a directed case of ``rvc_split`` that has
+       a stale end of 0 (to be confirmed)
+   * - 80
+     - Prefetch is held because only two buffers are free, so demand
+       reaches its front. Block A starts at byte 8 of line ``L`` and has
+       read the tag rows of lines ``L`` and ``L+1``. Block B starts at
+       byte 40 and needs line ``L+1``, which no buffer holds, and the
+       oldest prefetch entry is block C at byte 8 of ``L+1``. In cycle
+       ``c`` a buffer frees, B's lookup reads only data bank 0 from held
+       tags, and C's probe takes the free tag port in the same cycle. In
+       ``c+1`` B's second part misses and takes a demand buffer, and the
+       probe misses with no live buffer for ``L+1`` and three free, so it
+       takes another. The line is fetched by two bursts and installed
+       into two ways of its set, where the interface promises one burst
+       for two misses on one line. Before the change a probe never shared
+       a cycle with a lookup, so the later compare always saw the earlier
+       buffer.
+     - medium
+     - Taken into the revised plan: a prefetch miss of a line that a
+       demand part requests in the same cycle is dropped, and a prefetch
+       miss takes the highest free buffer. The interface's
+       Collisions table should give the same outcome for a probe and a
+       demand miss on one line.
+     - ``prefetch_ahead`` under a slow L2 that keeps eight prefetches
+       open, with an assertion that no two live buffers and no two valid
+       ways of a set hold one line (to be confirmed)
+   * - 81
+     - The Lookups section says that on straight code each block after
+       the first reads at most one data bank and the tags at most once
+       per line. On a cold pass where a line arrives just in time, the
+       block at byte 0 of line ``L`` finds the line in its Full buffer and
+       reads tag row ``L``. The install then writes that row and drops it,
+       and the block at byte 32 reads the tags of ``L`` again. With
+       unaligned code, the block at byte 40 of ``L`` takes line ``L+1``
+       from its buffer, the install drops data bank 0 row ``L+1``, and the
+       block at byte 8 of ``L+1`` reads both banks. Both take cycles
+       from the probe and the install that the cold-pass budget counts on.
+     - low
+     - The claim is stated for lines installed before the first lookup
+       that needs them, and the budget of a cold pass is stated as the
+       prefetch lead it needs, a probe at least 10 cycles before the
+       first lookup of its line at an L2 latency of 6.
+     - The ``cold_pass`` tests with their short-cycle causes (to be
+       confirmed)
+   * - 82
+     - A loop of one block X runs from the micro-op cache. Every F1 lookup
+       of X finds its instruction cache rows held and reads no array. The
+       micro-op cache is looked up "in the cycle it is read from the
+       instruction cache arrays for its F1 read", so a model written from
+       that sentence makes no micro-op cache lookup for X and misses on
+       every pass.
+     - low
+     - The micro-op cache is looked up in the cycle of the block's F1
+       lookup, whether or not that lookup reads an array.
+     - ``uop_cache_loop`` with a one-block loop (to be confirmed)
+   * - 83
+     - The interface says that only Sv48 allows an indirect target 2^47 or
+       more away from its block start. Bare fetch allows it too. In M mode
+       a call in the block at 0x0000_0000_8000_0000 to code at
+       0x0000_8000_8000_0000, which the new rule lets run, is 2^47 away
+       and is formed as 0xffff_8000_8000_0000. It takes an access fault on
+       the predicted path, and the back end redirects with the right
+       ``target_hi``. The call and its return then cost a back-end
+       redirect on every pass, because the BTB and the return stack keep
+       48 bits.
+     - low
+     - The text names Bare fetch as well, and the known issues list the
+       cost. Otherwise, under Bare translation, indirect and return
+       targets take zero upper bits, because every other value faults and
+       the back end then redirects as before.
+     - ``hibits_bare_high`` with a call and return between code below
+       2^47 and code above it (to be confirmed)
+   * - 84
+     - Block Y starts in the last half line of page A, runs into page B
+       and waits in F2 for the translation of B. In cycle ``c`` a P2
+       override of the block before Y wins with ``keep_next``, and F1
+       takes the new block Y', a few bytes from Y, in that cycle. Because
+       a flush is valid, Y' makes its F1 lookup although F2 waits, and it
+       needs ITLB port 1 for page B. Its tag and data rows are those that
+       Y read, so it reads no array, and the oldest prefetch entry may
+       probe in the same cycle. The prefetcher may use port 1 "whenever
+       ... F2 waits", so both lookups take port 1 in cycle ``c``. Read in
+       favour of the probe, Y' compares its second part under the probe's
+       translation and can be given bytes of the wrong physical line.
+       Before the change a probe never shared a cycle with an F1 read, so
+       the rule was safe.
+     - medium
+     - The prefetcher uses port 1 only in a cycle in which no F1 lookup is
+       made, or the offered request does not start in the last half line
+       of its page, or the probe is forced.
+     - ``rvc_split`` (page-crossing blocks) with P2 overrides and an
+       assertion that port 1 serves one lookup per cycle (to be confirmed)
+   * - 85
+     - Buffer 5 is the lowest Full buffer in cycle ``r-1``, so the way of
+       its line is chosen in set ``s`` in that cycle. Buffer 2 becomes
+       Full at the end of ``r-1``. The fill unit requests its install in
+       ``r`` "from the lowest Full buffer", which is now buffer 2, while
+       the way was chosen from the valid bits of buffer 5's set. A model
+       written from the text can then install buffer 2's line into a way
+       chosen for another set, replacing a valid line where its own set
+       has an invalid way, and later hits and misses differ from the RTL.
+     - low
+     - The buffer is chosen together with its way, in the cycle before
+       the request, and keeps the request until its last half line.
+     - ``prefetch_ahead`` with the last beats of two buffers one cycle
+       apart, against a model of the cache contents (to be confirmed)
+   * - 86
+     - A P2 override wins in cycle ``c`` with ``keep_next``, and F1 takes
+       the override's new block, marked ``restart``, in ``c`` itself. The
+       revised Prefetch text queues the three lines after a restart block
+       in the cycle that fetch accepts it, and "a flush empties the
+       queue", here in the same cycle, with no order given between the
+       two. Read with the flush last, every override whose new block F1
+       takes in the override cycle loses its three lines, and a model of
+       the prefetch traffic disagrees with an RTL that keeps them.
+     - low
+     - Settled in the revised plan the other way: a restart block that
+       F1 accepts in a cycle with a flush queues no lines ahead.
+     - ``prefetch_ahead`` and ``loops`` (P2 overrides with F2 free), with
+       a cover point on restart lines queued in a flush cycle (to be
+       confirmed)
+   * - 87
+     - The budget of a cold pass of unaligned 32-bit code falls one cycle
+       short at its start. A redirect to parcel 4 of cold line ``L`` is
+       taken in cycle ``t``. The first block lies in ``L`` alone, and its
+       burst is sent in ``t+3`` with beats in ``t+9`` and ``t+10``, so it
+       is offered in ``t+12``. The restart's probe of ``L+1`` in ``t+2``
+       sends its burst in ``t+4``, but the L2 returns bursts in order on
+       one data channel, so its beats come in ``t+11`` and ``t+12``. The
+       second block, which needs ``L+1``, is offered in ``t+14``, two
+       cycles after the first, whose eight instructions fill only one
+       decode group and a third. Decode then has a short cycle, and 2,049
+       instructions take 342 cycles (5.99 per cycle). From an aligned top
+       the second block lies in ``L`` and no cycle is lost.
+     - low
+     - None in the plan, which lists the case as a known issue. A block
+       may not take the lower beat of its second line alone, because an
+       error on either beat makes the whole line an error at the
+       interface.
+     - The rate from the top that ``cold_pass_unaligned`` and
+       ``cold_pass_unaligned_latency4`` print (5.99). Their checked window
+       now opens at the ninth instruction and leaves this case out.
+   * - 88
+     - The AR channel is held off, and buffers 9 and 8 hold older
+       prefetches. Prefetch A of line ``X`` takes buffer 7, the highest
+       free one, in cycle ``c``. Buffer 9 is freed in ``c+1``, and
+       prefetch B of line ``X+1`` takes it in ``c+2``. Both still wait when
+       the channel is ready again, and waiting prefetches send their
+       addresses from the highest ID down, so ``X+1`` leaves before ``X``.
+       The Prefetch section says that prefetches that wait together send
+       their addresses in the order in which they were taken, which
+       holds only while no higher buffer is freed between two of them.
+       Demand then waits for ``X`` behind ``X+1``, as in the line-crossing
+       case that the rule was meant to mend.
+     - low
+     - Waiting prefetches leave in the order in which they took their
+       buffers, by an allocation order kept with the buffers, or the text
+       gives the order by ID alone and drops the claim.
+     - ``prefetch_ahead`` with AR backpressure, checking the order of
+       prefetch addresses (to be confirmed)
+
+The reviewer also worked through, and found sound, the upper bits of block
+starts across the wrap at 2^64 and the step to 2^48, overrides and
+predecode redirects of a block whose predecessor lies at either boundary,
+a back-end redirect meeting an override, and canonical Sv39 targets, which
+always lie less than 2^47 apart. For the queue the reviewer recomputed the
+average and deficit of every loop of the Throughput table. A cycle model
+of the queue, the bus register and the rule of entry gave 8.00 per cycle
+from the third pass on for each of them, 6.86 for the loop beyond the
+bound, and no short cycle after the second pass in 24,572 random loops
+within the bound from random starting levels. Flushes in mid-loop, reset,
+rename backpressure, a block of 16 that meets a queue one entry too full,
+the decode threshold of 74, the bank layout and the 23,360 bits were also
+checked. For cold fetch the reviewer found sound an install meeting a
+probe or a lookup of its set in one cycle, an install split across its
+banks with the victim and the new line looked up in between, FENCE.I and
+flushes against held rows, forced installs against urgent replays, error
+lines, the cycle after a flush, and the 704 flops of the held tag rows. At
+six 32-bit instructions per cycle a line is used every 2.67 cycles. Each
+data bank then needs one read and one write per line, aligned or not, and
+the tag read port one probe and half a lookup read (aligned) or one
+(unaligned), so the arrays could serve 32 bytes per cycle against the 24
+needed. A prefetch at an L2 latency of 6 holds its buffer for about 12
+cycles, which needs 4.5 of the 8 buffers that prefetch may use, and its
+probe must come 10 cycles (240 bytes of code) before the first lookup of
+its line. After a redirect to cold code the three lines that the restart
+queues are probed while the first block waits on its own fill, and from
+an aligned top each of them arrives before demand needs it (row 87 gives
+the unaligned case). The lines of the next blocks that the window of
+three lets in again after a restart are probed in the same wait and cost
+no cycle, because the prefetcher then waits for P1's blocks anyway.
