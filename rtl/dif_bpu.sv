@@ -119,21 +119,22 @@ module dif_bpu
     input logic [    FTQ_IDX_W:0] keep_i,
 
     // Redirects and the winner
-    input  logic                         redirect_valid_i,
-    input  logic                         redirect_ready_i,
+    input  logic                          redirect_valid_i,
+    input  logic                          redirect_ready_i,
     // Repair uses only the slots and start bits of the named block, and the
     // fence fields of a redirect are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t                    redirect_i,
-    input  block_pred_t                  redirect_pred_i,
+    input  redirect_t                     redirect_i,
+    input  block_pred_t                   redirect_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ras_op_e                      redirect_ras_op_i,
-    input  logic                         pd_redirect_valid_i,
-    input  pd_redirect_t                 pd_redirect_i,
-    output win_t                         win_o,
-    output flush_t                       flush_o,
-    output logic                         override_due_o,
-    output logic         [FTQ_IDX_W-1:0] override_idx_o,
+    input  ras_op_e                       redirect_ras_op_i,
+    input  logic                          pd_redirect_valid_i,
+    input  pd_redirect_t                  pd_redirect_i,
+    input  logic         [VADDR_HI_W-1:0] pd_start_hi_i,
+    output win_t                          win_o,
+    output flush_t                        flush_o,
+    output logic                          override_due_o,
+    output logic         [ FTQ_IDX_W-1:0] override_idx_o,
 
     // Stack operation of the winner, recorded for its block
     output logic                    ras_op_write_o,
@@ -200,122 +201,120 @@ module dif_bpu
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P1 state
-  logic         [    VADDR_W-1:0]                                 p1_start;
-  logic         [ VADDR_HI_W-1:0]                                 p1_start_hi;
-  logic         [       XLEN-1:0]                                 win_base;
-  logic         [FTQ_ENTRIES-1:0][VADDR_HI_W-1:0]                 block_hi_q;
-  logic         [ VADDR_HI_W-1:0]                                 pd_start_hi;
-  logic                                                           p1_restart;
-  logic                                                           p1_active;
-  logic                                                           p1_fire;
-  logic                                                           p1_may_fire;
-  logic                                                           p1_first_q;
-  logic                                                           use_reset_vector;
-  block_pred_t                                                    p1_pred;
+  logic         [   VADDR_W-1:0]                               p1_start;
+  logic         [VADDR_HI_W-1:0]                               p1_start_hi;
+  logic         [      XLEN-1:0]                               win_base;
+  logic                                                        p1_restart;
+  logic                                                        p1_active;
+  logic                                                        p1_fire;
+  logic                                                        p1_may_fire;
+  logic                                                        p1_first_q;
+  logic                                                        use_reset_vector;
+  block_pred_t                                                 p1_pred;
 
   // P2 state
-  logic                                                           p2_valid_q;
-  logic         [  FTQ_IDX_W-1:0]                                 p2_idx_q;
-  logic         [  FTQ_IDX_W-1:0]                                 ckpt_p2_idx_q;
-  logic         [    VADDR_W-1:0]                                 p2_start_q;
-  logic         [ VADDR_HI_W-1:0]                                 p2_start_hi_q;
-  logic         [   OFFSET_W-1:0]                                 p2_p1_end_q;
-  logic                                                           p2_p1_taken_q;
-  logic         [    VADDR_W-1:0]                                 p2_p1_target_q;
-  hist_update_t                                                   p2_p1_update_q;
-  ras_op_e                                                        p2_p1_ras_op_q;
-  logic                                                           p2_l0_hit_q;
-  btb_entry_t                                                     p2_l0_entry_q;
-  logic         [   L1_TAG_W-1:0]                                 p2_tag_q;
-  logic                                                           p2_top_valid_q;
-  logic         [ RAS_ADDR_W-1:0]                                 p2_top_addr_q;
-  logic                                                           p2_first_q;
-  logic                                                           p2_l2_lost_q;
-  logic                                                           p2_kill;
-  ras_op_e                                                        p2_ras_op;
-  logic                                                           p2_differs;
-  logic         [    L1_WAYS-1:0]                                 way_first;
+  logic                                                        p2_valid_q;
+  logic         [ FTQ_IDX_W-1:0]                               p2_idx_q;
+  logic         [ FTQ_IDX_W-1:0]                               ckpt_p2_idx_q;
+  logic         [   VADDR_W-1:0]                               p2_start_q;
+  logic         [VADDR_HI_W-1:0]                               p2_start_hi_q;
+  logic         [  OFFSET_W-1:0]                               p2_p1_end_q;
+  logic                                                        p2_p1_taken_q;
+  logic         [   VADDR_W-1:0]                               p2_p1_target_q;
+  hist_update_t                                                p2_p1_update_q;
+  ras_op_e                                                     p2_p1_ras_op_q;
+  logic                                                        p2_l0_hit_q;
+  btb_entry_t                                                  p2_l0_entry_q;
+  logic         [  L1_TAG_W-1:0]                               p2_tag_q;
+  logic                                                        p2_top_valid_q;
+  logic         [RAS_ADDR_W-1:0]                               p2_top_addr_q;
+  logic                                                        p2_first_q;
+  logic                                                        p2_l2_lost_q;
+  logic                                                        p2_kill;
+  ras_op_e                                                     p2_ras_op;
+  logic                                                        p2_differs;
+  logic         [   L1_WAYS-1:0]                               way_first;
 
-  logic                                                           p2_override;
-  logic         [    L1_WAYS-1:0]                                 way_hit;
-  logic                                                           l1_hit;
-  logic         [   L1_WAY_W-1:0]                                 l1_way;
-  block_pred_t                                                    p2_pred;
-  btb_entry_t                                                     p2_entry;
-  dir_src_e     [      SLOTS-1:0]                                 p2_alt;
-  logic         [      SLOTS-1:0]                                 p2_alt_used;
-  logic         [      SLOTS-1:0][  SC_SUM_W-1:0]                 p2_tage_term;
-  logic                                                           p2_l2_hit;
+  logic                                                        p2_override;
+  logic         [   L1_WAYS-1:0]                               way_hit;
+  logic                                                        l1_hit;
+  logic         [  L1_WAY_W-1:0]                               l1_way;
+  block_pred_t                                                 p2_pred;
+  btb_entry_t                                                  p2_entry;
+  dir_src_e     [     SLOTS-1:0]                               p2_alt;
+  logic         [     SLOTS-1:0]                               p2_alt_used;
+  logic         [     SLOTS-1:0][SC_SUM_W-1:0]                 p2_tage_term;
+  logic                                                        p2_l2_hit;
 
   // P2 candidates, the L1 ways and then L0
-  logic         [ Candidates-1:0]                                 candidate_sel;
-  logic         [ Candidates-1:0]                                 candidate_hit;
-  btb_entry_t   [ Candidates-1:0]                                 candidate_raw;
-  btb_entry_t   [ Candidates-1:0]                                 candidate_entry;
-  block_pred_t  [ Candidates-1:0][  Outcomes-1:0]                 candidate_pred;
-  logic         [ Candidates-1:0][  Outcomes-1:0]                 candidate_differs;
-  logic         [ Candidates-1:0][  Outcomes-1:0][     SLOTS-1:0] candidate_reached;
-  block_pred_t  [   Outcomes-1:0]                                 outcome_pred;
-  logic         [   Outcomes-1:0]                                 outcome_differs;
-  logic         [   Outcomes-1:0][     SLOTS-1:0]                 outcome_reached;
-  logic         [   Outcomes-1:0]                                 outcome_sel;
-  logic         [ Candidates-1:0][     SLOTS-1:0]                 candidate_cond;
-  logic         [ Candidates-1:0][     SLOTS-1:0][LOOP_KEY_W-1:0] candidate_key;
+  logic         [Candidates-1:0]                               candidate_sel;
+  logic         [Candidates-1:0]                               candidate_hit;
+  btb_entry_t   [Candidates-1:0]                               candidate_raw;
+  btb_entry_t   [Candidates-1:0]                               candidate_entry;
+  block_pred_t  [Candidates-1:0][Outcomes-1:0]                 candidate_pred;
+  logic         [Candidates-1:0][Outcomes-1:0]                 candidate_differs;
+  logic         [Candidates-1:0][Outcomes-1:0][     SLOTS-1:0] candidate_reached;
+  block_pred_t  [  Outcomes-1:0]                               outcome_pred;
+  logic         [  Outcomes-1:0]                               outcome_differs;
+  logic         [  Outcomes-1:0][   SLOTS-1:0]                 outcome_reached;
+  logic         [  Outcomes-1:0]                               outcome_sel;
+  logic         [Candidates-1:0][   SLOTS-1:0]                 candidate_cond;
+  logic         [Candidates-1:0][   SLOTS-1:0][LOOP_KEY_W-1:0] candidate_key;
 
   // Registered P2 override
-  logic                                                           override_q;
-  logic         [  FTQ_IDX_W-1:0]                                 override_idx_q;
-  logic         [    VADDR_W-1:0]                                 override_target_q;
-  ras_op_e                                                        override_ras_op_q;
+  logic                                                        override_q;
+  logic         [ FTQ_IDX_W-1:0]                               override_idx_q;
+  logic         [   VADDR_W-1:0]                               override_target_q;
+  ras_op_e                                                     override_ras_op_q;
 
   // P3 and P4 stages
-  logic                                                           p3_valid;
-  logic                                                           p3_override;
-  logic         [  FTQ_IDX_W-1:0]                                 p3_idx;
-  block_pred_t                                                    p3_pred;
-  logic         [       XLEN-1:0]                                 p3_base;
-  logic                                                           p4_valid;
-  logic                                                           p4_override;
-  block_pred_t                                                    p4_pred;
-  logic         [       XLEN-1:0]                                 p4_base;
-  loop_ckpt_t                                                     p4_loop_ckpt;
+  logic                                                        p3_valid;
+  logic                                                        p3_override;
+  logic         [ FTQ_IDX_W-1:0]                               p3_idx;
+  block_pred_t                                                 p3_pred;
+  logic         [      XLEN-1:0]                               p3_base;
+  logic                                                        p4_valid;
+  logic                                                        p4_override;
+  block_pred_t                                                 p4_pred;
+  logic         [      XLEN-1:0]                               p4_base;
+  loop_ckpt_t                                                  p4_loop_ckpt;
   // The late stages fill only the final fields of the trace.
   /* verilator lint_off UNUSEDSIGNAL */
-  trace_t                                                         final_trace;
+  trace_t                                                      final_trace;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Registered P3 override
-  logic                                                           override3_q;
-  logic         [  FTQ_IDX_W-1:0]                                 override3_idx_q;
-  logic         [    VADDR_W-1:0]                                 override3_target_q;
-  ras_op_e                                                        override3_ras_op_q;
+  logic                                                        override3_q;
+  logic         [ FTQ_IDX_W-1:0]                               override3_idx_q;
+  logic         [   VADDR_W-1:0]                               override3_target_q;
+  ras_op_e                                                     override3_ras_op_q;
 
   // Registered P4 override
-  logic                                                           override4_q;
-  logic         [  FTQ_IDX_W-1:0]                                 override4_idx_q;
-  logic         [    VADDR_W-1:0]                                 override4_target_q;
-  ras_op_e                                                        override4_ras_op_q;
+  logic                                                        override4_q;
+  logic         [ FTQ_IDX_W-1:0]                               override4_idx_q;
+  logic         [   VADDR_W-1:0]                               override4_target_q;
+  ras_op_e                                                     override4_ras_op_q;
 
   // Arbitration
-  logic                                                           empty;
-  logic                                                           backend_valid;
-  logic                                                           pd_valid;
-  logic         [       KeyW-1:0]                                 backend_key;
-  logic         [       KeyW-1:0]                                 pd_key;
-  logic         [       KeyW-1:0]                                 p2_key;
-  logic         [       KeyW-1:0]                                 override_key;
-  logic         [       KeyW-1:0]                                 override3_key;
-  logic         [       KeyW-1:0]                                 override4_key;
-  logic                                                           backend_win;
-  logic                                                           pd_win;
-  logic                                                           p4_win;
-  logic                                                           p3_win;
-  logic                                                           p2_win;
-  logic                                                           override_win;
-  logic                                                           reset_win;
+  logic                                                        empty;
+  logic                                                        backend_valid;
+  logic                                                        pd_valid;
+  logic         [      KeyW-1:0]                               backend_key;
+  logic         [      KeyW-1:0]                               pd_key;
+  logic         [      KeyW-1:0]                               p2_key;
+  logic         [      KeyW-1:0]                               override_key;
+  logic         [      KeyW-1:0]                               override3_key;
+  logic         [      KeyW-1:0]                               override4_key;
+  logic                                                        backend_win;
+  logic                                                        pd_win;
+  logic                                                        p4_win;
+  logic                                                        p3_win;
+  logic                                                        p2_win;
+  logic                                                        override_win;
+  logic                                                        reset_win;
 
   // Stack operation of a redirect that wins
-  ras_op_e                                                        win_ras_op;
+  ras_op_e                                                     win_ras_op;
 
   // Run P1 with the L0 lookup, RAM reads and allocation. Of the overrides
   // decided in one cycle, the one of the oldest block wins in the next.
@@ -647,17 +646,6 @@ module dif_bpu
     end
   end
 
-  // Keep bits 63 to 48 of every block in flight for its predecode redirect,
-  // written with the FTQ entry that the block takes
-  always_ff @(posedge clk_i) begin
-    if (p1_fire && (alloc_idx_i < FTQ_IDX_W'(FTQ_ENTRIES))) begin
-      block_hi_q[alloc_idx_i] <= p1_start_hi;
-    end
-  end
-
-  assign pd_start_hi = (pd_redirect_i.ftq_idx < FTQ_IDX_W'(FTQ_ENTRIES)) ?
-                       block_hi_q[pd_redirect_i.ftq_idx] : '0;
-
   always_ff @(posedge clk_i) begin
     if (p1_fire) begin
       p2_idx_q       <= alloc_idx_i;
@@ -740,7 +728,7 @@ module dif_bpu
       win_o.src     = RSRC_PREDECODE;
       win_o.ftq_idx = pd_redirect_i.ftq_idx;
       win_o.target  = pd_redirect_i.pred.target;
-      win_base      = {pd_start_hi, pd_redirect_i.pred.start};
+      win_base      = {pd_start_hi_i, pd_redirect_i.pred.start};
     end else if (p4_win) begin
       win_o.valid   = 1'b1;
       win_o.src     = RSRC_P4;
@@ -929,7 +917,7 @@ module dif_bpu
   `DIF_ASSERT(P2FollowsDirections_A, p2_valid_q |-> follows_directions(p2_pred, tage_taken_i),
               clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(P2StartHiKnown_A, p2_valid_q ? p2_start_hi_q : '0, clk_i, rst_ni)
-  `DIF_ASSERT_KNOWN(PdStartHiKnown_A, pd_win ? pd_start_hi : '0, clk_i, rst_ni)
+  `DIF_ASSERT_KNOWN(PdStartHiKnown_A, pd_win ? pd_start_hi_i : '0, clk_i, rst_ni)
   `DIF_ASSERT(P3Held_A, p3_valid |-> held_i[p3_idx], clk_i, rst_ni)
   `DIF_ASSERT(P4Held_A, p4_valid |-> held_i[p4_idx_o], clk_i, rst_ni)
   `DIF_ASSERT(OverrideHeld_A, override_q |-> held_i[override_idx_q], clk_i, rst_ni)

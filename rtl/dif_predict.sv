@@ -182,6 +182,7 @@ module dif_predict
   logic                                             alloc_valid;
   logic                                             alloc_restart;
   logic          [  VADDR_HI_W-1:0]                 alloc_start_hi;
+  logic          [  VADDR_HI_W-1:0]                 pd_start_hi;
   block_pred_t                                      alloc_pred;
   logic                                             alloc_ready;
   logic          [   FTQ_IDX_W-1:0]                 alloc_idx;
@@ -317,6 +318,7 @@ module dif_predict
       .redirect_ras_op_i    (redirect_ras_op),
       .pd_redirect_valid_i  (pd_redirect_valid_i),
       .pd_redirect_i        (pd_redirect_i),
+      .pd_start_hi_i        (pd_start_hi),
       .win_o                (win),
       .flush_o              (flush_o),
       .override_due_o       (override_due),
@@ -397,15 +399,20 @@ module dif_predict
   );
 
   dif_ckpt_keep u_ckpt_keep (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .hist_ckpt_i   (hist_ckpt),
-      .ras_ckpt_i    (ras_ckpt),
-      .alloc_ckpt_o  (alloc_ckpt),
-      .ckpt_rd_i     (ckpt_rd),
-      .repair_kept_i (repair_kept),
-      .repair_kept2_i(repair_kept2),
-      .repair_ckpt_o (repair_ckpt)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hist_ckpt_i     (hist_ckpt),
+      .ras_ckpt_i      (ras_ckpt),
+      .alloc_ckpt_o    (alloc_ckpt),
+      .ckpt_rd_i       (ckpt_rd),
+      .repair_kept_i   (repair_kept),
+      .repair_kept2_i  (repair_kept2),
+      .repair_ckpt_o   (repair_ckpt),
+      .p1_fire_i       (p1_fire),
+      .alloc_idx_i     (alloc_idx),
+      .alloc_start_hi_i(alloc_start_hi),
+      .pd_idx_i        (pd_redirect_i.ftq_idx),
+      .pd_start_hi_o   (pd_start_hi)
   );
 
   dif_hist u_hist (
