@@ -209,15 +209,18 @@ arrays by set parity, so the two half lines of any block are read in one
 cycle. The data arrays are single-port RAMs. The tags of a bank share one
 two-port RAM whose rows hold all eight ways, and an install writes its
 way's tag through the bit mask. Valid bits and pseudo-LRU state are flops.
+A lookup reads only the rows that its block needs and the arrays do not
+still hold from their last read, so on straight code a block reads one
+data bank and the tags once a line.
 
 Ten fill buffers, each with its own AXI ID, fetch lines as two-beat bursts.
 A miss merges into a fill already open for its line. Responses may return
-in any order with interleaved beats. A fill writes its line in a cycle that
-fetch does not use, or takes the array after waiting 4 cycles. The
-prefetcher walks the FTQ ahead of fetch and probes the tags in free cycles,
-or after waiting 8 cycles, translating through the ITLB's second port. It
-prefetches only the first line of a block and keeps two fill buffers free
-for demand misses.
+in any order with interleaved beats. A fill writes each half line in a
+cycle in which fetch does not read its bank, or takes the arrays after
+waiting 4 cycles. The prefetcher walks the FTQ ahead of fetch and probes
+the tags in cycles in which fetch does not read them, or after waiting 8
+cycles, translating through the ITLB's second port. It prefetches only the
+first line of a block and keeps two fill buffers free for demand misses.
 
 The ITLB holds 48 entries in flops for pages of 4 KiB to 512 GiB, with
 ASIDs and global bits. It translates in S and U mode under Sv39 or Sv48 and

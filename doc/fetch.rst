@@ -74,13 +74,66 @@ physical page number.
 
 The data arrays go through ``dif_ram_1rw`` and the tag arrays through
 ``dif_ram_1r1w``. An install writes the tag of its way through the bit
-mask and leaves the other seven ways of the row unchanged. The arrays
-still take one operation per cycle, because the data arrays are
-single-port, so a read and an install of one tag row never meet. A
-demand read always serves F1 or an F2 replay, and the tag compare happens
-only in the cycle right after the read, so a result never depends on what
-a RAM shows later. A line is installed into the first invalid way
-of its set, else into the pseudo-LRU way.
+mask and leaves the other seven ways of the row unchanged. Each data bank
+takes one read or one write per cycle, because its RAMs are single-port.
+The tag arrays take a read and a write in the same cycle, and a read of
+the row being written returns the old row. A RAM wrapper keeps the word of
+its last read at its output, so a bank that is not read again still shows
+the row it read last. A line is installed into the first invalid way of
+its set, else into the pseudo-LRU way.
+
+Lookups
+~~~~~~~
+
+A demand lookup is the F1 read of an offered request or an F2 replay. For
+a block that starts in line ``L`` it needs the rows below, with row
+numbers taken modulo 64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - ``start[5:1]``
+     - Data bank 0
+     - Data bank 1
+     - Tags
+   * - 0
+     - Row ``L``
+     - None
+     - Line ``L``
+   * - 1 to 15
+     - Row ``L``
+     - Row ``L``
+     - Line ``L``
+   * - 16
+     - None
+     - Row ``L``
+     - Line ``L``
+   * - 17 to 31
+     - Row ``L+1``
+     - Row ``L``
+     - Lines ``L`` and ``L+1``
+
+The arrays hold rows for later lookups. Each data bank holds the row of
+its last read. The tag rows of the last lookup that read the tags, which
+are those of its lines ``L`` and ``L+1``, are copied into registers. An
+install drops a held data row when it writes its half line into that row,
+and a held tag row when it writes its tag into that row. A tag row that
+an install writes in the cycle of its read is not held. FENCE.I and reset
+drop every held row, and a flush drops none.
+
+A lookup reads the tag rows of lines ``L`` and ``L+1`` unless every line
+it needs is held, and it reads each data bank that it needs at a row that
+the bank does not hold. A lookup whose rows are all held reads no array.
+In F2 the compare uses the held rows exactly as if they had been read, so
+the block pays nothing for them. Every lookup samples the valid bits of
+both sets and sees the arrays as they stood at the start of its cycle,
+and its compare happens only in the cycle right after it.
+
+On straight code each block after the first reads at most one data bank,
+and the tags are read at most once per line. A block at ``start[5:1]`` of
+0 or 16 needs one bank. A block in between finds the half line that it
+shares with the block before it held, and reads only the other bank.
 
 Stage timing
 ------------
@@ -93,8 +146,9 @@ Stage timing
      - Work
    * - F1
      - ITLB compare of the first page and, for a page-crossing block, of
-       the next page. Tags of both lines and data of both half lines are
-       read. The valid bits of both sets are sampled.
+       the next page. The lookup reads the rows that the block needs and
+       the arrays do not hold (see Lookups). The valid bits of both sets
+       are sampled.
    * - F2
      - ITLB entry read and checks, tag compare, way select and alignment. A
        part that hits is final. A part that missed the ITLB sends its TLB
@@ -278,22 +332,47 @@ so a new miss to the same line takes a new buffer and ID.
 Array arbitration
 -----------------
 
-Each cycle the arrays serve one of these, in this order:
+The tag read port, the tag write port and each data bank serve at most
+one request per cycle. Requests take them in this order:
 
 #. A fill install that has waited 4 cycles, except in the cycle after a
-   flush and in an urgent replay cycle. ``fetch_req_ready`` is low in that
+   flush and in an urgent replay cycle. It writes every half line that it
+   has left. No lookup is made and ``fetch_req_ready`` is low in that
    cycle.
-#. A prefetch probe that has waited 8 cycles, with the same exceptions.
+#. A prefetch probe that has waited 8 cycles, with the same exceptions and
+   not in the cycle of a forced install. No lookup is made and
    ``fetch_req_ready`` is low in that cycle.
-#. An F2 replay.
-#. The F1 read of an offered request, unless F2 holds a block that waits on
-   a translation or a fill and no flush is valid.
-#. A fill install.
-#. A prefetch probe.
+#. An F2 replay lookup.
+#. The F1 lookup of an offered request, unless F2 holds a block that waits
+   on a translation or a fill and no flush is valid.
+#. A fill install, in each data bank that the lookup does not read.
+#. A prefetch probe, when the lookup does not read the tags.
 
-The F1 read is made for an offered request before it is known whether F2
-frees up in the same cycle, so that the array enables do not wait for the
-tag compare. A read whose request is not taken is simply lost.
+The F1 lookup is made for an offered request before it is known whether
+F2 frees up in the same cycle, so that the array enables do not wait for
+the tag compare. A read whose request is not taken is simply lost, and the
+rows that it read are held as after any other read.
+
+An install writes the two half lines of its line into their banks in one
+cycle when both banks are free, and otherwise one half line in each of two
+cycles, bank by bank as each comes free. The tag is written and the way's
+valid bit is cleared with the first half line. The valid bit is set and
+the pseudo-LRU tree is updated with the second. In between, the way holds
+no valid line and a lookup finds the line in its Full fill buffer, which
+moves to Last after the second half line. The wait of an install counts
+from its request to its last half line, so a forced install writes only
+what is left. A lookup that reads a tag row in the cycle in which an
+install writes it sees the old row, misses the new line and finds it in
+its fill buffer.
+
+A probe reads the tag rows of its line and the next, and compares its
+line in the next cycle with a compare and a sample of the valid bits of
+its own. It can therefore share a cycle with a lookup that reads only
+data or nothing, and with an install. A probe is not made while the
+install that the fill unit requests lies in the probe's set. A probe in
+the cycle of that install's last half line would read the old tag row
+and compare it after the fill buffer has left Full, and it would fetch
+the line a second time.
 
 Neither an install nor a probe ever takes the cycle after a flush, which
 is the F1 cycle of the first block after a redirect. An urgent replay is
@@ -664,11 +743,13 @@ The tags of a bank share one array of 32 rows of 352 bits (11,264 bits),
 above the wrapper's threshold, so they sit in fakeregfile macros rather
 than in about 22,500 flops. The shared row depends on the bit mask of
 ``dif_ram_1r1w``. The single-port fakeram macros have no write mask, and in
-them every install would need a read of the row first. The tag compare
-starts at the macro outputs and the wrapper's hold multiplexer. In a
-synthesis of ``dif_fetch`` alone, by ideal clocks before buffering, the
-path from the tag arrays through the compare to the fill buffers'
-allocation meets the clock with 273 ps to spare.
+them every install would need a read of the row first. The held tag rows
+take 704 flops, because probes use the same read port and would change
+what the macros show. The demand compare starts at the macro outputs and
+the wrapper's hold multiplexer, followed by a multiplexer between them and
+the held rows whose select is a register. The array enables of a lookup
+depend on a compare of the offered block's set and ``start[5:1]`` with the
+held rows, which are registers, beside the request's valid bit.
 
 The micro-op cache's F2 path runs from the way RAMs through the tag
 compare, the way select and the covered mask, and the hit bit then waits
@@ -685,6 +766,7 @@ clock by 100 ps by ideal clocks, on the unbuffered fan-out of the set
 index into the set's valid bits and signatures, and meets it by the
 layout estimate.
 
-A prefetch probe forced after its wait costs demand fetch one cycle. It
-happens only when the prefetch queue runs ahead of a fetch that reads the
-arrays in every cycle for eight cycles.
+A forced install or probe costs demand fetch one cycle. An install is
+forced only when lookups keep a bank that it still has to write busy for
+4 cycles after its request, and a probe only when lookups read the tags
+in 8 cycles in a row.

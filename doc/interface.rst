@@ -649,10 +649,11 @@ Collisions
        then offset. The others are dropped, because the winner flushes
        them or they name a younger block.
    * - Fill write, prefetch probe and demand fetch on one cache array
-     - Demand fetch first. A fill write takes the first cycle without a
-       fetch lookup, or the array after waiting 4 cycles, and then the
-       fetch waits one cycle. A probe takes a free cycle. Neither takes the
-       first cycle after a redirect.
+     - Demand fetch first. A fill write takes each data bank in a cycle in
+       which the fetch lookup does not read it, or the arrays after
+       waiting 4 cycles, and then the fetch waits one cycle. A probe takes
+       a cycle in which the lookup does not read the tags. Neither takes
+       the first cycle after a redirect.
    * - Two misses on one line
      - The second merges into the fill buffer of the first, and both are
        served by one burst.
