@@ -353,6 +353,13 @@ F2 frees up in the same cycle, so that the array enables do not wait for
 the tag compare. A read whose request is not taken is simply lost, and the
 rows that it read are held as after any other read.
 
+The fill unit requests one install at a time, from the lowest Full buffer
+that is not discarded and holds no error. It chooses the way in the cycle
+before the request. The next request follows in the cycle after the last
+half line of the one before, unless both lines lie in one set, in which
+case one cycle passes between them so that the way is chosen from valid
+bits that show the earlier install.
+
 An install writes the two half lines of its line into their banks in one
 cycle when both banks are free, and otherwise one half line in each of two
 cycles, bank by bank as each comes free. The tag is written and the way's
@@ -389,15 +396,20 @@ The prefetcher takes ``prefetch_req`` into a two-entry queue. A block that
 starts in the line just queued is not queued again. A flush empties the
 queue. An entry is dropped once demand fetch accepts its block or a later
 one, because the demand lookup covers it. The oldest entry is probed only
-while more than two buffers are free, which keeps two for demand misses.
+while more than two buffers are free, which keeps two for demand misses,
+and while more than three are free in the cycle after a probe, which
+keeps room for the miss of that probe too.
 
 A probe looks up the block's first page on ITLB port 1 and reads the tags.
 In the next cycle the translation completes. A probe that misses the ITLB,
 or faults, is dropped there without a TLB request. Otherwise the tags are
-compared, and a miss that no live
-buffer holds takes a free buffer as a prefetch, again only while more than
-two are free. Only the first line of a block is prefetched, because the
-block that follows sequentially starts in the second one.
+compared, and a miss that no live buffer holds takes the highest free
+buffer as a prefetch, again only while more than two are free. Demand
+misses take the lowest free buffers, so a prefetch miss is taken in the
+same cycle as they are. A prefetch miss of a line that a demand part
+requests in the same cycle is dropped, because the demand request covers
+it. Only the first line of a block is prefetched, because the block that
+follows sequentially starts in the second one.
 
 Response
 --------
