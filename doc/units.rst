@@ -339,23 +339,26 @@ are those of :doc:`fetch`.
      - all
      - FENCE.I and SFENCE.VMA accepted on the redirect port. The micro-op
        cache takes either.
-   * - ``icache_rd_*_o``, ``icache_ppn_*_o``, ``icache_touch_o``,
-       ``icache_hit_*_i``, ``icache_half_*_i``
+   * - ``icache_lookup_o``, ``icache_rd_*_o``, ``icache_need_*_i``,
+       ``icache_ppn_*_o``, ``icache_touch_o``, ``icache_hit_*_i``,
+       ``icache_half_*_i``
      - ``dif_icache``
-     - Array read in F1 or in an F2 replay, the physical pages of the
-       compare, and the hits and half lines in F2
+     - Lookup in F1 or in an F2 replay with the rows that it must read,
+       the physical pages of the compare, and the hits and half lines in
+       F2
    * - ``fill_req_*``, ``fill_done_*_i``, ``fill_fwd_*``
      - ``dif_icache_fill``
      - Buffer requests of the missing parts, the buffers that already hold
        their lines, and the lines of the buffers that the parts wait on
-   * - ``fill_wr_req_i``, ``fill_go_o``, ``fill_issued_i``,
+   * - ``fill_wr_left_i``, ``fill_go_o``, ``fill_issued_i``,
        ``prefetch_issued_i``
      - ``dif_icache_fill``
-     - Install request and its grant of the arrays, and the events of
-       issued fills and prefetches
+     - Half lines that the install has left and their grant by data bank,
+       and the events of issued fills and prefetches
    * - ``f1_read_o``, ``probe_*``
-     - ``dif_prefetch``
-     - Block accepted in F1, and the probe of the arrays with its grant
+     - ``dif_prefetch``, ``dif_icache``
+     - Block accepted in F1, and the probe of the tags with its grant and
+       the hold while its set is installed
    * - ``uc_*``
      - ``dif_uop_cache``
      - Lookup in F1, compare in F2 with its page and first-block flag,

@@ -204,8 +204,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now, ``decode_rate`` seed 1, which misses the decode
-path target on a cold first pass (see Decode path rate).
+No run is listed now.
 
 Common checks
 -------------
@@ -955,19 +954,12 @@ Note that on the straight-line test the cycles that the micro-op cache
 delivers count as short cycles of decode, under the cached block in F3 or
 the group cut at a waiting cached block.
 
-On this design ``decode_rate_warm`` gives 6.00 instructions per cycle at
-seeds 1 and 17 with no short cycle, so the decode path itself keeps up
-with its target. ``decode_rate`` gives 4.16 at seed 1 (4.14, and 4.13 at seed
-17, on the design the test was written on), and every short cycle is fetch late with a request waiting. On the cold
-pass every 64-byte line holds the instruction cache arrays for four cycles
-(two demand reads, its install and its prefetch probe, see :doc:`fetch`,
-Array arbitration), and a probe waits up to 8 cycles behind demand reads,
-so prefetch stays about two lines ahead and demand fetch waits on a fill
-for most lines. Runs of seed 1 with changes that are in neither the design
-nor the test list agree with this. With the L2 model's latency set to 4
-cycles and its address channel always ready the rate stayed at 4.16. A
-prefetch queue of 8 blocks did not raise it, and a probe wait of 2 cycles
-raised it to 4.98, also with the short L2 latency.
+On this design ``decode_rate`` gives 6.00 instructions per cycle at seed 1
+(9,000 micro-ops in 1,500 cycles) and ``decode_rate_warm`` gives 6.00 at
+seeds 1 and 17 (6,498 in 1,083 cycles), all with no short cycle. On the
+cold pass a block reads at most one data bank and the tags at most once a
+line, so installs and probes find free cycles and prefetch keeps ahead of
+fetch (see :doc:`fetch`, Lookups and Array arbitration).
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~

@@ -79,10 +79,12 @@ module dif_fetch
   logic uc_fence;
 
   // Instruction cache
-  logic rd_tag;
-  logic rd_data;
+  logic lookup;
   logic [IC_SET_W-1:0] rd_set;
   logic rd_odd;
+  logic rd_inner;
+  logic [1:0] need_bank;
+  logic need_tag;
   logic [IC_TAG_W-1:0] ppn_lo;
   logic [IC_TAG_W-1:0] ppn_hi;
   logic [1:0] touch;
@@ -104,8 +106,8 @@ module dif_fetch
   logic [1:0] fwd_ready;
   logic [1:0] fwd_error;
   logic [1:0][2*IC_HALF_W-1:0] fwd_data;
-  logic fill_wr_req;
-  logic fill_go;
+  logic [1:0] fill_wr_left;
+  logic [1:0] fill_go;
   logic [IC_LINE_W-1:0] fill_wr_line;
   logic [IC_WAY_W-1:0] fill_wr_way;
   logic [IC_SET_W-1:0] victim_set;
@@ -116,14 +118,15 @@ module dif_fetch
 
   // Prefetch
   logic f1_read;
-  logic pf_room;
+  logic [1:0] pf_room;
   logic probe_req;
   logic probe_force;
   logic probe_go;
   logic [XLEN-PAGE_OFFSET_W-1:0] probe_page;
   logic [IC_SET_W-1:0] probe_set;
-  logic probe_check;
+  logic probe_clash;
   logic [IC_TAG_W-1:0] probe_ppn;
+  logic probe_hit;
   logic pf_miss_valid;
   logic [IC_LINE_W-1:0] pf_miss_line;
 
@@ -140,74 +143,74 @@ module dif_fetch
 
   // F1 and F2 control
   dif_fetch_control u_control (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .fetch_req_valid_i(fetch_req_valid_i),
-      .fetch_req_ready_o(fetch_req_ready_o),
-      .fetch_req_i      (fetch_req_i),
-      .flush_i          (flush_i),
-      .ftq_head_i       (ftq_head_i),
-      .redirect_accept_i(redirect_accept_i),
-      .redirect_cause_i (redirect_i.cause),
-      .resp_valid_o     (resp_valid_o),
-      .resp_ready_i     (resp_ready_i),
-      .resp_o           (resp_o),
-      .itlb_page_o      (itlb_page),
-      .itlb_result_i    (itlb_result),
-      .itlb_late_i      (itlb_late),
-      .itlb_translate_i (translate),
-      .itlb_miss_valid_o(miss_valid),
-      .itlb_miss_vpn_o  (miss_vpn),
-      .itlb_miss_done_i (miss_done),
-      .itlb_miss_xlat_i (miss_xlat),
-      .fence_o          (fence),
-      .sfence_o         (sfence),
-      .uc_fence_o       (uc_fence),
-      .icache_rd_tag_o  (rd_tag),
-      .icache_rd_data_o (rd_data),
-      .icache_rd_set_o  (rd_set),
-      .icache_rd_odd_o  (rd_odd),
-      .icache_ppn_lo_o  (ppn_lo),
-      .icache_ppn_hi_o  (ppn_hi),
-      .icache_touch_o   (touch),
-      .icache_hit_lo_i  (hit_lo),
-      .icache_hit_hi_i  (hit_hi),
-      .icache_half_a_i  (half_a),
-      .icache_half_b_i  (half_b),
-      .fill_req_valid_o (fill_req_valid),
-      .fill_req_line_o  (fill_req_line),
-      .fill_req_ok_i    (fill_req_ok),
-      .fill_req_id_i    (fill_req_id),
-      .fill_done_hit_i  (done_hit),
-      .fill_done_ripe_i (done_ripe),
-      .fill_done_error_i(done_error),
-      .fill_done_data_i (done_data),
-      .fill_fwd_id_o    (fwd_id),
-      .fill_fwd_ready_i (fwd_ready),
-      .fill_fwd_error_i (fwd_error),
-      .fill_fwd_data_i  (fwd_data),
-      .fill_wr_req_i    (fill_wr_req),
-      .fill_go_o        (fill_go),
-      .fill_issued_i    (fill_issued),
-      .prefetch_issued_i(prefetch_issued),
-      .f1_read_o        (f1_read),
-      .probe_req_i      (probe_req),
-      .probe_force_i    (probe_force),
-      .probe_go_o       (probe_go),
-      .probe_page_i     (probe_page),
-      .probe_set_i      (probe_set),
-      .probe_check_i    (probe_check),
-      .probe_ppn_i      (probe_ppn),
-      .uc_lookup_o      (uc_lookup),
-      .uc_cmp_o         (uc_cmp),
-      .uc_cmp_ok_o      (uc_cmp_ok),
-      .uc_cmp_ppn_o     (uc_cmp_ppn),
-      .uc_first_o       (uc_first),
-      .uc_hit_i         (uc_hit),
-      .uc_rec_i         (uc_rec),
-      .uc_fill_hold_o   (uc_fill_hold),
-      .uc_fill_go_i     (uc_fill_go),
-      .events_o         (events_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_req_valid_i (fetch_req_valid_i),
+      .fetch_req_ready_o (fetch_req_ready_o),
+      .fetch_req_i       (fetch_req_i),
+      .flush_i           (flush_i),
+      .ftq_head_i        (ftq_head_i),
+      .redirect_accept_i (redirect_accept_i),
+      .redirect_cause_i  (redirect_i.cause),
+      .resp_valid_o      (resp_valid_o),
+      .resp_ready_i      (resp_ready_i),
+      .resp_o            (resp_o),
+      .itlb_page_o       (itlb_page),
+      .itlb_result_i     (itlb_result),
+      .itlb_late_i       (itlb_late),
+      .itlb_translate_i  (translate),
+      .itlb_miss_valid_o (miss_valid),
+      .itlb_miss_vpn_o   (miss_vpn),
+      .itlb_miss_done_i  (miss_done),
+      .itlb_miss_xlat_i  (miss_xlat),
+      .fence_o           (fence),
+      .sfence_o          (sfence),
+      .uc_fence_o        (uc_fence),
+      .icache_lookup_o   (lookup),
+      .icache_rd_set_o   (rd_set),
+      .icache_rd_odd_o   (rd_odd),
+      .icache_rd_inner_o (rd_inner),
+      .icache_need_tag_i (need_tag),
+      .icache_need_bank_i(need_bank),
+      .icache_ppn_lo_o   (ppn_lo),
+      .icache_ppn_hi_o   (ppn_hi),
+      .icache_touch_o    (touch),
+      .icache_hit_lo_i   (hit_lo),
+      .icache_hit_hi_i   (hit_hi),
+      .icache_half_a_i   (half_a),
+      .icache_half_b_i   (half_b),
+      .fill_req_valid_o  (fill_req_valid),
+      .fill_req_line_o   (fill_req_line),
+      .fill_req_ok_i     (fill_req_ok),
+      .fill_req_id_i     (fill_req_id),
+      .fill_done_hit_i   (done_hit),
+      .fill_done_ripe_i  (done_ripe),
+      .fill_done_error_i (done_error),
+      .fill_done_data_i  (done_data),
+      .fill_fwd_id_o     (fwd_id),
+      .fill_fwd_ready_i  (fwd_ready),
+      .fill_fwd_error_i  (fwd_error),
+      .fill_fwd_data_i   (fwd_data),
+      .fill_wr_left_i    (fill_wr_left),
+      .fill_go_o         (fill_go),
+      .fill_issued_i     (fill_issued),
+      .prefetch_issued_i (prefetch_issued),
+      .f1_read_o         (f1_read),
+      .probe_req_i       (probe_req),
+      .probe_force_i     (probe_force),
+      .probe_go_o        (probe_go),
+      .probe_page_i      (probe_page),
+      .probe_clash_i     (probe_clash),
+      .uc_lookup_o       (uc_lookup),
+      .uc_cmp_o          (uc_cmp),
+      .uc_cmp_ok_o       (uc_cmp_ok),
+      .uc_cmp_ppn_o      (uc_cmp_ppn),
+      .uc_first_o        (uc_first),
+      .uc_hit_i          (uc_hit),
+      .uc_rec_i          (uc_rec),
+      .uc_fill_hold_o    (uc_fill_hold),
+      .uc_fill_go_i      (uc_fill_go),
+      .events_o          (events_o)
   );
 
   // Translation
@@ -241,27 +244,35 @@ module dif_fetch
 
   // Tag and data arrays
   dif_icache u_icache (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .rd_tag_i    (rd_tag),
-      .rd_data_i   (rd_data),
-      .rd_set_i    (rd_set),
-      .rd_odd_i    (rd_odd),
-      .ppn_lo_i    (ppn_lo),
-      .ppn_hi_i    (ppn_hi),
-      .touch_lo_i  (touch[Lo]),
-      .touch_hi_i  (touch[Hi]),
-      .hit_lo_o    (hit_lo),
-      .hit_hi_o    (hit_hi),
-      .half_a_o    (half_a),
-      .half_b_o    (half_b),
-      .wr_en_i     (fill_go),
-      .victim_set_i(victim_set),
-      .victim_way_o(victim_way),
-      .wr_way_i    (fill_wr_way),
-      .wr_line_i   (fill_wr_line),
-      .wr_data_i   (fill_wr_data),
-      .fence_i     (fence)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_i     (lookup),
+      .rd_set_i     (rd_set),
+      .rd_odd_i     (rd_odd),
+      .rd_inner_i   (rd_inner),
+      .need_tag_o   (need_tag),
+      .need_bank_o  (need_bank),
+      .ppn_lo_i     (ppn_lo),
+      .ppn_hi_i     (ppn_hi),
+      .touch_lo_i   (touch[Lo]),
+      .touch_hi_i   (touch[Hi]),
+      .hit_lo_o     (hit_lo),
+      .hit_hi_o     (hit_hi),
+      .half_a_o     (half_a),
+      .half_b_o     (half_b),
+      .probe_i      (probe_go),
+      .probe_set_i  (probe_set),
+      .probe_ppn_i  (probe_ppn),
+      .probe_hit_o  (probe_hit),
+      .probe_clash_o(probe_clash),
+      .victim_set_i (victim_set),
+      .victim_way_o (victim_way),
+      .wr_bank_i    (fill_go),
+      .wr_left_i    (fill_wr_left),
+      .wr_way_i     (fill_wr_way),
+      .wr_line_i    (fill_wr_line),
+      .wr_data_i    (fill_wr_data),
+      .fence_i      (fence)
   );
 
   // Fill buffers and AXI reads
@@ -283,7 +294,7 @@ module dif_fetch
       .fwd_ready_o      (fwd_ready),
       .fwd_error_o      (fwd_error),
       .fwd_data_o       (fwd_data),
-      .wr_req_o         (fill_wr_req),
+      .wr_left_o        (fill_wr_left),
       .wr_gnt_i         (fill_go),
       .wr_line_o        (fill_wr_line),
       .wr_way_o         (fill_wr_way),
@@ -321,9 +332,8 @@ module dif_fetch
       .probe_page_o  (probe_page),
       .probe_set_o   (probe_set),
       .probe_xlat_i  (itlb_result[Hi]),
-      .check_o       (probe_check),
       .check_ppn_o   (probe_ppn),
-      .check_hit_i   (hit_lo),
+      .check_hit_i   (probe_hit),
       .miss_valid_o  (pf_miss_valid),
       .miss_line_o   (pf_miss_line)
   );

@@ -40,10 +40,12 @@ module dif_fetch_control
     output logic uc_fence_o,
 
     // Instruction cache arrays
-    output logic                 icache_rd_tag_o,
-    output logic                 icache_rd_data_o,
+    output logic                 icache_lookup_o,
     output logic [ IC_SET_W-1:0] icache_rd_set_o,
     output logic                 icache_rd_odd_o,
+    output logic                 icache_rd_inner_o,
+    input  logic                 icache_need_tag_i,
+    input  logic [          1:0] icache_need_bank_i,
     output logic [ IC_TAG_W-1:0] icache_ppn_lo_o,
     output logic [ IC_TAG_W-1:0] icache_ppn_hi_o,
     output logic [          1:0] icache_touch_o,
@@ -65,8 +67,8 @@ module dif_fetch_control
     input  logic [1:0]                  fill_fwd_ready_i,
     input  logic [1:0]                  fill_fwd_error_i,
     input  logic [1:0][2*IC_HALF_W-1:0] fill_fwd_data_i,
-    input  logic                        fill_wr_req_i,
-    output logic                        fill_go_o,
+    input  logic [1:0]                  fill_wr_left_i,
+    output logic [1:0]                  fill_go_o,
     input  logic                        fill_issued_i,
     input  logic                        prefetch_issued_i,
 
@@ -76,9 +78,7 @@ module dif_fetch_control
     input  logic                          probe_force_i,
     output logic                          probe_go_o,
     input  logic [XLEN-PAGE_OFFSET_W-1:0] probe_page_i,
-    input  logic [          IC_SET_W-1:0] probe_set_i,
-    input  logic                          probe_check_i,
-    input  logic [          IC_TAG_W-1:0] probe_ppn_i,
+    input  logic                          probe_clash_i,
 
     // Micro-op cache
     output logic                uc_lookup_o,
@@ -412,9 +412,10 @@ module dif_fetch_control
   logic probe_port;
 
   // Fills and probes take the arrays by force after their wait, never right after a flush
-  assign fill_force = fill_wr_req_i && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q &&
+  assign fill_force = |fill_wr_left_i && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q &&
       !urgent_replay;
-  assign probe_forced = probe_req_i && probe_force_i && !flush_q && !urgent_replay && !fill_force;
+  assign probe_forced = probe_req_i && probe_force_i && !probe_clash_i && !flush_q &&
+      !urgent_replay && !fill_force;
   assign fetch_blocked = fill_force || probe_forced;
   assign replay_go = replay_req && !fetch_blocked;
 
@@ -441,14 +442,14 @@ module dif_fetch_control
   assign f1_new_block = flush_i.keep_next && (fetch_req_i.ftq_idx == ftq_next(flush_i.ftq_idx));
   assign f1_keep = !flushed(flush_i, fetch_req_i.ftq_idx, ftq_head_i) || f1_new_block;
 
-  assign fill_go_o = fill_wr_req_i && !flush_q && (fill_force || !fetch_uses);
-  assign probe_go_o = probe_req_i && probe_port && !flush_q && !fill_go_o &&
-      (probe_forced || !fetch_uses);
+  assign fill_go_o = flush_q ? '0 : fill_wr_left_i & ~({2{fetch_uses}} & icache_need_bank_i);
+  assign probe_go_o = probe_req_i && probe_port && !probe_clash_i && !flush_q &&
+      !(fetch_uses && icache_need_tag_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_wait_q <= '0;
-    end else if (fill_go_o || !fill_wr_req_i) begin
+    end else if ((fill_wr_left_i & ~fill_go_o) == '0) begin
       fill_wait_q <= '0;
     end else if (fill_wait_q != FillWaitW'(FillWaitLimit)) begin
       fill_wait_q <= fill_wait_q + 1'b1;
@@ -456,13 +457,12 @@ module dif_fetch_control
   end
 
   // Address the arrays and the ITLB
-  assign icache_rd_tag_o = fetch_uses || probe_go_o;
-  assign icache_rd_data_o = fetch_uses;
-  assign icache_rd_set_o = replay_go ? f2_set
-                         : f1_owner ? fetch_req_i.start[PAGE_OFFSET_W-1:IC_OFFSET_W]
-                         : probe_set_i;
+  assign icache_lookup_o = fetch_uses;
+  assign icache_rd_set_o = replay_go ? f2_set : fetch_req_i.start[PAGE_OFFSET_W-1:IC_OFFSET_W];
   assign icache_rd_odd_o = replay_go ? f2_req_q.start[HalfBit] : fetch_req_i.start[HalfBit];
-  assign icache_ppn_lo_o = probe_check_i ? probe_ppn_i : xlat_now[Lo].ppn;
+  assign icache_rd_inner_o = replay_go ? f2_req_q.start[HalfBit-1:1] != '0
+                                       : fetch_req_i.start[HalfBit-1:1] != '0;
+  assign icache_ppn_lo_o = xlat_now[Lo].ppn;
   assign icache_ppn_hi_o = xlat_now[Hi].ppn;
 
   assign itlb_page_o[Lo] = {fetch_req_i.start_hi, fetch_req_i.start[VADDR_W-1:PAGE_OFFSET_W]};
@@ -638,12 +638,13 @@ module dif_fetch_control
   `DIF_ASSERT(RespStable_A,
               resp_valid_o && !resp_ready_i && !flush_i.valid |=> resp_valid_o && $stable(resp_o),
               clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(LookupAndProbe_A, f2_lookup_q && probe_check_i, clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(FillWithFetch_A, fill_go_o && fetch_uses, clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(ProbeWithTagLookup_A, probe_go_o && fetch_uses && icache_need_tag_i, clk_i,
+                    rst_ni)
+  `DIF_ASSERT_NEVER(FillWithFetch_A, |(fill_go_o & icache_need_bank_i) && fetch_uses, clk_i, rst_ni)
   `DIF_ASSERT(AcceptOnOwnRead_A, f1_read_o |-> f1_owner, clk_i, rst_ni)
   `DIF_ASSERT(PortOneForCross_A, f1_read_o && crosses_page(fetch_req_i.start) |-> !probe_port,
               clk_i, rst_ni)
-  `DIF_ASSERT_NEVER(ArraysAfterFlush_A, flush_q && (fill_go_o || probe_go_o), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(ArraysAfterFlush_A, flush_q && (|fill_go_o || probe_go_o), clk_i, rst_ni)
   `DIF_ASSERT(SecondPartIdle_A, f2_valid_q && !f2_second_q |-> part_state_q[Hi] == PART_DONE,
               clk_i, rst_ni)
   `DIF_ASSERT(CrossNeedsSecond_A, f2_cross_q |-> f2_second_q, clk_i, rst_ni)
@@ -654,10 +655,7 @@ module dif_fetch_control
                     ) && f2_req_q.ftq_idx != ftq_next(ftq_next(flush_i.ftq_idx)), clk_i, rst_ni)
   `DIF_ASSERT(KeepNextRestart_A, fetch_req_valid_i && f1_new_block |-> fetch_req_i.restart, clk_i,
               rst_ni)
-  `DIF_ASSERT(
-      FillWaitBounded_A,
-      fill_wr_req_i && !flush_q && !urgent_replay && fill_wait_q == FillWaitW'(FillWaitLimit) |-> fill_go_o,
-      clk_i, rst_ni)
+  `DIF_ASSERT(FillWaitBounded_A, fill_force |-> fill_go_o == fill_wr_left_i, clk_i, rst_ni)
   `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcFillAfterFlush_A, flush_q && uc_fill_go_i, clk_i, rst_ni)
   `DIF_ASSERT(UcFirstReadLooks_A, f1_read_o && first_read_due_q |-> uc_lookup_o, clk_i, rst_ni)

@@ -19,7 +19,7 @@ module dif_icache_fill
     // Prefetch misses
     input  logic                 pf_valid_i,
     input  logic [IC_LINE_W-1:0] pf_line_i,
-    output logic                 pf_room_o,
+    output logic [          1:0] pf_room_o,
 
     // Finished lines that a lookup finds before their install
     output logic [1:0]                  done_hit_o,
@@ -33,9 +33,9 @@ module dif_icache_fill
     output logic [1:0]                  fwd_error_o,
     output logic [1:0][2*IC_HALF_W-1:0] fwd_data_o,
 
-    // Line install
-    output logic                   wr_req_o,
-    input  logic                   wr_gnt_i,
+    // Line install, one or both half lines a cycle
+    output logic [            1:0] wr_left_o,
+    input  logic [            1:0] wr_gnt_i,
     output logic [  IC_LINE_W-1:0] wr_line_o,
     output logic [   IC_WAY_W-1:0] wr_way_o,
     output logic [2*IC_HALF_W-1:0] wr_data_o,
@@ -75,6 +75,18 @@ module dif_icache_fill
     return id;
   endfunction
 
+  // Index of the last set bit
+  function automatic logic [FILL_ID_W-1:0] last_id(logic [FILL_BUFFERS-1:0] bits);
+    logic [FILL_ID_W-1:0] id;
+    id = '0;
+    for (int index = 0; index < FILL_BUFFERS; index++) begin
+      if (bits[index]) begin
+        id = FILL_ID_W'(index);
+      end
+    end
+    return id;
+  endfunction
+
   fill_state_e [FILL_BUFFERS-1:0] state_q;
   fill_state_e [FILL_BUFFERS-1:0] state_d;
   logic [FILL_BUFFERS-1:0][IC_LINE_W-1:0] line_q;
@@ -105,7 +117,9 @@ module dif_icache_fill
     end
   end
 
-  assign pf_room_o = free_count > CountW'(RESERVE);
+  // Room for one prefetch, and for two when a probe before it may still take a buffer
+  assign pf_room_o[0] = free_count > CountW'(RESERVE);
+  assign pf_room_o[1] = free_count > CountW'(RESERVE + 1);
 
   logic [1:0][FILL_BUFFERS-1:0] req_match;
   logic [1:0][FILL_BUFFERS-1:0] done_match;
@@ -116,6 +130,7 @@ module dif_icache_fill
   logic [1:0][FILL_ID_W-1:0] alloc_id;
   logic [FILL_BUFFERS-1:0] free_after_lo;
   logic [FILL_BUFFERS-1:0] pf_match;
+  logic pf_demand;
   logic pf_alloc;
   logic [FILL_ID_W-1:0] pf_id;
 
@@ -139,13 +154,17 @@ module dif_icache_fill
     assign req_id_o[port] = req_merge[port] ? first_id(req_match[port]) : alloc_id[port];
   end
 
-  // Prefetch only while the reserve stays free and no demand allocates
+  // Prefetch only while the reserve stays free, into the last free buffer
+  // Demand misses take the first ones, so with more than two free the two never meet and the
+  // prefetch does not wait for the demand allocation. A line that demand requests is left to it.
   for (genvar id = 0; id < FILL_BUFFERS; id++) begin : gen_pf_match
     assign pf_match[id] = live[id] && line_q[id] == pf_line_i;
   end
 
-  assign pf_alloc = pf_valid_i && !(|pf_match) && pf_room_o && !(|req_alloc);
-  assign pf_id = first_id(free);
+  assign pf_demand = (req_valid_i[0] && req_line_i[0] == pf_line_i) ||
+      (req_valid_i[1] && req_line_i[1] == pf_line_i);
+  assign pf_alloc = pf_valid_i && !(|pf_match) && !pf_demand && pf_room_o[0];
+  assign pf_id = last_id(free);
 
   // Serve a lookup from a finished line as from an extra way. A line is ripe from its second
   // cycle in Full, which keeps a block that finds it at the fill cost of d+2.
@@ -192,11 +211,17 @@ module dif_icache_fill
   logic [FILL_ID_W-1:0] cand_id_q;
   logic [IC_LINE_W-1:0] cand_line_q;
   logic [IC_WAY_W-1:0] cand_way_q;
+  logic [1:0] cand_left_q;
   logic cand_live;
+  logic wr_req;
+  logic wr_done;
+  logic [FILL_BUFFERS-1:0] next_pool;
+  logic take_next;
 
   // Pick the next line to install and its way one cycle ahead. Only the candidate installs, so
   // the way chosen from the valid bits cannot be taken by another line in between.
-  assign next_id = first_id(installable);
+  assign next_pool = installable & ~(cand_valid_q ? FILL_BUFFERS'(1) << cand_id_q : '0);
+  assign next_id   = first_id(next_pool);
 
   always_comb begin
     next_line = '0;
@@ -209,19 +234,28 @@ module dif_icache_fill
 
   assign victim_set_o = next_line[IC_SET_W-1:0];
 
+  // Take the next candidate in the cycle that the last one finishes, unless both lie in one set.
+  // The valid bits and the tree do not show the finishing install until the next cycle.
+  assign take_next = !cand_valid_q || !cand_live ||
+      (wr_done && next_line[IC_SET_W-1:0] != cand_line_q[IC_SET_W-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= 1'b0;
       cand_id_q <= '0;
       cand_line_q <= '0;
       cand_way_q <= '0;
-    end else if (!cand_valid_q) begin
-      cand_valid_q <= |installable;
+      cand_left_q <= '0;
+    end else if (take_next) begin
+      cand_valid_q <= |next_pool;
       cand_id_q <= next_id;
       cand_line_q <= next_line;
       cand_way_q <= victim_way_i;
-    end else if (wr_gnt_i || !cand_live) begin
+      cand_left_q <= 2'b11;
+    end else if (wr_done) begin
       cand_valid_q <= 1'b0;
+    end else begin
+      cand_left_q <= cand_left_q & ~wr_gnt_i;
     end
   end
 
@@ -236,9 +270,12 @@ module dif_icache_fill
     end
   end
 
-  assign wr_req_o  = cand_valid_q && cand_live;
+  // Finish the install with its last half line
+  assign wr_req = cand_valid_q && cand_live;
+  assign wr_left_o = wr_req ? cand_left_q : '0;
+  assign wr_done = wr_req && (cand_left_q & ~wr_gnt_i) == '0;
   assign wr_line_o = cand_line_q;
-  assign wr_way_o  = cand_way_q;
+  assign wr_way_o = cand_way_q;
 
   logic [FILL_ID_W-1:0] ar_id;
   logic ar_fire;
@@ -313,7 +350,7 @@ module dif_icache_fill
           end
         end
         FILL_FULL: begin
-          if (!installable[id] || (wr_gnt_i && cand_id_q == FILL_ID_W'(id))) begin
+          if (!installable[id] || (wr_done && cand_id_q == FILL_ID_W'(id))) begin
             state_d[id] = FILL_LAST;
           end
         end
@@ -385,8 +422,14 @@ module dif_icache_fill
   `DIF_ASSERT(RLastOnSecondBeat_A, axi_r_valid_i |-> axi_r_i.last == beat_q[r_id], clk_i, rst_ni)
 
   // Buffer invariants
-  `DIF_ASSERT(WriteGrantOnRequest_A, wr_gnt_i |-> wr_req_o, clk_i, rst_ni)
+  `DIF_ASSERT(WriteGrantOnRequest_A, wr_gnt_i != '0 |-> wr_req && (wr_gnt_i & ~cand_left_q) == '0,
+              clk_i, rst_ni)
+  `DIF_ASSERT(HalfLeftOnRequest_A, wr_req |-> cand_left_q != '0, clk_i, rst_ni)
   `DIF_ASSERT(ReserveKept_A, pf_alloc |-> free_count > CountW'(RESERVE), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(
+      PrefetchTakesDemand_A,
+      pf_alloc && ((req_alloc[0] && alloc_id[0] == pf_id) || (req_alloc[1] && alloc_id[1] == pf_id)),
+      clk_i, rst_ni)
   `DIF_ASSERT(DoneMatchOneHot_A, $onehot0(done_match[0]) && $onehot0(done_match[1]), clk_i, rst_ni)
 
   for (genvar first = 0; first < FILL_BUFFERS; first++) begin : gen_unique

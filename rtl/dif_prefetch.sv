@@ -25,7 +25,7 @@ module dif_prefetch
     input logic [FTQ_IDX_W-1:0] fetch_idx_i,
 
     // Tag probe
-    input  logic                           room_i,
+    input  logic  [                   1:0] room_i,
     output logic                           probe_req_o,
     output logic                           probe_force_o,
     input  logic                           probe_go_i,
@@ -34,7 +34,6 @@ module dif_prefetch
     input  xlat_t                          probe_xlat_i,
 
     // Compare in the cycle after the probe
-    output logic                check_o,
     output logic [IC_TAG_W-1:0] check_ppn_o,
     input  logic                check_hit_i,
 
@@ -59,6 +58,7 @@ module dif_prefetch
 
   logic check_q;
   logic [IC_SET_W-1:0] check_set_q;
+  logic check;
 
   logic [VlineW-1:0] req_line;
   logic push;
@@ -78,8 +78,8 @@ module dif_prefetch
       fetch_idx_i, ftq_head_i
   );
 
-  // Probe the oldest queued line
-  assign probe_req_o = count_q != '0 && room_i && !flush_i;
+  // Probe the oldest queued line, with room left for the check of the probe before it
+  assign probe_req_o = count_q != '0 && room_i[check_q] && !flush_i;
   assign probe_force_o = wait_q == WaitW'(WAIT_LIMIT);
   assign probe_page_o = queue_q[head_q][VlineW-1:PAGE_OFFSET_W-IC_OFFSET_W];
   assign probe_set_o = queue_q[head_q][IC_SET_W-1:0];
@@ -138,9 +138,9 @@ module dif_prefetch
     end
   end
 
-  assign check_o = check_q && !probe_xlat_i.miss && !probe_xlat_i.fault.valid;
+  assign check = check_q && !probe_xlat_i.miss && !probe_xlat_i.fault.valid;
   assign check_ppn_o = probe_xlat_i.ppn;
-  assign miss_valid_o = check_o && !check_hit_i;
+  assign miss_valid_o = check && !check_hit_i;
   assign miss_line_o = {probe_xlat_i.ppn, check_set_q};
 
   // Queue checks

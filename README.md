@@ -269,7 +269,7 @@ their die is narrower than the power grid's straps.
 | Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, from a warm instruction cache (seeds 1 and 17); 4.16 on a cold first pass, where every short cycle is fetch waiting for the instruction cache (see Known issues) | `make test TEST=decode_rate_warm SEED=1`, `make test TEST=decode_rate SEED=1` |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17) | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1` |
 | Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.38 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
@@ -288,7 +288,7 @@ their die is narrower than the power grid's straps.
 | Corrector decisions wrong on biased branches, after warm-up | none | 115 of 805 and 191 of 1,487 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, and the one listed known failure (`decode_rate` seed 1, which misses its rate) reported apart | `make test`, `make coverage` |
+| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side only the fetch, fence, page, L2 error and rate tests were run, not the whole list | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 134 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
@@ -320,15 +320,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
   below it by the earlier count of tag hits over all lookups (80.9% and
   78.1%).
-- On straight code that the micro-op cache does not hold, decode gives
-  4.16 instructions per cycle on a cold first pass (`decode_rate` seed 1,
-  a listed known failure) against 6, and 6.00 from a warm instruction
-  cache (`decode_rate_warm`). Every short cycle of the cold pass is fetch
-  waiting for the instruction cache: each 64-byte line holds the cache
-  arrays for four cycles (two demand reads, the install and the prefetch
-  probe), and a probe waits up to 8 cycles behind demand reads, so
-  prefetch stays about two lines ahead. A probe with a tag read of its own
-  and a shorter wait would be needed, and this was not attempted.
 - `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
   (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
   predicted before the last update of the same start was visible, so most
