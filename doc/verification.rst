@@ -47,7 +47,12 @@ Testbench
        tells a prefetch from a demand fill by the ``prefetch_issued``
        event of the same cycle, which is registered and so arrives a cycle
        late, and some prefetches of an error site therefore get an error
-       too. It checks the rules of the AXI4 read master.
+       too. It checks the rules of the AXI4 read master. A test can
+       instead have it answer every burst whole and in the order of the
+       addresses, with the first beat a set number of cycles after the
+       address cycle at the earliest and the second beat in the next
+       cycle. The model then fails the run unless the earliest first beat
+       came exactly that many cycles after its address.
    * - Page-table model
      - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes,
        with chosen page and access faults and random latency. It checks

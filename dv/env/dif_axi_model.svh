@@ -11,6 +11,9 @@ class dif_axi_model;
     int                error_beat;
     bit                injected;
     longint unsigned   taken_cycle;
+    longint unsigned   serial;
+    bit                known;
+    bit                prefetch;
   } burst_t;
 
   virtual dif_ifu_if vif;
@@ -40,6 +43,14 @@ class dif_axi_model;
   int beats_sent;
   int error_responses;
 
+  // Burst of the last address, told demand or prefetch by the event of the next cycle
+  bit kind_pending;
+  longint unsigned pending_serial;
+
+  // Cycles from an address to its first beat
+  longint unsigned first_beat_min;
+  longint unsigned first_beat_max;
+
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_mem_image mem, dif_program oracle);
     this.vif = vif;
     this.cfg = cfg;
@@ -68,6 +79,7 @@ class dif_axi_model;
     foreach (id_busy[i]) id_busy[i] = 1'b0;
     r_driving = 1'b0;
     ar_waiting = 1'b0;
+    kind_pending = 1'b0;
     vif.axi_ar_ready <= 1'b0;
     vif.axi_r_valid <= 1'b0;
   endtask
@@ -109,8 +121,12 @@ class dif_axi_model;
     burst.beat = 0;
     burst.resp = AXI_RESP_OKAY;
     burst.error_beat = -1;
+    if (cfg.axi_first_beat > 0) burst.ready_cycle = vif.cycle + cfg.axi_first_beat - 1;
     burst.injected = 1'b0;
     burst.taken_cycle = vif.cycle;
+    burst.serial = bursts_taken;
+    burst.known = 1'b0;
+    burst.prefetch = 1'b0;
     if (oracle.bad_line(line) || transient_lines.exists(line) || site_error(line)) begin
       burst.resp = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
       burst.error_beat = $urandom_range(0, 1);
@@ -122,6 +138,8 @@ class dif_axi_model;
     end
     id_busy[ar.id] = 1'b1;
     bursts.push_back(burst);
+    kind_pending   = 1'b1;
+    pending_serial = burst.serial;
     bursts_taken++;
   endfunction
 
@@ -134,6 +152,12 @@ class dif_axi_model;
     beat.resp = (burst.error_beat == burst.beat) ? burst.resp : AXI_RESP_OKAY;
     for (int i = 0; i < 32; i++)
       beat.data[8*i+:8] = mem.read_byte_pa(burst.addr + 32 * burst.beat + i);
+    if (burst.beat == 0) begin
+      if (first_beat_max == 0 || vif.cycle + 1 - burst.taken_cycle < first_beat_min)
+        first_beat_min = vif.cycle + 1 - burst.taken_cycle;
+      if (vif.cycle + 1 - burst.taken_cycle > first_beat_max)
+        first_beat_max = vif.cycle + 1 - burst.taken_cycle;
+    end
     vif.axi_r <= beat;
     vif.axi_r_valid <= 1'b1;
     r_driving = 1'b1;
@@ -168,6 +192,17 @@ class dif_axi_model;
       end
     end
 
+    // Mark the burst of the last address from the prefetch event, which is registered
+    if (kind_pending) begin
+      foreach (bursts[i]) begin
+        if (bursts[i].serial == pending_serial) begin
+          bursts[i].known = 1'b1;
+          bursts[i].prefetch = vif.events.prefetch_issued;
+        end
+      end
+      kind_pending = 1'b0;
+    end
+
     // Check and take the address request
     if (vif.redirect_valid && vif.redirect_ready && vif.redirect.cause == CAUSE_FENCE_I)
       fence_end = vif.cycle;
@@ -178,8 +213,24 @@ class dif_axi_model;
     ar_previous = vif.axi_ar;
     vif.axi_ar_ready <= $urandom_range(0, 99) < cfg.axi_ar_ready_percent;
 
+    // Finish the burst whose first beat went out, else start the oldest one that is due
+    if (!r_driving && cfg.axi_first_beat > 0) begin
+      vif.axi_r_valid <= 1'b0;
+      pick = -1;
+      foreach (bursts[i]) if (bursts[i].beat == 1) pick = i;
+      if (pick < 0) begin
+        foreach (bursts[i]) begin
+          if (bursts[i].ready_cycle <= vif.cycle) begin
+            pick = i;
+            break;
+          end
+        end
+      end
+      if (pick >= 0) drive_beat(pick);
+    end
+
     // Send a beat of any burst whose latency has passed
-    if (!r_driving) begin
+    if (!r_driving && cfg.axi_first_beat == 0) begin
       vif.axi_r_valid <= 1'b0;
       ready_count = 0;
       foreach (bursts[i]) if (bursts[i].ready_cycle <= vif.cycle) ready_count++;
@@ -198,7 +249,22 @@ class dif_axi_model;
     end
   endtask
 
+  // Demand bursts open now, as the prefetch event told them apart
+  function int demand_open();
+    int count;
+    count = 0;
+    foreach (bursts[i]) if (bursts[i].known && !bursts[i].prefetch) count++;
+    return count;
+  endfunction
+
   function void report();
+    if (cfg.axi_first_beat > 0 && first_beat_max > 0) begin
+      $display("axi: first beat %0d to %0d cycles after the address, whole bursts in order",
+               first_beat_min, first_beat_max);
+      if (first_beat_min != longint'(cfg.axi_first_beat))
+        fail($sformatf("earliest first beat %0d cycles after its address, %0d set", first_beat_min,
+                       cfg.axi_first_beat));
+    end
     $display("axi: %0d bursts, %0d beats, %0d error responses, %0d errors", bursts_taken,
              beats_sent, error_responses, errors);
   endfunction

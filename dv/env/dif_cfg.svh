@@ -119,6 +119,9 @@ class dif_cfg;
   int axi_ar_ready_percent = 80;
   int axi_error_lines = 0;
   int l2_error_percent = 0;
+  // When set, every burst is answered whole and in order, its first beat no earlier than this
+  // many cycles after its address cycle
+  int axi_first_beat = 0;
   int tlb_latency_min = 2;
   int tlb_latency_max = 12;
   int tlb_ready_percent = 80;
