@@ -266,6 +266,26 @@ Tests
        the SFENCE.VMA clears the micro-op cache before the second pass.
      - As ``decode_rate``, between the 9,000th and the 15,500th
        instruction, which lie in the second pass.
+   * - ``cold_pass_rate``
+     - 2,049 plain 32-bit instructions from a 32-byte aligned top, then an
+       SFENCE.VMA and a jump back to the top, from a cold instruction
+       cache and micro-op cache in M mode. The L2 model answers whole
+       bursts with the first beat 6 cycles after the address, the AR
+       channel and rename are always ready.
+     - At least 6 instructions per cycle at the ports over the first pass
+       (see First pass at the ports), at least 2,049 instructions in the
+       window and no micro-op from the micro-op cache in it. Prints the
+       short cycles at the ports and in decode by cause.
+   * - ``cold_pass_latency4``, ``cold_pass_unaligned``,
+       ``cold_pass_unaligned_latency4``, ``cold_pass_half_rvc``,
+       ``cold_pass_half_rvc_latency4``, ``cold_pass_rvc``,
+       ``cold_pass_rvc_latency4``
+     - As ``cold_pass_rate``, with the first beat 4 cycles after the
+       address (``latency4``), a top at a parcel from 1 to 15 of its
+       32-byte window drawn from the seed (``unaligned``), each instruction
+       compressed at a chance of one half (``half_rvc``), or every
+       instruction compressed (``rvc``).
+     - As ``cold_pass_rate``.
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -973,6 +993,107 @@ nor the test list agree with this. With the L2 model's latency set to 4
 cycles and its address channel always ready the rate stayed at 4.16. A
 prefetch queue of 8 blocks did not raise it, and a probe wait of 2 cycles
 raised it to 4.98, also with the short L2 latency.
+
+First pass at the ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``cold_pass`` tests measure the first pass over their straight code at
+the rename bus. The window opens in the cycle in which rename takes the
+first instruction at the top of the code, and it closes in the cycle in
+which rename takes the SFENCE.VMA at its end. The rate is the count of
+instructions before the SFENCE.VMA over the cycles from the opening cycle
+to the closing one, so six instructions in every cycle give at least 6.00.
+The window opens at the top itself. The predictor sweep after reset and
+the miss of the first line both come before the first micro-op, so they
+lie outside the window, and the first block alone holds at least eight
+instructions, enough for a whole decode group. No test uses a lower bar,
+because the specification gives no figure of its own for a cold pass,
+unaligned blocks or compressed code, and the target of straight-line code
+is six instructions per cycle.
+
+A cycle of the window is short when rename takes fewer than six
+instructions in it. Each short cycle is counted once by what the ports
+show at its end: rename not ready, a demand fill open on the L2 port, only
+prefetch fills open, or no fill open. The L2 model tells a prefetch from
+a demand fill by the ``prefetch_issued`` event of the cycle after the
+address, so a demand miss that merged into a prefetch buffer counts as a
+prefetch. The cycles with an empty bus are counted too. The decode rate
+probe counts the short cycles of decode by cause (see Decode path rate)
+over as many cycles as the window holds, one cycle behind the ports, so
+its last cycles come after the SFENCE.VMA has left decode.
+
+On this design every ``cold_pass`` test fails its rate except
+``cold_pass_rvc_latency4``. In decode, every short cycle of a run but at
+most two is fetch late with a request waiting, and the others are
+redirect cycles at the end of the probe's window or one block of fewer
+than six. Each run makes one demand fill and fetches every other line by
+a prefetch, so at the ports the short cycles have only prefetch fills
+open, except for up to 4 cycles in a run with no fill open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 12 10 20
+
+   * - Test
+     - Seed
+     - Cycles for 2,049
+     - Rate
+     - Short cycles
+     - Result
+   * - ``cold_pass_rate``
+     - 1, 17
+     - 552, 552
+     - 3.71, 3.71
+     - 233, 233
+     - fails
+   * - ``cold_pass_latency4``
+     - 1, 17
+     - 589, 589
+     - 3.48, 3.48
+     - 282, 282
+     - fails
+   * - ``cold_pass_unaligned``
+     - 1, 17
+     - 554, 554
+     - 3.70, 3.70
+     - 235, 235
+     - fails
+   * - ``cold_pass_unaligned_latency4``
+     - 1, 17
+     - 585, 585
+     - 3.50, 3.50
+     - 278, 278
+     - fails
+   * - ``cold_pass_half_rvc``
+     - 1, 17
+     - 437, 436
+     - 4.69, 4.70
+     - 107, 108
+     - fails
+   * - ``cold_pass_half_rvc_latency4``
+     - 1, 17
+     - 446, 443
+     - 4.59, 4.63
+     - 123, 117
+     - fails
+   * - ``cold_pass_rvc``
+     - 1, 17
+     - 357, 357
+     - 5.74, 5.74
+     - 19, 19
+     - fails
+   * - ``cold_pass_rvc_latency4``
+     - 1, 17
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
+
+The top of both unaligned tests lies at parcel 4 for seed 1 and at parcel
+9 for seed 17. The shorter L2 latency lowers the rate of the 32-bit and
+half-compressed tests and raises that of the compressed one, and a first
+beat 7 cycles after the address gives 3.83 on ``cold_pass_rate`` seed 1
+(535 cycles), so the rate does not follow the latency.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -3906,8 +4027,9 @@ Targets
        ``uop_cache_rate``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
-     - ``decode_rate`` and ``decode_rate_warm`` for the decode path alone,
-       ``straight_line_rate`` for both paths together
+     - ``decode_rate``, ``decode_rate_warm`` and the ``cold_pass`` tests
+       for the decode path alone, ``straight_line_rate`` for both paths
+       together
    * - Redirect and override costs
      - :doc:`costs`
      - Cost checker, all events of all tests

@@ -709,6 +709,7 @@ class dif_backend;
     end
     checked++;
     last_progress = vif.cycle;
+    dif_decode_rate::take(cfg, checked - 1, expected, uop_cached, vif.cycle);
     if (cfg.measure_rate && checked == cfg.instructions / 3) begin
       rate_start_cycle = vif.cycle;
       rate_start_count = checked;

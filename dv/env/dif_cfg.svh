@@ -68,6 +68,8 @@ class dif_cfg;
   int w_l2_error_branch = 0;
   int straight_min = 4;
   int straight_max = 24;
+  int start_parcel_min = 0;
+  int start_parcel_max = 15;
   int random_cond_percent = 0;
   int chain_iterations = 0;
   int recursion_min = 2;
@@ -247,6 +249,13 @@ class dif_cfg;
   bit decode_only = 1'b0;
   bit pass_sfence = 1'b0;
 
+  // First pass at the ports: the instruction after the top that opens the window, the fewest
+  // instructions it must hold, and its target. It closes at the pass's SFENCE.VMA.
+  bit measure_cold_pass = 1'b0;
+  int cold_window_start = 0;
+  int cold_window_min = 0;
+  real cold_rate_target = 6.0;
+
   // Micro-op cache tests: share of segments drawn from the kinds below and their weights, kernel
   // shape, and the checks at the end of a run
   int uc_percent = 0;
@@ -286,6 +295,26 @@ class dif_cfg;
     regime.mode = mode;
     regime.asid = asid;
     regimes.push_back(regime);
+  endfunction
+
+  // Cold first pass of straight code, then an SFENCE.VMA and a jump back to the top
+  function void set_cold_pass(int percent_rvc, bit aligned, int first_beat);
+    instructions = 2100;
+    segments = 1;
+    straight_min = 2049;
+    straight_max = 2049;
+    rvc_percent = percent_rvc;
+    start_parcel_min = aligned ? 0 : 1;
+    start_parcel_max = aligned ? 0 : 15;
+    pass_sfence = 1'b1;
+    axi_first_beat = first_beat;
+    axi_ar_ready_percent = 100;
+    ready_mode = READY_ALWAYS;
+    measure_cold_pass = 1'b1;
+    cold_window_start = 0;
+    cold_window_min = straight_min - cold_window_start;
+    cold_rate_target = 6.0;
+    add_regime(PRIV_M, SATP_BARE, 0);
   endfunction
 
   // Settings of each named test
@@ -329,6 +358,14 @@ class dif_cfg;
         decode_only = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
+      "cold_pass_rate": set_cold_pass(0, 1'b1, 6);
+      "cold_pass_latency4": set_cold_pass(0, 1'b1, 4);
+      "cold_pass_unaligned": set_cold_pass(0, 1'b0, 6);
+      "cold_pass_unaligned_latency4": set_cold_pass(0, 1'b0, 4);
+      "cold_pass_half_rvc": set_cold_pass(50, 1'b1, 6);
+      "cold_pass_half_rvc_latency4": set_cold_pass(50, 1'b1, 4);
+      "cold_pass_rvc": set_cold_pass(100, 1'b1, 6);
+      "cold_pass_rvc_latency4": set_cold_pass(100, 1'b1, 4);
       "loops": begin
         instructions = 8000;
         w_straight = 3;

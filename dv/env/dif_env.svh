@@ -353,6 +353,7 @@ class dif_env;
       tlb.step(active);
       backend.step(active);
       dif_decode_rate::step(cfg, backend.checked, vif.cycle);
+      dif_decode_rate::port_step(cfg, vif, axi);
 
       if (vif.cycle >= next_report) begin
         $display("[%0d] env: %0d of %0d instructions checked, %0d errors", vif.cycle,
@@ -420,6 +421,7 @@ class dif_env;
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       dif_decode_rate::report(cfg);
+      dif_decode_rate::port_report(cfg);
       if (cover_monitor.p4_after_override < longint'(cfg.min_p4_after_override))
         fail($sformatf("%0d P4 overrides of a block that P2 or P3 overrode, at least %0d expected",
                        cover_monitor.p4_after_override, cfg.min_p4_after_override));

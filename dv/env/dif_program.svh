@@ -1814,7 +1814,7 @@ class dif_program extends dif_fault_map;
 
     // Emit the main loop
     repeat ($urandom_range(4, 8)) function_labels.push_back(new_label());
-    cursor = MAIN_BASE + 2 * $urandom_range(0, 15);
+    cursor = MAIN_BASE + 2 * $urandom_range(cfg.start_parcel_min, cfg.start_parcel_max);
     start_pc = cursor;
     if (cfg.uc_asid_trips > 0) seg_uc_asid_switch();
     for (int i = 0; i < cfg.segments; i++) begin
