@@ -50,6 +50,12 @@ ifeq ($(DESIGN_NAME),dif_bpu)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# Repair hold with a margin in dif_icache, whose install data ports reach the data macros' inputs
+# with no logic between, because at no margin its routed WC hold ended 0.6 ps short on one of them
+ifeq ($(DESIGN_NAME),dif_icache)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Put pins on every track, because the decode and delivery units have more port bits than a die of
 # their area holds at the default spacing
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
