@@ -219,8 +219,9 @@ in any order with interleaved beats. A fill writes each half line in a
 cycle in which fetch does not read its bank, or takes the arrays after
 waiting 4 cycles. The prefetcher walks the FTQ ahead of fetch and probes
 the tags in cycles in which fetch does not read them, or after waiting 8
-cycles, translating through the ITLB's second port. It prefetches only the
-first line of a block and keeps two fill buffers free for demand misses.
+cycles, translating through the ITLB's second port. It prefetches the
+lines of each block and, after a restart, the three lines that follow the
+new target's block, and keeps two fill buffers free for demand misses.
 
 The ITLB holds 48 entries in flops for pages of 4 KiB to 512 GiB, with
 ASIDs and global bits. It translates in S and U mode under Sv39 or Sv48 and

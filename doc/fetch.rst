@@ -392,24 +392,31 @@ bounds that wait.
 Prefetch
 --------
 
-The prefetcher takes ``prefetch_req`` into a two-entry queue. A block that
-starts in the line just queued is not queued again. A flush empties the
-queue. An entry is dropped once demand fetch accepts its block or a later
-one, because the demand lookup covers it. The oldest entry is probed only
-while more than two buffers are free, which keeps two for demand misses,
-and while more than three are free in the cycle after a probe, which
-keeps room for the miss of that probe too.
+The prefetcher keeps a queue of four lines. It takes ``prefetch_req``
+while it holds fewer than two, and queues the block's first line and,
+for a block with a second part, its second line. The first block after
+reset, a redirect or an override (``restart`` set) that fetch accepts in
+F1 also queues the three lines that follow its last line, so the lines
+ahead of a new target are fetched before the FTQ has predicted their
+blocks. These come after the lines of the same cycle's ``prefetch_req``
+and are dropped where the queue is full. A line that is one of the three
+lines queued last is not queued again. A flush empties the queue. A line
+of ``prefetch_req`` is dropped once demand fetch accepts its block or a
+later one, because the demand lookup covers it, and the lines of a
+restart stay until they are probed. The oldest line is probed only while
+more than two buffers are free, which keeps two for demand misses, and
+while more than three are free in the cycle after a probe, which keeps
+room for the miss of that probe too.
 
-A probe looks up the block's first page on ITLB port 1 and reads the tags.
-In the next cycle the translation completes. A probe that misses the ITLB,
+A probe looks up the line's page on ITLB port 1 and reads the tags. In
+the next cycle the translation completes. A probe that misses the ITLB,
 or faults, is dropped there without a TLB request. Otherwise the tags are
 compared, and a miss that no live buffer holds takes the highest free
 buffer as a prefetch, again only while more than two are free. Demand
 misses take the lowest free buffers, so a prefetch miss is taken in the
 same cycle as they are. A prefetch miss of a line that a demand part
 requests in the same cycle is dropped, because the demand request covers
-it. Only the first line of a block is prefetched, because the block that
-follows sequentially starts in the second one.
+it.
 
 Response
 --------
