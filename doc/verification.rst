@@ -209,7 +209,9 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-No run is listed now.
+Four runs are listed now, ``cold_pass_unaligned`` and
+``cold_pass_unaligned_latency4`` at seeds 1 and 17, which miss the first
+pass target by one cycle (see First pass at the ports).
 
 Common checks
 -------------
@@ -1014,13 +1016,19 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` test fails its rate except
-``cold_pass_rvc_latency4``. In decode, every short cycle of a run but at
-most two is fetch late with a request waiting, and the others are
-redirect cycles at the end of the probe's window or one block of fewer
-than six. Each run makes one demand fill and fetches every other line by
-a prefetch, so at the ports the short cycles have only prefetch fills
-open, except for up to 4 cycles in a run with no fill open.
+On this design every ``cold_pass`` test passes except the four unaligned
+runs, which give 2,049 instructions in 342 cycles (5.99) with one short
+cycle at the ports, a cycle with only prefetch fills open. Their first
+block lies in the top line alone and the second block needs the top line
+and the next one. The L2 model answers the bursts in order with back to
+back beats, so the next line's last beat comes two cycles after the top
+line's, and the second block is offered two cycles after the first. A
+block cannot take a line before its last beat, because an error on either
+beat makes the whole line an error. Every other run gives 2,049
+instructions in 341 cycles (6.01) with no short cycle at the ports. In
+decode each run has one short cycle, a redirect cycle at the end of the
+probe's window or one block of fewer than six, and the unaligned runs
+have the fetch late cycle above as well.
 
 .. list-table::
    :header-rows: 1
@@ -1034,46 +1042,46 @@ open, except for up to 4 cycles in a run with no fill open.
      - Result
    * - ``cold_pass_rate``
      - 1, 17
-     - 552, 552
-     - 3.71, 3.71
-     - 233, 233
-     - fails
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
    * - ``cold_pass_latency4``
      - 1, 17
-     - 589, 589
-     - 3.48, 3.48
-     - 282, 282
-     - fails
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
    * - ``cold_pass_unaligned``
      - 1, 17
-     - 554, 554
-     - 3.70, 3.70
-     - 235, 235
+     - 342, 342
+     - 5.99, 5.99
+     - 1, 1
      - fails
    * - ``cold_pass_unaligned_latency4``
      - 1, 17
-     - 585, 585
-     - 3.50, 3.50
-     - 278, 278
+     - 342, 342
+     - 5.99, 5.99
+     - 1, 1
      - fails
    * - ``cold_pass_half_rvc``
      - 1, 17
-     - 437, 436
-     - 4.69, 4.70
-     - 107, 108
-     - fails
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
    * - ``cold_pass_half_rvc_latency4``
      - 1, 17
-     - 446, 443
-     - 4.59, 4.63
-     - 123, 117
-     - fails
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
    * - ``cold_pass_rvc``
      - 1, 17
-     - 357, 357
-     - 5.74, 5.74
-     - 19, 19
-     - fails
+     - 341, 341
+     - 6.01, 6.01
+     - 0, 0
+     - passes
    * - ``cold_pass_rvc_latency4``
      - 1, 17
      - 341, 341
@@ -1082,10 +1090,7 @@ open, except for up to 4 cycles in a run with no fill open.
      - passes
 
 The top of both unaligned tests lies at parcel 4 for seed 1 and at parcel
-9 for seed 17. The shorter L2 latency lowers the rate of the 32-bit and
-half-compressed tests and raises that of the compressed one, and a first
-beat 7 cycles after the address gives 3.83 on ``cold_pass_rate`` seed 1
-(535 cycles), so the rate does not follow the latency.
+9 for seed 17.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~

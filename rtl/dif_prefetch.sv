@@ -5,24 +5,28 @@
 module dif_prefetch
   import dif_pkg::*;
 #(
-    parameter int unsigned DEPTH = 2,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned REQ_ENTRIES = 2,
     parameter int unsigned WAIT_LIMIT = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Blocks ahead of fetch
-    input  logic                           req_valid_i,
-    output logic                           req_ready_o,
-    input  logic [          FTQ_IDX_W-1:0] req_idx_i,
-    input  logic [VADDR_W-IC_OFFSET_W-1:0] req_start_i,
-    input  logic [         VADDR_HI_W-1:0] req_start_hi_i,
-    input  logic                           flush_i,
+    input  logic                  req_valid_i,
+    output logic                  req_ready_o,
+    input  logic [ FTQ_IDX_W-1:0] req_idx_i,
+    input  logic [   VADDR_W-1:0] req_start_i,
+    input  logic [VADDR_HI_W-1:0] req_start_hi_i,
+    input  logic                  flush_i,
 
-    // Demand fetch position
-    input logic [FTQ_IDX_W-1:0] ftq_head_i,
-    input logic                 fetch_valid_i,
-    input logic [FTQ_IDX_W-1:0] fetch_idx_i,
+    // Demand fetch position, and the start of a block that restarts fetch
+    input logic [ FTQ_IDX_W-1:0] ftq_head_i,
+    input logic                  fetch_valid_i,
+    input logic [ FTQ_IDX_W-1:0] fetch_idx_i,
+    input logic                  fetch_restart_i,
+    input logic [   VADDR_W-1:0] fetch_start_i,
+    input logic [VADDR_HI_W-1:0] fetch_start_hi_i,
 
     // Tag probe
     input  logic  [                   1:0] room_i,
@@ -47,13 +51,19 @@ module dif_prefetch
   localparam int unsigned CountW = $clog2(DEPTH + 1);
   localparam int unsigned WaitW = $clog2(WAIT_LIMIT + 1);
 
+  localparam int unsigned Lines = 5;
+  localparam int unsigned AheadLines = 3;
+  localparam int unsigned Recent = 3;
+  localparam int unsigned HalfBit = IC_OFFSET_W - 1;
+
   logic [DEPTH-1:0][VlineW-1:0] queue_q;
   logic [DEPTH-1:0][FTQ_IDX_W-1:0] queue_idx_q;
+  logic [DEPTH-1:0] queue_req_q;
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
   logic [CountW-1:0] count_q;
-  logic [VlineW-1:0] last_q;
-  logic last_valid_q;
+  logic [Recent-1:0][VlineW-1:0] recent_q;
+  logic [Recent-1:0] recent_valid_q;
   logic [WaitW-1:0] wait_q;
 
   logic check_q;
@@ -61,18 +71,80 @@ module dif_prefetch
   logic check;
 
   logic [VlineW-1:0] req_line;
-  logic push;
+  logic req_second;
+  logic [VlineW-1:0] ahead_line;
+  logic ahead_push;
+  logic [Lines-1:0][VlineW-1:0] new_line;
+  logic [Lines-1:0] new_valid;
+  logic [Lines-1:0] new_write;
+  logic [Lines-1:0][PtrW-1:0] new_slot;
+  logic [PtrW-1:0] tail_d;
+  logic [CountW-1:0] fill_d;
+  logic [Recent-1:0][VlineW-1:0] recent_d;
+  logic [Recent-1:0] recent_valid_d;
   logic pop;
   logic stale;
 
-  // Skip a block that starts in the line just queued
-  assign req_line = {req_start_hi_i, req_start_i};
-  assign req_ready_o = count_q < CountW'(DEPTH);
-  assign push = req_valid_i && req_ready_o && !flush_i && !(last_valid_q && last_q == req_line);
+  // Skip a line that is one of the lines queued last
+  function automatic logic recent(logic [VlineW-1:0] line, logic [Recent-1:0][VlineW-1:0] lines,
+                                  logic [Recent-1:0] valid);
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < Recent; index++) begin
+      if (valid[index] && lines[index] == line) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Take the FTQ's block while few enough lines wait that a restart's lines still fit, so that
+  // the ready does not depend on fetch
+  assign req_line = {req_start_hi_i, req_start_i[VADDR_W-1:IC_OFFSET_W]};
+  assign req_second = req_start_i[HalfBit] && req_start_i[HalfBit-1:1] != '0;
+  assign req_ready_o = count_q < CountW'(REQ_ENTRIES);
+
+  // Queue the lines after the last line of a block that restarts fetch
+  assign ahead_line = {fetch_start_hi_i, fetch_start_i[VADDR_W-1:IC_OFFSET_W]} + 1'b1 +
+      VlineW'(fetch_start_i[HalfBit] && fetch_start_i[HalfBit-1:1] != '0);
+  assign ahead_push = fetch_valid_i && fetch_restart_i && !flush_i;
+
+  // Lines in queue order: the block's one or two lines, then the lines ahead of a restart
+  always_comb begin
+    new_line[0]  = req_line;
+    new_line[1]  = req_line + 1'b1;
+    new_valid[0] = req_valid_i && req_ready_o && !flush_i;
+    new_valid[1] = new_valid[0] && req_second;
+    for (int unsigned line = 0; line < AheadLines; line++) begin
+      new_line[2+line]  = ahead_line + VlineW'(line);
+      new_valid[2+line] = ahead_push;
+    end
+  end
+
+  // Write the new lines in order into the free entries
+  always_comb begin
+    tail_d = tail_q;
+    fill_d = count_q;
+    recent_d = recent_q;
+    recent_valid_d = recent_valid_q;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      new_slot[line] = tail_d;
+      new_write[line] = new_valid[line] && fill_d < CountW'(DEPTH) &&
+          !recent(new_line[line], recent_d, recent_valid_d);
+      if (new_write[line]) begin
+        tail_d = (tail_d == PtrW'(DEPTH - 1)) ? '0 : tail_d + 1'b1;
+        fill_d = fill_d + 1'b1;
+        recent_d = {recent_d[Recent-2:0], new_line[line]};
+        recent_valid_d = {recent_valid_d[Recent-2:0], 1'b1};
+      end
+    end
+  end
+
   assign pop = probe_go_i || stale;
 
-  // Drop the oldest entry once demand fetch has reached its block
-  assign stale = count_q != '0 && fetch_valid_i && ftq_age(
+  // Drop the oldest entry once demand fetch has reached its block. Lines ahead of a restart have
+  // no block and stay until probed.
+  assign stale = count_q != '0 && queue_req_q[head_q] && fetch_valid_i && ftq_age(
       queue_idx_q[head_q], ftq_head_i
   ) <= ftq_age(
       fetch_idx_i, ftq_head_i
@@ -89,26 +161,24 @@ module dif_prefetch
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
-      last_q <= '0;
-      last_valid_q <= 1'b0;
+      recent_q <= '0;
+      recent_valid_q <= '0;
       wait_q <= '0;
     end else begin
       if (flush_i) begin
         head_q <= '0;
         tail_q <= '0;
         count_q <= '0;
-        last_valid_q <= 1'b0;
+        recent_valid_q <= '0;
         wait_q <= '0;
       end else begin
-        if (push) begin
-          tail_q <= (tail_q == PtrW'(DEPTH - 1)) ? '0 : tail_q + 1'b1;
-          last_q <= req_line;
-          last_valid_q <= 1'b1;
-        end
+        tail_q <= tail_d;
+        recent_q <= recent_d;
+        recent_valid_q <= recent_valid_d;
         if (pop) begin
           head_q <= (head_q == PtrW'(DEPTH - 1)) ? '0 : head_q + 1'b1;
         end
-        count_q <= count_q + CountW'(push) - CountW'(pop);
+        count_q <= fill_d - CountW'(pop);
         if (pop || !probe_req_o) begin
           wait_q <= '0;
         end else if (!probe_force_o) begin
@@ -119,9 +189,12 @@ module dif_prefetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[tail_q] <= req_line;
-      queue_idx_q[tail_q] <= req_idx_i;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (new_write[line]) begin
+        queue_q[new_slot[line]] <= new_line[line];
+        queue_idx_q[new_slot[line]] <= req_idx_i;
+        queue_req_q[new_slot[line]] <= line < 2;
+      end
     end
   end
 
@@ -146,7 +219,7 @@ module dif_prefetch
   // Queue checks
   `DIF_ASSERT(CountInRange_A, count_q <= CountW'(DEPTH), clk_i, rst_ni)
   `DIF_ASSERT(PopNonEmpty_A, pop |-> count_q != '0, clk_i, rst_ni)
-  `DIF_ASSERT(NoPushWhenFull_A, push |-> count_q < CountW'(DEPTH) || pop, clk_i, rst_ni)
+  `DIF_ASSERT_INIT(RoomForBlockLines_A, REQ_ENTRIES + 2 <= DEPTH)
   `DIF_ASSERT(GoOnRequest_A, probe_go_i |-> probe_req_o, clk_i, rst_ni)
 
 endmodule

@@ -230,11 +230,11 @@ synthesis and layout.
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
-| `dif_fetch_control` | 16,475 | 1,660 | 0 | 219.1 | 7.1 | 724.7 | 2.8 | 0 | 210 | passed |
-| `dif_icache` | 38,011 | 31,747 | 32 | 102.1 | 33.8 | 606.3 | 16.6 | 0 | 1,227 | passed |
-| `dif_icache_fill` | 46,343 | 5,851 | 0 | 123.2 | 29.7 | 673.0 | 14.0 | 0 | 489 | passed |
+| `dif_fetch_control` | 16,564 | 1,680 | 0 | 207.7 | 13.6 | 717.2 | 5.3 | 0 | 103 | passed |
+| `dif_icache` | 42,579 | 32,573 | 32 | 166.5 | 22.1 | 649.0 | 14.4 | 0 | 191 | passed |
+| `dif_icache_fill` | 49,977 | 6,205 | 0 | 115.5 | 35.5 | 658.9 | 14.3 | 0 | 142 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
-| `dif_prefetch` | 1,207 | 165 | 0 | 878.5 | 16.0 | 1137.2 | 6.8 | 0 | 544 | passed |
+| `dif_prefetch` | 5,662 | 723 | 0 | 355.0 | 16.1 | 1078.3 | 11.4 | 0 | 89 | passed |
 | `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 431 | passed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,687 | 867 | 0 | 166.6 | 13.7 | 729.5 | 16.5 | 0 | 152 | passed |
@@ -260,7 +260,13 @@ types that they use changed. `dif_ckpt_keep` and `dif_sweep_limit` were
 laid out one at a time on a heavily loaded machine, so their run times are
 long for their size. `dif_sweep_limit` and `dif_side_join` have a fixed
 core of 11 by 11 um in `syn/config.mk`, because at the shared utilization
-their die is narrower than the power grid's straps.
+their die is narrower than the power grid's straps. The four fetch units
+whose RTL changed with the array and prefetch rules (`dif_icache`,
+`dif_icache_fill`, `dif_prefetch` and `dif_fetch_control`) were laid out
+again by `make pnr-unit-UNIT`, one at a time, and their rows above give
+those runs. `dif_icache` repairs hold with a margin of 10 ps, because its
+install data ports reach the data macros with no logic between and its
+routed WC hold ended 0.6 ps short without one.
 
 ## Measured results
 
@@ -269,7 +275,7 @@ their die is narrower than the power grid's straps.
 | Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17) | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1` |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top, and 5.99 (342 cycles) for 32-bit code from a top that is not aligned (see Known issues), at seeds 1 and 17 | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
 | Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.38 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
@@ -288,7 +294,7 @@ their die is narrower than the power grid's straps.
 | Corrector decisions wrong on biased branches, after warm-up | none | 115 of 805 and 191 of 1,487 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side only the fetch, fence, page, L2 error and rate tests were run, not the whole list | `make test`, `make coverage` |
+| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side each test of the list was run at seed 1 in the simulator (82 passed, and `cold_pass_unaligned` and `cold_pass_unaligned_latency4`, listed known failures, failed), and the `cold_pass`, `decode_rate_warm`, `prefetch_ahead`, `fence_i` and `sfence` tests at seed 17 as well. The whole list and Verilator were not run | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 134 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
@@ -301,9 +307,9 @@ their die is narrower than the power grid's straps.
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (212 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 787,367 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_bpu` misses setup at WC by 19.3 ps (see Layout and Known issues) | `make pnr` |
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +2.8 ps at BC (`dif_fetch_control`) | `make pnr` |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.1 ps at BC (`dif_ftq`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the other 18 units keep the run times of their earlier rounds, given in the table | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 15 units laid out on this design with 765,012 cells in 518 s (224 s for `dif_ftq`), and the 18 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the four fetch units laid out again after the array and prefetch change (`dif_icache`, `dif_icache_fill`, `dif_prefetch`, `dif_fetch_control`) with 114,782 cells in 59 s, and the other 29 units from their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -320,6 +326,16 @@ come from it. The test build lowers the useful-reset period of TAGE to
   specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
   below it by the earlier count of tag hits over all lookups (80.9% and
   78.1%).
+- The first pass of straight 32-bit code from a cold cache gives 5.99
+  instructions per cycle at the ports against 6 when its top is not
+  32-byte aligned (342 cycles for 2,049 instructions, `cold_pass_unaligned`
+  and `cold_pass_unaligned_latency4` at seeds 1 and 17, listed known
+  failures). The second block then needs the top line and the next one,
+  and the L2 returns the next line's last beat two cycles after the top
+  line's, so that block is offered two cycles after the first. A block
+  takes a line only after its last beat, because an error on either beat
+  makes the whole line an error. From an aligned top the same runs give
+  6.01.
 - `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
   (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
   predicted before the last update of the same start was visible, so most
