@@ -396,7 +396,8 @@ The prefetcher keeps a queue of four lines. It takes ``prefetch_req``
 while it holds fewer than two, and queues the block's first line and,
 for a block with a second part, its second line. The first block after
 reset, a redirect or an override (``restart`` set) that fetch accepts in
-F1 also queues the three lines that follow its last line, so the lines
+F1 in a cycle without a flush also queues the three lines that follow its
+last line, so the lines
 ahead of a new target are fetched before the FTQ has predicted their
 blocks. These come after the lines of the same cycle's ``prefetch_req``
 and are dropped where the queue is full. A line that is one of the three
