@@ -456,7 +456,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   the layouts of `dif_itlb` and `dif_icache`. In an earlier layout of
   `dif_fetch_control` the slowest of these paths, from `icache_half_a_i`
   and `uc_rec_i` to `resp_o`, kept 650 ps of slack at WC against the
-  quarter budgets. Only `make synth` times the whole chain.
+  quarter budgets. Only `make synth` times the whole chain. The F1 lookup
+  forms a chain of the same kind: `dif_icache` compares the offered set
+  with its held rows, `dif_fetch_control` grants the install its free
+  banks from that result, and the grant returns to the data RAM enables
+  of `dif_icache` in the same cycle. `make synth` was not run on it.
 - Layout: `dif_path_merge`, `dif_ckpt_keep`, `dif_sweep_limit` and
   `dif_side_join` join the units of a side, so most of their paths run
   from port to port and continue through a neighbour in the same cycle.
