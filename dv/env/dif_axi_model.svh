@@ -51,6 +51,12 @@ class dif_axi_model;
   longint unsigned first_beat_min;
   longint unsigned first_beat_max;
 
+  // First bursts of a whole-burst run, printed as they complete
+  localparam int BURSTS_SHOWN = 4;
+
+  // Address cycle of the first burst of each line, for tests that fetch every line once
+  longint unsigned line_fetched[bit [PADDR_W-1:0]];
+
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_mem_image mem, dif_program oracle);
     this.vif = vif;
     this.cfg = cfg;
@@ -115,6 +121,10 @@ class dif_axi_model;
     bit [PADDR_W-1:0] line;
     check_request(ar);
     line = dif_program::line_of(ar.addr);
+    if (cfg.axi_lines_once && line_fetched.exists(line))
+      fail($sformatf("line %h fetched again, first address in cycle %0d", line,
+                     line_fetched[line]));
+    else if (cfg.axi_lines_once) line_fetched[line] = vif.cycle;
     burst.id = ar.id;
     burst.addr = line;
     burst.ready_cycle = vif.cycle + $urandom_range(cfg.axi_latency_min, cfg.axi_latency_max);
@@ -180,6 +190,11 @@ class dif_axi_model;
         beats_sent++;
         bursts[r_burst].beat++;
         if (bursts[r_burst].beat == 2) begin
+          if (cfg.axi_first_beat > 0 && bursts[r_burst].serial < BURSTS_SHOWN)
+            $display("[%0d] axi: burst %0d of line %h (%s), address in cycle %0d, last beat in cycle %0d",
+                     vif.cycle, bursts[r_burst].serial, bursts[r_burst].addr,
+                     bursts[r_burst].prefetch ? "prefetch" : "demand", bursts[r_burst].taken_cycle,
+                     vif.cycle);
           // Count the errors that reach a part, which a FENCE.I since the address prevents
           if (bursts[r_burst].injected && fence_end < bursts[r_burst].taken_cycle) begin
             if (!failed_lines.exists(bursts[r_burst].addr)) failed_lines[bursts[r_burst].addr] = 0;

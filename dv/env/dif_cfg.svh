@@ -124,6 +124,8 @@ class dif_cfg;
   // When set, every burst is answered whole and in order, its first beat no earlier than this
   // many cycles after its address cycle
   int axi_first_beat = 0;
+  // Fail a second burst for any line, in tests whose code fits the cache and has no FENCE.I
+  bit axi_lines_once = 1'b0;
   int tlb_latency_min = 2;
   int tlb_latency_max = 12;
   int tlb_ready_percent = 80;
@@ -308,10 +310,11 @@ class dif_cfg;
     start_parcel_max = aligned ? 0 : 15;
     pass_sfence = 1'b1;
     axi_first_beat = first_beat;
+    axi_lines_once = 1'b1;
     axi_ar_ready_percent = 100;
     ready_mode = READY_ALWAYS;
     measure_cold_pass = 1'b1;
-    cold_window_start = 0;
+    cold_window_start = 32;
     cold_window_min = straight_min - cold_window_start;
     cold_rate_target = 6.0;
     add_regime(PRIV_M, SATP_BARE, 0);

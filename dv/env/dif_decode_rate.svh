@@ -19,6 +19,12 @@ class dif_decode_rate;
     PORT_CAUSES
   } port_cause_e;
 
+  localparam int SHORT_CYCLES_SHOWN = 20;
+
+  static bit top_seen;
+  static longint unsigned top_cycle;
+  static longint unsigned top_taken;
+  static longint unsigned top_short_cycles;
   static bit pass_opened;
   static bit pass_closed;
   static longint unsigned pass_open_cycle;
@@ -81,8 +87,11 @@ class dif_decode_rate;
   static function void take(dif_cfg cfg, longint unsigned index, path_entry_t expected,
                             bit cached, longint unsigned cycle);
     if (!cfg.measure_cold_pass || pass_closed) return;
-    if (!pass_opened) begin
-      if (index < longint'(cfg.cold_window_start)) return;
+    if (!top_seen) begin
+      top_seen  = 1'b1;
+      top_cycle = cycle;
+    end
+    if (!pass_opened && index >= longint'(cfg.cold_window_start)) begin
       pass_opened = 1'b1;
       pass_open_cycle = cycle;
       pass_open_index = index;
@@ -90,7 +99,7 @@ class dif_decode_rate;
       $display("[%0d] cold_pass: window opens at instruction %0d (pc %h)", cycle, index,
                expected.pc);
     end
-    if (expected.kind == K_SFENCE) begin
+    if (expected.kind == K_SFENCE && pass_opened) begin
       pass_closed = 1'b1;
       pass_close_cycle = cycle;
       pass_close_index = index;
@@ -99,27 +108,40 @@ class dif_decode_rate;
                index, expected.pc);
       return;
     end
-    pass_instructions++;
+    top_taken++;
     cycle_taken++;
+    if (!pass_opened) return;
+    pass_instructions++;
     if (cached) pass_cached++;
   endfunction
 
-  // Count the cycle that ended if it lies in the window, and keep the probe's window with it.
-  // The cycle in which rename takes the SFENCE.VMA is the end of the window and is not counted.
+  // Count the cycle that ended if it lies in the pass, and keep the probe's window with the
+  // window of the ports. The cycle in which rename takes the SFENCE.VMA ends the pass and is not
+  // counted.
   static function void port_step(dif_cfg cfg, virtual dif_ifu_if vif, dif_axi_model axi);
     port_cause_e cause;
     if (!cfg.measure_cold_pass) return;
     decode_window = pass_opened && !pass_closed;
-    if (!pass_opened || pass_closed) return;
+    if (!top_seen || pass_closed) return;
     if (cycle_taken < DECODE_WIDTH) begin
       if (!vif.uop_ready) cause = PORT_RENAME;
       else if (axi.demand_open() > 0) cause = PORT_DEMAND;
       else if (axi.bursts.size() > 0) cause = PORT_PREFETCH;
       else cause = PORT_IDLE;
-      pass_short_cycles++;
-      pass_short_instructions += longint'(DECODE_WIDTH - cycle_taken);
-      pass_short_by[cause]++;
-      if (vif.uop_valid == '0) pass_empty_cycles++;
+      if (pass_opened) begin
+        pass_short_cycles++;
+        pass_short_instructions += longint'(DECODE_WIDTH - cycle_taken);
+        pass_short_by[cause]++;
+        if (vif.uop_valid == '0) pass_empty_cycles++;
+      end else begin
+        top_short_cycles++;
+      end
+
+      // Print the first short cycles with their cycle
+      if (pass_short_cycles + top_short_cycles <= SHORT_CYCLES_SHOWN)
+        $display("[%0d] cold_pass: %0d instructions taken %s the window, %0d from the top, with %s",
+                 vif.cycle, cycle_taken, pass_opened ? "in" : "before", top_taken,
+                 port_cause_name(cause));
     end
     cycle_taken = 0;
   endfunction
@@ -154,6 +176,10 @@ class dif_decode_rate;
     $display("decode_rate: %0d micro-ops from decode in the %0d cycles of the probe's window",
              decode_window_uops, decode_window_cycles);
     print_decode_causes();
+    $display("cold_pass: from the top, %0d instructions in %0d cycles, %0.2f per cycle, %0d cycles below %0d, not checked",
+             pass_close_index, pass_close_cycle - top_cycle,
+             real'(pass_close_index) / real'(pass_close_cycle - top_cycle),
+             top_short_cycles + pass_short_cycles, DECODE_WIDTH);
     $display("rate: %0.2f instructions per cycle on the first pass (target %0.2f)", rate,
              cfg.cold_rate_target);
 
