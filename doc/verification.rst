@@ -1017,11 +1017,11 @@ Prefetch), so the second line's address is accepted four cycles after the
 first line's and its line arrives four cycles later. Decode takes the 16
 instructions of a line of 32-bit code in less than three cycles, and the
 8 in front of a block that runs into the second line in less than two, so
-a pass from the top has short cycles. Only compressed code holds enough
-instructions in its first line to cover the four cycles. Each run also
-prints the rate and short cycles from the top to the SFENCE.VMA, which
-are not checked, and the address and last beat cycles of its first four
-bursts.
+a pass from the top has short cycles. Only code that is all compressed
+holds enough instructions in its first line to cover the four cycles.
+Each run also prints the rate and short cycles from the top to the
+SFENCE.VMA, which are not checked, and the address and last beat cycles
+of its first four bursts.
 
 A cycle of the window is short when rename takes fewer than six
 instructions in it. Each short cycle is counted once by what the ports
