@@ -211,9 +211,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-Four runs are listed now, ``cold_pass_unaligned`` and
-``cold_pass_unaligned_latency4`` at seeds 1 and 17, which miss the first
-pass target by one cycle (see First pass at the ports).
+No run is listed now.
 
 Common checks
 -------------
@@ -275,11 +273,11 @@ Tests
        cache and micro-op cache in M mode. The L2 model answers whole
        bursts with the first beat 6 cycles after the address, the AR
        channel and rename are always ready.
-     - At least 6 instructions per cycle at the ports over the first pass
-       from its 33rd instruction to the SFENCE.VMA (see First pass at the
-       ports), at least 2,017 instructions in that window, no micro-op
-       from the micro-op cache in it and no line fetched twice from the L2.
-       Prints the short cycles at the ports and in decode by cause.
+     - At least 6 instructions per cycle at the ports over the first pass,
+       from the top to the SFENCE.VMA (see First pass at the ports), at
+       least 2,049 instructions in that window, no micro-op from the
+       micro-op cache in it and no line fetched twice from the L2. Prints
+       the short cycles at the ports and in decode by cause.
    * - ``cold_pass_latency4``, ``cold_pass_unaligned``,
        ``cold_pass_unaligned_latency4``, ``cold_pass_half_rvc``,
        ``cold_pass_half_rvc_latency4``, ``cold_pass_rvc``,
@@ -289,7 +287,8 @@ Tests
        32-byte window drawn from the seed (``unaligned``), each instruction
        compressed at a chance of one half (``half_rvc``), or every
        instruction compressed (``rvc``).
-     - As ``cold_pass_rate``.
+     - As ``cold_pass_rate``. The window of the unaligned tests opens at
+       the ninth instruction and holds at least 2,041.
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -996,31 +995,28 @@ First pass at the ports
 
 The ``cold_pass`` tests measure the first pass over their straight code at
 the rename bus. The window opens in the cycle in which rename takes the
-33rd instruction of the pass (index 32 from the top), and it closes in the
-cycle in which rename takes the SFENCE.VMA at its end. The rate is the
-count of instructions from the opening one to the SFENCE.VMA over the
-cycles from the opening cycle to the closing one, so six instructions in
-every cycle give at least 6.00. No test uses a lower bar, because the
-specification gives no figure of its own for a cold pass, unaligned
-blocks or compressed code, and the target of straight-line code is six
-instructions per cycle.
+first instruction at the top of the code, or the ninth in the two
+unaligned tests, and it closes in the cycle in which rename takes the
+SFENCE.VMA at the end of the code. The rate is the count of instructions
+from the opening one to the SFENCE.VMA over the cycles from the opening
+cycle to the closing one, so six instructions in every cycle give at
+least 6.00. No test uses a lower bar, because the specification gives no
+figure of its own for a cold pass, unaligned blocks or compressed code,
+and the target of straight-line code is six instructions per cycle.
 
-The window starts behind the first 64-byte line, which holds at most 32
-instructions, because the fetch rules do not allow six per cycle from the
-top. The first line is a demand miss, whose address is accepted in the
-second cycle after the F1 cycle of the first block (see :doc:`fetch`, Miss
-costs). The second line is prefetched for the third block after reset,
-the first block whose first part lies in it. The FTQ offers for prefetch
-only blocks that it already holds, and never the block at the fetch
-pointer (see :doc:`ftq`, Fetch and prefetch), so that block is offered
-three cycles after the first block's F1 cycle. It is queued, probed in
-the next cycle and compared in the one after (see :doc:`fetch`,
-Prefetch), so the second line's address is accepted four cycles after the
-first line's and its line arrives four cycles later. Decode takes the 16
-instructions of a line of 32-bit code in less than three cycles, and the
-8 in front of a block that runs into the second line in less than two, so
-a pass from the top has short cycles. Only code that is all compressed
-holds enough instructions in its first line to cover the four cycles.
+The unaligned tests open their window behind their first block, which
+holds 8 instructions, because the fetch rules do not allow six per cycle
+from such a top. The first block lies in the top line alone, and the
+second block needs the top line and the next one. The top line is a
+demand miss and the first address that fetch sends, and the L2 model
+answers bursts in order with back-to-back beats, so the next line's last
+beat comes at least two cycles after the top line's. A block whose line
+is filled is offered in the second cycle after its last beat (see
+:doc:`fetch`, Miss costs), so the second block is offered at least two
+cycles after the first, while decode would need it in the next cycle.
+With an aligned top the first two blocks both lie in the top line, and a
+restart queues the three lines after its first block for prefetch (see
+:doc:`fetch`, Prefetch), so the rules allow six per cycle from the top.
 Each run also prints the rate and short cycles from the top to the
 SFENCE.VMA, which are not checked, and the address and last beat cycles
 of its first four bursts.
@@ -1037,12 +1033,14 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` run passes with 2,017 instructions in
-336 cycles and no short cycle in the window. Each run makes one demand
+On this design every ``cold_pass`` run passes. The aligned runs give
+2,049 instructions in 341 cycles (6.01) with no short cycle. The
+unaligned runs give 2,041 in 340 cycles (6.00) in their window, and
+2,049 in 342 cycles (5.99) from the top with one short cycle before the
+window, in which rename takes 2 instructions. Each run makes one demand
 fill, fetches every other line by a prefetch and fetches no line twice.
-In every run the second line's address is accepted four cycles after the
-first line's, and the next two prefetch addresses follow at intervals of
-two cycles. The short cycles from the top all lie before the window.
+In every run the first four addresses are accepted in consecutive cycles,
+and the last beats of their lines come two cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -1050,27 +1048,27 @@ two cycles. The short cycles from the top all lie before the window.
 
    * - Test
      - Seeds
-     - Window rate
+     - Window
      - From the top
      - Short cycles from the top
    * - ``cold_pass_rate``, ``cold_pass_latency4``
      - 1, 17
-     - 6.00
-     - 5.99 (342 cycles)
-     - 2
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
    * - ``cold_pass_unaligned``, ``cold_pass_unaligned_latency4``
      - 1, 17
-     - 6.00
-     - 5.96 (344 cycles)
-     - 3
-   * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
-     - 1, 17
-     - 6.00
+     - 6.00 (340 cycles)
      - 5.99 (342 cycles)
      - 1
+   * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
+     - 1, 17
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
    * - ``cold_pass_rvc``, ``cold_pass_rvc_latency4``
      - 1, 17
-     - 6.00
+     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
 

@@ -314,7 +314,7 @@ class dif_cfg;
     axi_ar_ready_percent = 100;
     ready_mode = READY_ALWAYS;
     measure_cold_pass = 1'b1;
-    cold_window_start = 32;
+    cold_window_start = aligned ? 0 : 8;
     cold_window_min = straight_min - cold_window_start;
     cold_rate_target = 6.0;
     add_regime(PRIV_M, SATP_BARE, 0);
