@@ -279,12 +279,15 @@ Tests
        micro-op cache in it and no line fetched twice from the L2. Prints
        the short cycles at the ports and in decode by cause.
    * - ``cold_pass_latency4``, ``cold_pass_unaligned``,
-       ``cold_pass_unaligned_latency4``, ``cold_pass_half_rvc``,
+       ``cold_pass_unaligned_latency4``, ``cold_pass_line_cross``,
+       ``cold_pass_line_cross_latency4``, ``cold_pass_half_rvc``,
        ``cold_pass_half_rvc_latency4``, ``cold_pass_rvc``,
        ``cold_pass_rvc_latency4``
      - As ``cold_pass_rate``, with the first beat 4 cycles after the
        address (``latency4``), a top at a parcel from 1 to 15 of its
-       32-byte window drawn from the seed (``unaligned``), each instruction
+       64-byte line drawn from the seed (``unaligned``) or from 17 to 31,
+       so that the first block crosses into the next line
+       (``line_cross``), each instruction
        compressed at a chance of one half (``half_rvc``), or every
        instruction compressed (``rvc``).
      - As ``cold_pass_rate``. The window of the unaligned tests opens at
@@ -996,7 +999,7 @@ First pass at the ports
 The ``cold_pass`` tests measure the first pass over their straight code at
 the rename bus. The window opens in the cycle in which rename takes the
 first instruction at the top of the code, or the ninth in the two
-unaligned tests, and it closes in the cycle in which rename takes the
+``unaligned`` tests, and it closes in the cycle in which rename takes the
 SFENCE.VMA at the end of the code. The rate is the count of instructions
 from the opening one to the SFENCE.VMA over the cycles from the opening
 cycle to the closing one, so six instructions in every cycle give at
@@ -1004,7 +1007,7 @@ least 6.00. No test uses a lower bar, because the specification gives no
 figure of its own for a cold pass, unaligned blocks or compressed code,
 and the target of straight-line code is six instructions per cycle.
 
-The unaligned tests open their window behind their first block, which
+The ``unaligned`` tests open their window behind their first block, which
 holds 8 instructions, because the fetch rules do not allow six per cycle
 from such a top. The first block lies in the top line alone, and the
 second block needs the top line and the next one. The top line is a
@@ -1017,6 +1020,12 @@ cycles after the first, while decode would need it in the next cycle.
 With an aligned top the first two blocks both lie in the top line, and a
 restart queues the three lines after its first block for prefetch (see
 :doc:`fetch`, Prefetch), so the rules allow six per cycle from the top.
+In the ``line_cross`` tests the first block needs the top line and the
+next, which are both demand misses, and each later block needs at most
+one line more than the block before it. When the addresses leave in line
+order, every line after the first two arrives two cycles after the one
+before, one block per cycle reaches decode, and six per cycle are
+possible from the top, so these tests open their window there.
 Each run also prints the rate and short cycles from the top to the
 SFENCE.VMA, which are not checked, and the address and last beat cycles
 of its first four bursts.
@@ -1033,14 +1042,26 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` run passes. The aligned runs give
-2,049 instructions in 341 cycles (6.01) with no short cycle. The
-unaligned runs give 2,041 in 340 cycles (6.00) in their window, and
-2,049 in 342 cycles (5.99) from the top with one short cycle before the
-window, in which rename takes 2 instructions. Each run makes one demand
-fill, fetches every other line by a prefetch and fetches no line twice.
-In every run the first four addresses are accepted in consecutive cycles,
-and the last beats of their lines come two cycles apart.
+On this design every ``cold_pass`` run passes except the four
+``line_cross`` runs. The aligned runs give 2,049 instructions in 341
+cycles (6.01) with no short cycle. The ``unaligned`` runs give 2,041 in
+340 cycles (6.00) in their window, and 2,049 in 342 cycles (5.99) from
+the top with one short cycle before the window, in which rename takes 2
+instructions. Each of these runs makes one demand fill, fetches every
+other line by a prefetch and fetches no line twice. The first four
+addresses are accepted in consecutive cycles, in line order, and the last
+beats of their lines come two cycles apart.
+
+The ``line_cross`` runs give 2,049 instructions in 344 cycles (5.96),
+with four short cycles after the 16th instruction, in which rename takes
+4 instructions and then none for three cycles. Their top line and the
+next are demand misses, whose addresses leave first. The restart's three
+prefetch misses then wait together, and because a prefetch miss takes the
+highest free buffer and a waiting address leaves by lowest ID (see
+:doc:`fetch`, Fills and Prefetch), they leave in the reverse of their
+order. The third line, which the third block needs, is sent after the
+fourth and fifth, and its last beat comes eight cycles after the top
+line's in place of four.
 
 .. list-table::
    :header-rows: 1
@@ -1061,6 +1082,11 @@ and the last beats of their lines come two cycles apart.
      - 6.00 (340 cycles)
      - 5.99 (342 cycles)
      - 1
+   * - ``cold_pass_line_cross``, ``cold_pass_line_cross_latency4``
+     - 1, 17
+     - 5.96 (344 cycles), fails
+     - 5.96 (344 cycles)
+     - 4
    * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
      - 1, 17
      - 6.01 (341 cycles)
@@ -1072,8 +1098,9 @@ and the last beats of their lines come two cycles apart.
      - 6.01 (341 cycles)
      - 0
 
-The top of both unaligned tests lies at parcel 4 for seed 1 and at parcel
-9 for seed 17.
+The top of both ``unaligned`` tests lies at parcel 4 for seed 1 and at
+parcel 9 for seed 17, and that of both ``line_cross`` tests at parcel 20
+and 25.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~

@@ -52,7 +52,7 @@ class dif_axi_model;
   longint unsigned first_beat_max;
 
   // First bursts of a whole-burst run, printed as they complete
-  localparam int BURSTS_SHOWN = 4;
+  localparam int BURSTS_SHOWN = 6;
 
   // Address cycle of the first burst of each line, for tests that fetch every line once
   longint unsigned line_fetched[bit [PADDR_W-1:0]];

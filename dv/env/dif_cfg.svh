@@ -300,21 +300,22 @@ class dif_cfg;
   endfunction
 
   // Cold first pass of straight code, then an SFENCE.VMA and a jump back to the top
-  function void set_cold_pass(int percent_rvc, bit aligned, int first_beat);
+  function void set_cold_pass(int percent_rvc, int parcel_min, int parcel_max, int window_start,
+                              int first_beat);
     instructions = 2100;
     segments = 1;
     straight_min = 2049;
     straight_max = 2049;
     rvc_percent = percent_rvc;
-    start_parcel_min = aligned ? 0 : 1;
-    start_parcel_max = aligned ? 0 : 15;
+    start_parcel_min = parcel_min;
+    start_parcel_max = parcel_max;
     pass_sfence = 1'b1;
     axi_first_beat = first_beat;
     axi_lines_once = 1'b1;
     axi_ar_ready_percent = 100;
     ready_mode = READY_ALWAYS;
     measure_cold_pass = 1'b1;
-    cold_window_start = aligned ? 0 : 8;
+    cold_window_start = window_start;
     cold_window_min = straight_min - cold_window_start;
     cold_rate_target = 6.0;
     add_regime(PRIV_M, SATP_BARE, 0);
@@ -361,14 +362,16 @@ class dif_cfg;
         decode_only = 1'b1;
         add_regime(PRIV_M, SATP_BARE, 0);
       end
-      "cold_pass_rate": set_cold_pass(0, 1'b1, 6);
-      "cold_pass_latency4": set_cold_pass(0, 1'b1, 4);
-      "cold_pass_unaligned": set_cold_pass(0, 1'b0, 6);
-      "cold_pass_unaligned_latency4": set_cold_pass(0, 1'b0, 4);
-      "cold_pass_half_rvc": set_cold_pass(50, 1'b1, 6);
-      "cold_pass_half_rvc_latency4": set_cold_pass(50, 1'b1, 4);
-      "cold_pass_rvc": set_cold_pass(100, 1'b1, 6);
-      "cold_pass_rvc_latency4": set_cold_pass(100, 1'b1, 4);
+      "cold_pass_rate": set_cold_pass(0, 0, 0, 0, 6);
+      "cold_pass_latency4": set_cold_pass(0, 0, 0, 0, 4);
+      "cold_pass_unaligned": set_cold_pass(0, 1, 15, 8, 6);
+      "cold_pass_unaligned_latency4": set_cold_pass(0, 1, 15, 8, 4);
+      "cold_pass_line_cross": set_cold_pass(0, 17, 31, 0, 6);
+      "cold_pass_line_cross_latency4": set_cold_pass(0, 17, 31, 0, 4);
+      "cold_pass_half_rvc": set_cold_pass(50, 0, 0, 0, 6);
+      "cold_pass_half_rvc_latency4": set_cold_pass(50, 0, 0, 0, 4);
+      "cold_pass_rvc": set_cold_pass(100, 0, 0, 0, 6);
+      "cold_pass_rvc_latency4": set_cold_pass(100, 0, 0, 0, 4);
       "loops": begin
         instructions = 8000;
         w_straight = 3;
