@@ -273,21 +273,25 @@ Tests
        cache and micro-op cache in M mode. The L2 model answers whole
        bursts with the first beat 6 cycles after the address, the AR
        channel and rename are always ready.
-     - At least 6 instructions per cycle at the ports over the first pass
-       from its 33rd instruction to the SFENCE.VMA (see First pass at the
-       ports), at least 2,017 instructions in that window, no micro-op
-       from the micro-op cache in it and no line fetched twice from the L2.
-       Prints the short cycles at the ports and in decode by cause.
+     - At least 6 instructions per cycle at the ports over the first pass,
+       from the top to the SFENCE.VMA (see First pass at the ports), at
+       least 2,049 instructions in that window, no micro-op from the
+       micro-op cache in it and no line fetched twice from the L2. Prints
+       the short cycles at the ports and in decode by cause.
    * - ``cold_pass_latency4``, ``cold_pass_unaligned``,
-       ``cold_pass_unaligned_latency4``, ``cold_pass_half_rvc``,
+       ``cold_pass_unaligned_latency4``, ``cold_pass_line_cross``,
+       ``cold_pass_line_cross_latency4``, ``cold_pass_half_rvc``,
        ``cold_pass_half_rvc_latency4``, ``cold_pass_rvc``,
        ``cold_pass_rvc_latency4``
      - As ``cold_pass_rate``, with the first beat 4 cycles after the
        address (``latency4``), a top at a parcel from 1 to 15 of its
-       32-byte window drawn from the seed (``unaligned``), each instruction
+       64-byte line drawn from the seed (``unaligned``) or from 17 to 31,
+       so that the first block crosses into the next line
+       (``line_cross``), each instruction
        compressed at a chance of one half (``half_rvc``), or every
        instruction compressed (``rvc``).
-     - As ``cold_pass_rate``.
+     - As ``cold_pass_rate``. The window of the unaligned tests opens at
+       the ninth instruction and holds at least 2,041.
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -994,28 +998,37 @@ First pass at the ports
 
 The ``cold_pass`` tests measure the first pass over their straight code at
 the rename bus. The window opens in the cycle in which rename takes the
-33rd instruction of the pass (index 32 from the top), and it closes in the
-cycle in which rename takes the SFENCE.VMA at its end. The rate is the
-count of instructions from the opening one to the SFENCE.VMA over the
-cycles from the opening cycle to the closing one, so six instructions in
-every cycle give at least 6.00. No test uses a lower bar, because the
-specification gives no figure of its own for a cold pass, unaligned
-blocks or compressed code, and the target of straight-line code is six
-instructions per cycle.
+first instruction at the top of the code, or the ninth in the two
+``unaligned`` tests, and it closes in the cycle in which rename takes the
+SFENCE.VMA at the end of the code. The rate is the count of instructions
+from the opening one to the SFENCE.VMA over the cycles from the opening
+cycle to the closing one, so six instructions in every cycle give at
+least 6.00. No test uses a lower bar, because the specification gives no
+figure of its own for a cold pass, unaligned blocks or compressed code,
+and the target of straight-line code is six instructions per cycle.
 
-The window starts behind the first 64-byte line, which holds at most 32
-instructions, because a pass from the top can have a short cycle there
-that the fetch rules allow. The first line is a demand miss, and the
-first block after reset queues the three lines after it for prefetch
-(see :doc:`fetch`, Prefetch), so their addresses follow the first line's
-in the next three cycles. The L2 model returns whole bursts in order, so
-the second line's last beat comes two cycles after the first line's.
-When the top is not 32-byte aligned the second block needs both lines
-and is offered two cycles after the first, and decode takes the 8
-instructions of the first block in less than two cycles. Each run also
-prints the rate and short cycles from the top to the SFENCE.VMA, which
-are not checked, and the address and last beat cycles of its first four
-bursts.
+The ``unaligned`` tests open their window behind their first block, which
+holds 8 instructions, because the fetch rules do not allow six per cycle
+from such a top. The first block lies in the top line alone, and the
+second block needs the top line and the next one. The top line is a
+demand miss and the first address that fetch sends, and the L2 model
+answers bursts in order with back-to-back beats, so the next line's last
+beat comes at least two cycles after the top line's. A block whose line
+is filled is offered in the second cycle after its last beat (see
+:doc:`fetch`, Miss costs), so the second block is offered at least two
+cycles after the first, while decode would need it in the next cycle.
+With an aligned top the first two blocks both lie in the top line, and a
+restart queues the three lines after its first block for prefetch (see
+:doc:`fetch`, Prefetch), so the rules allow six per cycle from the top.
+In the ``line_cross`` tests the first block needs the top line and the
+next, which are both demand misses, and each later block needs at most
+one line more than the block before it. When the addresses leave in line
+order, every line after the first two arrives two cycles after the one
+before, one block per cycle reaches decode, and six per cycle are
+possible from the top, so these tests open their window there.
+Each run also prints the rate and short cycles from the top to the
+SFENCE.VMA, which are not checked, and the address and last beat cycles
+of its first four bursts.
 
 A cycle of the window is short when rename takes fewer than six
 instructions in it. Each short cycle is counted once by what the ports
@@ -1029,14 +1042,26 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` run passes with 2,017 instructions in
-336 cycles and no short cycle in the window. Each run makes one demand
-fill, fetches every other line by a prefetch and fetches no line twice.
-In every run the addresses of the next three lines are accepted in the
-three cycles after the first line's. From the top, the runs give 2,049
-instructions in 341 cycles (6.01) with no short cycle, except the
-unaligned ones, which give 342 cycles (5.99) with the one short cycle
-above.
+On this design every ``cold_pass`` run passes except the four
+``line_cross`` runs. The aligned runs give 2,049 instructions in 341
+cycles (6.01) with no short cycle. The ``unaligned`` runs give 2,041 in
+340 cycles (6.00) in their window, and 2,049 in 342 cycles (5.99) from
+the top with one short cycle before the window, in which rename takes 2
+instructions. Each of these runs makes one demand fill, fetches every
+other line by a prefetch and fetches no line twice. The first four
+addresses are accepted in consecutive cycles, in line order, and the last
+beats of their lines come two cycles apart.
+
+The ``line_cross`` runs give 2,049 instructions in 344 cycles (5.96),
+with four short cycles after the 16th instruction, in which rename takes
+4 instructions and then none for three cycles. Their top line and the
+next are demand misses, whose addresses leave first. The restart's three
+prefetch misses then wait together, and because a prefetch miss takes the
+highest free buffer and a waiting address leaves by lowest ID (see
+:doc:`fetch`, Fills and Prefetch), they leave in the reverse of their
+order. The third line, which the third block needs, is sent after the
+fourth and fifth, and its last beat comes eight cycles after the top
+line's in place of four.
 
 .. list-table::
    :header-rows: 1
@@ -1044,32 +1069,38 @@ above.
 
    * - Test
      - Seeds
-     - Window rate
+     - Window
      - From the top
      - Short cycles from the top
    * - ``cold_pass_rate``, ``cold_pass_latency4``
      - 1, 17
-     - 6.00
+     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
    * - ``cold_pass_unaligned``, ``cold_pass_unaligned_latency4``
      - 1, 17
-     - 6.00
+     - 6.00 (340 cycles)
      - 5.99 (342 cycles)
      - 1
+   * - ``cold_pass_line_cross``, ``cold_pass_line_cross_latency4``
+     - 1, 17
+     - 5.96 (344 cycles), fails
+     - 5.96 (344 cycles)
+     - 4
    * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
      - 1, 17
-     - 6.00
+     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
    * - ``cold_pass_rvc``, ``cold_pass_rvc_latency4``
      - 1, 17
-     - 6.00
+     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
 
-The top of both unaligned tests lies at parcel 4 for seed 1 and at parcel
-9 for seed 17.
+The top of both ``unaligned`` tests lies at parcel 4 for seed 1 and at
+parcel 9 for seed 17, and that of both ``line_cross`` tests at parcel 20
+and 25.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
