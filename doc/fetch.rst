@@ -302,8 +302,9 @@ different buffers may interleave.
    * - Free
      - Can be allocated.
    * - Request
-     - Waits to send its burst address. Demand buffers go first, then the
-       lowest ID. Once offered, the address is held until accepted.
+     - Waits to send its burst address. Demand buffers go first, lowest ID
+       first, then prefetch buffers, highest ID first. Once offered, the
+       address is held until accepted.
    * - Wait
      - Burst outstanding.
    * - Full
@@ -415,7 +416,8 @@ or faults, is dropped there without a TLB request. Otherwise the tags are
 compared, and a miss that no live buffer holds takes the highest free
 buffer as a prefetch, again only while more than two are free. Demand
 misses take the lowest free buffers, so a prefetch miss is taken in the
-same cycle as they are. A prefetch miss of a line that a demand part
+same cycle as they are, and prefetches that wait together send their
+addresses in the order in which they were taken. A prefetch miss of a line that a demand part
 requests in the same cycle is dropped, because the demand request covers
 it.
 
