@@ -1042,26 +1042,16 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` run passes except the four
-``line_cross`` runs. The aligned runs give 2,049 instructions in 341
-cycles (6.01) with no short cycle. The ``unaligned`` runs give 2,041 in
-340 cycles (6.00) in their window, and 2,049 in 342 cycles (5.99) from
-the top with one short cycle before the window, in which rename takes 2
-instructions. Each of these runs makes one demand fill, fetches every
-other line by a prefetch and fetches no line twice. The first four
-addresses are accepted in consecutive cycles, in line order, and the last
-beats of their lines come two cycles apart.
-
-The ``line_cross`` runs give 2,049 instructions in 344 cycles (5.96),
-with four short cycles after the 16th instruction, in which rename takes
-4 instructions and then none for three cycles. Their top line and the
-next are demand misses, whose addresses leave first. The restart's three
-prefetch misses then wait together, and because a prefetch miss takes the
-highest free buffer and a waiting address leaves by lowest ID (see
-:doc:`fetch`, Fills and Prefetch), they leave in the reverse of their
-order. The third line, which the third block needs, is sent after the
-fourth and fifth, and its last beat comes eight cycles after the top
-line's in place of four.
+On this design every ``cold_pass`` run passes. The aligned and
+``line_cross`` runs give 2,049 instructions in 341 cycles (6.01) with no
+short cycle. The ``unaligned`` runs give 2,041 in 340 cycles (6.00) in
+their window, and 2,049 in 342 cycles (5.99) from the top with one short
+cycle before the window, in which rename takes 2 instructions. The
+aligned and ``unaligned`` runs make one demand fill, and the
+``line_cross`` runs two. Every run fetches the other lines by a prefetch
+and no line twice, its first addresses are accepted in consecutive
+cycles, in line order, and the last beats of their lines come two cycles
+apart.
 
 .. list-table::
    :header-rows: 1
@@ -1084,9 +1074,9 @@ line's in place of four.
      - 1
    * - ``cold_pass_line_cross``, ``cold_pass_line_cross_latency4``
      - 1, 17
-     - 5.96 (344 cycles), fails
-     - 5.96 (344 cycles)
-     - 4
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
    * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
      - 1, 17
      - 6.01 (341 cycles)

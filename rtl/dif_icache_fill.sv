@@ -281,13 +281,15 @@ module dif_icache_fill
   logic ar_fire;
 
   // Send bursts with demand fills first, and hold the choice until accepted
+  // Prefetches go from the highest ID down, because they take the highest free buffer, so those
+  // that wait together leave in the order in which they were taken.
   always_comb begin
     if (ar_lock_q) begin
       ar_id = ar_lock_id_q;
     end else if (|(pending & demand_q)) begin
       ar_id = first_id(pending & demand_q);
     end else begin
-      ar_id = first_id(pending);
+      ar_id = last_id(pending);
     end
   end
 

@@ -232,7 +232,7 @@ synthesis and layout.
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
 | `dif_fetch_control` | 16,564 | 1,680 | 0 | 207.7 | 13.6 | 717.2 | 5.3 | 0 | 103 | passed |
 | `dif_icache` | 42,579 | 32,573 | 32 | 166.5 | 22.1 | 649.0 | 14.4 | 0 | 191 | passed |
-| `dif_icache_fill` | 49,977 | 6,205 | 0 | 115.5 | 35.5 | 658.9 | 14.3 | 0 | 142 | passed |
+| `dif_icache_fill` | 46,684 | 5,890 | 0 | 132.4 | 25.9 | 668.8 | 16.0 | 0 | 139 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
 | `dif_prefetch` | 5,662 | 723 | 0 | 355.0 | 16.1 | 1078.3 | 11.4 | 0 | 89 | passed |
 | `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 431 | passed |
@@ -275,7 +275,7 @@ routed WC hold ended 0.6 ps short without one.
 | Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 137 of its 147 cycles below eight are blocks below eight arriving one a cycle) | `make kernels` |
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top, for 32-bit code from an unaligned top in the first half of a line 6.00 from its ninth instruction (2,041 in 340 cycles) and 5.99 from the top (342 cycles), and 5.96 (344 cycles) from a top in the second half of a line (see Known issues), at seeds 1 and 17 | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top and for 32-bit code from a top in the second half of a line, for 32-bit code from an unaligned top in the first half of a line 6.00 from its ninth instruction (2,041 in 340 cycles) and 5.99 from the top (342 cycles, see Known issues), at seeds 1 and 17 | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
 | Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.37 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
@@ -294,7 +294,7 @@ routed WC hold ended 0.6 ps short without one.
 | Corrector decisions wrong on biased branches, after warm-up | none | 115 of 805 and 191 of 1,487 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side each test of the list was run at seed 1 in the simulator (82 passed, and `cold_pass_unaligned` and `cold_pass_unaligned_latency4` failed on a window from the top, which they no longer use; 16 of the 20 `cold_pass` runs pass on their present windows, and the four `cold_pass_line_cross` runs fail), and the `cold_pass`, `decode_rate_warm`, `prefetch_ahead`, `fence_i` and `sfence` tests at seed 17 as well. The whole list and Verilator were not run | `make test`, `make coverage` |
+| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side, in the simulator: every test of the list at seed 1, the 20 `cold_pass` runs at seeds 1 and 17, and `decode_rate_warm`, `prefetch_ahead`, `fence_i` and `sfence` at seed 17, all passed. The other seeds of the list and Verilator were not run | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 134 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
@@ -309,7 +309,7 @@ routed WC hold ended 0.6 ps short without one.
 | Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.1 ps at BC (`dif_ftq`) | `make pnr` |
 | Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the other 18 units keep the run times of their earlier rounds, given in the table | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the four fetch units laid out again after the array and prefetch change (`dif_icache`, `dif_icache_fill`, `dif_prefetch`, `dif_fetch_control`) with 114,782 cells in 59 s, and the other 29 units from their earlier proofs | `make equiv`, which `make pnr` runs |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the four fetch units laid out again after the array and prefetch change (`dif_icache`, `dif_icache_fill`, `dif_prefetch`, `dif_fetch_control`) with 111,489 cells in 55 s, and the other 29 units from their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -337,14 +337,6 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `cold_pass_unaligned_latency4` open their window at the ninth
   instruction and give 6.00 there. From an aligned top the same runs give
   6.01.
-- From a top in the second half of a 64-byte line the first pass gives
-  5.96 instructions per cycle (344 cycles for 2,049 instructions,
-  `cold_pass_line_cross` and `cold_pass_line_cross_latency4` at seeds 1
-  and 17, not in the known-failure list). Both lines of the first block
-  are demand misses and leave first, and the restart's three prefetch
-  misses then wait together. A prefetch takes the highest free buffer and
-  addresses leave by lowest ID, so they leave in reverse order, and the
-  line that the third block needs comes four cycles late.
 - `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
   (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
   predicted before the last update of the same start was visible, so most
