@@ -49,7 +49,14 @@ Testbench
        tells a prefetch from a demand fill by the ``prefetch_issued``
        event of the same cycle, which is registered and so arrives a cycle
        late, and some prefetches of an error site therefore get an error
-       too. It checks the rules of the AXI4 read master.
+       too. It checks the rules of the AXI4 read master. A test can
+       instead have it answer every burst whole and in the order of the
+       addresses, with the first beat a set number of cycles after the
+       address cycle at the earliest and the second beat in the next
+       cycle. The model then fails the run unless the earliest first beat
+       came exactly that many cycles after its address. A test whose code
+       fits the cache and runs no FENCE.I can also have it fail a second
+       burst for any line.
    * - Page-table model
      - Answers TLB misses for Sv39 and Sv48 mappings of all page sizes in
        both halves of the address space,
@@ -207,8 +214,7 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-One run is listed now, ``decode_rate`` seed 1, which misses the decode
-path target on a cold first pass (see Decode path rate).
+No run is listed now.
 
 Common checks
 -------------
@@ -264,6 +270,31 @@ Tests
        the SFENCE.VMA clears the micro-op cache before the second pass.
      - As ``decode_rate``, between the 9,000th and the 15,500th
        instruction, which lie in the second pass.
+   * - ``cold_pass_rate``
+     - 2,049 plain 32-bit instructions from a 32-byte aligned top, then an
+       SFENCE.VMA and a jump back to the top, from a cold instruction
+       cache and micro-op cache in M mode. The L2 model answers whole
+       bursts with the first beat 6 cycles after the address, the AR
+       channel and rename are always ready.
+     - At least 6 instructions per cycle at the ports over the first pass,
+       from the top to the SFENCE.VMA (see First pass at the ports), at
+       least 2,049 instructions in that window, no micro-op from the
+       micro-op cache in it and no line fetched twice from the L2. Prints
+       the short cycles at the ports and in decode by cause.
+   * - ``cold_pass_latency4``, ``cold_pass_unaligned``,
+       ``cold_pass_unaligned_latency4``, ``cold_pass_line_cross``,
+       ``cold_pass_line_cross_latency4``, ``cold_pass_half_rvc``,
+       ``cold_pass_half_rvc_latency4``, ``cold_pass_rvc``,
+       ``cold_pass_rvc_latency4``
+     - As ``cold_pass_rate``, with the first beat 4 cycles after the
+       address (``latency4``), a top at a parcel from 1 to 15 of its
+       64-byte line drawn from the seed (``unaligned``) or from 17 to 31,
+       so that the first block crosses into the next line
+       (``line_cross``), each instruction
+       compressed at a chance of one half (``half_rvc``), or every
+       instruction compressed (``rvc``).
+     - As ``cold_pass_rate``. The window of the unaligned tests opens at
+       the ninth instruction and holds at least 2,041.
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -1067,19 +1098,111 @@ Note that on the straight-line test the cycles that the micro-op cache
 delivers count as short cycles of decode, under the cached block in F3 or
 the group cut at a waiting cached block.
 
-On this design ``decode_rate_warm`` gives 6.00 instructions per cycle at
-seeds 1 and 17 with no short cycle, so the decode path itself keeps up
-with its target. ``decode_rate`` gives 4.16 at seed 1 (4.14, and 4.13 at seed
-17, on the design the test was written on), and every short cycle is fetch late with a request waiting. On the cold
-pass every 64-byte line holds the instruction cache arrays for four cycles
-(two demand reads, its install and its prefetch probe, see :doc:`fetch`,
-Array arbitration), and a probe waits up to 8 cycles behind demand reads,
-so prefetch stays about two lines ahead and demand fetch waits on a fill
-for most lines. Runs of seed 1 with changes that are in neither the design
-nor the test list agree with this. With the L2 model's latency set to 4
-cycles and its address channel always ready the rate stayed at 4.16. A
-prefetch queue of 8 blocks did not raise it, and a probe wait of 2 cycles
-raised it to 4.98, also with the short L2 latency.
+On this design ``decode_rate`` gives 6.00 instructions per cycle at seed 1
+(9,000 micro-ops in 1,500 cycles) and ``decode_rate_warm`` gives 6.00 at
+seeds 1 and 17 (6,498 in 1,083 cycles), all with no short cycle. On the
+cold pass a block reads at most one data bank and the tags at most once a
+line, so installs and probes find free cycles and prefetch keeps ahead of
+fetch (see :doc:`fetch`, Lookups and Array arbitration).
+
+First pass at the ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``cold_pass`` tests measure the first pass over their straight code at
+the rename bus. The window opens in the cycle in which rename takes the
+first instruction at the top of the code, or the ninth in the two
+``unaligned`` tests, and it closes in the cycle in which rename takes the
+SFENCE.VMA at the end of the code. The rate is the count of instructions
+from the opening one to the SFENCE.VMA over the cycles from the opening
+cycle to the closing one, so six instructions in every cycle give at
+least 6.00. No test uses a lower bar, because the specification gives no
+figure of its own for a cold pass, unaligned blocks or compressed code,
+and the target of straight-line code is six instructions per cycle.
+
+The ``unaligned`` tests open their window behind their first block, which
+holds 8 instructions, because the fetch rules do not allow six per cycle
+from such a top. The first block lies in the top line alone, and the
+second block needs the top line and the next one. The top line is a
+demand miss and the first address that fetch sends, and the L2 model
+answers bursts in order with back-to-back beats, so the next line's last
+beat comes at least two cycles after the top line's. A block whose line
+is filled is offered in the second cycle after its last beat (see
+:doc:`fetch`, Miss costs), so the second block is offered at least two
+cycles after the first, while decode would need it in the next cycle.
+With an aligned top the first two blocks both lie in the top line, and a
+restart queues the three lines after its first block for prefetch (see
+:doc:`fetch`, Prefetch), so the rules allow six per cycle from the top.
+In the ``line_cross`` tests the first block needs the top line and the
+next, which are both demand misses, and each later block needs at most
+one line more than the block before it. When the addresses leave in line
+order, every line after the first two arrives two cycles after the one
+before, one block per cycle reaches decode, and six per cycle are
+possible from the top, so these tests open their window there.
+Each run also prints the rate and short cycles from the top to the
+SFENCE.VMA, which are not checked, and the address and last beat cycles
+of its first four bursts.
+
+A cycle of the window is short when rename takes fewer than six
+instructions in it. Each short cycle is counted once by what the ports
+show at its end: rename not ready, a demand fill open on the L2 port, only
+prefetch fills open, or no fill open. The L2 model tells a prefetch from
+a demand fill by the ``prefetch_issued`` event of the cycle after the
+address, so a demand miss that merged into a prefetch buffer counts as a
+prefetch. The cycles with an empty bus are counted too, and the first 20
+short cycles from the top are printed with their cycle. The decode rate
+probe counts the short cycles of decode by cause (see Decode path rate)
+over as many cycles as the window holds, one cycle behind the ports, so
+its last cycles come after the SFENCE.VMA has left decode.
+
+On this design every ``cold_pass`` run passes. The aligned and
+``line_cross`` runs give 2,049 instructions in 341 cycles (6.01) with no
+short cycle. The ``unaligned`` runs give 2,041 in 340 cycles (6.00) in
+their window, and 2,049 in 342 cycles (5.99) from the top with one short
+cycle before the window, in which rename takes 2 instructions. The
+aligned and ``unaligned`` runs make one demand fill, and the
+``line_cross`` runs two. Every run fetches the other lines by a prefetch
+and no line twice, its first addresses are accepted in consecutive
+cycles, in line order, and the last beats of their lines come two cycles
+apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Test
+     - Seeds
+     - Window
+     - From the top
+     - Short cycles from the top
+   * - ``cold_pass_rate``, ``cold_pass_latency4``
+     - 1, 17
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
+   * - ``cold_pass_unaligned``, ``cold_pass_unaligned_latency4``
+     - 1, 17
+     - 6.00 (340 cycles)
+     - 5.99 (342 cycles)
+     - 1
+   * - ``cold_pass_line_cross``, ``cold_pass_line_cross_latency4``
+     - 1, 17
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
+   * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
+     - 1, 17
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
+   * - ``cold_pass_rvc``, ``cold_pass_rvc_latency4``
+     - 1, 17
+     - 6.01 (341 cycles)
+     - 6.01 (341 cycles)
+     - 0
+
+The top of both ``unaligned`` tests lies at parcel 4 for seed 1 and at
+parcel 9 for seed 17, and that of both ``line_cross`` tests at parcel 20
+and 25.
 
 RAM wrapper checks
 ~~~~~~~~~~~~~~~~~~
@@ -4130,8 +4253,9 @@ Targets
        ``uop_cache_rate`` and ``uop_cache_loop_shapes``
    * - Instructions per cycle from the decode path on straight-line code
      - 6
-     - ``decode_rate`` and ``decode_rate_warm`` for the decode path alone,
-       ``straight_line_rate`` for both paths together
+     - ``decode_rate``, ``decode_rate_warm`` and the ``cold_pass`` tests
+       for the decode path alone, ``straight_line_rate`` for both paths
+       together
    * - Redirect and override costs
      - :doc:`costs`
      - Cost checker, all events of all tests

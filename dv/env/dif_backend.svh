@@ -926,6 +926,7 @@ class dif_backend;
     watch_hibits(uop, expected);
     block_first = 1'b0;
     last_progress = vif.cycle;
+    dif_decode_rate::take(cfg, checked - 1, expected, uop_cached, vif.cycle);
     if (cfg.measure_rate && checked == cfg.instructions / 3) begin
       rate_start_cycle = vif.cycle;
       rate_start_count = checked;
