@@ -293,8 +293,8 @@ Tests
        (``line_cross``), each instruction
        compressed at a chance of one half (``half_rvc``), or every
        instruction compressed (``rvc``).
-     - As ``cold_pass_rate``. The window of the unaligned tests opens at
-       the ninth instruction and holds at least 2,041.
+     - As ``cold_pass_rate``. The four ``unaligned`` runs are listed known
+       failures at 5.99 (see First pass at the ports).
    * - ``loops``
      - Loops with fixed and varying trip counts, biased branches.
      - L0 hits, P2 overrides, training visibility at ``c + 3``.
@@ -1110,8 +1110,7 @@ First pass at the ports
 
 The ``cold_pass`` tests measure the first pass over their straight code at
 the rename bus. The window opens in the cycle in which rename takes the
-first instruction at the top of the code, or the ninth in the two
-``unaligned`` tests, and it closes in the cycle in which rename takes the
+first instruction at the top of the code, and it closes in the cycle in which rename takes the
 SFENCE.VMA at the end of the code. The rate is the count of instructions
 from the opening one to the SFENCE.VMA over the cycles from the opening
 cycle to the closing one, so six instructions in every cycle give at
@@ -1119,9 +1118,8 @@ least 6.00. No test uses a lower bar, because the specification gives no
 figure of its own for a cold pass, unaligned blocks or compressed code,
 and the target of straight-line code is six instructions per cycle.
 
-The ``unaligned`` tests open their window behind their first block, which
-holds 8 instructions, because the fetch rules do not allow six per cycle
-from such a top. The first block lies in the top line alone, and the
+The ``unaligned`` tests miss six per cycle from their top by one cycle,
+because the fetch rules do not allow it there. The first block lies in the top line alone, and the
 second block needs the top line and the next one. The top line is a
 demand miss and the first address that fetch sends, and the L2 model
 answers bursts in order with back-to-back beats, so the next line's last
@@ -1137,7 +1135,7 @@ next, which are both demand misses, and each later block needs at most
 one line more than the block before it. When the addresses leave in line
 order, every line after the first two arrives two cycles after the one
 before, one block per cycle reaches decode, and six per cycle are
-possible from the top, so these tests open their window there.
+possible from the top.
 Each run also prints the rate and short cycles from the top to the
 SFENCE.VMA, which are not checked, and the address and last beat cycles
 of its first four bursts.
@@ -1154,11 +1152,13 @@ probe counts the short cycles of decode by cause (see Decode path rate)
 over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
-On this design every ``cold_pass`` run passes. The aligned and
-``line_cross`` runs give 2,049 instructions in 341 cycles (6.01) with no
-short cycle. The ``unaligned`` runs give 2,041 in 340 cycles (6.00) in
-their window, and 2,049 in 342 cycles (5.99) from the top with one short
-cycle before the window, in which rename takes 2 instructions. The
+On this design every ``cold_pass`` run passes but the four ``unaligned``
+runs, which are listed known failures. The aligned and ``line_cross``
+runs give 2,049 instructions in 341 cycles (6.01) with no short cycle.
+The ``unaligned`` runs give 2,049 in 342 cycles (5.99) with one short
+cycle, the second of the window, in which rename takes 2 instructions,
+and 2,041 in 340 cycles (6.00) from their ninth instruction on, which is
+not checked. The
 aligned and ``unaligned`` runs make one demand fill, and the
 ``line_cross`` runs two. Every run fetches the other lines by a prefetch
 and no line twice, its first addresses are accepted in consecutive
@@ -1167,36 +1167,30 @@ apart.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 40 14 26 20
 
    * - Test
      - Seeds
      - Window
-     - From the top
-     - Short cycles from the top
+     - Short cycles
    * - ``cold_pass_rate``, ``cold_pass_latency4``
      - 1, 17
-     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
    * - ``cold_pass_unaligned``, ``cold_pass_unaligned_latency4``
      - 1, 17
-     - 6.00 (340 cycles)
      - 5.99 (342 cycles)
      - 1
    * - ``cold_pass_line_cross``, ``cold_pass_line_cross_latency4``
      - 1, 17
      - 6.01 (341 cycles)
-     - 6.01 (341 cycles)
      - 0
    * - ``cold_pass_half_rvc``, ``cold_pass_half_rvc_latency4``
      - 1, 17
      - 6.01 (341 cycles)
-     - 6.01 (341 cycles)
      - 0
    * - ``cold_pass_rvc``, ``cold_pass_rvc_latency4``
      - 1, 17
-     - 6.01 (341 cycles)
      - 6.01 (341 cycles)
      - 0
 

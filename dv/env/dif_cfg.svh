@@ -415,8 +415,8 @@ class dif_cfg;
       end
       "cold_pass_rate": set_cold_pass(0, 0, 0, 0, 6);
       "cold_pass_latency4": set_cold_pass(0, 0, 0, 0, 4);
-      "cold_pass_unaligned": set_cold_pass(0, 1, 15, 8, 6);
-      "cold_pass_unaligned_latency4": set_cold_pass(0, 1, 15, 8, 4);
+      "cold_pass_unaligned": set_cold_pass(0, 1, 15, 0, 6);
+      "cold_pass_unaligned_latency4": set_cold_pass(0, 1, 15, 0, 4);
       "cold_pass_line_cross": set_cold_pass(0, 17, 31, 0, 6);
       "cold_pass_line_cross_latency4": set_cold_pass(0, 17, 31, 0, 4);
       "cold_pass_half_rvc": set_cold_pass(50, 0, 0, 0, 6);

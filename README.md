@@ -342,10 +342,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   line's last beat two cycles after the top line's, so that block is
   offered two cycles after the first. A block takes a line only after its
   last beat, because an error on either beat makes the whole line an
-  error. The fetch rules allow no better, so `cold_pass_unaligned` and
-  `cold_pass_unaligned_latency4` open their window at the ninth
-  instruction and give 6.00 there. From an aligned top the same runs give
-  6.01.
+  error. The four runs of `cold_pass_unaligned` and
+  `cold_pass_unaligned_latency4` are listed known failures for this. From
+  their ninth instruction on they give 6.00, and from an aligned top the
+  same code gives 6.01.
 - `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
   (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
   predicted before the last update of the same start was visible, so most
