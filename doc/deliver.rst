@@ -544,8 +544,9 @@ needs are these.
 The last case follows from the zeroed parcel, which reads as a compressed
 instruction, so no carry-out is produced. ``raw`` holds the fetched bits
 and zero for the faulting ones, and ``rvc`` follows the zeroed encoding.
-``tval`` carries the full 64-bit address, with the upper bits taken from
-``start_hi``.
+``start`` in the table is the 64-bit block start, whose bits 63 to 48 are
+``start_hi``, and ``tval`` is the 64-bit sum, so a carry or borrow out of
+bit 47 reaches its upper bits.
 
 An illegal encoding found in F5 becomes an ``EXC_ILLEGAL`` micro-op with the
 encoding in ``tval``. Decode drops the later instructions of the same

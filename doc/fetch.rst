@@ -130,10 +130,13 @@ the block pays nothing for them. Every lookup samples the valid bits of
 both sets and sees the arrays as they stood at the start of its cycle,
 and its compare happens only in the cycle right after it.
 
-On straight code each block after the first reads at most one data bank,
-and the tags are read at most once per line. A block at ``start[5:1]`` of
-0 or 16 needs one bank. A block in between finds the half line that it
-shares with the block before it held, and reads only the other bank.
+On straight code whose lines are installed before the first lookup that
+needs them, each block after the first reads at most one data bank, and
+the tags are read at most once per line. A block at ``start[5:1]`` of 0 or
+16 needs one bank. A block in between finds the half line that it shares
+with the block before it held, and reads only the other bank. A line
+installed after that first lookup drops the held rows of its set, so the
+next block that needs them reads them again.
 
 Stage timing
 ------------
@@ -268,8 +271,11 @@ compares the entries in one cycle and reads and checks the hitting entry in
 the next. If an install overwrites the hitting entry at the edge between
 the two, the lookup counts as a miss. Port 0 translates the first page.
 Port 1 translates the second page of a page-crossing block. The prefetcher
-uses it whenever the offered request does not start in the last half line
-of its page, or F2 waits, or the probe is forced. Only the miss port fills
+uses it in a cycle in which the probe is forced, or F2 holds a block that
+waits on a translation or a fill and no flush is valid, or the offered
+request does not start in the last half line of its page. No F1 lookup is
+made in the first two cases (see Array arbitration), so an F1 lookup of a
+page-crossing block always has port 1. Only the miss port fills
 the ITLB, and only with a response without a fault. The new entry replaces
 every overlapping entry that has its ASID, or where either entry is global,
 and goes into the first invalid entry, else into the entry named by a
@@ -357,12 +363,16 @@ F2 frees up in the same cycle, so that the array enables do not wait for
 the tag compare. A read whose request is not taken is simply lost, and the
 rows that it read are held as after any other read.
 
-The fill unit requests one install at a time, from the lowest Full buffer
-that is not discarded and holds no error. It chooses the way in the cycle
-before the request. The next request follows in the cycle after the last
-half line of the one before, unless both lines lie in one set, in which
-case one cycle passes between them so that the way is chosen from valid
-bits that show the earlier install.
+The fill unit requests one install at a time, and it chooses both the
+buffer and the way in the cycle before the request. The buffer is the
+lowest Full buffer that is not discarded and holds no error, and the way
+follows from the valid bits and pseudo-LRU tree of that buffer's set in
+the same cycle. The buffer keeps the request until its last half line,
+even when a lower buffer becomes Full in the meantime, and loses it only
+when a FENCE.I discards it. The next request follows in the cycle after
+the last half line of the one before, unless both lines lie in one set, in
+which case one cycle passes between them so that the way is chosen from
+valid bits that show the earlier install.
 
 An install writes the two half lines of its line into their banks in one
 cycle when both banks are free, and otherwise one half line in each of two
@@ -419,10 +429,11 @@ or faults, is dropped there without a TLB request. Otherwise the tags are
 compared, and a miss that no live buffer holds takes the highest free
 buffer as a prefetch, again only while more than two are free. Demand
 misses take the lowest free buffers, so a prefetch miss is taken in the
-same cycle as they are, and prefetches that wait together send their
-addresses in the order in which they were taken. A prefetch miss of a line that a demand part
+same cycle as they are. A prefetch miss of a line that a demand part
 requests in the same cycle is dropped, because the demand request covers
-it.
+it. Waiting prefetches send their addresses from the highest ID down (see
+Fills). This is the order in which they were taken, unless a higher buffer
+was freed between two of them.
 
 Response
 --------
@@ -505,11 +516,11 @@ hold the RAMs in most cycles, so the signatures are kept in flops.
 Lookup
 ~~~~~~
 
-A block is looked up in F1 in the cycle it is read from the instruction
-cache arrays for its F1 read, unless a fill writes the micro-op cache in
-that cycle (see Fills). The RAMs of all eight ways are read at the
-block's set and the valid bits of the set are sampled. A replay in F2
-does not look up again.
+A block is looked up in the cycle of its F1 lookup, also when that lookup
+finds every row held and reads no instruction cache array, unless a fill
+writes the micro-op cache in that cycle (see Fills). The RAMs of all eight
+ways are read at the block's set and the valid bits of the set are
+sampled. A replay in F2 does not look up again.
 
 In its first F2 cycle the block hits when all of these hold:
 

@@ -720,9 +720,10 @@ Collisions
        waiting 4 cycles, and then the fetch waits one cycle. A probe takes
        a cycle in which the lookup does not read the tags. Neither takes
        the first cycle after a redirect.
-   * - Two misses on one line
-     - The second merges into the fill buffer of the first, and both are
-       served by one burst.
+   * - Two misses on one line, demand or prefetch
+     - One fill buffer and one burst serve both. A demand miss merges into
+       the buffer of the first. A prefetch miss is dropped, also when a
+       demand part requests its line in the same cycle.
    * - FENCE.I with fills open, data arrived or not
      - Every open buffer discards its line, merges no new miss and is freed
        after its last beat. A new miss to the same line takes a new buffer

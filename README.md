@@ -546,7 +546,11 @@ come from it. The test build lowers the useful-reset period of TAGE to
   on every run.
 - Bare-mode fetch is limited to addresses below 2^48, because the
   predictors and the FTQ keep only bits 47 to 0 of an address. A Bare
-  address with bits 63 to 48 set takes an access fault.
+  address with bits 63 to 48 set takes an access fault. An indirect jump,
+  call or return whose target lies 2^47 or more from its block start,
+  which Bare code on both sides of 2^47 can make, is fetched with the
+  wrong bits 63 to 48 and costs a back-end redirect every time it runs,
+  as under Sv48.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
   is unknown until its first read.
 - The RAM wrappers weigh each macro with a 5 um ring around its outline.
