@@ -1014,13 +1014,15 @@ review.
        must absorb a swing of 56 micro-ops. Row 59 claimed eight per cycle
        for every mix that averages eight or more.
      - medium
-     - The queue holds 80 entries, and the guarantee is stated with its
-       bound: every loop that averages eight or more and whose runs fall
-       short of eight per block by at most 65 in total. A block that waits
-       finds at least 65 micro-ops queued, so the bus stays full.
-     - ``uopq_unit`` (the loops of the Throughput table of :doc:`deliver`
-       at exactly 8.00 per cycle, and one beyond the bound with every
-       micro-op in order)
+     - The queue holds 80 entries, and the Cached loops section of
+       :doc:`deliver` states the guarantee with its bound: every loop that
+       averages eight or more and whose deficit is at most 65. A block that
+       waits finds at least 65 micro-ops queued, so the bus stays full.
+     - ``uopq_unit`` and ``uopq_spec`` (the loops of the Cached loops table
+       of :doc:`deliver` at exactly 8.00 per cycle, loops at the bound, and
+       one beyond it with every micro-op in order), and
+       ``uop_cache_loop_shapes`` at the top level (eleven loops, three of
+       them at the bound, 8.00 per cycle on each)
 
 The reviewer also worked through the lookup by tag alone: two fills of one
 start on two pages back to back, a two-line block whose first line is
@@ -1036,10 +1038,12 @@ Review of the upper address bits, the queue depth and cold fetch
 
 The rule for address bits 63 to 48, the 80-entry micro-op queue with its
 bound on cached loops, and the array arbitration, probes and prefetch
-queue for cold fetch went to a reviewer with the requirements and their
-specification text alone, before their RTL had landed, and where a row
-does not name the revised plan's own fix, its fix and its tests are the
-reviewer's proposals, still to be confirmed.
+queue for cold fetch changed the architecture. Their specification text
+went to a reviewer with the requirements alone, and the reviewer worked
+cases through it before their RTL had landed. Each row gives the fix now
+in the design or its text and what covers it. Rows marked "no fault in
+the RTL" describe a case that the text left open or stated wrongly and
+the RTL already handles, and the text has been fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1065,13 +1069,18 @@ reviewer's proposals, still to be confirmed.
        same way as 0xffff_0000_0000_0000 and takes a false page fault,
        although the interface states that the wrap to 0 works.
      - medium
-     - Bits 63 to 48 of the second part are ``start_hi`` plus the carry
-       out of bit 47 of its line address. Fetch uses them for the Bare
-       and canonical checks of that part and its second page, and
-       ``tval`` is the 64-bit sum of the block start and ``2p``.
-     - ``hibits_sv39`` and ``hibits_sv48`` (split instructions in a block
-       that holds both halves across zero), and ``hibits_bare_edge`` once
-       its jumps also land at parcels other than 0 (to be confirmed)
+     - No fault in the RTL. Every address inside a block is the 64-bit block
+       start plus its distance, so the second line and page take the carry
+       out of bit 47, and fetch translates and checks them with it
+       (:doc:`interface`, Upper address bits). ``tval`` is the 64-bit sum of
+       the block start and ``2p`` (:doc:`deliver`, Exceptions).
+     - ``hibits_bare_edge``, whose jumps land at any parcel of the last 32
+       windows below 2^48. At seeds 1 and 2 every block that reaches 2^48
+       starts below it and holds 2^48 in its second part, and the test
+       requires at least 20 access faults there with ``exc_tval``
+       0x0001_0000_0000_0000 (112 and 128). ``hibits_sv39`` and
+       ``hibits_sv48`` cover the wrap to 0 (at least 10 split instructions
+       across zero in a block that holds both halves).
    * - 77
      - In M mode a 32-bit instruction at 0x0000_ffff_ffff_fffe is carried
        into the block at 2^48, whose first part takes the Bare access
@@ -1086,11 +1095,14 @@ reviewer's proposals, still to be confirmed.
        canonical. The privileged architecture gives the address of the
        portion that faulted.
      - medium
-     - The Bare and non-canonical rows give the first faulting byte, as
-       the other rows of the table do.
-     - ``hibits_bare_edge`` with an odd seed, and ``hibits_sv48`` with a
-       32-bit instruction carried into 0x0000_8000_0000_0000 (to be
-       confirmed)
+     - No fault in the RTL. The Bare and non-canonical rows of the Fetch
+       faults table of :doc:`interface` give the first faulting byte, as the
+       other rows do.
+     - ``hibits_bare_edge`` seed 1 and ``hibits_sv48`` seed 1, whose last
+       instruction before the edge is 32 bits wide, with at least 20 and 10
+       faults whose ``exc_tval`` is the edge address. There the instruction
+       is split inside one block. The carried form is not reached, because no
+       block of these seeds starts 32 bytes below the edge.
    * - 78
      - Under Sv39 a redirect to 0xffff_ffff_8000_0000 (``target_hi``
        0xffff) is accepted during the sweep after reset. The first block
@@ -1099,9 +1111,14 @@ reviewer's proposals, still to be confirmed.
        2 gives ``target_hi``. Read by rule 1 the block is not canonical
        and takes a page fault.
      - low
-     - Rule 1 applies only when no redirect was accepted during the sweep.
-     - ``hibits_sv39`` with a redirect to the upper half during the
-       sweep, checked by the back-end model (to be confirmed)
+     - No fault in the RTL. Rule 1 of Upper address bits in :doc:`interface`
+       applies only when no back-end redirect was accepted during the sweep,
+       and such a redirect takes rule 2.
+     - Not covered with a non-zero ``target_hi``. The tests with resets in
+       mid-traffic (``reset_mid_traffic`` and ``hibits_bare_high`` among
+       them) redirect during the sweep after each reset, but to targets below
+       2^48, where both rules give zero, and ``hibits_sv39`` and
+       ``hibits_sv48`` have no reset.
    * - 79
      - Under Sv48 block K-2 at 0xffff_8000_0000_0000 ends with an indirect
        jump to 0xffff_ffff_ffff_fffe, 2^47 - 2 away, which rule 3 forms
@@ -1114,12 +1131,15 @@ reviewer's proposals, still to be confirmed.
        0xffff_0000_0000_0000, so the carried instruction's ``pc`` is wrong
        by 2^48.
      - low
-     - The text states that only a block holding nothing but the first
-       half of the next block's carried instruction has no micro-op, that
-       its start is that micro-op's ``pc``, and that a back end forms it
-       by rule 3 from the block before it and then the next block from it.
-     - The back-end model, with a directed case of ``rvc_split`` that has
-       a stale end of 0 (to be confirmed)
+     - No fault in the RTL. Upper address bits in :doc:`interface` states
+       that a block with no micro-op of its own holds only the first half of
+       an instruction carried out to the next block, at its start, so its
+       start is the ``pc`` of that micro-op, and that each block start
+       follows by rule 3 from the block before it.
+     - Not covered. The back-end model takes every block start from
+       ``alloc_*`` on the trace, not from the bus, so no test forms the
+       starts from the micro-ops as this rule does, and none aims at a block
+       with no micro-op.
    * - 80
      - Prefetch is held because only two buffers are free, so demand
        reaches its front. Block A starts at byte 8 of line ``L`` and has
@@ -1136,14 +1156,17 @@ reviewer's proposals, still to be confirmed.
        a cycle with a lookup, so the later compare always saw the earlier
        buffer.
      - medium
-     - Taken into the revised plan: a prefetch miss of a line that a
-       demand part requests in the same cycle is dropped, and a prefetch
-       miss takes the highest free buffer. The interface's
-       Collisions table should give the same outcome for a probe and a
-       demand miss on one line.
-     - ``prefetch_ahead`` under a slow L2 that keeps eight prefetches
-       open, with an assertion that no two live buffers and no two valid
-       ways of a set hold one line (to be confirmed)
+     - A prefetch miss takes the highest free buffer, and one whose line a
+       live buffer holds or a demand part requests in the same cycle is
+       dropped (:doc:`fetch`, Prefetch). The Collisions table of
+       :doc:`interface` gives one buffer and one burst for a demand and a
+       prefetch miss on one line.
+     - ``LineUnique_A`` in ``dif_icache_fill`` (no two live buffers hold one
+       line) and ``HitLoOneHot_A``, ``HitHiOneHot_A`` and
+       ``ProbeHitOneHot_A`` in ``dif_icache`` (at most one valid way
+       matches), in every test. ``rvc_split`` drops such prefetch misses at
+       seeds 1, 7 and 17, and the ``cold_pass`` tests fail on a line fetched
+       twice.
    * - 81
      - The Lookups section says that on straight code each block after
        the first reads at most one data bank and the tags at most once
@@ -1156,12 +1179,14 @@ reviewer's proposals, still to be confirmed.
        block at byte 8 of ``L+1`` reads both banks. Both take cycles
        from the probe and the install that the cold-pass budget counts on.
      - low
-     - The claim is stated for lines installed before the first lookup
-       that needs them, and the budget of a cold pass is stated as the
-       prefetch lead it needs, a probe at least 10 cycles before the
-       first lookup of its line at an L2 latency of 6.
-     - The ``cold_pass`` tests with their short-cycle causes (to be
-       confirmed)
+     - No fault in the RTL. The Lookups section of :doc:`fetch` states the
+       claim for lines installed before the first lookup that needs them, and
+       that a later install drops the held rows of its set, so the next block
+       that needs them reads them again. The budget of a cold pass is the
+       prefetch lead given below the table.
+     - Not covered as a count of array reads, which no check makes. The
+       ``cold_pass`` tests measure the budget, and their aligned and
+       ``line_cross`` runs give 6.01 with no short cycle.
    * - 82
      - A loop of one block X runs from the micro-op cache. Every F1 lookup
        of X finds its instruction cache rows held and reads no array. The
@@ -1170,9 +1195,12 @@ reviewer's proposals, still to be confirmed.
        that sentence makes no micro-op cache lookup for X and misses on
        every pass.
      - low
-     - The micro-op cache is looked up in the cycle of the block's F1
-       lookup, whether or not that lookup reads an array.
-     - ``uop_cache_loop`` with a one-block loop (to be confirmed)
+     - No fault in the RTL. The Micro-op cache section of :doc:`fetch` looks
+       a block up in the cycle of its F1 lookup, also when that lookup reads
+       no array.
+     - ``uop_cache_loop_shapes``, which needs a hit on every block for its
+       8.00 per cycle. Its loop of two blocks of 8 lies in two adjacent
+       windows, whose lookups find every row held once the loop runs.
    * - 83
      - The interface says that only Sv48 allows an indirect target 2^47 or
        more away from its block start. Bare fetch allows it too. In M mode
@@ -1184,12 +1212,13 @@ reviewer's proposals, still to be confirmed.
        redirect on every pass, because the BTB and the return stack keep
        48 bits.
      - low
-     - The text names Bare fetch as well, and the known issues list the
-       cost. Otherwise, under Bare translation, indirect and return
-       targets take zero upper bits, because every other value faults and
-       the back end then redirects as before.
-     - ``hibits_bare_high`` with a call and return between code below
-       2^47 and code above it (to be confirmed)
+     - No fault in the RTL. Upper address bits in :doc:`interface` names Bare
+       translation beside Sv48, and the README lists the cost under Known
+       issues.
+     - Not covered under Bare translation, because ``hibits_bare_high`` keeps
+       all its code between 2^47 and 2^48. ``hibits_sv48`` covers the same
+       rule under Sv48, with at least 10 jumps 2^47 or more away that the
+       back end redirects and fetch then follows to the right target.
    * - 84
      - Block Y starts in the last half line of page A, runs into page B
        and waits in F2 for the translation of B. In cycle ``c`` a P2
@@ -1205,11 +1234,17 @@ reviewer's proposals, still to be confirmed.
        Before the change a probe never shared a cycle with an F1 read, so
        the rule was safe.
      - medium
-     - The prefetcher uses port 1 only in a cycle in which no F1 lookup is
-       made, or the offered request does not start in the last half line
-       of its page, or the probe is forced.
-     - ``rvc_split`` (page-crossing blocks) with P2 overrides and an
-       assertion that port 1 serves one lookup per cycle (to be confirmed)
+     - No fault in the RTL. The prefetcher gets port 1 only when the probe is
+       forced, when F2 waits on a translation or a fill with no flush valid,
+       or when the offered request does not start in the last half line of
+       its page. The first two allow no F1 lookup, so Y' takes port 1 and the
+       probe waits (:doc:`fetch`, Translation).
+     - ``PortOneForCross_A`` in ``dif_fetch_control`` checks in every test
+       that an F1 read of a page-crossing block has port 1. The case itself,
+       such a read under a flush while F2 waits, is not covered. At seed 1
+       ``rvc_split``, ``faults``, ``fault_branches`` and ``late_predictors``
+       take page-crossing blocks into F1 under a flush, but never while F2
+       waits.
    * - 85
      - Buffer 5 is the lowest Full buffer in cycle ``r-1``, so the way of
        its line is chosen in set ``s`` in that cycle. Buffer 2 becomes
@@ -1220,10 +1255,14 @@ reviewer's proposals, still to be confirmed.
        chosen for another set, replacing a valid line where its own set
        has an invalid way, and later hits and misses differ from the RTL.
      - low
-     - The buffer is chosen together with its way, in the cycle before
-       the request, and keeps the request until its last half line.
-     - ``prefetch_ahead`` with the last beats of two buffers one cycle
-       apart, against a model of the cache contents (to be confirmed)
+     - No fault in the RTL. The fill unit chooses the buffer and its way
+       together in the cycle before the request, and that buffer keeps the
+       request until its last half line (:doc:`fetch`, Array arbitration).
+     - Not covered. The testbench keeps no model of the cache contents, and
+       the fill unit's assertions check only that an install writes what its
+       request has left (``WriteGrantOnRequest_A``, ``HalfLeftOnRequest_A``).
+       A lower buffer becomes Full while another holds the request in
+       ``rvc_split``, ``ftq_flush_storm`` and the ``cold_pass`` tests.
    * - 86
      - A P2 override wins in cycle ``c`` with ``keep_next``, and F1 takes
        the override's new block, marked ``restart``, in ``c`` itself. The
@@ -1234,11 +1273,11 @@ reviewer's proposals, still to be confirmed.
        takes in the override cycle loses its three lines, and a model of
        the prefetch traffic disagrees with an RTL that keeps them.
      - low
-     - Settled in the revised plan the other way: a restart block that
-       F1 accepts in a cycle with a flush queues no lines ahead.
-     - ``prefetch_ahead`` and ``loops`` (P2 overrides with F2 free), with
-       a cover point on restart lines queued in a flush cycle (to be
-       confirmed)
+     - A restart block that F1 accepts in a cycle with a flush queues no
+       lines ahead (:doc:`fetch`, Prefetch), and the RTL does so.
+     - Not covered. No check follows the lines that the prefetcher queues.
+       The case comes with every P2 or P3 override whose new block F1 takes
+       in the override cycle, as in ``loops`` and ``rvc_split``.
    * - 87
      - The budget of a cold pass of unaligned 32-bit code falls one cycle
        short at its start. A redirect to parcel 4 of cold line ``L`` is
@@ -1253,13 +1292,14 @@ reviewer's proposals, still to be confirmed.
        instructions take 342 cycles (5.99 per cycle). From an aligned top
        the second block lies in ``L`` and no cycle is lost.
      - low
-     - None in the plan, which lists the case as a known issue. A block
-       may not take the lower beat of its second line alone, because an
-       error on either beat makes the whole line an error at the
+     - None. The README lists the 5.99 from an unaligned top under Known
+       issues. A block may not take the lower beat of its second line alone,
+       because an error on either beat makes the whole line an error at the
        interface.
-     - The rate from the top that ``cold_pass_unaligned`` and
-       ``cold_pass_unaligned_latency4`` print (5.99). Their checked window
-       now opens at the ninth instruction and leaves this case out.
+     - ``cold_pass_unaligned`` and ``cold_pass_unaligned_latency4`` print the
+       rate from the top, 5.99 (342 cycles) at seeds 1 and 17, and do not
+       check it. Their checked window opens at the ninth instruction and
+       gives 6.00.
    * - 88
      - The AR channel is held off, and buffers 9 and 8 hold older
        prefetches. Prefetch A of line ``X`` takes buffer 7, the highest
@@ -1273,11 +1313,15 @@ reviewer's proposals, still to be confirmed.
        Demand then waits for ``X`` behind ``X+1``, as in the line-crossing
        case that the rule was meant to mend.
      - low
-     - Waiting prefetches leave in the order in which they took their
-       buffers, by an allocation order kept with the buffers, or the text
-       gives the order by ID alone and drops the claim.
-     - ``prefetch_ahead`` with AR backpressure, checking the order of
-       prefetch addresses (to be confirmed)
+     - The text gives the order by ID alone. Waiting prefetches send their
+       addresses from the highest ID down, which is the order in which they
+       were taken unless a higher buffer was freed between two of them
+       (:doc:`fetch`, Fills and Prefetch). The buffers keep no allocation
+       order.
+     - Not covered. No check follows the order of prefetch addresses. The
+       case is reached in ``prefetch_ahead`` seed 17 and at seed 1 of
+       ``fence_i``, ``ftq_flush_storm``, ``faults`` and
+       ``l2_error_branches``.
 
 The reviewer also worked through, and found sound, the upper bits of block
 starts across the wrap at 2^64 and the step to 2^48, overrides and
