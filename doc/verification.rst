@@ -1101,9 +1101,10 @@ the group cut at a waiting cached block.
 On this design ``decode_rate`` gives 6.00 instructions per cycle at seed 1
 (9,000 micro-ops in 1,500 cycles) and ``decode_rate_warm`` gives 6.00 at
 seeds 1 and 17 (6,498 in 1,083 cycles), all with no short cycle. On the
-cold pass a block reads at most one data bank and the tags at most once a
-line, so installs and probes find free cycles and prefetch keeps ahead of
-fetch (see :doc:`fetch`, Lookups and Array arbitration).
+cold pass a block whose lines were installed before its lookup reads at
+most one data bank and the tags at most once a line, so installs and
+probes find free cycles and prefetch keeps ahead of fetch (see
+:doc:`fetch`, Lookups and Array arbitration).
 
 First pass at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -281,8 +281,8 @@ module dif_icache_fill
   logic ar_fire;
 
   // Send bursts with demand fills first, and hold the choice until accepted
-  // Prefetches go from the highest ID down, because they take the highest free buffer, so those
-  // that wait together leave in the order in which they were taken.
+  // Prefetches go from the highest ID down. They take the highest free buffer, so this is mostly
+  // the order in which they were taken, but a buffer freed and taken again goes first.
   always_comb begin
     if (ar_lock_q) begin
       ar_id = ar_lock_id_q;
