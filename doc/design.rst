@@ -552,10 +552,11 @@ added in F2 by a carry-select sum and placed at their parcels in F3.
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -799 ps by ideal clocks, from the P3 loop key of
-``dif_bpu`` through the FTQ's final read into the micro-op queue's entries.
-The estimate misses the clock by 313 ps, from the predecode unit's F3
-registers to the FTQ's prefetch pointer. The
+worst slack is -858 ps by ideal clocks, from the redirect port
+(``redirect_i``) into the prefetch queue, which takes the lines after a
+restart's block in the same cycle. The estimate misses the clock by
+138 ps, from the P3 loop key of ``dif_bpu`` to the FTQ's prefetch pointer.
+The
 table gives the paths as measured before the RAM wrappers weighed macro
 area and the cache tags moved into macros, when the worst slack was
 -1,330 ps and the estimate missed by 616 ps. The estimate lists only the four
@@ -643,12 +644,12 @@ mostly run from port to port into a neighbour, and they keep the quarter
 of the period on each side, so the whole path is timed only by
 ``make synth``.
 
-Of the 33 units of ``make pnr``, 32 meet both corners, and every unit
-routes with no violation. ``dif_bpu`` misses setup at the slow corner by
-19.3 ps on a P2 path from the L1 BTB read to its P2 prediction, after the
-metadata that it passes to the FTQ grew (see the README's known issues).
-The five units that took the logic of the parents meet both corners in
-``make pnr``. The closest is ``dif_fetch_control``, at +219.1 ps of setup
+All 33 units of ``make pnr`` meet both corners and route with no
+violation. ``dif_bpu`` has the least setup slack at the slow corner,
+13.2 ps, on its P2 paths, and forms its P2 prediction for each outcome of
+TAGE's directions before they arrive so that they select it last. The
+five units that took the logic of the parents meet both corners in
+``make pnr``. The closest is ``dif_fetch_control``, at +207.7 ps of setup
 slack at WC, and ``make equiv`` proves all five equal to their RTL.
 
 The micro-op cache selects its lines in F2 by tag from the way RAMs alone,

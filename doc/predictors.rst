@@ -216,8 +216,9 @@ Bits 63 to 48 of every block start follow the rule of :doc:`interface`
 (Upper address bits). The address generator forms them in the cycle after
 it chooses a start, from the start and upper bits of the block that named
 it, so the P1 loop does not see them. P2, P3 and P4 carry the upper bits
-of their block for the overrides, and a predecode redirect takes those of
-its block from the FTQ.
+of their block for the overrides. ``dif_ckpt_keep`` keeps a copy of each
+block's upper bits beside its FTQ entry, written a cycle after the
+allocation, and a predecode redirect takes those of its block from it.
 
 Training
 --------

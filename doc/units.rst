@@ -87,8 +87,10 @@ own, so that they can be laid out like the other units.
      - ``dif_predict``
      - The checkpoint of a new block (history and return stack) for the
        FTQ, the two registers that keep the checkpoint read of a P2 block,
-       and the selection of the repair checkpoint by ``repair_kept`` and
-       ``repair_kept2``.
+       the selection of the repair checkpoint by ``repair_kept`` and
+       ``repair_kept2``, and a copy of bits 63 to 48 of each block's start,
+       written from the allocation a cycle late and read for the block
+       that a predecode redirect names.
    * - ``dif_sweep_limit``
      - ``dif_predict``
      - The sweep enables of TAGE, ITTAGE, the corrector and the L2 BTB,

@@ -2810,15 +2810,15 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 787,367 cells and 381 macros
+     - 819,182 cells and 381 macros
    * - X-start bench
      - Passed in 39 s. No control output was unknown in the 6,000
-       cycles, and the redirect was taken in the first cycle.
+       cycles, the redirect was taken in the first cycle, and 11,144
+       micro-ops, 1,393 commits and 8 bursts were checked.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 212 s.
+     - Passed in 160 s.
 
-Each bench builds in about 10 s and runs in at most 2.2 GB of memory. The
-whole target took about 4.5 minutes on a busy machine. Note that the
+Each bench builds in a few seconds. The whole target took 199 s on a machine shared with other runs. Note that the
 default test runs in M mode, so the TLB port carries no request. Run the
 same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair`` seed 1
 also passed on the netlist of the RAM wrappers before
@@ -3739,6 +3739,27 @@ and m053 fell a few lines from one. Three are control and three are data
 lines. Each row was given its unit's own bench before the table was
 committed.
 
+The upper address bits, the deeper micro-op queue and the cold-fetch rules
+reworked eight files after their rows had been drawn. The compare line of
+m007 in ``dif_icache`` was rewritten, so its row left the table. The rows
+whose statements moved (m001, m009, m014, m021, m041, m046 and m052)
+follow them to their new line numbers. The eight files got one new row
+each (m054 to m061) from a draw with the next unused draw seed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit \
+     --draw-seed 43 --test smoke --seed 1 rtl/dif_fag.sv rtl/dif_bpu.sv \
+     rtl/dif_ckpt_keep.sv rtl/dif_uop_queue.sv rtl/dif_icache.sv \
+     rtl/dif_icache_fill.sv rtl/dif_prefetch.sv rtl/dif_fetch_control.sv
+
+Four are control and four are data lines. Each row was given the test most
+likely to reach it, and the eight rows were run once before the table was
+committed. m061, which forces the page-cross bit of the fetch response to
+zero, survived ``uop_cache_pages`` seed 1 there, because no unit after
+fetch reads that bit, and was given the fetch-side bench ``ucache_fetch``,
+which checks it.
+
 Results
 ~~~~~~~
 
@@ -3747,7 +3768,8 @@ and the units that it brought got five more rows from a later draw, the
 fetch control three, and the leaf units that took the own logic of the
 prediction side, the delivery side and the top eight, all described
 below, so the table had 46 rows. The six reworked units described under
-Drawing rows added m048 to m053, and the table now has 52 rows.
+Drawing rows added m048 to m053, which made 52 rows. m007 has since left
+the table and m054 to m061 joined it, so it now has 59 rows.
 
 .. list-table::
    :header-rows: 1
@@ -3787,11 +3809,6 @@ Drawing rows added m048 to m053, and the table now has 52 rows.
      - ``dif_itlb``
      - stuck at zero
      - ``faults`` 1
-     - Killed by the back-end model
-   * - m007
-     - ``dif_icache``
-     - swapped logic
-     - ``straight_line_rate`` 1
      - Killed by the back-end model
    * - m008
      - ``dif_icache_fill``
@@ -4024,6 +4041,46 @@ Drawing rows added m048 to m053, and the table now has 52 rows.
      - stuck at zero
      - ``ucache_unit`` 1
      - Killed by the bench's check of the hit record
+   * - m054
+     - ``dif_fag``
+     - swapped equality
+     - ``smoke`` 1
+     - Killed by the predictor model (the first block after a restart)
+   * - m055
+     - ``dif_bpu``
+     - stuck at zero
+     - ``calls_returns`` 1
+     - Killed by the predictor model (a return's target source)
+   * - m056
+     - ``dif_ckpt_keep``
+     - stuck at zero
+     - ``hibits_sv48`` 1
+     - Killed by the back-end model (a predecode redirect fetched with wrong upper bits)
+   * - m057
+     - ``dif_uop_queue``
+     - off by one
+     - ``uopq_unit`` 1
+     - Killed by the bench's check of the cached ready
+   * - m058
+     - ``dif_icache``
+     - off by one
+     - ``decode_rate`` 1
+     - Killed by the back-end model (a line read before its second half was written)
+   * - m059
+     - ``dif_icache_fill``
+     - swapped logic
+     - ``smoke`` 1
+     - Killed by ``ROutstanding_A``
+   * - m060
+     - ``dif_prefetch``
+     - off by one
+     - ``prefetch_ahead`` 1
+     - Killed by the test's floor of prefetch fills
+   * - m061
+     - ``dif_fetch_control``
+     - stuck at zero
+     - ``ucache_fetch`` 1
+     - Killed by the bench's check of a page-crossing block
 
 In all, 49 rows are killed, 2 are waived and 1 (m051) is proved
 equivalent. No row timed out or failed to build.

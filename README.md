@@ -37,6 +37,11 @@ vector differ between instances.
   prediction and training metadata of every block.
 - Unaligned 32-byte fetch blocks with up to two branch slots each, so the
   target of every redirect is fetched whole in the first block.
+- 64-bit fetch addresses, of which the predictors, the FTQ and the bus
+  keep bits 47 to 0. Each block start takes bits 63 to 48 from the start
+  of the block before it, as the nearest 64-bit address, so sequential
+  fetch and every direct target follow the architectural path in Bare,
+  Sv39 and Sv48, across 2^47 and 2^48 and through the wrap at 2^64.
 - 32-entry fully associative L0 BTB with a zero-bubble taken branch, and a
   1,024-entry 4-way L1 BTB with TAGE that override in P2 at one bubble.
   The P2 override is registered, so no predictor RAM output reaches the
@@ -91,7 +96,11 @@ vector differ between instances.
   predictor tables.
 - 32 KiB 8-way virtually indexed, physically tagged instruction cache with
   ten fill buffers on AXI4, fetch-directed prefetch, and a 48-entry ITLB
-  for Sv39 and Sv48 with ASIDs, SFENCE.VMA and FENCE.I.
+  for Sv39 and Sv48 with ASIDs, SFENCE.VMA and FENCE.I. A lookup reads only
+  the array rows that the previous read did not leave in place, installs
+  are split by data bank, probes have a compare of their own, and a
+  restart queues the three lines after its block for prefetch, so a cold
+  first pass of straight code reaches six instructions per cycle.
 - Predecode that repairs missed direct jumps and calls, false branch slots
   and wrong direct targets, joins 32-bit instructions split across blocks,
   lines and pages, and decode of six RV64GC instructions per cycle with
@@ -163,7 +172,7 @@ the constraints in `syn/`.
 
 ## Layout
 
-The design holds about 770,000 cells and 381 RAM macros, far more than one
+The design holds about 820,000 cells and 381 RAM macros, far more than one
 layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
@@ -189,7 +198,8 @@ and fill logic. `dif_predict`, `dif_fetch`, `dif_deliver` and
 `dif_ifu_top` only connect their units. The logic that joins those units
 is held in leaf units that are laid out like the others:
 `dif_fetch_control` (the F1 and F2 control of fetch), `dif_ckpt_keep`
-(the repair checkpoint and its two registers), `dif_sweep_limit` (the
+(the repair checkpoint, its two registers and the upper start bits of
+each block), `dif_sweep_limit` (the
 sweep enables of the smaller tables), `dif_path_merge` (the order and
 merge of the two delivery paths) and `dif_side_join` (the redirect accept
 and the event merge). `dif_predict_trace` assembles the prediction events
@@ -215,7 +225,7 @@ synthesis and layout.
 | Unit | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Run time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `dif_bimodal` | 434 | 1,008 | 4 | 761.0 | 25.7 | 1145.1 | 13.0 | 0 | 204 | passed |
-| `dif_bpu` | 27,952 | 3,096 | 0 | -19.3 | 20.1 | 185.8 | 10.2 | 0 | 105 | failed |
+| `dif_bpu` | 29,654 | 3,325 | 0 | 13.2 | 25.2 | 199.4 | 7.8 | 0 | 95 | passed |
 | `dif_bpu_train` | 11,556 | 1,414 | 0 | 81.4 | 19.5 | 659.7 | 6.8 | 0 | 367 | passed |
 | `dif_btb_l1` | 14,377 | 10,416 | 36 | 367.7 | 40.5 | 782.4 | 17.8 | 0 | 312 | passed |
 | `dif_btb_l2` | 21,785 | 51,166 | 128 | 159.4 | 32.6 | 888.9 | 11.0 | 0 | 565 | passed |
@@ -230,7 +240,7 @@ synthesis and layout.
 | `dif_sc_train` | 4,333 | 595 | 0 | 726.3 | 41.3 | 1290.4 | 5.6 | 0 | 489 | passed |
 | `dif_tage` | 52,593 | 24,680 | 72 | 97.0 | 1.5 | 378.1 | 19.9 | 0 | 2,121 | passed |
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
-| `dif_ckpt_keep` | 4,164 | 521 | 0 | 825.7 | 24.9 | 1038.0 | 9.8 | 0 | 1,232 | passed |
+| `dif_ckpt_keep` | 10,342 | 1,287 | 0 | 706.5 | 29.6 | 962.2 | 7.3 | 0 | 66 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
 | `dif_fetch_control` | 16,564 | 1,680 | 0 | 207.7 | 13.6 | 717.2 | 5.3 | 0 | 103 | passed |
 | `dif_icache` | 42,579 | 32,573 | 32 | 166.5 | 22.1 | 649.0 | 14.4 | 0 | 191 | passed |
@@ -249,55 +259,48 @@ synthesis and layout.
 | `dif_side_join` | 109 | 11 | 0 | 1168.8 | 107.9 | 1227.6 | 70.9 | 0 | 149 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-33 units. The unit that fails is listed under Known issues. The 15
-units whose RTL changed with the training, tag, lookup, swap, reset and
-event changes were laid out again on this design by `make pnr-unit-UNIT`,
-one to four at a time, and proved again by `make equiv`: `dif_bpu`,
-`dif_bpu_train`, `dif_btb_l2`, `dif_ftq`, `dif_ittage`,
-`dif_ittage_train`, `dif_loop_pred`, `dif_fetch_control`,
-`dif_uop_cache`, `dif_decode`, `dif_uop_fill`, `dif_uop_issue`,
-`dif_uop_queue`, `dif_path_merge` and `dif_side_join`. `dif_uop_queue`
-was laid out and proved again alone after its change to 80 entries, in
-458 s of synthesis and layout and 99 s of proof. The other 18 units keep
-the figures of their earlier runs, because neither their RTL nor the
-types that they use changed. `dif_ckpt_keep` and `dif_sweep_limit` were
-laid out one at a time on a heavily loaded machine, so their run times are
-long for their size. `dif_sweep_limit` and `dif_side_join` have a fixed
-core of 11 by 11 um in `syn/config.mk`, because at the shared utilization
-their die is narrower than the power grid's straps. The four fetch units
-whose RTL changed with the array and prefetch rules (`dif_icache`,
-`dif_icache_fill`, `dif_prefetch` and `dif_fetch_control`) were laid out
-again by `make pnr-unit-UNIT`, one at a time, and their rows above give
-those runs. `dif_icache` repairs hold with a margin of 10 ps, because its
-install data ports reach the data macros with no logic between and its
-routed WC hold ended 0.6 ps short without one.
+33 units, and every unit meets setup and hold at both corners. The seven
+units whose RTL changed with the upper address bits, the deeper micro-op
+queue and the cold-fetch rules were laid out again on this design by
+`make pnr-unit-UNIT`, one or two at a time on a machine shared with test
+runs, and proved again by `make equiv`: `dif_bpu`, `dif_ckpt_keep`,
+`dif_uop_queue`, `dif_icache`, `dif_icache_fill`, `dif_prefetch` and
+`dif_fetch_control`. The other 26 units keep the figures of their earlier
+runs, because neither their RTL nor the types that they use changed.
+`dif_sweep_limit` was laid out on a heavily loaded machine, so its run
+time is long for its size. `dif_sweep_limit` and `dif_side_join` have a
+fixed core of 11 by 11 um in `syn/config.mk`, because at the shared
+utilization their die is narrower than the power grid's straps.
+`dif_icache` repairs hold with a margin of 10 ps, because its install data
+ports reach the data macros with no logic between and its routed WC hold
+ended 0.6 ps short without one.
 
 ## Measured results
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 125 of its 145 cycles below eight are the start-up code's loop that clears the BSS, four micro-ops a block, and the rest fall where the filter's loop exits and restarts) | `make kernels` |
-| Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.7% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.3% (`loop_crc32.c`), 99.0% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 90.9%, 80.9% and 78.1% | `make kernels` |
+| Micro-ops per cycle from the micro-op cache, loop kernels whose blocks average eight or more | 8 | 8.00 (`loop_wide.S`, 9.00 per block) and 7.93 (`loop_fir.c`, 10.18 per block; 136 of its 146 cycles below eight are blocks below eight arriving one a cycle, see Known issues) | `make kernels` |
+| Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.6% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.5% (`loop_crc32.c`), 99.1% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 91.2%, 81.0% and 77.8% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
 | Micro-ops per cycle from the micro-op cache, eleven cached loops that average eight or more micro-ops per block, three of them at the deficit bound | 8 on each | 8.00 on each of the eleven (seeds 1 and 17) | `make test TEST=uop_cache_loop_shapes SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top and for 32-bit code from a top in the second half of a line, for 32-bit code from an unaligned top in the first half of a line 6.00 from its ninth instruction (2,041 in 340 cycles) and 5.99 from the top (342 cycles, see Known issues), at seeds 1 and 17 | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
-| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.37 | `make test TEST=straight_line_rate SEED=1` |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address, at seeds 1 and 17: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top and for 32-bit code whose first block crosses a line; 5.99 (342 cycles) for 32-bit code from a top in the first half of a line that is not 32-byte aligned, four listed known failures (see Known issues) | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
+| Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.44 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
-| First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 236 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
-| P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,662 ITTAGE overrides in `interp_dispatch.c`) | `make run`, `make test` |
+| First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 237 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
+| P3 override by the corrector, the loop predictor or ITTAGE | 2 bubbles | 2 on every event (1,634 ITTAGE overrides in `interp_dispatch.c`) | `make run`, `make test` |
 | P4 override by the L2 BTB | 3 bubbles | 3 on every event over the test list | `make test` |
-| MPKI, `interp_dispatch.c` | none | 5.42 at seed 1 (4.76 from ITTAGE's indirect targets, 225 of 4,138 wrong, 143 of them predicted before the last update of their start was visible; its committed path holds no return). Before the ITTAGE tag and training changes 7.32 (315 wrong, 72 of them from an entry that another jump wrote) | `make run PROG=sw/interp_dispatch.c` |
-| MPKI, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 0.22, 0.23, 1.88, 1.03, 8.06 (8.11 before the training changes; loop predictor 0 of 512, 0 of 1,152 and 1 of 3,128 wrong in `loop_fir.c`, `loop_dot.c` and `loop_crc32.c`; corrector and L2 BTB 0 in each) | `make kernels` |
-| L2 BTB writes and lost reads, `interp_dispatch.c`, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 22 and 39, 8 and 14, 10 and 18, 11 and 20, 10 and 17, 21 and 34 (before the L2 update changes: 22 and 41, 8 and 13, 11 and 21, 11 and 20, 10 and 19, 22 and 35) | `make run`, `make kernels` |
-| L2 BTB writes and lost reads of a loop predicted from the L2 | none after warm-up | `l2_coherence` seed 1: 7,247 writes and 12,089 lost reads, 9,260 and 17,789 before the L2 update changes; `l2_quiet_loop`: 0 writes and 0 lost reads after warm-up over 2,956 blocks final from the L2 | `make test TEST=l2_coherence SEED=1`, `make test TEST=l2_quiet_loop SEED=1` |
+| MPKI, `interp_dispatch.c` | none | 5.44 at seed 1 (4.78 from indirect targets, 226 of 4,138 wrong from ITTAGE, 145 of them predicted before the last update of their start was visible; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
+| MPKI, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 0.22, 0.23, 1.88, 1.03, 8.06 (loop predictor 0 of 512, 0 of 1,152 and 1 of 3,128 wrong in `loop_fir.c`, `loop_dot.c` and `loop_crc32.c`; corrector and L2 BTB 0 in each of those three) | `make kernels` |
+| L2 BTB writes and lost reads, `interp_dispatch.c`, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 22 and 38, 8 and 15, 11 and 20, 11 and 20, 10 and 17, 20 and 32 | `make run`, `make kernels` |
+| L2 BTB writes and lost reads of a loop predicted from the L2 | none after warm-up | `l2_coherence` seed 1: 7,247 writes and 11,892 lost reads; `l2_quiet_loop`: 0 writes and 0 lost reads after warm-up over 2,956 blocks final from the L2 | `make test TEST=l2_coherence SEED=1`, `make test TEST=l2_quiet_loop SEED=1` |
 | L1 BTB misses on straight code at 16 alignments, after warm-up | none | 0 of 2,748 and 0 of 2,757 aligned blocks | `make test TEST=btb_alignment` (seeds 1 and 17) |
-| Coroutine swaps predicted from the return stack | all | 2,541 and 2,759 of 2,541 and 2,759, with 943 and 1,119 swaps delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
-| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,459 and 0 of 14,286 | `make test TEST=loop_repair` (seeds 1 and 17) |
+| Coroutine swaps predicted from the return stack | all | 2,529 and 2,726 of 2,529 and 2,726 known to the BTB, with 945 and 1,103 swaps delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
+| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,544 and 0 of 14,559 | `make test TEST=loop_repair` (seeds 1 and 17) |
 | Loop trips confirmed wrong when exits lie in no slot or behind a trained slot 1 | none | 0 of 158 and 0 of 128 | `make test TEST=loop_train_gaps` (seeds 1 and 17) |
-| TAGE allocations whose table the useful reset's epoch rule or stale rule decided | at least 10 and 4 | 36 and 13, 29 and 12 | `make test TEST=tage_reset_alloc` (seeds 1 and 17) |
-| ITTAGE wrong targets of `interp_dispatch.c` over seeds 1 to 15 | none | 209 to 237 of 4,138 on the ITTAGE tag change alone, no seed above; 209 to 234 on 12 seeds and about 300 on three before it | `make run PROG=sw/interp_dispatch.c SEED=n` |
-| Corrector decisions wrong on biased branches, after warm-up | none | 115 of 805 and 191 of 1,487 | `make test TEST=corrector` (seeds 1 and 17) |
-| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 843 to 3,016 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
+| TAGE allocations whose table the useful reset's epoch rule or stale rule decided | at least 10 and 4 | 31 and 21, 33 and 13 | `make test TEST=tage_reset_alloc` (seeds 1 and 17) |
+| ITTAGE wrong targets of `interp_dispatch.c` over seeds 1 to 15 | none | 209 to 237 of 4,138, measured on the design before the upper address bits, the deeper micro-op queue and the cold-fetch rules; not run again on this design | `make run PROG=sw/interp_dispatch.c SEED=n` |
+| Corrector decisions wrong on biased branches, after warm-up | none | 99 of 809 and 213 of 1,515 | `make test TEST=corrector` (seeds 1 and 17) |
+| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 838 to 3,021 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side, in the simulator: every test of the list at seed 1, the 20 `cold_pass` runs at seeds 1 and 17, and `decode_rate_warm`, `prefetch_ahead`, `fence_i` and `sfence` at seed 17, all passed. The other seeds of the list and Verilator were not run | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
@@ -306,15 +309,15 @@ routed WC hold ended 0.6 ps short without one.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 49 of 52 killed, 2 waived (m001 and m010), 1 proved equivalent on every run (m051), 0 survived, in 166 s | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -799 ps by ideal clocks before buffering, total negative slack -7,932,825 ps; the synthesis estimate of the layout misses the clock by 313 ps (see Known issues) | `make synth` |
-| Cells and area | none | 787,748 cells, 285,524 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -858 ps by ideal clocks before buffering, total negative slack -12,243,191 ps; the synthesis estimate of the layout misses the clock by 138 ps (see Known issues) | `make synth` |
+| Cells and area | none | 819,563 cells, 293,683 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (212 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 787,367 cells and 381 macros | `make gate-test` |
-| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 32 of 33; every unit routes with no violation, and `dif_bpu` misses setup at WC by 19.3 ps (see Layout and Known issues) | `make pnr` |
-| Worst setup slack of the passing units, WC and BC | at least 0 | +17.4 ps at WC (`dif_uop_issue`) and +378.1 ps at BC (`dif_tage`); the failing unit reaches -19.3 ps at WC (`dif_bpu`) | `make pnr` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (160 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 819,182 cells and 381 macros | `make gate-test` |
+| Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 33 of 33 (see Layout) | `make pnr` |
+| Worst setup slack of the units, WC and BC | at least 0 | +13.2 ps at WC (`dif_bpu`) and +378.1 ps at BC (`dif_tage`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.1 ps at BC (`dif_ftq`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 5,263 s over the 15 units laid out on this design, one to four at a time on a machine shared with test runs (642 s for the longest, `dif_loop_pred`); the other 18 units keep the run times of their earlier rounds, given in the table | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the four fetch units laid out again after the array and prefetch change (`dif_icache`, `dif_icache_fill`, `dif_prefetch`, `dif_fetch_control`) with 111,489 cells in 55 s, and the other 29 units from their earlier proofs | `make equiv`, which `make pnr` runs |
+| Run time of the unit synthesis and layout | none | 1,141 s over the 7 units laid out on this design, one or two at a time on a machine shared with test runs (458 s for the longest, `dif_uop_queue`); the other 26 units keep the run times of their earlier rounds, given in the table | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 7 units laid out on this design with 334,577 cells in 130 s (85 s for `dif_uop_queue`), and the 26 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -325,12 +328,13 @@ come from it. The test build lowers the useful-reset period of TAGE to
 - `loop_fir.c` gives 7.93 micro-ops per cycle from the micro-op cache
   against 8 (`make kernels`), with 10.18 micro-ops per block, because the
   rate counts every cycle of the cached path of the whole program. Of its
-  145 cycles below eight, 135 are blocks of fewer than eight micro-ops
-  arriving one a cycle. A probe of the bus placed 125 of them in the
-  start-up code's loop that clears the BSS, whose blocks hold four
-  micro-ops, below the eight that the queue's rate needs, and the other
-  ten in the first passes of the filter's loop after it restarts and at
-  its exit, in its eight rounds. Every loop kernel meets
+  146 cycles below eight, 136 are blocks of fewer than eight micro-ops
+  arriving one a cycle. A probe of the bus, which is not part of the
+  testbench, placed 125 of the 135 such cycles of a run with the same
+  micro-op queue in the start-up code's loop that clears the BSS, whose
+  blocks hold four micro-ops, and the other ten in the first passes of
+  the filter's loop after it restarts and at its exit, in its eight
+  rounds. Every loop kernel meets
   the 85% hit rate by the count on committed blocks, which the
   specification now defines, and `loop_crc32.c` and `loop_sort.c` stay
   below it by the earlier count of tag hits over all lookups (80.9% and
@@ -421,17 +425,12 @@ come from it. The test build lowers the useful-reset period of TAGE to
   hit rule that the verification chapter gives. `uopq_spec` seed 39, which
   is not in the test list, misses the floor of its cover point
   `uq_reset_hit_offered` (1 against 2) with no mismatch.
-- Layout: `dif_bpu` misses setup at WC by 19.3 ps, from the L1 BTB's read
-  (`l1_lines_i`) to its P2 prediction (`p2_pred_o`), a path of the P2
-  share that the SDC gives the L1 BTB read. Its logic did not change, but
-  the metadata that it passes from ITTAGE to the FTQ grew by the
-  provider's region (28 bits), and its events and trace ports grew. It had
-  passed at +17.5 ps before. Two layouts of the RTL before the event
-  change missed by 26.7 ps (from `tage_taken_i` to `p2_pred_o`) and, with
-  a setup repair margin of 30 ps, by 28.8 ps (from `l0_entry_i` to
-  `alloc_pred_o`), and the layout of the RTL that lands missed by 19.3 ps.
-  Taking the ITTAGE metadata around `dif_bpu` straight to the FTQ was not
-  tried.
+- Layout: `dif_bpu` passes at WC by 13.2 ps, from a layout of its RTL
+  with the P2 prediction formed for each outcome of TAGE's directions and
+  selected by them last. Two layouts of nearly the same RTL differed by
+  27 ps, so a later run of this unit can miss. A copy of the blocks'
+  upper start bits inside `dif_bpu` cost its P1 output to the L0 BTB
+  48 ps in one layout, so that copy sits in `dif_ckpt_keep`.
 - Layout: the worst path of `dif_uop_cache` (+58.2 ps at WC) runs from the
   ITLB's hit register through the page compare, which gates the hit record
   of the line that the start selected, and continues in the same cycle
@@ -453,10 +452,7 @@ come from it. The test build lowers the useful-reset period of TAGE to
   key into `dif_loop_pred` and back into the P3 registers of `dif_bpu`.
   `dif_bpu` repairs hold with a 10 ps margin, because its repair
   checkpoint registers drive its ports directly and its routed BC hold
-  ended at -0.5 ps without one. Its earlier layouts on the P2 path missed
-  setup by 191.6 ps with the old shares (60% to every RAM unit), by
-  227.9 ps with the reordered P2 select alone, and by 61.6 ps with the L1
-  BTB at 50%.
+  ended at -0.5 ps without one.
 - Layout: `dif_fetch_control` passes with the quarter budget on every
   port, but its F2 paths continue through its neighbours in the same
   cycle. The ITLB's lookup result selects the pages that the instruction
@@ -511,21 +507,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   spans all 36 macros, and only a layout would show it. Its sweep writes
   land one cycle after the request, which is safe because the L1 rows are
   swept in the first 256 of the 4,096 sweep cycles.
-- Timing: `make synth` gives a worst slack of -799 ps by ideal clocks
-  before buffering, from the P3 loop key of `dif_bpu` through the FTQ's
-  final read into the micro-op queue's entries, a path through four units
-  that no unit layout sees whole, and a total negative slack of -7,932,825
-  ps. Its estimate of the layout misses the clock by 313 ps, from the
-  predecode unit's F3 registers to the FTQ's prefetch pointer. Before the
-  training, lookup and counting changes these figures were -978 ps,
-  -9,275,955 ps and 188 ps (then from the loop key to the prefetch
-  pointer), and a synthesis of the design before the event change gave
-  -664 ps and 258 ps, so the estimate moves by tens of picoseconds between
-  runs of similar RTL. The P2 override into the next start
-  (`u_fag.start_q`, -151 ps) and the loop chain into the P3 registers of
-  `dif_bpu` (-213 ps) were measured on an earlier P2 change alone with
-  added path reports, and not on this design. The design overview,
-  Physical design, gives the paths that the redirect port was taken off.
+- Timing: `make synth` gives a worst slack of -858 ps by ideal clocks
+  before buffering and a total negative slack of -12,243,191 ps. The worst
+  path runs from the redirect port (`redirect_i`) into the prefetch queue,
+  which takes the lines after a restart's block in the same cycle, a path
+  through several units that no unit layout sees whole. Its estimate of the layout misses the
+  clock by 138 ps, from the P3 loop key of `dif_bpu` to the FTQ's
+  prefetch pointer. On the design before the upper address bits, the
+  deeper queue and the cold-fetch rules these figures were -799 ps,
+  -7,932,825 ps and 313 ps, and the estimate moves by tens of picoseconds
+  between runs of similar RTL. The design overview, Physical design,
+  gives the paths that the redirect port was taken off.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
   4-bit sequence numbers and at most 6 blocks in flight (12 in a task run
   by hand, in 560 s). Induction at the shipped size did not finish in 50
@@ -551,6 +543,12 @@ come from it. The test build lowers the useful-reset period of TAGE to
   which Bare code on both sides of 2^47 can make, is fetched with the
   wrong bits 63 to 48 and costs a back-end redirect every time it runs,
   as under Sv48.
+- Three cases of the upper-address rule have no test: a back-end
+  redirect to the upper half of Sv39 accepted during the sweep after
+  reset, a back end that forms block starts from the bus alone across a
+  block with no micro-op (the back-end model takes block starts from the
+  trace), and a far indirect target under Bare translation. The design
+  review table gives each.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
   is unknown until its first read.
 - The RAM wrappers weigh each macro with a 5 um ring around its outline.
