@@ -67,7 +67,8 @@ if {$unit eq "dif_bpu"} {
 # fan-out of the select to every predicted field and to the loop keys.
 #
 # TAGE's directions get 56%, because dif_bpu needs about 450 ps at WC from them to the FTQ's write
-# port for the ending select and the output buffers. The TAGE layout meets 56% with 97 ps to spare.
+# port for the select among the outcomes of the directions and the output buffers. The TAGE layout
+# meets 56% with 97 ps to spare.
 set p2_read_out   [expr {0.40 * $clock_period}]
 set tage_dir_out  [expr {0.44 * $clock_period}]
 set l1_read_out   [expr {0.53 * $clock_period}]
