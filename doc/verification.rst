@@ -214,7 +214,9 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-No run is listed now.
+Four runs are listed now: ``cold_pass_unaligned`` and
+``cold_pass_unaligned_latency4`` at seeds 1 and 17, which give 5.99
+instructions per cycle against six (see First pass at the ports).
 
 Common checks
 -------------
