@@ -350,6 +350,14 @@ come from it. The test build lowers the useful-reset period of TAGE to
   `cold_pass_unaligned_latency4` are listed known failures for this. From
   their ninth instruction on they give 6.00, and from an aligned top the
   same code gives 6.01.
+- A restart queues the three lines after its first block for prefetch, so
+  every redirect and override probes them. On branchy code this takes tag
+  read cycles and can fetch lines that are never used, and no program run
+  has measured that cost. A probe outside the test list, with an L2 that
+  answers 4 to 26 cycles after the address and an AR channel ready in 80%
+  of cycles, gave about 4.9 instructions per cycle over the first pass of
+  32-bit code on an earlier version of these fetch rules. The
+  specification gives no figure for such an L2.
 - `interp_dispatch.c` gives 225 wrong ITTAGE targets of 4,138 at seed 1
   (`make run PROG=sw/interp_dispatch.c`, 5.42 MPKI), and 143 of them were
   predicted before the last update of the same start was visible, so most
