@@ -1024,6 +1024,12 @@ demand burst with an error on its line ended in that window and no good
 burst of the line followed, because the line is then in no buffer and not
 in the cache.
 
+The cost checker follows the same rule for the first block after a
+back-end redirect. A part whose compare falls in the cycle after the last
+beat of an error burst on its line, or in the next, takes the fault from
+that Full or Last buffer and pays the cost of that burst, and a later
+burst of the line is then another block's.
+
 The model fails a run on a missing fault only after a demand burst, so
 it does not check the fault that a lookup takes from a prefetch line
 with an error in a Full or Last buffer (see :doc:`fetch`, Fills).

@@ -687,6 +687,12 @@ class dif_cost_checker;
 
   // Fill that serves a part: its own burst, whose address is offered right after the lookup
   // or after the bursts that hold the channel then, else an older one of the same line
+  // Tell whether an error line is still in its Full or Last buffer at a compare cycle. It is Full
+  // in the cycle after its last beat and Last in the next, because it is never installed.
+  function bit in_done_buffer(fill_t fill, longint unsigned compare);
+    return fill.done && fill.error && compare >= fill.last + 1 && compare <= fill.last + 2;
+  endfunction
+
   function void find_fill(int part);
     longint unsigned window_end;
     part_t p;
@@ -699,7 +705,9 @@ class dif_cost_checker;
     foreach (fills[n]) begin
       if (fills[n].line != p.line || fills[n].fenced) continue;
       if (fills[n].offer >= p.lookup + 1) begin
-        if (fills[n].offer <= window_end) begin
+        // A part that takes an error line from its Full or Last buffer allocates nothing, so a
+        // later burst of that line belongs to another block
+        if (fills[n].offer <= window_end && !(p.has_fill && in_done_buffer(fills[p.fill], p.lookup))) begin
           p.has_fill = 1;
           p.own_fill = 1;
           p.fill = n;
