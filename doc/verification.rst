@@ -4090,7 +4090,7 @@ the table and m054 to m061 joined it, so it now has 59 rows.
      - ``ucache_fetch`` 1
      - Killed by the bench's check of a page-crossing block
 
-In all, 49 rows are killed, 2 are waived and 1 (m051) is proved
+In all, 56 rows are killed, 2 are waived and 1 (m051) is proved
 equivalent. No row timed out or failed to build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
@@ -4287,9 +4287,9 @@ the netlist (4,110 cells) not equivalent at ``p2_meta_o``, the row was
 reported as ``not proved`` and the run failed. The control row is not in
 the table.
 
-With three jobs on 8 cores, ``make mutants`` ran all 52 rows and their
-baselines in 166 s and passed. It killed 49 rows, waived m001 and m010 and
-proved m051 equivalent.
+With one job on 2 cores, ``make mutants`` ran all 59 rows and their
+baselines in 198 s in the CI run of this design and passed. It killed 56
+rows, waived m001 and m010 and proved m051 equivalent.
 
 Row m052 also lies in assertion logic. It makes ``in_order`` false for
 every slot behind a valid one, so ``BusInOrder_A`` fails on the unchanged

@@ -308,7 +308,7 @@ ended 0.6 ps short without one.
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 49 of 52 killed, 2 waived (m001 and m010), 1 proved equivalent on every run (m051), 0 survived, in 166 s | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 56 of 59 killed, 2 waived (m001 and m010), 1 proved equivalent on every run (m051), 0 survived, in 198 s on 2 cores | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -858 ps by ideal clocks before buffering, total negative slack -12,243,191 ps; the synthesis estimate of the layout misses the clock by 138 ps (see Known issues) | `make synth` |
 | Cells and area | none | 819,563 cells, 293,683 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
