@@ -302,8 +302,8 @@ ended 0.6 ps short without one.
 | Corrector decisions wrong on biased branches, after warm-up | none | 99 of 809 and 213 of 1,515 | `make test TEST=corrector` (seeds 1 and 17) |
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 838 to 3,021 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
-| Tests passing | all | 158 of 158 in the simulator and 158 of 158 in Verilator, the program run included, on the fetch side before its array and prefetch change, when `decode_rate` seed 1 was a listed known failure. On the present fetch side, in the simulator: every test of the list at seed 1, the 20 `cold_pass` runs at seeds 1 and 17, and `decode_rate_warm`, `prefetch_ahead`, `fence_i` and `sfence` at seed 17, all passed. The other seeds of the list and Verilator were not run | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.6% of lines (4,394 of 4,411), 99.1% of branches (1,816 of 1,833), 137 of 137 cover points, in 559 s on 8 cores | `make coverage` |
+| Tests passing | all | 185 of 185 in the simulator and 185 of 185 in Verilator, the program run included, with the four listed known failures (`cold_pass_unaligned` and `cold_pass_unaligned_latency4` at seeds 1 and 17, which miss their rate) reported apart | `make test`, `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.5% of lines (4,702 of 4,724), 99.0% of branches (1,912 of 1,931), 152 of 152 cover points, in 536 s on 2 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 134 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
