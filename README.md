@@ -555,8 +555,12 @@ come from it. The test build lowers the useful-reset period of TAGE to
   redirect to the upper half of Sv39 accepted during the sweep after
   reset, a back end that forms block starts from the bus alone across a
   block with no micro-op (the back-end model takes block starts from the
-  trace), and a far indirect target under Bare translation. The design
-  review table gives each.
+  trace), and a far indirect target under Bare translation. No test
+  reaches four cases of the cold-fetch review either: ITLB port 1 when a
+  flush lets a page-crossing block into F1 while F2 waits, a lower buffer
+  that fills between an install's way choice and its request, the lines
+  that a restart queues, and prefetch addresses sent out of the order in
+  which their buffers were taken. The design review table gives each.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
   is unknown until its first read.
 - The RAM wrappers weigh each macro with a 5 um ring around its outline.
