@@ -1185,8 +1185,9 @@ the RTL already handles, and the text has been fixed.
        that needs them reads them again. The budget of a cold pass is the
        prefetch lead given below the table.
      - Not covered as a count of array reads, which no check makes. The
-       ``cold_pass`` tests measure the budget, and their aligned and
-       ``line_cross`` runs give 6.01 with no short cycle.
+       ``cold_pass`` tests measure the budget, and their runs from a
+       line-aligned top and their ``line_cross`` runs give 6.01 with no
+       short cycle.
    * - 82
      - A loop of one block X runs from the micro-op cache. Every F1 lookup
        of X finds its instruction cache rows held and reads no array. The
@@ -1279,9 +1280,10 @@ the RTL already handles, and the text has been fixed.
        The case comes with every P2 or P3 override whose new block F1 takes
        in the override cycle, as in ``loops`` and ``rvc_split``.
    * - 87
-     - The budget of a cold pass of unaligned 32-bit code falls one cycle
-       short at its start. A redirect to parcel 4 of cold line ``L`` is
-       taken in cycle ``t``. The first block lies in ``L`` alone, and its
+     - The budget of a cold pass of 32-bit code from a top at byte 2 to 32
+       of its line falls one cycle short at its start. A redirect to parcel
+       4 of cold line ``L`` is taken in cycle ``t``. The first block lies
+       in ``L`` alone, and its
        burst is sent in ``t+3`` with beats in ``t+9`` and ``t+10``, so it
        is offered in ``t+12``. The restart's probe of ``L+1`` in ``t+2``
        sends its burst in ``t+4``, but the L2 returns bursts in order on
@@ -1289,17 +1291,17 @@ the RTL already handles, and the text has been fixed.
        second block, which needs ``L+1``, is offered in ``t+14``, two
        cycles after the first, whose eight instructions fill only one
        decode group and a third. Decode then has a short cycle, and 2,049
-       instructions take 342 cycles (5.99 per cycle). From an aligned top
-       the second block lies in ``L`` and no cycle is lost.
+       instructions take 342 cycles (5.99 per cycle). From a line-aligned
+       top the second block lies in ``L`` and no cycle is lost.
      - low
-     - None. The README lists the 5.99 from an unaligned top under Known
-       issues. A block may not take the lower beat of its second line alone,
-       because an error on either beat makes the whole line an error at the
-       interface.
-     - ``cold_pass_unaligned`` and ``cold_pass_unaligned_latency4`` print the
-       rate from the top, 5.99 (342 cycles) at seeds 1 and 17, and do not
-       check it. Their checked window opens at the ninth instruction and
-       gives 6.00.
+     - None. The README lists the 5.99 from a top at byte 2 to 32 of its
+       line under Known issues. A block may not take the lower beat of its
+       second line alone, because an error on either beat makes the whole
+       line an error at the interface.
+     - ``cold_pass_unaligned`` and ``cold_pass_unaligned_latency4`` check
+       the rate from the top and give 5.99 (342 cycles) at seeds 1 and 17,
+       four listed known failures. From the ninth instruction on they give
+       6.00, which is not checked.
    * - 88
      - The AR channel is held off, and buffers 9 and 8 hold older
        prefetches. Prefetch A of line ``X`` takes buffer 7, the highest
@@ -1349,7 +1351,8 @@ cycles, which needs 4.5 of the 8 buffers that prefetch may use, and its
 probe must come 10 cycles (240 bytes of code) before the first lookup of
 its line. After a redirect to cold code the three lines that the restart
 queues are probed while the first block waits on its own fill, and from
-an aligned top each of them arrives before demand needs it (row 87 gives
-the unaligned case). The lines of the next blocks that the window of
-three lets in again after a restart are probed in the same wait and cost
-no cycle, because the prefetcher then waits for P1's blocks anyway.
+a line-aligned top each of them arrives before demand needs it (row 87
+gives a top at byte 2 to 32 of its line). The lines of the next blocks
+that the window of three lets in again after a restart are probed in the
+same wait and cost no cycle, because the prefetcher then waits for P1's
+blocks anyway.

@@ -273,7 +273,7 @@ Tests
      - As ``decode_rate``, between the 9,000th and the 15,500th
        instruction, which lie in the second pass.
    * - ``cold_pass_rate``
-     - 2,049 plain 32-bit instructions from a 32-byte aligned top, then an
+     - 2,049 plain 32-bit instructions from a line-aligned top, then an
        SFENCE.VMA and a jump back to the top, from a cold instruction
        cache and micro-op cache in M mode. The L2 model answers whole
        bursts with the first beat 6 cycles after the address, the AR
@@ -1136,9 +1136,10 @@ beat comes at least two cycles after the top line's. A block whose line
 is filled is offered in the second cycle after its last beat (see
 :doc:`fetch`, Miss costs), so the second block is offered at least two
 cycles after the first, while decode would need it in the next cycle.
-With an aligned top the first two blocks both lie in the top line, and a
-restart queues the three lines after its first block for prefetch (see
-:doc:`fetch`, Prefetch), so the rules allow six per cycle from the top.
+With a line-aligned top the first two blocks both lie in the top line,
+and a restart queues the three lines after its first block for prefetch
+(see :doc:`fetch`, Prefetch), so the rules allow six per cycle from the
+top.
 In the ``line_cross`` tests the first block needs the top line and the
 next, which are both demand misses, and each later block needs at most
 one line more than the block before it. When the addresses leave in line
@@ -1162,14 +1163,15 @@ over as many cycles as the window holds, one cycle behind the ports, so
 its last cycles come after the SFENCE.VMA has left decode.
 
 On this design every ``cold_pass`` run passes but the four ``unaligned``
-runs, which are listed known failures. The aligned and ``line_cross``
-runs give 2,049 instructions in 341 cycles (6.01) with no short cycle.
+runs, which are listed known failures. The runs from a line-aligned top
+and the ``line_cross`` runs give 2,049 instructions in 341 cycles (6.01)
+with no short cycle.
 The ``unaligned`` runs give 2,049 in 342 cycles (5.99) with one short
 cycle, the second of the window, in which rename takes 2 instructions,
 and 2,041 in 340 cycles (6.00) from their ninth instruction on, which is
 not checked. The
-aligned and ``unaligned`` runs make one demand fill, and the
-``line_cross`` runs two. Every run fetches the other lines by a prefetch
+runs from a line-aligned top and the ``unaligned`` runs make one demand
+fill, and the ``line_cross`` runs two. Every run fetches the other lines by a prefetch
 and no line twice, its first addresses are accepted in consecutive
 cycles, in line order, and the last beats of their lines come two cycles
 apart.

@@ -100,7 +100,8 @@ vector differ between instances.
   the array rows that the previous read did not leave in place, installs
   are split by data bank, probes have a compare of their own, and a
   restart queues the three lines after its block for prefetch, so a cold
-  first pass of straight code reaches six instructions per cycle.
+  first pass of straight code reaches six instructions per cycle with an
+  L2 that returns each burst's beats back to back and in address order.
 - Predecode that repairs missed direct jumps and calls, false branch slots
   and wrong direct targets, joins 32-bit instructions split across blocks,
   lines and pages, and decode of six RV64GC instructions per cycle with
@@ -283,7 +284,7 @@ ended 0.6 ps short without one.
 | Micro-op cache hit rate, loop kernels: committed blocks whose micro-ops came from the micro-op cache over all committed blocks | at least 85% | 99.6% (`loop_wide.S`), 99.5% (`loop_fir.c`), 98.8% (`loop_dot.c`), 99.5% (`loop_crc32.c`), 99.1% (`loop_sort.c`). By the earlier count of tag hits over all lookups, wrong path included: 98.9%, 98.6%, 91.2%, 81.0% and 77.8% | `make kernels` |
 | Micro-ops per cycle from the micro-op cache, directed kernel | 8 | 8.00 at a 100% hit rate | `make test TEST=uop_cache_rate SEED=1` |
 | Micro-ops per cycle from the micro-op cache, eleven cached loops that average eight or more micro-ops per block, three of them at the deficit bound | 8 on each | 8.00 on each of the eleven (seeds 1 and 17) | `make test TEST=uop_cache_loop_shapes SEED=1` |
-| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache with the L2's first beat 6 or 4 cycles after the address, at seeds 1 and 17: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a 32-byte aligned top and for 32-bit code whose first block crosses a line; 5.99 (342 cycles) for 32-bit code from a top in the first half of a line that is not 32-byte aligned, four listed known failures (see Known issues) | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
+| Instructions per cycle, decode path, straight-line code | 6 | 6.00 on straight code that the micro-op cache does not hold, on a cold first pass (seed 1, no short cycle) and from a warm instruction cache (seeds 1 and 17). At the ports, over the first pass of 2,049 straight instructions from a cold cache, with an L2 that returns each burst's beats back to back and in address order and its first beat 6 or 4 cycles after the address, at seeds 1 and 17: 6.01 (341 cycles) for 32-bit, half compressed and compressed code from a line-aligned top and for 32-bit code whose first block crosses a line; 5.99 (342 cycles) for 32-bit code from a top at byte 2 to 32 of its line, four listed known failures (see Known issues) | `make test TEST=decode_rate SEED=1`, `make test TEST=decode_rate_warm SEED=1`, `make test TEST=cold_pass_rate SEED=1` and the other `cold_pass` tests |
 | Instructions per cycle where the micro-op cache and decode alternate, straight-line code | 6 or more | 6.44 | `make test TEST=straight_line_rate SEED=1` |
 | Redirect and override events off their stated cost | 0 | 0 in every run of the test list and of the programs run | `make test`, `make run`, `make kernels` |
 | First micro-op after a back-end mispredict | 3 cycles from the micro-op cache, 6 from the instruction cache | 3 on all 237 events that hit the micro-op cache and 6 on all 18 that hit the instruction cache in `interp_dispatch.c` | `make run PROG=sw/interp_dispatch.c` |
@@ -340,16 +341,18 @@ come from it. The test build lowers the useful-reset period of TAGE to
   below it by the earlier count of tag hits over all lookups (80.9% and
   78.1%).
 - The first pass of straight 32-bit code from a cold cache gives 5.99
-  instructions per cycle at the ports from its top when the top is not
-  32-byte aligned (342 cycles for 2,049 instructions). The second block
+  instructions per cycle at the ports from a top at byte 2 to 32 of its
+  line (342 cycles for 2,049 instructions). The second block
   then needs the top line and the next one, and the L2 returns the next
   line's last beat two cycles after the top line's, so that block is
   offered two cycles after the first. A block takes a line only after its
   last beat, because an error on either beat makes the whole line an
   error. The four runs of `cold_pass_unaligned` and
   `cold_pass_unaligned_latency4` are listed known failures for this. From
-  their ninth instruction on they give 6.00, and from an aligned top the
-  same code gives 6.01.
+  their ninth instruction on they give 6.00, and from a line-aligned top
+  the same code gives 6.01. An L2 that interleaves the beats of its bursts,
+  as the interface allows, costs the first pass some cycles at its start,
+  from a top in either half of a line.
 - A restart queues the three lines after its first block for prefetch, so
   every redirect and override probes them. On branchy code this takes tag
   read cycles and can fetch lines that are never used, and no program run
