@@ -350,9 +350,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   error. The four runs of `cold_pass_unaligned` and
   `cold_pass_unaligned_latency4` are listed known failures for this. From
   their ninth instruction on they give 6.00, and from a line-aligned top
-  the same code gives 6.01. An L2 that interleaves the beats of its bursts,
-  as the interface allows, costs the first pass some cycles at its start,
-  from a top in either half of a line.
+  the same code gives 6.01. Those tests draw their tops from bytes 2 to
+  30, so no test starts at byte 32. An L2 that interleaves the beats of
+  its bursts, as the interface allows, costs the first pass some cycles at
+  its start, from a top in either half of a line.
 - A restart queues the three lines after its first block for prefetch, so
   every redirect and override probes them. On branchy code this takes tag
   read cycles and can fetch lines that are never used, and no program run
