@@ -246,11 +246,14 @@ behaviour at its ports does not depend on this layout.
 The micro-op queue is built in the same way as 16 banks of five rows,
 and entry ``m`` sits in bank ``m mod 16``. The up to 16 lanes of a
 cycle's input then fall into 16 different banks, so one rotation by the
-tail's bank steers them and each bank writes at most one row. The eight
-oldest entries lie in eight different banks, so each bank reads one of
-its five rows, with row selects registered together with the head, and
-one rotation by the head's bank puts them in slot order. The queue's
-behaviour at its ports does not depend on this layout either.
+tail's bank steers them and each bank writes at most one row. The
+steered lanes wait one cycle in a write stage of one entry per bank
+before they are written, and reads and flushes take an entry from the
+stage until then. The eight oldest entries lie in eight different banks,
+so each bank reads one of its five rows, with row selects registered
+together with the head, and one rotation by the head's bank puts them in
+slot order. The queue's behaviour at its ports does not depend on this
+layout either.
 
 Instruction boundaries
 ----------------------

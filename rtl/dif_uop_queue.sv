@@ -134,6 +134,8 @@ module dif_uop_queue
   endfunction
 
   entry_t    [      Rows-1:0][Banks-1:0] mem_q;
+  entry_t    [     Banks-1:0]            stage_q;
+  logic      [      Rows-1:0][Banks-1:0] stage_en_q;
   position_t                             head_q;
   logic      [UOPQ_CNT_W-1:0]            count_q;
   logic      [     Banks-1:0][ Rows-1:0] row_select_q;
@@ -192,22 +194,24 @@ module dif_uop_queue
 
   // Apply a flush to the stored entries and the bus group. Dropped entries always form the
   // young end, so a count of survivors in any order is enough, and the compares run on every
-  // entry in place.
+  // entry in place. An entry still in the write stage is compared from there.
   logic [   BUS_SLOTS-1:0] out_keep;
   logic [UOPQ_ENTRIES-1:0] dropped;
   logic [  UOPQ_CNT_W-1:0] cut_kept;
   logic [  UOPQ_CNT_W-1:0] kept;
 
   always_comb begin
+    logic [FTQ_IDX_W-1:0] stored_idx;
     for (int j = 0; j < BUS_SLOTS; j++) begin
       out_keep[j] = out_valid_q[j] && !flush_drops(flush_i, ftq_head_i, out_q[j].ftq_idx);
     end
     cut_kept = '0;
     for (int unsigned row = 0; row < Rows; row++) begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
+        stored_idx = stage_en_q[row][bank] ? stage_q[bank].uop.ftq_idx
+                                           : mem_q[row][bank].uop.ftq_idx;
         dropped[row*Banks+bank] = valid[row*Banks+bank] &&
-            (ftq_age(mem_q[row][bank].uop.ftq_idx, ftq_head_i) >
-             ftq_age(flush_i.ftq_idx, ftq_head_i));
+            (ftq_age(stored_idx, ftq_head_i) > ftq_age(flush_i.ftq_idx, ftq_head_i));
         if (valid[row*Banks+bank] && !dropped[row*Banks+bank]) cut_kept = cut_kept + 1'b1;
       end
     end
@@ -229,11 +233,13 @@ module dif_uop_queue
 
   always_comb begin
     logic [DECODE_CNT_W-1:0] rank;
-    logic                    dec_keep;
-    in_keep  = '0;
-    in_uops  = '0;
-    rank     = '0;
-    dec_keep = 1'b0;
+    logic [DECODE_WIDTH-1:0] lane_drop;
+    logic [DECODE_WIDTH-1:0] ranked_drop;
+    in_keep     = '0;
+    in_uops     = '0;
+    rank        = '0;
+    lane_drop   = '0;
+    ranked_drop = '0;
     if (hit_take) begin
       // Drop the group that rename took straight from F3
       if (direct_taken) begin
@@ -244,17 +250,31 @@ module dif_uop_queue
         in_uops = hit_uops_i;
       end
     end else begin
-      // Close the gaps that decode leaves where it drops the rest of an illegal block
-      rank = '0;
+      // Close the gaps that decode leaves where it drops the rest of an illegal block. The
+      // lanes are ranked by their valid bits alone, which keeps the flush out of the rank chain.
+      // Flushed lanes are the youngest, so they then drop off the end of the ranked row.
       for (int k = 0; k < DECODE_WIDTH; k++) begin
-        dec_keep = dec_valid_i[k] && !flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
+        lane_drop[k] = flush_drops(flush_i, ftq_head_i, dec_uops_i[k].ftq_idx);
+      end
+
+      // Rank the valid lanes
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
         for (int j = 0; j < DECODE_WIDTH; j++) begin
-          if (dec_keep && rank == DECODE_CNT_W'(j)) begin
-            in_keep[j] = 1'b1;
-            in_uops[j] = in_uops[j] | dec_uops_i[k];
+          if (dec_valid_i[k] && rank == DECODE_CNT_W'(j)) begin
+            in_keep[j]     = 1'b1;
+            in_uops[j]     = in_uops[j] | dec_uops_i[k];
+            ranked_drop[j] = ranked_drop[j] | lane_drop[k];
           end
         end
-        rank = rank + DECODE_CNT_W'(dec_keep);
+        rank = rank + DECODE_CNT_W'(dec_valid_i[k]);
+      end
+
+      // Drop the flushed lanes
+      for (int j = 0; j < DECODE_WIDTH; j++) begin
+        if (ranked_drop[j]) begin
+          in_keep[j] = 1'b0;
+          in_uops[j] = '0;
+        end
       end
     end
     in_count = '0;
@@ -263,17 +283,22 @@ module dif_uop_queue
     end
   end
 
-  // Read one row per bank, then rotate the banks into slot order
+  // Read one row per bank, or the bank's staged entry where it holds that row, then rotate the
+  // banks into slot order
   entry_t [Banks-1:0] bank_out;
+  logic   [Banks-1:0] read_staged;
   entry_t [Banks-1:0] read_entry;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      bank_out[bank] = '0;
+      bank_out[bank]    = '0;
+      read_staged[bank] = 1'b0;
       for (int unsigned row = 0; row < Rows; row++) begin
         bank_out[bank] = bank_out[bank] |
             (mem_q[row][bank] & {$bits(entry_t) {row_select_q[bank][row]}});
+        read_staged[bank] = read_staged[bank] | (stage_en_q[row][bank] && row_select_q[bank][row]);
       end
+      if (read_staged[bank]) bank_out[bank] = stage_q[bank];
     end
   end
 
@@ -317,9 +342,9 @@ module dif_uop_queue
 
   // Steer lane k to bank tail + k, in the tail's row or the next one
   entry_t [Banks-1:0]            in_entries;
-  entry_t [Banks-1:0]            write_lanes;
+  entry_t [Banks-1:0]            stage_d;
   logic   [Banks-1:0]            write_mask;
-  logic   [ Rows-1:0][Banks-1:0] write_en;
+  logic   [ Rows-1:0][Banks-1:0] stage_en;
 
   always_comb begin
     logic [RowW-1:0] row;
@@ -327,13 +352,13 @@ module dif_uop_queue
       in_entries[k].cached = in_cached;
       in_entries[k].uop    = in_uops[k];
     end
-    write_lanes = rotate_up(in_entries, tail.bank);
-    write_mask  = rotate_mask_up(in_keep, tail.bank);
-    write_en    = '0;
+    stage_d    = rotate_up(in_entries, tail.bank);
+    write_mask = rotate_mask_up(in_keep, tail.bank);
+    stage_en   = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       row = (BankW'(bank) >= tail.bank) ? tail.row
           : (tail.row == RowW'(Rows - 1)) ? '0 : tail.row + 1'b1;
-      write_en[row][bank] = write_mask[bank];
+      stage_en[row][bank] = write_mask[bank];
     end
   end
 
@@ -358,6 +383,20 @@ module dif_uop_queue
     end
   end
 
+  // Write the storage from the stage a cycle after the lanes arrive, which keeps the late
+  // inputs and the flush off its enables and data. A staged entry that a flush drops is still
+  // written, into a slot that is free by then. A later entry for that slot is staged no earlier
+  // than this write, so it lands after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_en_q <= '0;
+      stage_q    <= '0;
+    end else begin
+      stage_en_q <= stage_en;
+      stage_q    <= stage_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned row = 0; row < Rows; row++) begin
@@ -368,7 +407,7 @@ module dif_uop_queue
     end else begin
       for (int unsigned row = 0; row < Rows; row++) begin
         for (int unsigned bank = 0; bank < Banks; bank++) begin
-          if (write_en[row][bank]) mem_q[row][bank] <= write_lanes[bank];
+          if (stage_en_q[row][bank]) mem_q[row][bank] <= stage_q[bank];
         end
       end
     end
@@ -392,8 +431,10 @@ module dif_uop_queue
     end
   end
 
-  // Order the stored entries by age for the checks
+  // Order the stored entries by age for the checks, taking each one from the stage while it is
+  // there
   logic   [UOPQ_ENTRIES-1:0] kept_mask;
+  logic   [UOPQ_ENTRIES-1:0] written_mask;
   entry_t [   BUS_SLOTS-1:0] oldest;
 
   always_comb begin
@@ -405,11 +446,17 @@ module dif_uop_queue
       entry = wrap({1'b0, head} + (UOPQ_PTR_W + 1)'(j));
 
       // Guard the reads, which only a head past the last row could take past the end
-      kept_mask[j] = 1'b0;
+      kept_mask[j]    = 1'b0;
+      written_mask[j] = 1'b0;
       if (entry < UOPQ_PTR_W'(UOPQ_ENTRIES)) begin
         kept_mask[j] = valid[entry] && !(flush_i.valid && (flush_i.all || dropped[entry]));
         at = position_t'(entry);
-        if (j < BUS_SLOTS && at.row < RowW'(Rows)) oldest[j] = mem_q[at.row][at.bank];
+        if (at.row < RowW'(Rows)) begin
+          written_mask[j] = valid[entry] && !stage_en_q[at.row][at.bank];
+          if (j < BUS_SLOTS) begin
+            oldest[j] = stage_en_q[at.row][at.bank] ? stage_q[at.bank] : mem_q[at.row][at.bank];
+          end
+        end
       end
     end
   end
@@ -436,7 +483,8 @@ module dif_uop_queue
   `DIF_ASSERT(HeadInRange_A, head_q.row < RowW'(Rows), clk_i, rst_ni)
   `DIF_ASSERT(QueueRowSelect_A, row_select_q == row_selects(head_q), clk_i, rst_ni)
   `DIF_ASSERT(QueueReadOldest_A, &read_oldest, clk_i, rst_ni)
-  `DIF_ASSERT(QueueWriteFree_A, (write_en & valid) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(QueueWriteFree_A, (stage_en & valid) == '0, clk_i, rst_ni)
+  `DIF_ASSERT(QueueStageYoungest_A, (written_mask & (written_mask + 1'b1)) == '0, clk_i, rst_ni)
   `DIF_ASSERT(QueueDropSuffix_A, (kept_mask & (kept_mask + 1'b1)) == '0, clk_i, rst_ni)
   `DIF_ASSERT(QueueCount_A, count_q <= UOPQ_CNT_W'(UOPQ_ENTRIES), clk_i, rst_ni)
   `DIF_ASSERT(QueueNoOverflow_A, total <= (UOPQ_CNT_W + 1)'(UOPQ_ENTRIES), clk_i, rst_ni)
