@@ -867,15 +867,20 @@ Tests
        Flushes name any block in flight or use ``all``, and reset is
        applied in traffic several times, with decode groups and cached
        blocks offered in reset and one of the two in the first cycle after
-       it.
+       it. A last phase of 20,000 cycles flushes in one cycle of five after
+       an input, naming a block of that input, the block before it, or
+       ``all``, and spreads one short decode group in three over the lanes
+       with empty lanes between valid ones.
      - The bus in every cycle, and the two readies, against a reference
        of the bus register and the queue (see Micro-op queue and cache
        references). Exactly eight micro-ops taken from the bus per cycle
        over 1,200 cycles after 600 cycles of warm-up on each cached loop
        whose blocks average eight or more and whose deficit, worked out by
        the bench, is at most 65, and six on the decode groups. The loop
-       beyond the bound is checked against the reference alone. 16 cover
-       points with floors.
+       beyond the bound is checked against the reference alone. 25 cover
+       points with floors, nine of them on the cycle after an input, where
+       a queue that writes its input one cycle late must still flush, read
+       and count it.
    * - ``ucache_spec``
      - Micro-op cache testbench written from the documents alone
        (``dv/ucache_spec``): 60,000 cycles of lookups, compares and fills
@@ -1304,12 +1309,16 @@ and ``hit_ready_o`` while the queue and ``hit_count_i`` fit in 80, both
 taken from the queue at the start of the cycle. The bench holds these
 depths itself, as :doc:`deliver` gives them, rather than the package's. The
 bench keeps the rules of the queue's input ports. A decode group is
-contiguous and offered only while the reference says ready, a cached block
-is never offered with a group, is held until taken and has
-``hit_drop_i`` set exactly when the flush drops it. While ``rst_ni`` is
-low, and in the first cycle after it rises, the reference expects an
-empty bus and ``hit_ready_o`` low whatever is offered, and it takes a
-decode group offered in that first cycle as in any other cycle.
+offered only while the reference says ready and is contiguous from lane 0,
+except in the last phase, where empty lanes can sit between valid ones and
+the reference takes the valid lanes in lane order. The port table of
+:doc:`units` gives only contiguous groups, so that phase goes beyond it,
+as ``uopq_unit`` does. A cached block is never offered with a group, is
+held until taken and has ``hit_drop_i`` set exactly when the flush drops
+it. While ``rst_ni`` is low, and in the first cycle after it rises, the
+reference expects an empty bus and ``hit_ready_o`` low whatever is
+offered, and it takes a decode group offered in that first cycle as in
+any other cycle.
 
 The cache reference keeps the lines, valid bits, signatures, pointers and
 the one-entry fill buffer of the Micro-op cache section of :doc:`fetch`. A
@@ -1338,9 +1347,14 @@ victim at ``P+1``, a signature clear limited to the fill's own tag, a
 lookup after a fence that still sees its lines, an end offset that is not
 covered when a carry leaves, a write one cycle late, a pointer that
 advances by one for two lines, and a carry-in check limited to two-line
-blocks. Rows m021, m031 and m032 of the mutant table, run against
-``uopq_spec`` and ``ucache_spec`` seed 1 in place of their own tests, are
-all killed.
+blocks. Five more faults in the queue reference, each run at seed 1 in
+the simulator, fail the run as well: a flush that spares the micro-ops
+that the queue took at the edge before, one that drops all of them once
+it drops any, a flush with ``all`` that spares them, a decode ready that
+does not count them, and a group that loses its valid lanes after the
+first empty one. Only the last phase catches the lost lanes. Rows m021,
+m031 and m032 of the mutant table, run against ``uopq_spec`` and
+``ucache_spec`` seed 1 in place of their own tests, are all killed.
 
 On the queue of 80 entries, ``uopq_spec`` seeds 1 and 17 pass in the
 simulator and in Verilator, every loop within the bound gives exactly
@@ -2704,6 +2718,28 @@ coverage``.
    * - ``uq_reset_hit_offered``, ``uq_first_cycle_hit``
      - A cached block offered while ``rst_ni`` is low, and one offered in
        the first cycle after it
+     - ``uopq_spec``
+   * - ``uq_flush_group_part``, ``uq_flush_block_part``
+     - A flush in the cycle after an input that drops some of its
+       micro-ops while others stay queued or reach rename, for a decode
+       group and for a cached block of more than eight
+     - ``uopq_spec``
+   * - ``uq_flush_input_older``, ``uq_flush_all_input``,
+       ``uq_flush_holes``
+     - A flush by index in the cycle after an input that drops all of it
+       and keeps older micro-ops behind the bus register, a flush with
+       ``all`` that drops some of it, and a flush that drops micro-ops of
+       a decode group with empty lanes between valid ones
+     - ``uopq_spec``
+   * - ``uq_refill_input``, ``uq_filling_run``, ``uq_input_after_flush``
+     - The bus register refilled with micro-ops of the input of the cycle
+       before, an input taken behind a held bus register in two cycles in
+       a row, and an input in the cycle after a flush
+     - ``uopq_spec``
+   * - ``uq_full_refused``
+     - In the cycle after an input, a cached block refused with the queue
+       one micro-op past its limit, or a decode group held with 75
+       micro-ops queued
      - ``uopq_spec``
    * - ``ucs_hit_one_line``, ``ucs_hit_two_lines``
      - Hits of one and of two lines

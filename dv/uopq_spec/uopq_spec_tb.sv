@@ -8,6 +8,7 @@ module uopq_spec_tb;
   localparam int RATE_WARMUP = 600;
   localparam int RATE_WINDOW = 1200;
   localparam int LIVE_LIMIT = 56;
+  localparam int FOLLOW_CYCLES = 20_000;
 
   // Queue depth behind the bus register, the fullest queue that decode may write, and the largest
   // deficit of a cached loop that must keep the bus full
@@ -115,6 +116,24 @@ module uopq_spec_tb;
   int unsigned cover_reset_hit;
   int unsigned cover_first_hit;
   int unsigned cover_rate_runs;
+  int unsigned cover_flush_group_part;
+  int unsigned cover_flush_block_part;
+  int unsigned cover_flush_input_older;
+  int unsigned cover_flush_all_input;
+  int unsigned cover_refill_input;
+  int unsigned cover_filling_run;
+  int unsigned cover_input_after_flush;
+  int unsigned cover_full_refused;
+  int unsigned cover_flush_holes;
+
+  // Input taken at the last edge, by pc, for the cases of the cycle after it
+  bit          last_input [longint unsigned];
+  int unsigned last_input_blocks [$];
+  int unsigned last_input_size;
+  bit          last_input_cached;
+  bit          last_input_holes;
+  bit          last_input_filling;
+  bit          last_flush;
 
   // Stimulus knobs of the current spell
   spell_e      spell;
@@ -122,6 +141,8 @@ module uopq_spec_tb;
   int unsigned cached_percent;
   int unsigned flush_percent;
   int unsigned decode_percent;
+  int unsigned hole_percent;
+  int unsigned follow_percent;
   bit          rate_mode;
   bit          first_after_reset;
   bit          in_reset;
@@ -240,6 +261,13 @@ module uopq_spec_tb;
     return queue_q.size() + int'(hit_count) <= QUEUE_ENTRIES;
   endfunction
 
+  // Find an invalid lane between two valid ones
+  function automatic bit has_holes(logic [DECODE_WIDTH-1:0] mask);
+    if (mask == '0) return 1'b0;
+    while (!mask[0]) mask = mask >> 1;
+    return (mask & (mask + 1'b1)) != '0;
+  endfunction
+
   function automatic bit flush_drops(int unsigned idx);
     if (!flush.valid) return 1'b0;
     if (flush.all) return 1'b1;
@@ -300,6 +328,13 @@ module uopq_spec_tb;
     if (hit_valid && !hit_drop && !hit_ready_model()) cover_hit_wait++;
     if (!dec_ready_model()) cover_decode_wait++;
     if (queue_q.size() == QUEUE_ENTRIES) cover_queue_full++;
+    if (last_input_size > 0) begin
+      if (hit_valid && !hit_drop && queue_q.size() + int'(hit_count) == QUEUE_ENTRIES + 1)
+        cover_full_refused++;
+      else if (!hit_valid && pending.size() > 0 && !pending[0].cached &&
+               queue_q.size() == DECODE_READY_MAX + 1)
+        cover_full_refused++;
+    end
     if (group.size() > 0) begin
       int unsigned blocks;
       bit has_cached;
@@ -324,6 +359,10 @@ module uopq_spec_tb;
     item_t ordered[$];
     bit bypass;
     bit taken;
+    bit refilled;
+    bit filling;
+    int unsigned last_held;
+    int unsigned last_dropped;
 
     visible_group(group, bypass);
     taken = uop_ready && group.size() > 0;
@@ -340,7 +379,9 @@ module uopq_spec_tb;
         incoming.push_back('{uop: dec_uops[lane], cached: 1'b0});
 
     // Refill the bus register first from the queue, then from the input
-    if (bus_q.size() > 0 && !taken) begin
+    refilled = !(bus_q.size() > 0 && !taken);
+    filling = !refilled && incoming.size() > 0;
+    if (!refilled) begin
       foreach (incoming[index]) queue_q.push_back(incoming[index]);
     end else begin
       ordered = queue_q;
@@ -353,6 +394,20 @@ module uopq_spec_tb;
         else queue_q.push_back(ordered[index]);
     end
 
+    // Count what the flush takes from the input of the last edge
+    last_held = 0;
+    last_dropped = 0;
+    foreach (bus_q[index])
+      if (last_input.exists(bus_q[index].uop.pc)) begin
+        last_held++;
+        if (flush_drops(bus_q[index].uop.ftq_idx)) last_dropped++;
+      end
+    foreach (queue_q[index])
+      if (last_input.exists(queue_q[index].uop.pc)) begin
+        last_held++;
+        if (flush_drops(queue_q[index].uop.ftq_idx)) last_dropped++;
+      end
+
     // Apply the flush to both
     if (flush.valid) begin
       int unsigned earlier;
@@ -364,6 +419,40 @@ module uopq_spec_tb;
         if (flush_drops(queue_q[index].uop.ftq_idx)) queue_q.delete(index);
       if (!flush.all && bus_q.size() > 0 && bus_q.size() < earlier) cover_flush_bus++;
     end
+
+    // Count the cases of the cycle after an input
+    if (flush.valid && last_dropped > 0) begin
+      if (last_dropped < last_input_size) begin
+        if (!last_input_cached) cover_flush_group_part++;
+        else if (last_input_size > BUS_SLOTS) cover_flush_block_part++;
+      end
+      if (flush.all) cover_flush_all_input++;
+      else if (last_dropped == last_input_size && queue_q.size() > 0) cover_flush_input_older++;
+      if (last_input_holes) cover_flush_holes++;
+    end
+    if (refilled) begin
+      foreach (bus_q[index])
+        if (last_input.exists(bus_q[index].uop.pc)) begin
+          cover_refill_input++;
+          break;
+        end
+    end
+    if (filling && last_input_filling) cover_filling_run++;
+    if (last_flush && incoming.size() > 0) cover_input_after_flush++;
+
+    // Keep this edge's input for the next one
+    last_input.delete();
+    last_input_blocks = {};
+    foreach (incoming[index]) begin
+      last_input[incoming[index].uop.pc] = 1'b1;
+      if (index == 0 || incoming[index].uop.ftq_idx != incoming[index-1].uop.ftq_idx)
+        last_input_blocks.push_back(incoming[index].uop.ftq_idx);
+    end
+    last_input_size = incoming.size();
+    last_input_cached = hit_taken;
+    last_input_holes = !hit_taken && has_holes(dec_valid);
+    last_input_filling = filling;
+    last_flush = flush.valid;
   endfunction
 
   // Drop what the flush removes from the blocks still to be offered
@@ -375,10 +464,31 @@ module uopq_spec_tb;
     if (pending.size() > 0) next_idx = step_idx(pending[$].idx, 1);
   endfunction
 
+  // Flush the input of the last edge in part, in whole behind older micro-ops, or with all
+  function automatic void draw_follow_flush();
+    int unsigned choice;
+    int unsigned first;
+    first = last_input_blocks[0];
+    choice = below(100);
+    flush.valid = 1'b1;
+    if (choice < 40 && last_input_blocks.size() > 1) begin
+      flush.ftq_idx = FTQ_IDX_W'(last_input_blocks[below(last_input_blocks.size() - 1)]);
+    end else if (choice < 75 && age(first) > 0) begin
+      flush.ftq_idx = FTQ_IDX_W'(step_idx(first, FTQ_ENTRIES - 1));
+    end else begin
+      flush.all = 1'b1;
+      flush.ftq_idx = FTQ_IDX_W'(first);
+    end
+  endfunction
+
   // Pick a flush among the blocks in flight
   function automatic void draw_flush();
     int unsigned candidates[$];
     flush = '0;
+    if (!rate_mode && follow_percent > 0 && last_input_size > 0 && chance(follow_percent)) begin
+      draw_follow_flush();
+      return;
+    end
     if (rate_mode || !chance(flush_percent)) return;
     foreach (bus_q[index]) candidates.push_back(bus_q[index].uop.ftq_idx);
     foreach (queue_q[index]) candidates.push_back(queue_q[index].uop.ftq_idx);
@@ -424,6 +534,19 @@ module uopq_spec_tb;
           lane++;
         end
       end
+
+      // Spread a short group over the lanes, as decode leaves lanes empty behind an illegal
+      // instruction
+      if (hole_percent > 0 && lane < DECODE_WIDTH && chance(hole_percent)) begin
+        uop_t group[$];
+        logic [DECODE_WIDTH-1:0] mask;
+        for (int unsigned slot = 0; slot < lane; slot++) group.push_back(dec_uops[slot]);
+        mask = '0;
+        while ($countones(mask) < lane) mask[below(DECODE_WIDTH)] = 1'b1;
+        dec_valid = mask;
+        for (int slot = 0; slot < DECODE_WIDTH; slot++)
+          dec_uops[slot] = mask[slot] ? group.pop_front() : random_uop();
+      end
     end
   endfunction
 
@@ -460,6 +583,13 @@ module uopq_spec_tb;
     bus_q = {};
     queue_q = {};
     pending = {};
+    last_input.delete();
+    last_input_blocks = {};
+    last_input_size = 0;
+    last_input_cached = 1'b0;
+    last_input_holes = 1'b0;
+    last_input_filling = 1'b0;
+    last_flush = 1'b0;
   endfunction
 
   // Drive, check and follow one cycle
@@ -612,6 +742,8 @@ module uopq_spec_tb;
     first_after_reset = 1'b0;
     in_reset = 1'b0;
     resets_applied = 0;
+    hole_percent = 0;
+    follow_percent = 0;
     new_spell();
 
     // Run the loops of the throughput table, then loops at the bound, one with its longest run
@@ -648,6 +780,21 @@ module uopq_spec_tb;
                  taken_uops, errors);
     end
 
+    // Flush often in the cycle after an input, and spread decode groups over the lanes
+    $display("uopq: %0d cycles of flushes that follow the input", FOLLOW_CYCLES);
+    hole_percent = 30;
+    follow_percent = 20;
+    for (int unsigned index = 0; index < FOLLOW_CYCLES; index++) begin
+      if (spell_left == 0) new_spell();
+      spell_left--;
+      run_cycle(1'b1);
+      if (index % PROGRESS_STEP == PROGRESS_STEP - 1)
+        $display("uopq: cycle %0d, %0d checks, %0d micro-ops taken, %0d errors", cycle, checks,
+                 taken_uops, errors);
+    end
+    hole_percent = 0;
+    follow_percent = 0;
+
     // Require every cover point and a check in every cycle
     floor_check("uq_bus_straight", cover_bypass, 20);
     floor_check("uq_bus_straight_stalled", cover_bypass_stalled, 5);
@@ -665,6 +812,15 @@ module uopq_spec_tb;
     floor_check("uq_reset_hit_offered", cover_reset_hit, 2);
     floor_check("uq_first_cycle_hit", cover_first_hit, 2);
     floor_check("uq_rate", cover_rate_runs, 13);
+    floor_check("uq_flush_group_part", cover_flush_group_part, 33);
+    floor_check("uq_flush_block_part", cover_flush_block_part, 66);
+    floor_check("uq_flush_input_older", cover_flush_input_older, 220);
+    floor_check("uq_flush_all_input", cover_flush_all_input, 300);
+    floor_check("uq_refill_input", cover_refill_input, 5400);
+    floor_check("uq_filling_run", cover_filling_run, 3400);
+    floor_check("uq_input_after_flush", cover_input_after_flush, 1300);
+    floor_check("uq_full_refused", cover_full_refused, 230);
+    floor_check("uq_flush_holes", cover_flush_holes, 30);
     if (checks < 2 * cycles) report($sformatf("%0d checks, below the floor of %0d", checks, 2 * cycles));
     $display("uopq: %0d checks, %0d micro-ops taken, %0d errors", checks, taken_uops, errors);
     if (errors == 0) begin
