@@ -475,7 +475,9 @@ exports the F3 block and its carry-in to ``dif_uop_issue``.
    * - ``dec_valid_i``, ``dec_uops_i``, ``dec_ready_o``
      - in, in, out
      - ``[5:0]``, ``uop_t [5:0]``, logic
-     - Decode group, contiguous from lane 0. Ready while the queue holds
+     - Decode group in lane order. Lanes behind an illegal instruction
+       can be empty while later lanes are valid, and the queue closes the
+       gaps. Ready while the queue holds
        at most 74 micro-ops. A group offered while ``rst_ni`` is low is
        discarded, and one offered in the first cycle after it rises is
        taken as in any other cycle.

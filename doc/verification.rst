@@ -1311,9 +1311,8 @@ depths itself, as :doc:`deliver` gives them, rather than the package's. The
 bench keeps the rules of the queue's input ports. A decode group is
 offered only while the reference says ready and is contiguous from lane 0,
 except in the last phase, where empty lanes can sit between valid ones and
-the reference takes the valid lanes in lane order. The port table of
-:doc:`units` gives only contiguous groups, so that phase goes beyond it,
-as ``uopq_unit`` does. A cached block is never offered with a group, is
+the reference takes the valid lanes in lane order, as the port table of
+:doc:`units` allows. A cached block is never offered with a group, is
 held until taken and has ``hit_drop_i`` set exactly when the flush drops
 it. While ``rst_ni`` is low, and in the first cycle after it rises, the
 reference expects an empty bus and ``hit_ready_o`` low whatever is
