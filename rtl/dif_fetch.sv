@@ -117,7 +117,7 @@ module dif_fetch
   logic prefetch_issued;
 
   // Prefetch
-  logic f1_read;
+  logic f1_read_early;
   logic [1:0] pf_room;
   logic probe_req;
   logic probe_force;
@@ -195,7 +195,7 @@ module dif_fetch
       .fill_go_o         (fill_go),
       .fill_issued_i     (fill_issued),
       .prefetch_issued_i (prefetch_issued),
-      .f1_read_o         (f1_read),
+      .f1_read_early_o   (f1_read_early),
       .probe_req_i       (probe_req),
       .probe_force_i     (probe_force),
       .probe_go_o        (probe_go),
@@ -323,7 +323,7 @@ module dif_fetch
       .req_start_hi_i  (prefetch_req_i.start_hi),
       .flush_i         (flush_i.valid),
       .ftq_head_i      (ftq_head_i),
-      .fetch_valid_i   (f1_read),
+      .fetch_valid_i   (f1_read_early),
       .fetch_idx_i     (fetch_req_i.ftq_idx),
       .fetch_restart_i (fetch_req_i.restart),
       .fetch_start_i   (fetch_req_i.start),

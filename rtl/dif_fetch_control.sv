@@ -73,7 +73,7 @@ module dif_fetch_control
     input  logic                        prefetch_issued_i,
 
     // Prefetch probes
-    output logic                          f1_read_o,
+    output logic                          f1_read_early_o,
     input  logic                          probe_req_i,
     input  logic                          probe_force_i,
     output logic                          probe_go_o,
@@ -233,6 +233,8 @@ module dif_fetch_control
   logic translated;
   logic xlat_new_q;
   logic urgent_replay;
+  logic replay_req_early;
+  logic urgent_replay_early;
 
   assign hit[Lo] = icache_hit_lo_i;
   assign hit[Hi] = icache_hit_hi_i;
@@ -371,8 +373,9 @@ module dif_fetch_control
   // Read the arrays again once a part has its translation. A flush that names a block replays
   // without its age compare, which keeps that compare off the array enables. A dropped block
   // loses the read, and fetch could not take the arrays in that cycle anyway.
-  assign replay_req = f2_valid_q && !flush_i.all && (!f2_lookup_q || |late) &&
+  assign replay_req_early = f2_valid_q && (!f2_lookup_q || |late) &&
       (part_state_q[Lo] == PART_LOOKUP || part_state_q[Hi] == PART_LOOKUP);
+  assign replay_req = replay_req_early && !flush_i.all;
 
   // Note a translation from the miss port for the replay that follows it
   always_comb begin
@@ -396,6 +399,7 @@ module dif_fetch_control
   // one more cycle. This keeps the TLB miss cost at r+2. Translations arrive at most every other
   // cycle, so the install wait stays bounded.
   assign urgent_replay = replay_req && (|late || xlat_new_q);
+  assign urgent_replay_early = replay_req_early && (|late || xlat_new_q);
 
   // Array arbitration
 
@@ -410,12 +414,19 @@ module dif_fetch_control
   logic replay_go;
   logic fetch_uses;
   logic probe_port;
+  logic f1_read;
+  logic fill_force_early;
+  logic probe_forced_early;
+  logic fetch_blocked_early;
+  logic replay_go_early;
 
-  // Fills and probes take the arrays by force after their wait, never right after a flush
+  // Fills and probes take the arrays by force after their wait, never right after a flush. A
+  // probe never goes in a flush cycle either, because the flush empties the queue that holds
+  // its line.
   assign fill_force = |fill_wr_left_i && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q &&
       !urgent_replay;
   assign probe_forced = probe_req_i && probe_force_i && !probe_clash_i && !flush_q &&
-      !urgent_replay && !fill_force;
+      !flush_i.valid && !urgent_replay && !fill_force;
   assign fetch_blocked = fill_force || probe_forced;
   assign replay_go = replay_req && !fetch_blocked;
 
@@ -438,13 +449,24 @@ module dif_fetch_control
   // P1 handled after the named block, so waiting for F2 to empty would cost the override a cycle.
   assign fetch_req_ready_o = (!f2_valid_q || resp_fire || (flush_i.valid && flush_i.all) ||
       (flush_i.keep_next && f2_kill)) && !fetch_blocked && !replay_go;
-  assign f1_read_o = fetch_req_valid_i && fetch_req_ready_o;
+  assign f1_read = fetch_req_valid_i && fetch_req_ready_o;
   assign f1_new_block = flush_i.keep_next && (fetch_req_i.ftq_idx == ftq_next(flush_i.ftq_idx));
   assign f1_keep = !flushed(flush_i, fetch_req_i.ftq_idx, ftq_head_i) || f1_new_block;
 
   assign fill_go_o = flush_q ? '0 : fill_wr_left_i & ~({2{fetch_uses}} & icache_need_bank_i);
-  assign probe_go_o = probe_req_i && probe_port && !probe_clash_i && !flush_q &&
+  assign probe_go_o = probe_req_i && probe_port && !probe_clash_i && !flush_q && !flush_i.valid &&
       !(fetch_uses && icache_need_tag_i);
+
+  // Form the F1 read again without the flush terms, for the prefetcher. It equals the F1 read in
+  // every cycle without a flush, and a flush empties the prefetch queue anyway.
+  assign fill_force_early = |fill_wr_left_i && fill_wait_q == FillWaitW'(FillWaitLimit) &&
+      !flush_q && !urgent_replay_early;
+  assign probe_forced_early = probe_req_i && probe_force_i && !probe_clash_i && !flush_q &&
+      !urgent_replay_early && !fill_force_early;
+  assign fetch_blocked_early = fill_force_early || probe_forced_early;
+  assign replay_go_early = replay_req_early && !fetch_blocked_early;
+  assign f1_read_early_o = fetch_req_valid_i && (!f2_valid_q || resp_fire) &&
+      !fetch_blocked_early && !replay_go_early;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,7 +509,7 @@ module dif_fetch_control
       uc_first_q  <= 1'b0;
       uc_early_q  <= 1'b0;
       uc_bare_q   <= 1'b0;
-    end else if (f1_read_o) begin
+    end else if (f1_read) begin
       uc_looked_q <= !uc_fill_go_i;
       uc_lost_q   <= uc_fill_go_i;
       uc_first_q  <= first_next_q;
@@ -549,7 +571,7 @@ module dif_fetch_control
     end
 
     // Take a new block from F1
-    if (f1_read_o) begin
+    if (f1_read) begin
       f2_lookup_d = 1'b1;
       f2_fresh_d = 1'b1;
       f2_valid_d = f1_keep;
@@ -604,7 +626,7 @@ module dif_fetch_control
   perf_events_t events_q;
   logic f1_accept;
 
-  assign f1_accept = f1_read_o && f1_keep;
+  assign f1_accept = f1_read && f1_keep;
 
   always_comb begin
     events_d = '0;
@@ -641,10 +663,12 @@ module dif_fetch_control
   `DIF_ASSERT_NEVER(ProbeWithTagLookup_A, probe_go_o && fetch_uses && icache_need_tag_i, clk_i,
                     rst_ni)
   `DIF_ASSERT_NEVER(FillWithFetch_A, |(fill_go_o & icache_need_bank_i) && fetch_uses, clk_i, rst_ni)
-  `DIF_ASSERT(AcceptOnOwnRead_A, f1_read_o |-> f1_owner, clk_i, rst_ni)
-  `DIF_ASSERT(PortOneForCross_A, f1_read_o && crosses_page(fetch_req_i.start) |-> !probe_port,
-              clk_i, rst_ni)
+  `DIF_ASSERT(AcceptOnOwnRead_A, f1_read |-> f1_owner, clk_i, rst_ni)
+  `DIF_ASSERT(PortOneForCross_A, f1_read && crosses_page(fetch_req_i.start) |-> !probe_port, clk_i,
+              rst_ni)
   `DIF_ASSERT_NEVER(ArraysAfterFlush_A, flush_q && (|fill_go_o || probe_go_o), clk_i, rst_ni)
+  `DIF_ASSERT_NEVER(ProbeInFlush_A, flush_i.valid && probe_go_o, clk_i, rst_ni)
+  `DIF_ASSERT(EarlyReadAgrees_A, !flush_i.valid |-> f1_read_early_o == f1_read, clk_i, rst_ni)
   `DIF_ASSERT(SecondPartIdle_A, f2_valid_q && !f2_second_q |-> part_state_q[Hi] == PART_DONE,
               clk_i, rst_ni)
   `DIF_ASSERT(CrossNeedsSecond_A, f2_cross_q |-> f2_second_q, clk_i, rst_ni)
@@ -658,7 +682,7 @@ module dif_fetch_control
   `DIF_ASSERT(FillWaitBounded_A, fill_force |-> fill_go_o == fill_wr_left_i, clk_i, rst_ni)
   `DIF_ASSERT(UrgentReplayApart_A, urgent_replay |=> !urgent_replay, clk_i, rst_ni)
   `DIF_ASSERT_NEVER(UcFillAfterFlush_A, flush_q && uc_fill_go_i, clk_i, rst_ni)
-  `DIF_ASSERT(UcFirstReadLooks_A, f1_read_o && first_read_due_q |-> uc_lookup_o, clk_i, rst_ni)
+  `DIF_ASSERT(UcFirstReadLooks_A, f1_read && first_read_due_q |-> uc_lookup_o, clk_i, rst_ni)
   `DIF_ASSERT(UcEarlyOnHit_A, resp_valid_o && !(&final_part) |-> uc_first_q && uc_hit_i, clk_i,
               rst_ni)
   `DIF_ASSERT(UcBareOnHit_A, resp_valid_o && !resp_o.parcels_valid |-> resp_o.uc.hit, clk_i, rst_ni)

@@ -20,7 +20,8 @@ module dif_prefetch
     input  logic [VADDR_HI_W-1:0] req_start_hi_i,
     input  logic                  flush_i,
 
-    // Demand fetch position, and the start of a block that restarts fetch
+    // Demand fetch position, and the start of a block that restarts fetch. The read is the F1
+    // read without its flush terms.
     input logic [ FTQ_IDX_W-1:0] ftq_head_i,
     input logic                  fetch_valid_i,
     input logic [ FTQ_IDX_W-1:0] fetch_idx_i,
@@ -55,6 +56,8 @@ module dif_prefetch
   localparam int unsigned AheadLines = 3;
   localparam int unsigned Recent = 3;
   localparam int unsigned HalfBit = IC_OFFSET_W - 1;
+  localparam int unsigned LaneW = $clog2(Lines + 1);
+  localparam int unsigned SumW = $clog2(DEPTH + Lines);
 
   logic [DEPTH-1:0][VlineW-1:0] queue_q;
   logic [DEPTH-1:0][FTQ_IDX_W-1:0] queue_idx_q;
@@ -73,11 +76,18 @@ module dif_prefetch
   logic [VlineW-1:0] req_line;
   logic req_second;
   logic [VlineW-1:0] ahead_line;
-  logic ahead_push;
+  logic ahead_take;
+  logic ahead_valid_q;
+  logic [VlineW-1:0] ahead_line_q;
   logic [Lines-1:0][VlineW-1:0] new_line;
   logic [Lines-1:0] new_valid;
+  logic [Lines-1:0] new_repeat;
+  logic [Lines-1:0] new_keep;
+  logic [Lines-1:0][LaneW-1:0] new_before;
+  logic [Lines-1:0][LaneW-1:0] new_after;
   logic [Lines-1:0] new_write;
   logic [Lines-1:0][PtrW-1:0] new_slot;
+  logic [CountW-1:0] written;
   logic [PtrW-1:0] tail_d;
   logic [CountW-1:0] fill_d;
   logic [Recent-1:0][VlineW-1:0] recent_d;
@@ -98,44 +108,89 @@ module dif_prefetch
     return found;
   endfunction
 
+  // Wrap a queue position, which stays below twice the depth
+  function automatic logic [PtrW-1:0] wrap(logic [SumW-1:0] position);
+    return position >= SumW'(DEPTH) ? PtrW'(position - SumW'(DEPTH)) : PtrW'(position);
+  endfunction
+
   // Take the FTQ's block while few enough lines wait that a restart's lines still fit, so that
   // the ready does not depend on fetch
   assign req_line = {req_start_hi_i, req_start_i[VADDR_W-1:IC_OFFSET_W]};
   assign req_second = req_start_i[HalfBit] && req_start_i[HalfBit-1:1] != '0;
   assign req_ready_o = count_q < CountW'(REQ_ENTRIES);
 
-  // Queue the lines after the last line of a block that restarts fetch
+  // Take the lines after the last line of a block that restarts fetch. They are queued in the
+  // next cycle, so that a flush only clears the register and never reaches the queue update.
   assign ahead_line = {fetch_start_hi_i, fetch_start_i[VADDR_W-1:IC_OFFSET_W]} + 1'b1 +
       VlineW'(fetch_start_i[HalfBit] && fetch_start_i[HalfBit-1:1] != '0);
-  assign ahead_push = fetch_valid_i && fetch_restart_i && !flush_i;
+  assign ahead_take = fetch_valid_i && fetch_restart_i;
 
   // Lines in queue order: the block's one or two lines, then the lines ahead of a restart
   always_comb begin
     new_line[0]  = req_line;
     new_line[1]  = req_line + 1'b1;
-    new_valid[0] = req_valid_i && req_ready_o && !flush_i;
+    new_valid[0] = req_valid_i && req_ready_o;
     new_valid[1] = new_valid[0] && req_second;
     for (int unsigned line = 0; line < AheadLines; line++) begin
-      new_line[2+line]  = ahead_line + VlineW'(line);
-      new_valid[2+line] = ahead_push;
+      new_line[2+line]  = ahead_line_q + VlineW'(line);
+      new_valid[2+line] = ahead_valid_q;
     end
   end
 
-  // Write the new lines in order into the free entries
+  // Drop a line that repeats a recent line or any earlier valid lane of the cycle, written or not
   always_comb begin
-    tail_d = tail_q;
-    fill_d = count_q;
-    recent_d = recent_q;
-    recent_valid_d = recent_valid_q;
-    for (int unsigned line = 0; line < Lines; line++) begin
-      new_slot[line] = tail_d;
-      new_write[line] = new_valid[line] && fill_d < CountW'(DEPTH) &&
-          !recent(new_line[line], recent_d, recent_valid_d);
-      if (new_write[line]) begin
-        tail_d = (tail_d == PtrW'(DEPTH - 1)) ? '0 : tail_d + 1'b1;
-        fill_d = fill_d + 1'b1;
-        recent_d = {recent_d[Recent-2:0], new_line[line]};
-        recent_valid_d = {recent_valid_d[Recent-2:0], 1'b1};
+    for (int unsigned lane = 0; lane < Lines; lane++) begin
+      new_repeat[lane] = recent(new_line[lane], recent_q, recent_valid_q);
+      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+        if (new_valid[earlier] && new_line[earlier] == new_line[lane]) begin
+          new_repeat[lane] = 1'b1;
+        end
+      end
+      new_keep[lane] = new_valid[lane] && !new_repeat[lane];
+    end
+  end
+
+  // Place every kept lane after the kept lanes before it. Once one lane does not fit, no later
+  // lane fits, so counting kept lanes gives the slots of the written ones.
+  always_comb begin
+    written = '0;
+    for (int unsigned lane = 0; lane < Lines; lane++) begin
+      new_before[lane] = '0;
+      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+        new_before[lane] = new_before[lane] + LaneW'(new_keep[earlier]);
+      end
+      new_write[lane] = new_keep[lane] && SumW'(count_q) + SumW'(new_before[lane]) < SumW'(DEPTH);
+      new_slot[lane] = wrap(SumW'(tail_q) + SumW'(new_before[lane]));
+      written = written + CountW'(new_write[lane]);
+    end
+  end
+
+  // Advance the tail and the count by the lanes written
+  assign tail_d = wrap(SumW'(tail_q) + SumW'(written));
+  assign fill_d = count_q + written;
+
+  // Keep the last three lines written, newest first
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lines; lane++) begin
+      new_after[lane] = '0;
+      for (int unsigned later = lane + 1; later < Lines; later++) begin
+        new_after[lane] = new_after[lane] + LaneW'(new_write[later]);
+      end
+    end
+    for (int unsigned entry = 0; entry < Recent; entry++) begin
+      recent_d[entry] = '0;
+      recent_valid_d[entry] = 1'b0;
+      for (int unsigned older = 0; older <= entry; older++) begin
+        if (written == CountW'(entry - older)) begin
+          recent_d[entry] = recent_q[older];
+          recent_valid_d[entry] = recent_valid_q[older];
+        end
+      end
+      for (int unsigned lane = 0; lane < Lines; lane++) begin
+        if (new_write[lane] && new_after[lane] == LaneW'(entry)) begin
+          recent_d[entry] = new_line[lane];
+          recent_valid_d[entry] = 1'b1;
+        end
       end
     end
   end
@@ -151,7 +206,7 @@ module dif_prefetch
   );
 
   // Probe the oldest queued line, with room left for the check of the probe before it
-  assign probe_req_o = count_q != '0 && room_i[check_q] && !flush_i;
+  assign probe_req_o = count_q != '0 && room_i[check_q];
   assign probe_force_o = wait_q == WaitW'(WAIT_LIMIT);
   assign probe_page_o = queue_q[head_q][VlineW-1:PAGE_OFFSET_W-IC_OFFSET_W];
   assign probe_set_o = queue_q[head_q][IC_SET_W-1:0];
@@ -164,6 +219,7 @@ module dif_prefetch
       recent_q <= '0;
       recent_valid_q <= '0;
       wait_q <= '0;
+      ahead_valid_q <= 1'b0;
     end else begin
       if (flush_i) begin
         head_q <= '0;
@@ -171,7 +227,9 @@ module dif_prefetch
         count_q <= '0;
         recent_valid_q <= '0;
         wait_q <= '0;
+        ahead_valid_q <= 1'b0;
       end else begin
+        ahead_valid_q <= ahead_take;
         tail_q <= tail_d;
         recent_q <= recent_d;
         recent_valid_q <= recent_valid_d;
@@ -189,6 +247,9 @@ module dif_prefetch
   end
 
   always_ff @(posedge clk_i) begin
+    if (ahead_take) begin
+      ahead_line_q <= ahead_line;
+    end
     for (int unsigned line = 0; line < Lines; line++) begin
       if (new_write[line]) begin
         queue_q[new_slot[line]] <= new_line[line];
@@ -221,5 +282,6 @@ module dif_prefetch
   `DIF_ASSERT(PopNonEmpty_A, pop |-> count_q != '0, clk_i, rst_ni)
   `DIF_ASSERT_INIT(RoomForBlockLines_A, REQ_ENTRIES + 2 <= DEPTH)
   `DIF_ASSERT(GoOnRequest_A, probe_go_i |-> probe_req_o, clk_i, rst_ni)
+  `DIF_ASSERT(WriteFits_A, fill_d <= CountW'(DEPTH), clk_i, rst_ni)
 
 endmodule
