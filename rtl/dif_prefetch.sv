@@ -58,6 +58,8 @@ module dif_prefetch
   localparam int unsigned HalfBit = IC_OFFSET_W - 1;
   localparam int unsigned LaneW = $clog2(Lines + 1);
   localparam int unsigned SumW = $clog2(DEPTH + Lines);
+  localparam int unsigned LowW = 3;
+  localparam int unsigned HighW = VlineW - LowW;
 
   logic [DEPTH-1:0][VlineW-1:0] queue_q;
   logic [DEPTH-1:0][FTQ_IDX_W-1:0] queue_idx_q;
@@ -75,10 +77,11 @@ module dif_prefetch
 
   logic [VlineW-1:0] req_line;
   logic req_second;
-  logic [VlineW-1:0] ahead_line;
+  logic [VlineW-1:0] fetch_line;
+  logic fetch_second;
+  logic [HighW-1:0] fetch_high_next;
+  logic [AheadLines-1:0][LowW:0] ahead_low;
   logic ahead_take;
-  logic ahead_valid_q;
-  logic [VlineW-1:0] ahead_line_q;
   logic [Lines-1:0][VlineW-1:0] new_line;
   logic [Lines-1:0] new_valid;
   logic [Lines-1:0] new_repeat;
@@ -108,6 +111,43 @@ module dif_prefetch
     return found;
   endfunction
 
+  // Tell whether base + offset + carry equals line. Every bit checks that the carry it needs from
+  // below is the one the bit below gives, so the compare has no carry chain.
+  function automatic logic sum_equals(logic [VlineW-1:0] base, logic [VlineW-1:0] offset,
+                                      logic carry, logic [VlineW-1:0] line);
+    logic [VlineW-1:0] need;
+    logic [VlineW-2:0] give;
+    need = base ^ offset ^ line;
+    give = (base[VlineW-2:0] & offset[VlineW-2:0]) |
+        ((base[VlineW-2:0] | offset[VlineW-2:0]) & need[VlineW-2:0]);
+    return need == {give, carry};
+  endfunction
+
+  // Skip a line that is one of the lines queued last, given as a sum
+  function automatic logic recent_sum(logic [VlineW-1:0] base, logic [VlineW-1:0] offset,
+                                      logic carry, logic [Recent-1:0][VlineW-1:0] lines,
+                                      logic [Recent-1:0] valid);
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < Recent; index++) begin
+      if (valid[index] && sum_equals(base, offset, carry, lines[index])) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Add one through a prefix AND of the lower bits. Written as an add, this was built as a
+  // ripple chain on a late input.
+  function automatic logic [HighW-1:0] increment(logic [HighW-1:0] value);
+    logic [HighW-1:0] ones;
+    ones = value;
+    for (int unsigned span = 1; span < HighW; span = span * 2) begin
+      ones = ones & ~(~ones << span);
+    end
+    return value ^ {ones[HighW-2:0], 1'b1};
+  endfunction
+
   // Wrap a queue position, which stays below twice the depth
   function automatic logic [PtrW-1:0] wrap(logic [SumW-1:0] position);
     return position >= SumW'(DEPTH) ? PtrW'(position - SumW'(DEPTH)) : PtrW'(position);
@@ -119,11 +159,20 @@ module dif_prefetch
   assign req_second = req_start_i[HalfBit] && req_start_i[HalfBit-1:1] != '0;
   assign req_ready_o = count_q < CountW'(REQ_ENTRIES);
 
-  // Take the lines after the last line of a block that restarts fetch. They are queued in the
-  // next cycle, so that a flush only clears the register and never reaches the queue update.
-  assign ahead_line = {fetch_start_hi_i, fetch_start_i[VADDR_W-1:IC_OFFSET_W]} + 1'b1 +
-      VlineW'(fetch_start_i[HalfBit] && fetch_start_i[HalfBit-1:1] != '0);
+  // Queue the lines after the last line of a block that restarts fetch. A flush needs no term
+  // here because it empties the queue at the same edge.
+  assign fetch_line = {fetch_start_hi_i, fetch_start_i[VADDR_W-1:IC_OFFSET_W]};
+  assign fetch_second = fetch_start_i[HalfBit] && fetch_start_i[HalfBit-1:1] != '0;
+  assign fetch_high_next = increment(fetch_line[VlineW-1:LowW]);
   assign ahead_take = fetch_valid_i && fetch_restart_i;
+
+  // Select the high bits of each ahead line by the carry out of its low bits
+  always_comb begin
+    for (int unsigned line = 0; line < AheadLines; line++) begin
+      ahead_low[line] = {1'b0, fetch_line[LowW-1:0]} + (LowW + 1)'(line + 1) +
+          (LowW + 1)'(fetch_second);
+    end
+  end
 
   // Lines in queue order: the block's one or two lines, then the lines ahead of a restart
   always_comb begin
@@ -132,22 +181,27 @@ module dif_prefetch
     new_valid[0] = req_valid_i && req_ready_o;
     new_valid[1] = new_valid[0] && req_second;
     for (int unsigned line = 0; line < AheadLines; line++) begin
-      new_line[2+line]  = ahead_line_q + VlineW'(line);
-      new_valid[2+line] = ahead_valid_q;
+      new_line[2+line] = {
+        ahead_low[line][LowW] ? fetch_high_next : fetch_line[VlineW-1:LowW],
+        ahead_low[line][LowW-1:0]
+      };
+      new_valid[2+line] = ahead_take;
     end
   end
 
-  // Drop a line that repeats a recent line or any earlier valid lane of the cycle, written or not
+  // Drop a line that repeats a recent line or any earlier valid lane of the cycle, written or not.
+  // The ahead lines are compared as sums of the restart line, to keep their adders off this path.
+  // Lanes that differ by a fixed nonzero step are never equal and are not compared.
   always_comb begin
-    for (int unsigned lane = 0; lane < Lines; lane++) begin
-      new_repeat[lane] = recent(new_line[lane], recent_q, recent_valid_q);
-      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
-        if (new_valid[earlier] && new_line[earlier] == new_line[lane]) begin
-          new_repeat[lane] = 1'b1;
-        end
-      end
-      new_keep[lane] = new_valid[lane] && !new_repeat[lane];
+    new_repeat[0] = recent(req_line, recent_q, recent_valid_q);
+    new_repeat[1] = recent_sum(req_line, VlineW'(1), 1'b0, recent_q, recent_valid_q);
+    for (int unsigned line = 0; line < AheadLines; line++) begin
+      new_repeat[2+line] =
+          recent_sum(fetch_line, VlineW'(line + 1), fetch_second, recent_q, recent_valid_q) ||
+          (new_valid[0] && sum_equals(fetch_line, VlineW'(line + 1), fetch_second, req_line)) ||
+          (new_valid[1] && sum_equals(fetch_line, VlineW'(line), fetch_second, req_line));
     end
+    new_keep = new_valid & ~new_repeat;
   end
 
   // Place every kept lane after the kept lanes before it. Once one lane does not fit, no later
@@ -219,7 +273,6 @@ module dif_prefetch
       recent_q <= '0;
       recent_valid_q <= '0;
       wait_q <= '0;
-      ahead_valid_q <= 1'b0;
     end else begin
       if (flush_i) begin
         head_q <= '0;
@@ -227,9 +280,7 @@ module dif_prefetch
         count_q <= '0;
         recent_valid_q <= '0;
         wait_q <= '0;
-        ahead_valid_q <= 1'b0;
       end else begin
-        ahead_valid_q <= ahead_take;
         tail_q <= tail_d;
         recent_q <= recent_d;
         recent_valid_q <= recent_valid_d;
@@ -247,9 +298,6 @@ module dif_prefetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (ahead_take) begin
-      ahead_line_q <= ahead_line;
-    end
     for (int unsigned line = 0; line < Lines; line++) begin
       if (new_write[line]) begin
         queue_q[new_slot[line]] <= new_line[line];
@@ -283,5 +331,33 @@ module dif_prefetch
   `DIF_ASSERT_INIT(RoomForBlockLines_A, REQ_ENTRIES + 2 <= DEPTH)
   `DIF_ASSERT(GoOnRequest_A, probe_go_i |-> probe_req_o, clk_i, rst_ni)
   `DIF_ASSERT(WriteFits_A, fill_d <= CountW'(DEPTH), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Check the lanes against lines formed by adders and compared in full
+  logic [Lines-1:0][VlineW-1:0] plain_line;
+  logic [Lines-1:0] plain_keep;
+
+  always_comb begin
+    plain_line[0] = req_line;
+    plain_line[1] = req_line + 1'b1;
+    for (int unsigned line = 0; line < AheadLines; line++) begin
+      plain_line[2+line] = fetch_line + VlineW'(line + 1) + VlineW'(fetch_second);
+    end
+    for (int unsigned lane = 0; lane < Lines; lane++) begin
+      plain_keep[lane] = new_valid[lane] && !recent(plain_line[lane], recent_q, recent_valid_q);
+      for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+        if (new_valid[earlier] && plain_line[earlier] == plain_line[lane]) begin
+          plain_keep[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  `DIF_ASSERT(LanesKeptAsPlain_A, new_keep == plain_keep, clk_i, rst_ni)
+  for (genvar lane = 0; lane < Lines; lane++) begin : gen_lane_check
+    `DIF_ASSERT(LaneLineAsPlain_A, new_valid[lane] |-> new_line[lane] == plain_line[lane], clk_i,
+                rst_ni)
+  end
+`endif
 
 endmodule
