@@ -411,19 +411,19 @@ while it holds fewer than two, and queues the block's first line and, for
 a block with a second part, its second line. When fetch accepts in F1 the
 first block after reset, a redirect or an override (``restart`` set) in a
 cycle without a flush, the three lines that follow the block's last line
-are queued too, so the lines ahead of a new target are fetched before the
-FTQ has predicted their blocks. They are queued in the next cycle, after
-the lines of that cycle's ``prefetch_req``, and a flush in that cycle
-drops them. The lines of a cycle are queued in this order while there is
-room, and the rest are dropped. A line is not queued when it equals one of
-the three lines queued last before the cycle, or an earlier line of the
-same cycle, even one that was not queued itself. A flush empties the
-queue. A line of ``prefetch_req`` is dropped once demand fetch accepts its
-block or a later one, because the demand lookup covers it, and the lines
-of a restart stay until they are probed. The oldest line is probed only
-while more than two buffers are free, which keeps two for demand misses,
-and while more than three are free in the cycle after a probe, which keeps
-room for the miss of that probe too.
+are queued in that cycle too, so the lines ahead of a new target are
+fetched before the FTQ has predicted their blocks. They come after the
+lines of the same cycle's ``prefetch_req``. The lines of a cycle are
+queued in this order while there is room, and the rest are dropped. A line
+is not queued when it equals one of the three lines queued last before the
+cycle, or an earlier line of the same cycle, even one that was not queued
+itself. A flush empties the queue, which drops every line offered in its
+cycle as well. A line of ``prefetch_req`` is dropped once demand fetch
+accepts its block or a later one, because the demand lookup covers it, and
+the lines of a restart stay until they are probed. The oldest line is
+probed only while more than two buffers are free, which keeps two for
+demand misses, and while more than three are free in the cycle after a
+probe, which keeps room for the miss of that probe too.
 
 A probe looks up the line's page on ITLB port 1 and reads the tags. In
 the next cycle the translation completes. A probe that misses the ITLB,
