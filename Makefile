@@ -36,6 +36,7 @@ UCFETCH_LISTS  := -f rtl/fetch.f -f $(MACRO_LIST) -f dv/ucache/ucache_fetch_tb.f
 RAM_LISTS      := -f $(MACRO_LIST) -f dv/ram/ram_tb.f
 UOPQ_SPEC_LISTS := -f dv/uopq_spec/uopq_spec_tb.f
 UCACHE_SPEC_LISTS := -f rtl/uop_cache_unit.f -f $(MACRO_LIST) -f dv/ucache_spec/ucache_spec_tb.f
+PREFETCH_SPEC_LISTS := -f dv/prefetch_spec/prefetch_spec_tb.f
 CI_LIST      := dv/tests/ci_list.txt
 SOURCES      := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -154,6 +155,7 @@ VERILATOR_UCFETCH := $(BUILD)/verilator/ucfetch/Vucache_fetch_tb
 VERILATOR_RAM   := $(BUILD)/verilator/ram/Vram_tb
 VERILATOR_UOPQ_SPEC := $(BUILD)/verilator/uopq_spec/Vuopq_spec_tb
 VERILATOR_UCACHE_SPEC := $(BUILD)/verilator/ucache_spec/Vucache_spec_tb
+VERILATOR_PREFETCH_SPEC := $(BUILD)/verilator/prefetch_spec/Vprefetch_spec_tb
 
 $(VERILATOR_TB): $(SOURCES)
 	@mkdir -p $(@D)
@@ -276,11 +278,18 @@ $(VERILATOR_UCACHE_SPEC): $(SOURCES)
 	@verilator $(VERILATOR_FLAGS) $(UCACHE_SPEC_LISTS) --top-module ucache_spec_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
 
+$(VERILATOR_PREFETCH_SPEC): $(SOURCES)
+	@mkdir -p $(@D)
+	@echo "build: prefetcher specification bench in Verilator"
+	@verilator $(VERILATOR_FLAGS) $(PREFETCH_SPEC_LISTS) --top-module prefetch_spec_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D).log 2>&1 || { tail -40 $(@D).log; exit 1; }
+
 # $(call test_command,NAME,SEED)
 ifeq ($(SIM),verilator)
 UNIT_RUNS := ftq_unit.% decode_unit.% ras_unit.% itttrain_unit.% ittage_unit.% itttrain_commit.% \
              sc_unit.% l2btb_unit.% loop_unit.% handoff_unit.% uopq_unit.% uissue_unit.% ucache_unit.% \
-             ucache_fetch.% pdcorrect_unit.% ram_unit.% ram_bounds.% uopq_spec.% ucache_spec.%
+             ucache_fetch.% pdcorrect_unit.% ram_unit.% ram_bounds.% uopq_spec.% ucache_spec.% \
+             prefetch_spec.%
 TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ftq_unit.%,$(TEST_RUNS)),$(VERILATOR_FTQ)) \
   $(if $(filter decode_unit.%,$(TEST_RUNS)),$(VERILATOR_DECODE)) \
@@ -299,7 +308,8 @@ TEST_DEPS := $(if $(filter-out $(UNIT_RUNS),$(TEST_RUNS)),$(VERILATOR_TB)) \
   $(if $(filter ucache_fetch.%,$(TEST_RUNS)),$(VERILATOR_UCFETCH)) \
   $(if $(filter ram_unit.% ram_bounds.%,$(TEST_RUNS)),$(VERILATOR_RAM)) \
   $(if $(filter uopq_spec.%,$(TEST_RUNS)),$(VERILATOR_UOPQ_SPEC)) \
-  $(if $(filter ucache_spec.%,$(TEST_RUNS)),$(VERILATOR_UCACHE_SPEC))
+  $(if $(filter ucache_spec.%,$(TEST_RUNS)),$(VERILATOR_UCACHE_SPEC)) \
+  $(if $(filter prefetch_spec.%,$(TEST_RUNS)),$(VERILATOR_PREFETCH_SPEC))
 test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter uopq_unit,$(1)),$(VERILATOR_UOPQ), \
   $(if $(filter uissue_unit,$(1)),$(VERILATOR_UISSUE), \
@@ -317,7 +327,8 @@ test_command = $(if $(filter loop_unit,$(1)),$(VERILATOR_LOOP), \
   $(if $(filter ucache_fetch,$(1)),$(VERILATOR_UCFETCH), \
   $(if $(filter ram_unit ram_bounds,$(1)),$(VERILATOR_RAM), \
   $(if $(filter uopq_spec,$(1)),$(VERILATOR_UOPQ_SPEC), \
-  $(if $(filter ucache_spec,$(1)),$(VERILATOR_UCACHE_SPEC),$(VERILATOR_TB))))))))))))))))))) \
+  $(if $(filter ucache_spec,$(1)),$(VERILATOR_UCACHE_SPEC), \
+  $(if $(filter prefetch_spec,$(1)),$(VERILATOR_PREFETCH_SPEC),$(VERILATOR_TB)))))))))))))))))))) \
   +TEST=$(1) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+1000 \
   $(if $(COVERAGE_DATA),+verilator+coverage+file+$(TEST_DIR)/$(1).$(2).dat)
 else
@@ -358,7 +369,9 @@ test_command = $(if $(filter loop_unit,$(1)), \
   $(call sim_run,$(UOPQ_SPEC_LISTS),uopq_spec_tb,$(2),dif_uop_queue,+TEST=$(1) +SEED=$(2)), \
   $(if $(filter ucache_spec,$(1)), \
   $(call sim_run,$(UCACHE_SPEC_LISTS),ucache_spec_tb,$(2),dif_uop_cache,+TEST=$(1) +SEED=$(2)), \
-  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2))))))))))))))))))))
+  $(if $(filter prefetch_spec,$(1)), \
+  $(call sim_run,$(PREFETCH_SPEC_LISTS),prefetch_spec_tb,$(2),dif_prefetch,+TEST=$(1) +SEED=$(2)), \
+  $(call sim_run,$(TB_TEST_LISTS),tb,$(2),$(TOP),+TEST=$(1) +SEED=$(2)))))))))))))))))))))
 endif
 
 # A run passes only if the simulator exits cleanly, the bench reports a pass
