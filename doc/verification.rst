@@ -214,9 +214,12 @@ out of the failed count, so they do not fail the target. A listed run that
 passes is reported as ``known failure now passes``, and you should then
 remove its line.
 
-Four runs are listed now: ``cold_pass_unaligned`` and
+Six runs are listed now: ``cold_pass_unaligned`` and
 ``cold_pass_unaligned_latency4`` at seeds 1 and 17, which give 5.99
-instructions per cycle against six (see First pass at the ports).
+instructions per cycle against six (see First pass at the ports), and
+``prefetch_spec`` at seeds 1 and 17, which fail on the timing of the lines
+ahead of a restart and on the drop of lines behind the oldest (see
+Prefetch reference).
 
 Common checks
 -------------
@@ -889,6 +892,22 @@ Tests
        held results included, and ``fill_go_o`` in every cycle, against a
        reference of the lines, valid bits, signatures, pointers and fill
        buffer. 19 cover points with floors.
+   * - ``prefetch_spec``
+     - Prefetcher testbench written from the documents alone
+       (``dv/prefetch_spec``): 60,000 cycles of blocks offered ahead of
+       fetch by a stand-in FTQ, demand accepts with a restart after every
+       flush and reset, flushes (some in the cycle right after a restart
+       accept), free-buffer levels, probe grants withheld in the cycle
+       after a flush, and a translation and tag compare for every probe
+       with hits, TLB misses and faults. Block starts recur on a small
+       pool of lines, among them lines at the carry into bit 48, at the
+       wrap of the address space and at page ends. Reset is applied in
+       traffic several times.
+     - ``req_ready_o``, ``probe_req_o``, ``probe_force_o``, the probed
+       line, ``check_ppn_o``, ``miss_valid_o`` and ``miss_line_o`` in every
+       cycle against a reference of the queue, the three lines queued last
+       and the probe wait (see Prefetch reference). 15 cover points with
+       floors.
 
 A window with a third branch after slot 1 is avoided on purpose. A block
 that ends at slot 1 trains an entry with end offset 15, because its
@@ -1361,6 +1380,89 @@ not check it. The hit rule asks for a second line with the same tag, and
 whether carry-in, end offset and count take part cannot be seen, because a
 fill clears every line of its signature, so a set never holds two second
 lines of one start.
+
+Prefetch reference
+~~~~~~~~~~~~~~~~~~
+
+``prefetch_spec`` was written from the Prefetch, Fills and Array
+arbitration sections of :doc:`fetch` and the package, with no RTL body
+read. Like the queue and cache benches, it draws its stimulus from a
+generator of its own, prints its progress, its cover counts and one
+``TEST PASSED`` or ``TEST FAILED`` line, and fails on any mismatch, on a
+cover point below its floor, with fewer than three checks per cycle, or
+when its cycle watchdog expires. An error prints the seed, the cycle, and
+the expected and seen values. Add ``+TRACE_FROM=N +TRACE_TO=M`` to print
+the ports and the reference queue in each cycle of that range.
+
+The reference holds the queue as a list of lines, each with its FTQ index
+and a mark for the lines ahead of a restart, together with the three lines
+queued last and the lines ahead of a restart that wait for the next cycle.
+At each edge without a flush, the probed line leaves the queue, and so
+does every line of a request whose block (or a later one) fetch accepts
+in that cycle. The candidate lanes are then written in order: the
+request's first line, its second line, and the three lines ahead of the
+restart that fetch accepted in the cycle before. A lane equal to one of
+the three lines queued last before the cycle, or to an earlier lane of the
+same cycle, is skipped. With ``+SAME_CYCLE_AHEAD`` the reference instead
+queues the lines ahead of a restart in its accept cycle and checks each
+lane against the three lines as the lanes written before it leave them,
+which is the rule before the change of timing.
+
+The bench drives the unit as the fetch side does. A probe is granted only
+while one is requested and never in the cycle after a flush, and a forced
+probe is granted in most cycles. The translation and the tag compare of a
+probe come in the next cycle. ``fetch_valid_i`` and the other accept
+fields are random in a flush cycle. ``room_i`` is driven to 00, 01 or 11
+only, which give the same levels whether its bits stand for more than two
+and more than three free buffers or for a count of free buffers above two.
+Where the Prefetch section is silent, the reference reads it as follows:
+
+* A flush empties the queue in its own cycle. No probe is requested in
+  that cycle, the request and the accept of that cycle add no line, and
+  the three lines queued last are cleared.
+* Lanes fit only into the entries that were free at the start of the
+  cycle. A line that leaves in the same cycle frees its entry for the
+  next cycle.
+* The probe wait counts the cycles in a row in which a probe is requested
+  and not granted. It restarts when a cycle has no request, when the
+  probe is granted, and when the oldest line leaves because fetch accepts
+  its block. ``probe_force_o`` is expected from a count of 8, and it is
+  checked only in cycles with a request.
+* The compare of a probe, with ``check_ppn_o`` and the miss, follows in
+  the next cycle also when that cycle has a flush. ``check_ppn_o`` is
+  checked only in that cycle.
+* While ``rst_ni`` is low, ``probe_req_o``, ``probe_force_o`` and
+  ``miss_valid_o`` must be low and ``req_ready_o`` high, because the
+  prefetch ready signal is not forced low in reset.
+
+Against the RTL, seeds 1 and 17 fail on two rules. The RTL still queues
+the lines ahead of a restart in the accept cycle. At seed 1 the lines
+ahead of the first block after reset fill the queue in cycle 2, so
+``req_ready_o`` is low in cycle 3, where the reference holds one line. The
+RTL also drops a line of an accepted block only while it is the oldest
+line. A line behind a line ahead of a restart then stays and is offered
+for a probe after fetch has taken its block (seed 1 in cycle 64, seed 17
+in cycle 4), and ``+SAME_CYCLE_AHEAD`` fails there too. With the drop rule
+changed to match in a copy of the reference, ``+SAME_CYCLE_AHEAD`` passes
+seeds 1 to 40 in the simulator and seeds 1 and 17 in Verilator, with the
+same check counts in both. Without it, each of those 40 seeds fails. Its
+first error comes in the cycle after a restart accept, or at seed 38 in
+cycle 14, from a queue that differs since the lines ahead of the restart
+in cycle 2.
+
+Each comparison was checked by planting one fault at a time into that
+copy. Every fault failed seed 1: a force one cycle late, no wait restart
+when the oldest line leaves, the room rule without the cycle after a
+probe, probes requested in a flush cycle, a second line taken from
+``start[5]`` alone, two lines ahead of a restart, two lines queued last
+instead of three, a request taken with two lines held, lanes that fit
+into entries freed in the same cycle, a fifth entry, lines ahead of a
+restart dropped as stale, a line dropped only when fetch accepts a later
+block, the lines queued last kept over a flush, the repeat check of the
+serial rule made against the lines as they stood before the cycle, the
+lines ahead of a restart placed before the request's lines, a miss on a
+tag hit, a TLB miss or a fault, a wrong set in the miss line, and a wrong
+``check_ppn_o`` or probed page.
 
 Return stack and ITTAGE checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
