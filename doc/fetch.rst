@@ -414,13 +414,16 @@ cycle without a flush, the three lines that follow the block's last line
 are queued in that cycle too, so the lines ahead of a new target are
 fetched before the FTQ has predicted their blocks. They come after the
 lines of the same cycle's ``prefetch_req``. The lines of a cycle are
-queued in this order while there is room, and the rest are dropped. A line
-is not queued when it equals one of the three lines queued last before the
-cycle, or an earlier line of the same cycle, even one that was not queued
-itself. A flush empties the queue, which drops every line offered in its
-cycle as well. A line of ``prefetch_req`` is dropped once demand fetch
-accepts its block or a later one, because the demand lookup covers it, and
-the lines of a restart stay until they are probed. The oldest line is
+queued in this order into the entries that were free at the start of the
+cycle, and the rest are dropped. A line is not queued when it equals one
+of the three lines queued last before the cycle, or an earlier line of the
+same cycle, even one that was not queued itself. A flush empties the queue
+and clears the three lines queued last, which drops every line offered in
+its cycle as well. The oldest line, when it is a line of
+``prefetch_req``, is dropped once demand fetch accepts its block or a
+later one, because the demand lookup covers it. A line behind it is
+checked only when it becomes the oldest, and the lines of a restart stay
+until they are probed. The oldest line is
 probed only while more than two buffers are free, which keeps two for
 demand misses, and while more than three are free in the cycle after a
 probe, which keeps room for the miss of that probe too.
