@@ -24,6 +24,7 @@ module prefetch_spec_tb;
   typedef struct packed {
     vline_t               line;
     logic                 restart;
+    logic                 passed;
     logic [FTQ_IDX_W-1:0] idx;
   } entry_t;
 
@@ -99,13 +100,10 @@ module prefetch_spec_tb;
   // Reference state
   entry_t      queue_q       [$];
   vline_t      recent_q      [$];
-  vline_t      ahead_q       [$];
   int unsigned wait_cycles;
   bit          probed_last;
   vline_t      probed_line;
   bit          flush_last;
-  bit          restart_last;
-  bit          same_cycle_ahead;
 
   // Expected outputs of the current cycle
   bit          exp_ready;
@@ -146,6 +144,7 @@ module prefetch_spec_tb;
   int unsigned cover_full_drop;
   int unsigned cover_stale_drop;
   int unsigned cover_restart_flush;
+  int unsigned cover_passed_probe;
   int unsigned cover_forced_probe;
   int unsigned cover_probe_tlb_miss;
   int unsigned cover_probe_fault;
@@ -247,11 +246,9 @@ module prefetch_spec_tb;
   function automatic void clear_reference();
     queue_q = {};
     recent_q = {};
-    ahead_q = {};
     wait_cycles = 0;
     probed_last = 1'b0;
     flush_last = 1'b0;
-    restart_last = 1'b0;
   endfunction
 
   // Start a spell of traffic
@@ -314,8 +311,12 @@ module prefetch_spec_tb;
       return;
     end
     compare_bit($sformatf("req_ready_o with %0d queued", queue_q.size()), req_ready, exp_ready);
-    compare_bit($sformatf("probe_req_o with %0d queued, room %b, probe last cycle %0d",
-                          queue_q.size(), room, probed_last), probe_req, exp_probe);
+
+    // Skip the probe request in a flush cycle, because fetch control never grants it there
+    if (!flush)
+      compare_bit($sformatf("probe_req_o with %0d queued, room %b, probe last cycle %0d",
+                            queue_q.size(), room, probed_last), probe_req, exp_probe);
+
     // Check the force only with a request, which it qualifies
     if (exp_probe)
       compare_bit($sformatf("probe_force_o after %0d waiting cycles", wait_cycles), probe_force,
@@ -357,26 +358,16 @@ module prefetch_spec_tb;
       earlier = 1'b0;
       for (int other = 0; other < lane; other++) if (lanes[other] == lanes[lane]) earlier = 1'b1;
 
-      // Check the recent lines as they stood before the cycle, or under the serial rule as the
-      // lanes written so far have left them
+      // Check the lines queued last before the cycle, then the earlier lanes
       recent = 1'b0;
-      if (same_cycle_ahead) begin
-        foreach (recent_q[slot]) if (recent_q[slot] == lanes[lane]) recent = 1'b1;
-      end else begin
-        foreach (recent_before[slot]) if (recent_before[slot] == lanes[lane]) recent = 1'b1;
-      end
-      if (same_cycle_ahead) begin
-        if (recent) fate = earlier ? LANE_SAME_CYCLE : LANE_RECENT;
-        else fate = room_left == 0 ? LANE_FULL : LANE_WRITTEN;
-      end else begin
-        if (recent) fate = LANE_RECENT;
-        else if (earlier) fate = LANE_SAME_CYCLE;
-        else fate = room_left == 0 ? LANE_FULL : LANE_WRITTEN;
-      end
+      foreach (recent_before[slot]) if (recent_before[slot] == lanes[lane]) recent = 1'b1;
+      if (recent) fate = LANE_RECENT;
+      else if (earlier) fate = LANE_SAME_CYCLE;
+      else fate = room_left == 0 ? LANE_FULL : LANE_WRITTEN;
 
       case (fate)
         LANE_WRITTEN: begin
-          queue_q.push_back('{line: lanes[lane], restart: restart_lanes[lane],
+          queue_q.push_back('{line: lanes[lane], restart: restart_lanes[lane], passed: 1'b0,
                               idx: FTQ_IDX_W'(idx)});
           room_left--;
           recent_q.push_back(lanes[lane]);
@@ -417,6 +408,7 @@ module prefetch_spec_tb;
       probes_made++;
       if (exp_force) cover_forced_probe++;
       if (probed_last) cover_back_to_back++;
+      if (queue_q[0].passed) cover_passed_probe++;
     end
     if (exp_probe && !probe_go) wait_cycles++;
     else wait_cycles = 0;
@@ -426,29 +418,32 @@ module prefetch_spec_tb;
     if (probed_last && flush) cover_compare_flush++;
     probed_last = probe_made;
 
-    // Empty the queue, the waiting lines and the lines queued last on a flush
+    // Empty the queue and the lines queued last on a flush, which also drops this cycle's lines
     flush_last = flush;
     if (flush) begin
-      if (restart_last) cover_restart_flush++;
+      if (fetch_valid && fetch_restart) cover_restart_flush++;
       queue_q = {};
-      ahead_q = {};
       recent_q = {};
-      restart_last = 1'b0;
       return;
     end
 
-    // Take out the probed line and the lines that demand fetch has reached
-    if (probe_made) void'(queue_q.pop_front());
-    if (fetch_valid) begin
-      for (int index = queue_q.size() - 1; index >= 0; index--)
-        if (!queue_q[index].restart && age(queue_q[index].idx) <= age(fetch_idx)) begin
-          if (index == 0) wait_cycles = 0;
-          queue_q.delete(index);
-          cover_stale_drop++;
-        end
+    // Mark the request lines behind the oldest that fetch passes, which stay
+    if (fetch_valid)
+      for (int index = 1; index < queue_q.size(); index++)
+        if (!queue_q[index].restart && age(queue_q[index].idx) <= age(fetch_idx))
+          queue_q[index].passed = 1'b1;
+
+    // Take out the probed line, or the oldest request line once fetch reaches its block
+    if (probe_made) begin
+      void'(queue_q.pop_front());
+    end else if (fetch_valid && queue_q.size() > 0 && !queue_q[0].restart &&
+                 age(queue_q[0].idx) <= age(fetch_idx)) begin
+      void'(queue_q.pop_front());
+      wait_cycles = 0;
+      cover_stale_drop++;
     end
 
-    // Gather the request's lines, then the lines ahead of a restart
+    // Gather the request's lines, then the lines ahead of a restart accepted in this cycle
     if (req_valid && exp_ready) begin
       start = {req_start_hi, req_start};
       lanes.push_back(line_of(start));
@@ -459,23 +454,10 @@ module prefetch_spec_tb;
       end
     end
     restart_accept = fetch_valid && fetch_restart;
-    if (same_cycle_ahead) begin
-      if (restart_accept) add_ahead(lanes, restart_lanes, {fetch_start_hi, fetch_start});
-    end else begin
-      foreach (ahead_q[lane]) begin
-        lanes.push_back(ahead_q[lane]);
-        restart_lanes.push_back(1'b1);
-      end
-      ahead_q = {};
-      if (restart_accept) begin
-        bit flags[$];
-        add_ahead(ahead_q, flags, {fetch_start_hi, fetch_start});
-      end
-    end
+    if (restart_accept) add_ahead(lanes, restart_lanes, {fetch_start_hi, fetch_start});
     if (restart_lanes.size() > 0 && !restart_lanes[0] && restart_lanes[$])
       cover_ahead_with_request++;
     write_lanes(lanes, restart_lanes, req_idx, held);
-    restart_last = restart_accept;
   endfunction
 
   // Offer the next block ahead of fetch, accept the block at the fetch pointer, and answer a
@@ -505,9 +487,16 @@ module prefetch_spec_tb;
       {req_start_hi, req_start} = block_start[prefetch_ptr];
     end
 
-    // Drive random accept fields in a flush cycle, which the prefetcher must ignore
+    // Drive random accept fields in a flush cycle, which the prefetcher must ignore. Half of
+    // those due a restart carry the real restart block, whose lines the flush must drop.
     if (flush) begin
       fetch_valid = chance(50);
+      if (restart_due && fetch_ptr != tail && chance(50)) begin
+        fetch_valid = 1'b1;
+        fetch_idx = FTQ_IDX_W'(fetch_ptr);
+        fetch_restart = 1'b1;
+        {fetch_start_hi, fetch_start} = block_start[fetch_ptr];
+      end
     end else if (fetch_ptr != tail &&
                  (first_after_reset || chance(restart_due ? restart_percent : fetch_percent))) begin
       fetch_valid = 1'b1;
@@ -530,10 +519,10 @@ module prefetch_spec_tb;
     end
   endfunction
 
-  // Grant the probe as the fetch side does. It grants none in the cycle after a flush, a forced
-  // probe in most cycles, and others at the rate of the spell.
+  // Grant the probe as the fetch side does. It grants none in a flush cycle or the cycle after
+  // one, a forced probe in most cycles, and others at the rate of the spell.
   function automatic void drive_grant();
-    if (in_reset || flush_last || !exp_probe) return;
+    if (in_reset || flush || flush_last || !exp_probe) return;
     probe_go = exp_force ? chance(85) : chance(go_percent);
   endfunction
 
@@ -541,7 +530,7 @@ module prefetch_spec_tb;
   function automatic void draw_flush();
     flush = 1'b0;
     if (in_reset) return;
-    if (restart_last && chance(restart_flush_percent)) flush = 1'b1;
+    if (restart_due && !first_after_reset && chance(restart_flush_percent)) flush = 1'b1;
     else if (chance(flush_percent)) flush = 1'b1;
   endfunction
 
@@ -581,6 +570,7 @@ module prefetch_spec_tb;
     foreach (queue_q[index]) begin
       text = {text, $sformatf(" %s/%0d", line_text(queue_q[index].line), queue_q[index].idx)};
       if (queue_q[index].restart) text = {text, "r"};
+      if (queue_q[index].passed) text = {text, "p"};
     end
     $display({"trace %0d: rst %0d flush %0d head %0d req %0d/%0d idx %0d %0h",
               " fetch %0d idx %0d r %0d %0h"}, cycle, !rst_n, flush, ftq_head, req_valid,
@@ -638,7 +628,7 @@ module prefetch_spec_tb;
   endtask
 
   function automatic void floor_check(string name, int unsigned count, int unsigned floor);
-    $display("cover: %s %0d (floor %0d)", name, count, floor);
+    $display("cover: %s %0d", name, count);
     if (count < floor)
       report($sformatf("cover point %s reached %0d times, floor %0d", name, count, floor));
   endfunction
@@ -667,13 +657,9 @@ module prefetch_spec_tb;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 60_000;
     if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
     if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = 0;
-    same_cycle_ahead = $test$plusargs("SAME_CYCLE_AHEAD");
     rng_state = {32'(seed), 32'h7066_0001} ^ 64'h2545_f491_4f6c_dd1d;
     watchdog_limit = cycles + cycles / 4 + 1_000;
     $display("prefetch: seed %0d, %0d random cycles", seed, cycles);
-    if (same_cycle_ahead)
-      $display("prefetch: lines ahead of a restart in its accept cycle, serial repeat rule");
-    else $display("prefetch: lines ahead of a restart in the cycle after its accept");
 
     rst_n = 1'b0;
     in_reset = 1'b1;
@@ -713,7 +699,8 @@ module prefetch_spec_tb;
     floor_check("pf_same_cycle_repeat", cover_same_cycle_skip, 120);
     floor_check("pf_full_drop", cover_full_drop, 100);
     floor_check("pf_stale_drop", cover_stale_drop, 2000);
-    floor_check("pf_restart_then_flush", cover_restart_flush, 150);
+    floor_check("pf_restart_accept_flush", cover_restart_flush, 150);
+    floor_check("pf_passed_line_probed", cover_passed_probe, 200);
     floor_check("pf_forced_probe", cover_forced_probe, 60);
     floor_check("pf_probe_tlb_miss", cover_probe_tlb_miss, 700);
     floor_check("pf_probe_fault", cover_probe_fault, 550);
