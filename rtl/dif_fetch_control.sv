@@ -13,6 +13,7 @@ module dif_fetch_control
     output logic                       fetch_req_ready_o,
     input  fetch_req_t                 fetch_req_i,
     input  flush_t                     flush_i,
+    input  logic                       flush_internal_i,
     input  logic       [FTQ_IDX_W-1:0] ftq_head_i,
 
     // Accepted back-end redirect
@@ -44,6 +45,10 @@ module dif_fetch_control
     output logic [ IC_SET_W-1:0] icache_rd_set_o,
     output logic                 icache_rd_odd_o,
     output logic                 icache_rd_inner_o,
+    output logic                 icache_replay_o,
+    output logic [ IC_SET_W-1:0] icache_replay_set_o,
+    output logic                 icache_replay_odd_o,
+    output logic                 icache_replay_inner_o,
     input  logic                 icache_need_tag_i,
     input  logic [          1:0] icache_need_bank_i,
     output logic [ IC_TAG_W-1:0] icache_ppn_lo_o,
@@ -233,8 +238,6 @@ module dif_fetch_control
   logic translated;
   logic xlat_new_q;
   logic urgent_replay;
-  logic replay_req_early;
-  logic urgent_replay_early;
 
   assign hit[Lo] = icache_hit_lo_i;
   assign hit[Hi] = icache_hit_hi_i;
@@ -370,12 +373,10 @@ module dif_fetch_control
   assign itlb_miss_valid_o = f2_valid_q && |needs_xlat;
   assign itlb_miss_vpn_o = needs_xlat[Lo] ? f2_vpn[Lo] : f2_vpn[Hi];
 
-  // Read the arrays again once a part has its translation. A flush that names a block replays
-  // without its age compare, which keeps that compare off the array enables. A dropped block
-  // loses the read, and fetch could not take the arrays in that cycle anyway.
-  assign replay_req_early = f2_valid_q && (!f2_lookup_q || |late) &&
+  // Read the arrays again once a part has its translation. The replay does not wait for a flush,
+  // which keeps the flush off the array enables, and a block that the flush drops loses the read.
+  assign replay_req = f2_valid_q && (!f2_lookup_q || |late) &&
       (part_state_q[Lo] == PART_LOOKUP || part_state_q[Hi] == PART_LOOKUP);
-  assign replay_req = replay_req_early && !flush_i.all;
 
   // Note a translation from the miss port for the replay that follows it
   always_comb begin
@@ -399,7 +400,6 @@ module dif_fetch_control
   // one more cycle. This keeps the TLB miss cost at r+2. Translations arrive at most every other
   // cycle, so the install wait stays bounded.
   assign urgent_replay = replay_req && (|late || xlat_new_q);
-  assign urgent_replay_early = replay_req_early && (|late || xlat_new_q);
 
   // Array arbitration
 
@@ -415,40 +415,44 @@ module dif_fetch_control
   logic fetch_uses;
   logic probe_port;
   logic f1_read;
-  logic fill_force_early;
   logic probe_forced_early;
   logic fetch_blocked_early;
   logic replay_go_early;
 
   // Fills and probes take the arrays by force after their wait, never right after a flush. A
   // probe never goes in a flush cycle either, because the flush empties the queue that holds
-  // its line.
+  // its line. The grants read only the internal part of a flush, which keeps the redirect port
+  // off them. A back-end flush drops the F1 request and the F2 block alike, so only the probe
+  // grant and fetch_req_ready_o read it, as last gates.
   assign fill_force = |fill_wr_left_i && fill_wait_q == FillWaitW'(FillWaitLimit) && !flush_q &&
       !urgent_replay;
   assign probe_forced = probe_req_i && probe_force_i && !probe_clash_i && !flush_q &&
-      !flush_i.valid && !urgent_replay && !fill_force;
+      !flush_internal_i && !urgent_replay && !fill_force;
   assign fetch_blocked = fill_force || probe_forced;
   assign replay_go = replay_req && !fetch_blocked;
 
   // Read for an offered request before it is known to be taken, so that the array enables do
   // not wait for the tag compare. A block waiting on a translation or fill cannot leave F2, so
-  // then the arrays go to installs and probes unless a flush frees F2.
+  // then the arrays go to installs and probes unless an internal flush frees F2. A back-end
+  // redirect frees F2 as well, but its new block comes one cycle later.
   assign f2_waiting = f2_valid_q && !uc_early_q && (part_state_q[Lo] inside {PART_XLAT, PART_FILL} ||
       (part_state_q[Hi] inside {PART_XLAT, PART_FILL} && !part_xlat_q[Lo].fault.valid &&
        !part_fault_q[Lo].valid));
-  assign f1_owner = fetch_req_valid_i && !(f2_waiting && !flush_i.valid) && !fetch_blocked &&
+  assign f1_owner = fetch_req_valid_i && !(f2_waiting && !flush_internal_i) && !fetch_blocked &&
       !replay_go;
   assign fetch_uses = f1_owner || replay_go;
 
   // Give ITLB port 1 to the prefetcher unless the offered request starts in the last half line
   // of its page. The full page-cross test is left out here to keep it off the CAM input.
-  assign probe_port = probe_forced || (f2_waiting && !flush_i.valid) ||
+  assign probe_port = probe_forced || (f2_waiting && !flush_internal_i) ||
       !(&fetch_req_i.start[PAGE_OFFSET_W-1:HalfBit]);
 
   // Take the new block of an override while its flush drops the F2 block. That block is one that
   // P1 handled after the named block, so waiting for F2 to empty would cost the override a cycle.
+  // A request that F1 does not read is never taken, not even one that a back-end flush drops.
   assign fetch_req_ready_o = (!f2_valid_q || resp_fire || (flush_i.valid && flush_i.all) ||
-      (flush_i.keep_next && f2_kill)) && !fetch_blocked && !replay_go;
+      (flush_i.keep_next && f2_kill)) && !(f2_waiting && !flush_internal_i) && !fetch_blocked &&
+      !replay_go;
   assign f1_read = fetch_req_valid_i && fetch_req_ready_o;
   assign f1_new_block = flush_i.keep_next && (fetch_req_i.ftq_idx == ftq_next(flush_i.ftq_idx));
   assign f1_keep = !flushed(flush_i, fetch_req_i.ftq_idx, ftq_head_i) || f1_new_block;
@@ -459,12 +463,10 @@ module dif_fetch_control
 
   // Form the F1 read again without the flush terms, for the prefetcher. It equals the F1 read in
   // every cycle without a flush, and a flush empties the prefetch queue anyway.
-  assign fill_force_early = |fill_wr_left_i && fill_wait_q == FillWaitW'(FillWaitLimit) &&
-      !flush_q && !urgent_replay_early;
   assign probe_forced_early = probe_req_i && probe_force_i && !probe_clash_i && !flush_q &&
-      !urgent_replay_early && !fill_force_early;
-  assign fetch_blocked_early = fill_force_early || probe_forced_early;
-  assign replay_go_early = replay_req_early && !fetch_blocked_early;
+      !urgent_replay && !fill_force;
+  assign fetch_blocked_early = fill_force || probe_forced_early;
+  assign replay_go_early = replay_req && !fetch_blocked_early;
   assign f1_read_early_o = fetch_req_valid_i && (!f2_valid_q || resp_fire) &&
       !fetch_blocked_early && !replay_go_early;
 
@@ -478,12 +480,16 @@ module dif_fetch_control
     end
   end
 
-  // Address the arrays and the ITLB
+  // Address the arrays and the ITLB. The cache checks the held rows of the offered request and
+  // of the replay side by side, and the replay grant only picks one.
   assign icache_lookup_o = fetch_uses;
-  assign icache_rd_set_o = replay_go ? f2_set : fetch_req_i.start[PAGE_OFFSET_W-1:IC_OFFSET_W];
-  assign icache_rd_odd_o = replay_go ? f2_req_q.start[HalfBit] : fetch_req_i.start[HalfBit];
-  assign icache_rd_inner_o = replay_go ? f2_req_q.start[HalfBit-1:1] != '0
-                                       : fetch_req_i.start[HalfBit-1:1] != '0;
+  assign icache_replay_o = replay_go;
+  assign icache_rd_set_o = fetch_req_i.start[PAGE_OFFSET_W-1:IC_OFFSET_W];
+  assign icache_rd_odd_o = fetch_req_i.start[HalfBit];
+  assign icache_rd_inner_o = fetch_req_i.start[HalfBit-1:1] != '0;
+  assign icache_replay_set_o = f2_set;
+  assign icache_replay_odd_o = f2_req_q.start[HalfBit];
+  assign icache_replay_inner_o = f2_req_q.start[HalfBit-1:1] != '0;
   assign icache_ppn_lo_o = xlat_now[Lo].ppn;
   assign icache_ppn_hi_o = xlat_now[Hi].ppn;
 

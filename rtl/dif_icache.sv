@@ -8,11 +8,15 @@ module dif_icache
     input logic clk_i,
     input logic rst_ni,
 
-    // Demand lookup of a block's one or two lines
+    // Demand lookup of a block's one or two lines, for the offered request or an F2 replay
     input  logic                lookup_i,
+    input  logic                replay_i,
     input  logic [IC_SET_W-1:0] rd_set_i,
     input  logic                rd_odd_i,
     input  logic                rd_inner_i,
+    input  logic [IC_SET_W-1:0] replay_set_i,
+    input  logic                replay_odd_i,
+    input  logic                replay_inner_i,
     output logic                need_tag_o,
     output logic [         1:0] need_bank_o,
 
@@ -49,6 +53,9 @@ module dif_icache
   localparam int unsigned BANKS = 2;
   localparam int unsigned BankSetW = IC_SET_W - 1;
   localparam int unsigned PlruW = IC_WAYS - 1;
+  localparam int unsigned Sources = 2;
+  localparam int unsigned Request = 0;
+  localparam int unsigned Replay = 1;
 
   // Mark a way as most recently used
   function automatic logic [PlruW-1:0] plru_touch(logic [PlruW-1:0] tree, logic [IC_WAY_W-1:0] way);
@@ -86,6 +93,7 @@ module dif_icache
 
   logic [IC_SET_W-1:0] set_lo;
   logic [IC_SET_W-1:0] set_hi;
+  logic rd_odd;
   logic [IC_SET_W-1:0] set_lo_q;
   logic [IC_SET_W-1:0] set_hi_q;
   logic odd_q;
@@ -102,9 +110,6 @@ module dif_icache
   logic wr_last;
   logic [BANKS-1:0] tag_write;
 
-  // Address the line of the block start and the next one
-  assign set_lo   = rd_set_i;
-  assign set_hi   = rd_set_i + 1'b1;
   assign wr_set   = wr_line_i[IC_SET_W-1:0];
   assign wr_tag   = wr_line_i[IC_SET_W+:IC_TAG_W];
 
@@ -124,29 +129,68 @@ module dif_icache
   logic copy_due_q;
   logic copy_sel_q;
 
-  logic second;
+  logic [Sources-1:0][IC_SET_W-1:0] source_set;
+  logic [Sources-1:0] source_odd;
+  logic [Sources-1:0] source_inner;
+  logic [Sources-1:0][IC_SET_W-1:0] source_hi;
+  logic [Sources-1:0][BANKS-1:0] source_data;
+  logic [Sources-1:0][BANKS-1:0][IC_SET_W-1:0] source_row;
+  logic [Sources-1:0] source_hi_held;
+  logic [Sources-1:0] source_need_tag;
+  logic [Sources-1:0][BANKS-1:0] source_need_bank;
+
   logic [BANKS-1:0] need_data;
   logic [BANKS-1:0][IC_SET_W-1:0] data_row;
-  logic lo_held;
   logic hi_held;
   logic demand_tag;
   logic [BANKS-1:0] bank_read;
 
-  // Rows that the block needs
-  assign second = rd_odd_i && rd_inner_i;
-  assign need_data[0] = !rd_odd_i || rd_inner_i;
-  assign need_data[1] = rd_odd_i || rd_inner_i;
-  assign data_row[0] = rd_odd_i ? set_hi : set_lo;
-  assign data_row[1] = set_lo;
+  assign source_set[Request] = rd_set_i;
+  assign source_odd[Request] = rd_odd_i;
+  assign source_inner[Request] = rd_inner_i;
+  assign source_set[Replay] = replay_set_i;
+  assign source_odd[Replay] = replay_odd_i;
+  assign source_inner[Replay] = replay_inner_i;
 
-  assign lo_held = tag_held_q[set_lo[0]] && tag_held_row_q[set_lo[0]] == set_lo[IC_SET_W-1:1];
-  assign hi_held = tag_held_q[set_hi[0]] && tag_held_row_q[set_hi[0]] == set_hi[IC_SET_W-1:1];
-  assign need_tag_o = !lo_held || (second && !hi_held);
+  // Check the rows of both lookups against the held rows
+  for (genvar source = 0; source < Sources; source++) begin : gen_source
+    logic [IC_SET_W-1:0] set_first;
+    logic [IC_SET_W-1:0] set_next;
+    logic second;
+    logic lo_held;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_need
-    assign need_bank_o[bank] = need_data[bank] &&
-        !(bank_held_q[bank] && bank_row_q[bank] == data_row[bank]);
+    assign set_first = source_set[source];
+    assign set_next = set_first + 1'b1;
+    assign source_hi[source] = set_next;
+
+    assign second = source_odd[source] && source_inner[source];
+    assign source_data[source][0] = !source_odd[source] || source_inner[source];
+    assign source_data[source][1] = source_odd[source] || source_inner[source];
+    assign source_row[source][0] = source_odd[source] ? set_next : set_first;
+    assign source_row[source][1] = set_first;
+
+    assign lo_held = tag_held_q[set_first[0]] &&
+        tag_held_row_q[set_first[0]] == set_first[IC_SET_W-1:1];
+    assign source_hi_held[source] = tag_held_q[set_next[0]] &&
+        tag_held_row_q[set_next[0]] == set_next[IC_SET_W-1:1];
+    assign source_need_tag[source] = !lo_held || (second && !source_hi_held[source]);
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : gen_need
+      assign source_need_bank[source][bank] = source_data[source][bank] &&
+          !(bank_held_q[bank] && bank_row_q[bank] == source_row[source][bank]);
+    end
   end
+
+  // Pick the lookup of this cycle. The replay grant arrives late, after the forced installs and
+  // probes, so it selects between finished checks.
+  assign set_lo = source_set[replay_i];
+  assign set_hi = source_hi[replay_i];
+  assign rd_odd = source_odd[replay_i];
+  assign need_data = source_data[replay_i];
+  assign data_row = source_row[replay_i];
+  assign hi_held = source_hi_held[replay_i];
+  assign need_tag_o = source_need_tag[replay_i];
+  assign need_bank_o = source_need_bank[replay_i];
 
   assign demand_tag = lookup_i && need_tag_o;
   assign bank_read = {BANKS{lookup_i}} & need_bank_o;
@@ -270,7 +314,7 @@ module dif_icache
     end else if (lookup_i) begin
       set_lo_q <= set_lo;
       set_hi_q <= set_hi;
-      odd_q <= rd_odd_i;
+      odd_q <= rd_odd;
       valid_lo_q <= fence_i ? '0 : valid_q[set_lo];
       valid_hi_q <= (fence_i || !(need_tag_o || hi_held)) ? '0 : valid_q[set_hi];
     end

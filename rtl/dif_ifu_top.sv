@@ -60,6 +60,7 @@ module dif_ifu_top
   logic         prefetch_req_ready;
   fetch_req_t   prefetch_req;
   flush_t       flush;
+  logic         flush_internal;
   logic [FTQ_IDX_W-1:0] ftq_head;
   logic         redirect_accept;
 
@@ -113,6 +114,7 @@ module dif_ifu_top
     .prefetch_req_ready_i(prefetch_req_ready),
     .prefetch_req_o      (prefetch_req),
     .flush_o             (flush),
+    .flush_internal_o    (flush_internal),
     .ftq_head_o          (ftq_head),
     .final_rd_idx_i      (final_rd_idx),
     .final_rd_o          (final_rd),
@@ -145,6 +147,7 @@ module dif_ifu_top
     .prefetch_req_ready_o(prefetch_req_ready),
     .prefetch_req_i      (prefetch_req),
     .flush_i             (flush),
+    .flush_internal_i    (flush_internal),
     .ftq_head_i          (ftq_head),
     .redirect_accept_i   (redirect_accept),
     .redirect_i          (redirect_i),

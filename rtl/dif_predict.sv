@@ -29,6 +29,7 @@ module dif_predict
     input  logic                       prefetch_req_ready_i,
     output fetch_req_t                 prefetch_req_o,
     output flush_t                     flush_o,
+    output logic                       flush_internal_o,
     output logic       [FTQ_IDX_W-1:0] ftq_head_o,
 
     // Delivery side
@@ -683,8 +684,14 @@ module dif_predict
       .trace_o           (trace_o)
   );
 
+  // Mark a flush of predecode or an override, formed without the back-end redirect
+  assign flush_internal_o = (pd_redirect_valid_i && pd_redirect_i.ftq_idx < FTQ_IDX_W'(FTQ_ENTRIES) &&
+                             held[pd_redirect_i.ftq_idx]) || override_due;
+
   `DIF_ASSERT_KNOWN(RedirectReadyKnown_A, redirect_ready_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(FetchValidKnown_A, fetch_req_valid_o, clk_i, rst_ni)
   `DIF_ASSERT_KNOWN(PrefetchValidKnown_A, prefetch_req_valid_o, clk_i, rst_ni)
+  `DIF_ASSERT(FlushInternal_A, flush_o.valid && !flush_o.all |-> flush_internal_o, clk_i, rst_ni)
+  `DIF_ASSERT(InternalFlushes_A, flush_internal_o |-> flush_o.valid, clk_i, rst_ni)
 
 endmodule

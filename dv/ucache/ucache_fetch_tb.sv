@@ -47,6 +47,7 @@ module ucache_fetch_tb;
       .prefetch_req_ready_o(prefetch_req_ready),
       .prefetch_req_i      ('0),
       .flush_i             (flush),
+      .flush_internal_i    (1'b0),
       .ftq_head_i          ('0),
       .redirect_accept_i   (redirect_accept),
       .redirect_i          (redirect),
