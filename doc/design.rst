@@ -535,6 +535,12 @@ paths in the table below.
    * - Checkpoint read for the P2 block
      - It is addressed from a reset copy of the P2 index, which drives
        nothing else.
+   * - Instruction cache enables and addresses, fill installs and the
+       fill unit's next install
+     - Fetch grants its arrays by the flush of predecode and the overrides
+       alone. A back-end flush drops both the F1 request and the F2 block,
+       so a lookup in its cycle is only lost, and the flush gates the probe
+       grant last.
 
 A cached block that goes straight to the bus writes its predecode
 information into the FTQ in its F3 cycle, because a back-end redirect in the

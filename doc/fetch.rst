@@ -171,17 +171,17 @@ is kept. The flush of a P2 or P3 override has ``keep_next`` set, and a request
 offered in that cycle for the block after the named one is then kept too,
 because it is the override's new block.
 
-In a flush cycle with ``all`` set, the F2 block neither reads the arrays
-again nor takes a fill buffer. Under a flush that names a block, the F2
-block reads the arrays again as in any other cycle, and the read is lost if
-the flush drops the block. It takes a fill buffer only if the flush keeps
-it. This keeps the age compare of the flush off the array enables, while a
-block that the flush keeps loses no cycle. In a flush cycle
-``fetch_req_ready`` is high only if F2 is empty, its block is taken, the
-flush has ``all`` set, or the flush has ``keep_next`` set and drops the F2
-block. In the last case F1 takes the override's new block in the override
-cycle itself. A forced install, a forced probe or a replay still holds
-``fetch_req_ready`` low, as in any other cycle.
+In a flush cycle the F2 block reads the arrays again as in any other
+cycle, and the read is lost if the flush drops the block. It takes a fill
+buffer only if the flush keeps it. This keeps the flush off the array
+enables, while a block that the flush keeps loses no cycle. In a flush
+cycle ``fetch_req_ready`` is high only if F2 is empty, its block is taken,
+the flush has ``all`` set, or the flush has ``keep_next`` set and drops the
+F2 block. In the last case F1 takes the override's new block in the
+override cycle itself. A forced install, a forced probe or a replay still
+holds ``fetch_req_ready`` low, as in any other cycle, and so does an F2
+block that waits on a translation or a fill under a back-end flush (see
+Array arbitration).
 
 Miss costs
 ----------
@@ -272,14 +272,15 @@ the next. If an install overwrites the hitting entry at the edge between
 the two, the lookup counts as a miss. Port 0 translates the first page.
 Port 1 translates the second page of a page-crossing block. The prefetcher
 uses it in a cycle in which the probe is forced, or F2 holds a block that
-waits on a translation or a fill and no flush is valid, or the offered
-request does not start in the last half line of its page. No F1 lookup is
-made in the first two cases (see Array arbitration), so an F1 lookup of a
-page-crossing block always has port 1. Only the miss port fills
-the ITLB, and only with a response without a fault. The new entry replaces
-every overlapping entry that has its ASID, or where either entry is global,
-and goes into the first invalid entry, else into the entry named by a
-round-robin pointer that advances on each such install.
+waits on a translation or a fill and neither predecode nor an override
+flushes, or the offered request does not start in the last half line of
+its page. No F1 lookup is made in the first two cases (see Array
+arbitration), so an F1 lookup of a page-crossing block always has port 1.
+Only the miss port fills the ITLB, and only with a response without a
+fault. The new entry replaces every overlapping entry that has its ASID,
+or where either entry is global, and goes into the first invalid entry,
+else into the entry named by a round-robin pointer that advances on each
+such install.
 
 The miss port sends one request at a time. The request for the first part
 is sent before the one for the second. A response is not installed if an
@@ -354,7 +355,9 @@ one request per cycle. Requests take them in this order:
    ``fetch_req_ready`` is low in that cycle.
 #. An F2 replay lookup.
 #. The F1 lookup of an offered request, unless F2 holds a block that waits
-   on a translation or a fill and no flush is valid.
+   on a translation or a fill and neither predecode nor an override
+   flushes. ``fetch_req_ready`` is low when an offered request gets no F1
+   lookup.
 #. A fill install, in each data bank that the lookup does not read.
 #. A prefetch probe, when the lookup does not read the tags.
 
@@ -362,6 +365,16 @@ The F1 lookup is made for an offered request before it is known whether
 F2 frees up in the same cycle, so that the array enables do not wait for
 the tag compare. A read whose request is not taken is simply lost, and the
 rows that it read are held as after any other read.
+
+Lookups and installs are granted without regard to a back-end redirect in
+the cycle in which it is accepted. The grants see the flush of predecode
+or an override (``flush_internal``), which can free F2 for an offered
+request in its own cycle. A back-end flush drops both the offered request
+and the F2 block, and its first block is offered in the next cycle, so a
+replay or a lookup in its cycle is simply lost. A probe is never made in a
+flush cycle, because the flush empties the queue that holds its line.
+Under a back-end flush alone, a probe that has waited 8 cycles still takes
+the cycle from fetch, but reads nothing.
 
 The fill unit requests one install at a time, and it chooses both the
 buffer and the way in the cycle before the request. The buffer is the
@@ -785,9 +798,10 @@ them every install would need a read of the row first. The held tag rows
 take 704 flops, because probes use the same read port and would change
 what the macros show. The demand compare starts at the macro outputs and
 the wrapper's hold multiplexer, followed by a multiplexer between them and
-the held rows whose select is a register. The array enables of a lookup
-depend on a compare of the offered block's set and ``start[5:1]`` with the
-held rows, which are registers, beside the request's valid bit.
+the held rows whose select is a register. The offered block's set and
+``start[5:1]`` and those of the F2 block are compared with the held rows,
+which are registers, side by side, and the replay grant selects one result
+for the array enables.
 
 The micro-op cache's F2 path runs from the way RAMs through the tag
 compare, the way select and the covered mask, and the hit bit then waits

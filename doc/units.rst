@@ -150,6 +150,11 @@ Channels
        ``ftq_next(ftq_idx)``, which is the override's new block. Delivery
        ignores ``keep_next``, because that block cannot reach it in the
        flush cycle.
+   * - ``flush_internal``
+     - predict, fetch
+     - Set when predecode or an override flushes, also in a cycle that a
+       back-end redirect wins. It never depends on the redirect port, and
+       fetch grants its arrays by it.
    * - ``redirect_accept``, ``redirect``
      - top, fetch
      - Fences act on the accepted back-end redirect.
@@ -341,13 +346,16 @@ are those of :doc:`fetch`.
      - all
      - FENCE.I and SFENCE.VMA accepted on the redirect port. The micro-op
        cache takes either.
-   * - ``icache_lookup_o``, ``icache_rd_*_o``, ``icache_need_*_i``,
-       ``icache_ppn_*_o``, ``icache_touch_o``, ``icache_hit_*_i``,
-       ``icache_half_*_i``
+   * - ``icache_lookup_o``, ``icache_rd_*_o``, ``icache_replay_*_o``,
+       ``icache_replay_o``, ``icache_need_*_i``, ``icache_ppn_*_o``,
+       ``icache_touch_o``, ``icache_hit_*_i``, ``icache_half_*_i``
      - ``dif_icache``
-     - Lookup in F1 or in an F2 replay with the rows that it must read,
-       the physical pages of the compare, and the hits and half lines in
-       F2
+     - Lookup in F1 or in an F2 replay, the physical pages of the compare,
+       and the hits and half lines in F2. The cache takes the start of the
+       offered request (``icache_rd_*_o``) and of the F2 block
+       (``icache_replay_*_o``), checks both against its held rows, and
+       returns the rows that the lookup picked by ``icache_replay_o`` must
+       read
    * - ``fill_req_*``, ``fill_done_*_i``, ``fill_fwd_*``
      - ``dif_icache_fill``
      - Buffer requests of the missing parts, the buffers that already hold
