@@ -56,6 +56,12 @@ ifeq ($(DESIGN_NAME),dif_icache)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# Repair hold with a margin in dif_uop_queue, whose cached-block lanes reach the bus ports through
+# one select (hit_uops_i to uop_o), because at no margin its routed BC hold ended 6.7 ps short
+ifeq ($(DESIGN_NAME),dif_uop_queue)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Put pins on every track, because the decode and delivery units have more port bits than a die of
 # their area holds at the default spacing
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
