@@ -157,7 +157,6 @@ module dif_ftq
 
   logic alloc_fire;
   logic alloc_ready_quiet;
-  logic fetch_fire;
   logic prefetch_fire;
   logic from_queue;
   logic bypass;
@@ -177,8 +176,6 @@ module dif_ftq
   logic [CountW-1:0] count_due;
   logic [CountW-1:0] count_next;
   logic [CountW-1:0] sent_base;
-  logic [CountW-1:0] sent_next;
-  logic [CountW-1:0] ahead_next;
   logic [FTQ_IDX_W-1:0] youngest;
   block_pred_t win_pred;
   block_pred_t cut_pred;
@@ -312,7 +309,6 @@ module dif_ftq
   end
 
   assign fetch_req_valid_o = from_queue || bypass;
-  assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i && (from_queue || alloc_fire);
 
   // Prefetch request ahead of the fetch pointer
   assign prefetch_req_valid_o = ahead_q < count_q;
@@ -322,35 +318,16 @@ module dif_ftq
   assign prefetch_req_o.restart = in_ring(prefetch_ptr_q) && restart_q[prefetch_ptr_q];
   assign prefetch_fire = prefetch_req_valid_o && prefetch_req_ready_i;
 
-  // Update counts, then retire the head
+  // Update the count and both ends, then retire the head
   always_comb begin
     count_next = cut ? keep + CountW'(cut_override && alloc_fire) : count_q + CountW'(alloc_fire);
-    sent_base  = (sent_q > count_cut) ? count_cut : sent_q;
-    sent_next  = sent_base + CountW'(fetch_fire);
-    if (sent_next > count_next) begin
-      sent_next = count_next;
-    end
-    if (win_i.valid) begin
-      ahead_next = sent_next + 1'b1;
-    end else begin
-      ahead_next = ahead_q + CountW'(prefetch_fire);
-      if (ahead_next <= sent_next) begin
-        ahead_next = sent_next + 1'b1;
-      end
-    end
+    sent_base = (sent_q > count_cut) ? count_cut : sent_q;
 
     count_d = count_next;
-    sent_d  = sent_next;
-    ahead_d = ahead_next;
-    head_d  = head_q;
+    head_d = head_q;
     if (commit_fire_o) begin
       count_d = count_next - 1'b1;
-      sent_d  = (sent_next != '0) ? sent_next - 1'b1 : '0;
-      ahead_d = ahead_next - 1'b1;
-      if (ahead_d <= sent_d) begin
-        ahead_d = sent_d + 1'b1;
-      end
-      head_d = ftq_next(head_q);
+      head_d  = ftq_next(head_q);
     end
 
     tail_d = tail_q;
@@ -363,91 +340,149 @@ module dif_ftq
     end
   end
 
-  // Move the pointers by one, or back to the tail or the head. They follow
-  // the counts without an adder around the ring. Both pointers are computed
-  // once as if no winner came and once for a winner, and the winner's valid
-  // picks one late, because the winner's index and cause arrive last.
-  logic                 alloc_quiet;
-  logic                 fetch_quiet;
-  logic [   CountW-1:0] sent_inc_quiet;
-  logic [   CountW-1:0] count_quiet;
-  logic [   CountW-1:0] sent_quiet;
-  logic [   CountW-1:0] sent_quiet_d;
-  logic [   CountW-1:0] ahead_quiet;
-  logic [   CountW-1:0] ahead_quiet_d;
-  logic [FTQ_IDX_W-1:0] fetch_ptr_quiet;
-  logic [FTQ_IDX_W-1:0] fetch_next_quiet;
-  logic [FTQ_IDX_W-1:0] prefetch_ptr_quiet;
+  // Next head and the entry after it
   logic [FTQ_IDX_W-1:0] head_next;
   logic [FTQ_IDX_W-1:0] head_after;
 
   assign head_next  = ftq_next(head_q);
   assign head_after = commit_fire_o ? ftq_next(head_next) : head_next;
 
-  // Pointers without a winner
-  always_comb begin
-    alloc_quiet    = alloc_valid_i && alloc_ready_quiet;
-    fetch_quiet    = fetch_req_valid_o && fetch_req_ready_i && ((sent_q < count_q) || alloc_quiet);
-    count_quiet    = count_q + CountW'(alloc_quiet);
-    sent_inc_quiet = sent_q + CountW'(fetch_quiet);
-    sent_quiet     = (sent_inc_quiet > count_quiet) ? count_quiet : sent_inc_quiet;
-    ahead_quiet    = ahead_q + CountW'(prefetch_fire);
-    if (ahead_quiet <= sent_quiet) ahead_quiet = sent_quiet + 1'b1;
-    sent_quiet_d  = sent_quiet;
-    ahead_quiet_d = ahead_quiet;
-    if (commit_fire_o) begin
-      sent_quiet_d  = (sent_quiet != '0) ? sent_quiet - 1'b1 : '0;
-      ahead_quiet_d = ahead_quiet - 1'b1;
-      if (ahead_quiet_d <= sent_quiet_d) ahead_quiet_d = sent_quiet_d + 1'b1;
+  // Compute the sent and ahead counts and both pointers once with the fetch
+  // request refused and once with it taken, and let the fetch ready pick one
+  // in the last select. The ready comes late from the fetch side and would
+  // otherwise start the count compares that steer the pointers.
+  logic [1:0][CountW-1:0] sent_by_ready;
+  logic [1:0][CountW-1:0] ahead_by_ready;
+  logic [1:0][FTQ_IDX_W-1:0] fetch_ptr_by_ready;
+  logic [1:0][FTQ_IDX_W-1:0] prefetch_ptr_by_ready;
+
+  for (genvar ready = 0; ready < 2; ready++) begin : gen_ready
+    logic              fetch_taken;
+    logic              fetch_fire;
+    logic [CountW-1:0] sent_next;
+    logic [CountW-1:0] ahead_next;
+    logic [CountW-1:0] sent_after;
+    logic [CountW-1:0] ahead_after;
+
+    assign fetch_taken = fetch_req_valid_o && (ready == 1);
+    assign fetch_fire  = fetch_taken && (from_queue || alloc_fire);
+
+    // Move the sent and ahead counts, then retire the head
+    always_comb begin
+      sent_next = sent_base + CountW'(fetch_fire);
+      if (sent_next > count_next) begin
+        sent_next = count_next;
+      end
+      if (win_i.valid) begin
+        ahead_next = sent_next + 1'b1;
+      end else begin
+        ahead_next = ahead_q + CountW'(prefetch_fire);
+        if (ahead_next <= sent_next) begin
+          ahead_next = sent_next + 1'b1;
+        end
+      end
+
+      sent_after  = sent_next;
+      ahead_after = ahead_next;
+      if (commit_fire_o) begin
+        sent_after  = (sent_next != '0) ? sent_next - 1'b1 : '0;
+        ahead_after = ahead_next - 1'b1;
+        if (ahead_after <= sent_after) begin
+          ahead_after = sent_after + 1'b1;
+        end
+      end
     end
 
-    fetch_ptr_quiet  = fetch_quiet ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
-    fetch_next_quiet = fetch_quiet ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
-    if (commit_fire_o && (sent_quiet == '0)) begin
-      fetch_ptr_quiet  = head_d;
-      fetch_next_quiet = head_after;
+    assign sent_by_ready[ready]  = sent_after;
+    assign ahead_by_ready[ready] = ahead_after;
+
+    // Move the pointers by one, or back to the tail or the head. They follow
+    // the counts without an adder around the ring. Both pointers are computed
+    // once as if no winner came and once for a winner, and the winner's valid
+    // picks one late, because the winner's index and cause arrive last.
+    logic                 alloc_quiet;
+    logic                 fetch_quiet;
+    logic [   CountW-1:0] sent_inc_quiet;
+    logic [   CountW-1:0] count_quiet;
+    logic [   CountW-1:0] sent_quiet;
+    logic [   CountW-1:0] sent_quiet_d;
+    logic [   CountW-1:0] ahead_quiet;
+    logic [   CountW-1:0] ahead_quiet_d;
+    logic [FTQ_IDX_W-1:0] fetch_ptr_quiet;
+    logic [FTQ_IDX_W-1:0] fetch_next_quiet;
+    logic [FTQ_IDX_W-1:0] prefetch_ptr_quiet;
+
+    // Pointers without a winner
+    always_comb begin
+      alloc_quiet    = alloc_valid_i && alloc_ready_quiet;
+      fetch_quiet    = fetch_taken && ((sent_q < count_q) || alloc_quiet);
+      count_quiet    = count_q + CountW'(alloc_quiet);
+      sent_inc_quiet = sent_q + CountW'(fetch_quiet);
+      sent_quiet     = (sent_inc_quiet > count_quiet) ? count_quiet : sent_inc_quiet;
+      ahead_quiet    = ahead_q + CountW'(prefetch_fire);
+      if (ahead_quiet <= sent_quiet) ahead_quiet = sent_quiet + 1'b1;
+      sent_quiet_d  = sent_quiet;
+      ahead_quiet_d = ahead_quiet;
+      if (commit_fire_o) begin
+        sent_quiet_d  = (sent_quiet != '0) ? sent_quiet - 1'b1 : '0;
+        ahead_quiet_d = ahead_quiet - 1'b1;
+        if (ahead_quiet_d <= sent_quiet_d) ahead_quiet_d = sent_quiet_d + 1'b1;
+      end
+
+      fetch_ptr_quiet  = fetch_quiet ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
+      fetch_next_quiet = fetch_quiet ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
+      if (commit_fire_o && (sent_quiet == '0)) begin
+        fetch_ptr_quiet  = head_d;
+        fetch_next_quiet = head_after;
+      end
+
+      prefetch_ptr_quiet = prefetch_fire ? ftq_next(prefetch_ptr_q) : prefetch_ptr_q;
+      if (ahead_quiet_d == sent_quiet_d + 1'b1) prefetch_ptr_quiet = fetch_next_quiet;
     end
 
-    prefetch_ptr_quiet = prefetch_fire ? ftq_next(prefetch_ptr_q) : prefetch_ptr_q;
-    if (ahead_quiet_d == sent_quiet_d + 1'b1) prefetch_ptr_quiet = fetch_next_quiet;
+    // Pointers after a winner, which always places the prefetch pointer right
+    // after the fetch pointer
+    logic                 fetch_won;
+    logic                 bypass_won;
+    logic [   CountW-1:0] sent_inc_won;
+    logic                 past_keep;
+    logic                 sent_won_zero;
+    logic [FTQ_IDX_W-1:0] fetch_ptr_won;
+    logic [FTQ_IDX_W-1:0] fetch_next_won;
+
+    always_comb begin
+      fetch_won = fetch_taken && from_queue;
+      bypass_won = fetch_fire && !from_queue;
+      sent_inc_won = sent_base + CountW'(fetch_fire);
+      past_keep = free_named ? (sent_inc_won > CountW'(win_age)) :
+                               (sent_inc_won > CountW'(win_age) + 1'b1);
+      sent_won_zero = cut ? (sent_inc_won == '0 || (free_named && win_age == '0)) :
+                            (sent_inc_won == '0 || count_q == '0);
+
+      fetch_ptr_won = fetch_won ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
+      fetch_next_won = fetch_won ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
+      if (cut_override && !from_queue) begin
+        fetch_ptr_won  = bypass_won ? win_next2 : win_next;
+        fetch_next_won = bypass_won ? ftq_next(win_next2) : win_next2;
+      end else if (cut && !cut_override && past_keep) begin
+        fetch_ptr_won  = free_named ? win_i.ftq_idx : win_next;
+        fetch_next_won = free_named ? win_next : win_next2;
+      end
+      if (commit_fire_o && sent_won_zero) begin
+        fetch_ptr_won  = head_d;
+        fetch_next_won = head_after;
+      end
+    end
+
+    assign fetch_ptr_by_ready[ready]    = win_i.valid ? fetch_ptr_won : fetch_ptr_quiet;
+    assign prefetch_ptr_by_ready[ready] = win_i.valid ? fetch_next_won : prefetch_ptr_quiet;
   end
 
-  // Pointers after a winner, which always places the prefetch pointer right
-  // after the fetch pointer
-  logic                 fetch_won;
-  logic                 bypass_won;
-  logic [   CountW-1:0] sent_inc_won;
-  logic                 past_keep;
-  logic                 sent_won_zero;
-  logic [FTQ_IDX_W-1:0] fetch_ptr_won;
-  logic [FTQ_IDX_W-1:0] fetch_next_won;
-
-  always_comb begin
-    fetch_won = fetch_req_valid_o && fetch_req_ready_i && from_queue;
-    bypass_won = fetch_fire && !from_queue;
-    sent_inc_won = sent_base + CountW'(fetch_fire);
-    past_keep = free_named ? (sent_inc_won > CountW'(win_age)) :
-                             (sent_inc_won > CountW'(win_age) + 1'b1);
-    sent_won_zero = cut ? (sent_inc_won == '0 || (free_named && win_age == '0)) :
-                          (sent_inc_won == '0 || count_q == '0);
-
-    fetch_ptr_won = fetch_won ? ftq_next(fetch_ptr_q) : fetch_ptr_q;
-    fetch_next_won = fetch_won ? ftq_next(ftq_next(fetch_ptr_q)) : ftq_next(fetch_ptr_q);
-    if (cut_override && !from_queue) begin
-      fetch_ptr_won  = bypass_won ? win_next2 : win_next;
-      fetch_next_won = bypass_won ? ftq_next(win_next2) : win_next2;
-    end else if (cut && !cut_override && past_keep) begin
-      fetch_ptr_won  = free_named ? win_i.ftq_idx : win_next;
-      fetch_next_won = free_named ? win_next : win_next2;
-    end
-    if (commit_fire_o && sent_won_zero) begin
-      fetch_ptr_won  = head_d;
-      fetch_next_won = head_after;
-    end
-  end
-
-  assign fetch_ptr_d    = win_i.valid ? fetch_ptr_won : fetch_ptr_quiet;
-  assign prefetch_ptr_d = win_i.valid ? fetch_next_won : prefetch_ptr_quiet;
+  // Take the fetch ready last
+  assign sent_d         = sent_by_ready[fetch_req_ready_i];
+  assign ahead_d        = ahead_by_ready[fetch_req_ready_i];
+  assign fetch_ptr_d    = fetch_ptr_by_ready[fetch_req_ready_i];
+  assign prefetch_ptr_d = prefetch_ptr_by_ready[fetch_req_ready_i];
 
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
