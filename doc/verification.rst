@@ -3930,6 +3930,34 @@ zero, survived ``uop_cache_pages`` seed 1 there, because no unit after
 fetch reads that bit, and was given the fetch-side bench ``ucache_fetch``,
 which checks it.
 
+Taking the redirect port off the prefetch queue and the array grants,
+registering the micro-op queue's write and selecting the FTQ's pointers by
+the fetch ready last reworked five files after their rows had been drawn.
+The statement of m060 in ``dif_prefetch`` gave way to the parallel
+placement of the lanes, so its row left the table. The rows whose
+statements moved (m009, m010, m017, m021, m037 to m039, m052, m057, m058
+and m061) follow them to their new line numbers, and the old text of m017
+takes the deeper indent of its statement inside the two copies of the
+pointer logic. The five files got one new row each (m062 to m066) from a
+draw with the next unused draw seed:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --table dv/mutants.tsv --per-unit \
+     --draw-seed 44 --test smoke --seed 1 rtl/dif_uop_queue.sv \
+     rtl/dif_prefetch.sv rtl/dif_fetch_control.sv rtl/dif_icache.sv \
+     rtl/dif_ftq.sv
+
+Three are control and two are data lines. Each row was given the test most
+likely to reach it, and the five rows were run once before the table was
+committed. m063 falls in the plain form of the prefetch lanes that
+``LanesKeptAsPlain_A`` compares with, which the script does not tell from
+the design, so its kill shows only that the assertion fires. m064 drops the
+forced install from the early forced probe, which reaches nothing but the
+early block, where the forced install stands beside it anyway. It changes
+no output, survived ``ftq_flush_storm`` seed 1 and is proved equivalent at
+the ports of ``dif_fetch_control``.
+
 Results
 ~~~~~~~
 
@@ -3938,8 +3966,9 @@ and the units that it brought got five more rows from a later draw, the
 fetch control three, and the leaf units that took the own logic of the
 prediction side, the delivery side and the top eight, all described
 below, so the table had 46 rows. The six reworked units described under
-Drawing rows added m048 to m053, which made 52 rows. m007 has since left
-the table and m054 to m061 joined it, so it now has 59 rows.
+Drawing rows added m048 to m053, which made 52 rows. m007 and m060 have
+since left the table and m054 to m066 without m060 joined it, so it now
+has 63 rows.
 
 .. list-table::
    :header-rows: 1
@@ -4241,18 +4270,38 @@ the table and m054 to m061 joined it, so it now has 59 rows.
      - swapped logic
      - ``smoke`` 1
      - Killed by ``ROutstanding_A``
-   * - m060
-     - ``dif_prefetch``
-     - off by one
-     - ``prefetch_ahead`` 1
-     - Killed by the test's floor of prefetch fills
    * - m061
      - ``dif_fetch_control``
      - stuck at zero
      - ``ucache_fetch`` 1
      - Killed by the bench's check of a page-crossing block
+   * - m062
+     - ``dif_uop_queue``
+     - stuck at zero
+     - ``uopq_unit`` 1
+     - Killed by the bench's check of the bus contents
+   * - m063
+     - ``dif_prefetch``
+     - inverted condition
+     - ``prefetch_spec`` 1
+     - Killed by ``LanesKeptAsPlain_A``, whose own reference it changes
+   * - m064
+     - ``dif_fetch_control``
+     - dropped term
+     - ``ftq_flush_storm`` 1
+     - Proved equivalent at the ports of ``dif_fetch_control`` in every run
+   * - m065
+     - ``dif_icache``
+     - stuck at zero
+     - ``ucache_fetch`` 1
+     - Killed by the bench's check of the parcels of a block
+   * - m066
+     - ``dif_ftq``
+     - stuck at zero
+     - ``ftq_unit`` 1
+     - Killed by the bench's check of the prefetch channel
 
-In all, 56 rows are killed, 2 are waived and 1 (m051) is proved
+In all, 59 rows are killed, 2 are waived and 2 (m051 and m064) are proved
 equivalent. No row timed out or failed to build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)
