@@ -541,6 +541,13 @@ paths in the table below.
        alone. A back-end flush drops both the F1 request and the F2 block,
        so a lookup in its cycle is only lost, and the flush gates the probe
        grant last.
+   * - Prefetch queue
+     - The lines of a cycle are placed from the F1 read formed without the
+       flush, and the flush only clears the queue's registers.
+   * - Micro-op queue storage
+     - The input lanes are written one cycle after they arrive, from a
+       registered write stage that reads and flushes see. Decode lanes are
+       ranked by their valid bits, and the flush then drops the young end.
 
 A cached block that goes straight to the bus writes its predecode
 information into the FTQ in its F3 cycle, because a back-end redirect in the
@@ -558,11 +565,13 @@ added in F2 by a carry-select sum and placed at their parcels in F3.
 ``make synth`` synthesizes the whole design and gives two figures: the
 slack by ideal clocks, with every net unbuffered, and an estimate of the
 layout with wires, clock tree and port buffers. On the current design the
-worst slack is -858 ps by ideal clocks, from the redirect port
-(``redirect_i``) into the prefetch queue, which takes the lines after a
-restart's block in the same cycle. The estimate misses the clock by
-138 ps, from the P3 loop key of ``dif_bpu`` to the FTQ's prefetch pointer.
-The
+worst slack is -525 ps by ideal clocks, from the P4 override register of
+``dif_bpu`` to the rename bus (``uop_o``). The estimate misses the clock
+by 173 ps, from the predecode F3 registers to the rename bus. The FTQ
+computes its sent and ahead counts and its fetch and prefetch pointers
+both for a taken and for a refused fetch request, and the fetch ready
+only selects between them, because the ready arrives late from the F2
+response. The
 table gives the paths as measured before the RAM wrappers weighed macro
 area and the cache tags moved into macros, when the worst slack was
 -1,330 ps and the estimate missed by 616 ps. The estimate lists only the four

@@ -1276,9 +1276,11 @@ the RTL already handles, and the text has been fixed.
      - low
      - A restart block that F1 accepts in a cycle with a flush queues no
        lines ahead (:doc:`fetch`, Prefetch), and the RTL does so.
-     - Not covered. No check follows the lines that the prefetcher queues.
-       The case comes with every P2 or P3 override whose new block F1 takes
-       in the override cycle, as in ``loops`` and ``rvc_split``.
+     - ``prefetch_spec`` checks the lines that the prefetcher queues at its
+       ports, with a flush in the cycle of a restart accept (cover point
+       ``pf_restart_accept_flush``). No check at the top follows them. The
+       case comes with every P2 or P3 override whose new block F1 takes in
+       the override cycle, as in ``loops`` and ``rvc_split``.
    * - 87
      - The budget of a cold pass of 32-bit code from a top at byte 2 to 32
        of its line falls one cycle short at its start. A redirect to parcel

@@ -173,7 +173,7 @@ the constraints in `syn/`.
 
 ## Layout
 
-The design holds about 820,000 cells and 381 RAM macros, far more than one
+The design holds about 807,000 cells and 381 RAM macros, far more than one
 layout run takes, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone at its shipped size and placed and routed under the
 stock OpenROAD-flow-scripts on ASAP7, with the RAM macros that its wrappers
@@ -181,7 +181,8 @@ pick. All units share one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`), which `make synth` uses too. The configuration
 places `dif_fetch_control` at 10% utilization in place of 30%, because
 its 7,988 port bits do not fit along the edge of the smaller die, and
-has `dif_bpu` repair hold with a margin of 10 ps. The
+has `dif_bpu`, `dif_icache` and `dif_uop_queue` repair hold with a
+margin of 10 ps. The
 clock is 2,604 ps, and every unit is timed after extraction at the slow
 (WC) and fast (BC) corners. A unit passes when every net is routed, the router
 reports no DRC violation, and neither setup nor hold slack is negative at
@@ -230,7 +231,7 @@ synthesis and layout.
 | `dif_bpu_train` | 11,556 | 1,414 | 0 | 81.4 | 19.5 | 659.7 | 6.8 | 0 | 367 | passed |
 | `dif_btb_l1` | 14,377 | 10,416 | 36 | 367.7 | 40.5 | 782.4 | 17.8 | 0 | 312 | passed |
 | `dif_btb_l2` | 21,785 | 51,166 | 128 | 159.4 | 32.6 | 888.9 | 11.0 | 0 | 565 | passed |
-| `dif_ftq` | 177,694 | 28,274 | 27 | 80.4 | 7.0 | 561.5 | 3.1 | 0 | 608 | passed |
+| `dif_ftq` | 158,082 | 26,557 | 27 | 90.5 | 13.6 | 579.7 | 3.0 | 0 | 463 | passed |
 | `dif_hist` | 42,828 | 5,373 | 0 | 115.1 | 22.6 | 660.5 | 10.7 | 0 | 1,312 | passed |
 | `dif_ittage` | 7,757 | 8,911 | 34 | 480.0 | 24.5 | 987.9 | 18.4 | 0 | 105 | passed |
 | `dif_ittage_train` | 24,748 | 3,407 | 0 | 557.5 | 32.9 | 919.5 | 7.1 | 0 | 411 | passed |
@@ -243,11 +244,11 @@ synthesis and layout.
 | `dif_tage_train` | 10,814 | 1,465 | 0 | 318.7 | 31.3 | 1102.2 | 9.2 | 0 | 151 | passed |
 | `dif_ckpt_keep` | 10,342 | 1,287 | 0 | 706.5 | 29.6 | 962.2 | 7.3 | 0 | 66 | passed |
 | `dif_sweep_limit` | 12 | 3 | 0 | 1129.3 | 115.6 | 1207.4 | 74.7 | 0 | 874 | passed |
-| `dif_fetch_control` | 16,564 | 1,680 | 0 | 207.7 | 13.6 | 717.2 | 5.3 | 0 | 103 | passed |
-| `dif_icache` | 42,579 | 32,573 | 32 | 166.5 | 22.1 | 649.0 | 14.4 | 0 | 191 | passed |
+| `dif_fetch_control` | 16,219 | 1,633 | 0 | 180.4 | 20.7 | 709.7 | 10.7 | 0 | 95 | passed |
+| `dif_icache` | 42,103 | 32,555 | 32 | 139.5 | 2.5 | 633.7 | 14.8 | 0 | 244 | passed |
 | `dif_icache_fill` | 46,684 | 5,890 | 0 | 132.4 | 25.9 | 668.8 | 16.0 | 0 | 139 | passed |
 | `dif_itlb` | 34,197 | 4,597 | 0 | 736.2 | 26.0 | 971.1 | 8.9 | 0 | 432 | passed |
-| `dif_prefetch` | 5,662 | 723 | 0 | 355.0 | 16.1 | 1078.3 | 11.4 | 0 | 89 | passed |
+| `dif_prefetch` | 4,951 | 636 | 0 | 282.0 | 24.7 | 1089.8 | 7.1 | 0 | 84 | passed |
 | `dif_uop_cache` | 160,870 | 81,807 | 40 | 58.2 | 34.5 | 534.6 | 3.9 | 0 | 431 | passed |
 | `dif_aligner` | 18,436 | 2,056 | 0 | 215.7 | 20.0 | 798.2 | 13.5 | 0 | 167 | passed |
 | `dif_decode` | 9,687 | 867 | 0 | 166.6 | 13.7 | 729.5 | 16.5 | 0 | 152 | passed |
@@ -255,18 +256,19 @@ synthesis and layout.
 | `dif_predecode` | 46,761 | 5,059 | 0 | 89.5 | 30.0 | 649.5 | 13.0 | 0 | 374 | passed |
 | `dif_uop_fill` | 39,008 | 5,255 | 0 | 414.4 | 27.9 | 814.3 | 9.8 | 0 | 248 | passed |
 | `dif_uop_issue` | 61,736 | 7,045 | 0 | 17.4 | 35.0 | 594.5 | 12.6 | 0 | 487 | passed |
-| `dif_uop_queue` | 183,092 | 26,448 | 0 | 217.7 | 23.9 | 677.9 | 11.9 | 0 | 458 | passed |
+| `dif_uop_queue` | 219,853 | 29,775 | 0 | 117.4 | 24.2 | 617.6 | 11.9 | 0 | 350 | passed |
 | `dif_path_merge` | 1,752 | 157 | 0 | 237.8 | 114.2 | 770.9 | 72.3 | 0 | 155 | passed |
 | `dif_side_join` | 109 | 11 | 0 | 1168.8 | 107.9 | 1227.6 | 70.9 | 0 | 149 | passed |
 
 The report finds no unrouted net and no router violation in any of the
-33 units, and every unit meets setup and hold at both corners. The seven
-units whose RTL changed with the upper address bits, the deeper micro-op
-queue and the cold-fetch rules were laid out again on this design by
-`make pnr-unit-UNIT`, one or two at a time on a machine shared with test
-runs, and proved again by `make equiv`: `dif_bpu`, `dif_ckpt_keep`,
-`dif_uop_queue`, `dif_icache`, `dif_icache_fill`, `dif_prefetch` and
-`dif_fetch_control`. The other 26 units keep the figures of their earlier
+33 units, and every unit meets setup and hold at both corners. The five
+units whose RTL changed when the redirect port was taken off the prefetch
+queue and the array grants, the micro-op queue's write was registered and
+the FTQ's pointers were selected by the fetch ready last were laid out
+again on this design by `make pnr-unit-UNIT`, one or two at a time on a
+machine shared with test runs, and proved again by `make equiv`:
+`dif_ftq`, `dif_fetch_control`, `dif_icache`, `dif_prefetch` and
+`dif_uop_queue`. The other 28 units keep the figures of their earlier
 runs, because neither their RTL nor the types that they use changed.
 `dif_sweep_limit` was laid out on a heavily loaded machine, so its run
 time is long for its size. `dif_sweep_limit` and `dif_side_join` have a
@@ -274,7 +276,9 @@ fixed core of 11 by 11 um in `syn/config.mk`, because at the shared
 utilization their die is narrower than the power grid's straps.
 `dif_icache` repairs hold with a margin of 10 ps, because its install data
 ports reach the data macros with no logic between and its routed WC hold
-ended 0.6 ps short without one.
+ended 0.6 ps short without one. `dif_uop_queue` repairs hold with the
+same margin, because its cached-block lanes reach the bus ports through
+one select and its routed BC hold ended 6.7 ps short without one.
 
 ## Measured results
 
@@ -293,15 +297,15 @@ ended 0.6 ps short without one.
 | MPKI, `interp_dispatch.c` | none | 5.44 at seed 1 (4.78 from indirect targets, 226 of 4,138 wrong from ITTAGE, 145 of them predicted before the last update of their start was visible; its committed path holds no return) | `make run PROG=sw/interp_dispatch.c` |
 | MPKI, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 0.22, 0.23, 1.88, 1.03, 8.06 (loop predictor 0 of 512, 0 of 1,152 and 1 of 3,128 wrong in `loop_fir.c`, `loop_dot.c` and `loop_crc32.c`; corrector and L2 BTB 0 in each of those three) | `make kernels` |
 | L2 BTB writes and lost reads, `interp_dispatch.c`, `loop_wide.S`, `loop_fir.c`, `loop_dot.c`, `loop_crc32.c`, `loop_sort.c` | none | 22 and 38, 8 and 15, 11 and 20, 11 and 20, 10 and 17, 20 and 32 | `make run`, `make kernels` |
-| L2 BTB writes and lost reads of a loop predicted from the L2 | none after warm-up | `l2_coherence` seed 1: 7,247 writes and 11,892 lost reads; `l2_quiet_loop`: 0 writes and 0 lost reads after warm-up over 2,956 blocks final from the L2 | `make test TEST=l2_coherence SEED=1`, `make test TEST=l2_quiet_loop SEED=1` |
+| L2 BTB writes and lost reads of a loop predicted from the L2 | none after warm-up | `l2_coherence` seed 1: 7,233 writes and 11,866 lost reads; `l2_quiet_loop`: 0 writes and 0 lost reads after warm-up over 2,956 blocks final from the L2 | `make test TEST=l2_coherence SEED=1`, `make test TEST=l2_quiet_loop SEED=1` |
 | L1 BTB misses on straight code at 16 alignments, after warm-up | none | 0 of 2,748 and 0 of 2,757 aligned blocks | `make test TEST=btb_alignment` (seeds 1 and 17) |
-| Coroutine swaps predicted from the return stack | all | 2,529 and 2,726 of 2,529 and 2,726 known to the BTB, with 945 and 1,103 swaps delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
-| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,544 and 0 of 14,559 | `make test TEST=loop_repair` (seeds 1 and 17) |
+| Coroutine swaps predicted from the return stack | all | 2,529 and 2,730 of 2,529 and 2,730 known to the BTB, with 945 and 1,100 swaps delivered from the micro-op cache with the kind `BR_SWAP` | `make test TEST=ras_coroutine` (seeds 1 and 17) |
+| Loop-predictor decisions wrong in loop runs that the trackers saw whole | none | 0 of 18,603 and 0 of 14,634 | `make test TEST=loop_repair` (seeds 1 and 17) |
 | Loop trips confirmed wrong when exits lie in no slot or behind a trained slot 1 | none | 0 of 158 and 0 of 128 | `make test TEST=loop_train_gaps` (seeds 1 and 17) |
 | TAGE allocations whose table the useful reset's epoch rule or stale rule decided | at least 10 and 4 | 31 and 21, 33 and 13 | `make test TEST=tage_reset_alloc` (seeds 1 and 17) |
 | ITTAGE wrong targets of `interp_dispatch.c` over seeds 1 to 15 | none | 209 to 237 of 4,138, measured on the design before the upper address bits, the deeper micro-op queue and the cold-fetch rules; not run again on this design | `make run PROG=sw/interp_dispatch.c SEED=n` |
 | Corrector decisions wrong on biased branches, after warm-up | none | 99 of 809 and 213 of 1,515 | `make test TEST=corrector` (seeds 1 and 17) |
-| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 838 to 3,021 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
+| Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 835 to 3,021 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 185 of 185 in the simulator and 185 of 185 in Verilator, the program run included, with the four listed known failures (`cold_pass_unaligned` and `cold_pass_unaligned_latency4` at seeds 1 and 17, which miss their rate) reported apart | `make test`, `make coverage` |
 | Line and branch coverage of the RTL | 90%, and every cover point | 99.5% of lines (4,702 of 4,724), 99.0% of branches (1,912 of 1,931), 152 of 152 cover points, in 536 s on 2 cores | `make coverage` |
@@ -310,15 +314,15 @@ ended 0.6 ps short without one.
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
 | Mutants killed | 30, at most 2 waived | 56 of 59 killed, 2 waived (m001 and m010), 1 proved equivalent on every run (m051), 0 survived, in 198 s on 2 cores | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner | at least 0 | -858 ps by ideal clocks before buffering, total negative slack -12,243,191 ps; the synthesis estimate of the layout misses the clock by 138 ps (see Known issues) | `make synth` |
-| Cells and area | none | 819,563 cells, 293,683 um2 | `make synth` |
+| Worst setup slack at 384 MHz, slow corner | at least 0 | -525 ps by ideal clocks before buffering, total negative slack -4,719,699 ps; the synthesis estimate of the layout misses the clock by 173 ps (see Known issues) | `make synth` |
+| Cells and area | none | 806,835 cells, 295,087 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
 | Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (160 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 819,182 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 33 of 33 (see Layout) | `make pnr` |
 | Worst setup slack of the units, WC and BC | at least 0 | +13.2 ps at WC (`dif_bpu`) and +378.1 ps at BC (`dif_tage`) | `make pnr` |
-| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.1 ps at BC (`dif_ftq`) | `make pnr` |
-| Run time of the unit synthesis and layout | none | 1,141 s over the 7 units laid out on this design, one or two at a time on a machine shared with test runs (458 s for the longest, `dif_uop_queue`); the other 26 units keep the run times of their earlier rounds, given in the table | `make pnr` |
-| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 7 units laid out on this design with 334,577 cells in 130 s (85 s for `dif_uop_queue`), and the 26 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
+| Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.0 ps at BC (`dif_ftq`) | `make pnr` |
+| Run time of the unit synthesis and layout | none | 1,236 s over the 5 units laid out on this design, one or two at a time on a machine shared with test runs (463 s for the longest, `dif_ftq`); the other 28 units keep the run times of their earlier rounds, given in the table | `make pnr` |
+| Routed unit netlists equal to their RTL | every unit | 33 of 33 equivalent: the 5 units laid out on this design with 441,208 cells in 252 s (145 s for `dif_ftq`), and the 28 units unchanged since their earlier proofs | `make equiv`, which `make pnr` runs |
 
 The simulator runs `make run` by default, and the programs' figures above
 come from it. The test build lowers the useful-reset period of TAGE to
@@ -431,8 +435,9 @@ come from it. The test build lowers the useful-reset period of TAGE to
   reaches that case.
 - The unit benches of the fetch side and the issue stage were written with
   their units, and so were `ucache_unit` and `uopq_unit`. The micro-op
-  queue and the micro-op cache arrays also have benches written from the
-  documents alone (`uopq_spec`, `ucache_spec`), which agree with the RTL.
+  queue, the micro-op cache arrays and the prefetcher also have benches
+  written from the documents alone (`uopq_spec`, `ucache_spec`,
+  `prefetch_spec`), which agree with the RTL.
   Their rules are now stated at the units' ports, except the second-line
   hit rule that the verification chapter gives. `uopq_spec` seed 39, which
   is not in the test list, misses the floor of its cover point
@@ -519,15 +524,13 @@ come from it. The test build lowers the useful-reset period of TAGE to
   spans all 36 macros, and only a layout would show it. Its sweep writes
   land one cycle after the request, which is safe because the L1 rows are
   swept in the first 256 of the 4,096 sweep cycles.
-- Timing: `make synth` gives a worst slack of -858 ps by ideal clocks
-  before buffering and a total negative slack of -12,243,191 ps. The worst
-  path runs from the redirect port (`redirect_i`) into the prefetch queue,
-  which takes the lines after a restart's block in the same cycle, a path
-  through several units that no unit layout sees whole. Its estimate of the layout misses the
-  clock by 138 ps, from the P3 loop key of `dif_bpu` to the FTQ's
-  prefetch pointer. On the design before the upper address bits, the
-  deeper queue and the cold-fetch rules these figures were -799 ps,
-  -7,932,825 ps and 313 ps, and the estimate moves by tens of picoseconds
+- Timing: `make synth` gives a worst slack of -525 ps by ideal clocks
+  before buffering and a total negative slack of -4,719,699 ps. The worst
+  path runs from the P4 override register of `dif_bpu` to the rename bus
+  (`uop_o`), a path through several units that no unit layout sees whole.
+  Its estimate of the layout misses the clock by 173 ps, from the
+  predecode F3 registers to the rename bus. While the clock is missed,
+  the worst path and the estimate move by up to a few hundred picoseconds
   between runs of similar RTL. The design overview, Physical design,
   gives the paths that the redirect port was taken off.
 - The return-stack proof runs at a stack of 4 with 4 pushes in flight,
@@ -546,8 +549,10 @@ come from it. The test build lowers the useful-reset period of TAGE to
   not by a check at the ports. Mutant m039, which never holds the micro-op
   cache fill after a flush, is likewise killed only by two assertions of
   `dif_fetch_control`, and m052 only by the queue's `BusInOrder_A`. Mutant
-  m051 feeds only an assertion and is proved equivalent by `make mutants`
-  on every run.
+  m063 falls in the plain form of the prefetch lanes that
+  `LanesKeptAsPlain_A` checks against, and is killed only by that
+  assertion. Mutants m051 and m064 change no output and are proved
+  equivalent by `make mutants` on every run.
 - Bare-mode fetch is limited to addresses below 2^48, because the
   predictors and the FTQ keep only bits 47 to 0 of an address. A Bare
   address with bits 63 to 48 set takes an access fault. An indirect jump,
@@ -560,11 +565,13 @@ come from it. The test build lowers the useful-reset period of TAGE to
   reset, a back end that forms block starts from the bus alone across a
   block with no micro-op (the back-end model takes block starts from the
   trace), and a far indirect target under Bare translation. No test
-  reaches four cases of the cold-fetch review either: ITLB port 1 when a
+  reaches three cases of the cold-fetch review either: ITLB port 1 when a
   flush lets a page-crossing block into F1 while F2 waits, a lower buffer
-  that fills between an install's way choice and its request, the lines
-  that a restart queues, and prefetch addresses sent out of the order in
-  which their buffers were taken. The design review table gives each.
+  that fills between an install's way choice and its request, and
+  prefetch addresses sent out of the order in which their buffers were
+  taken. The lines that a restart queues are checked only at the
+  prefetcher's ports, by `prefetch_spec`. The design review table gives
+  each.
 - The RAM wrappers' registered read row has no reset, so a wrapper's output
   is unknown until its first read.
 - The RAM wrappers weigh each macro with a 5 um ring around its outline.
