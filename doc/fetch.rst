@@ -409,9 +409,7 @@ and compare it after the fill buffer has left Full, and it would fetch
 the line a second time.
 
 Neither an install nor a probe ever takes the cycle after a flush, which
-is the F1 cycle of the first block after a redirect. A probe does not
-take the cycle of a flush either, because the flush empties the queue that
-holds its line. An urgent replay is
+is the F1 cycle of the first block after a redirect. An urgent replay is
 the F2 replay in the cycle after a part takes its translation from the miss
 port, or in the first F2 cycle of a block whose translation counted as a
 response in its F1 cycle. A forced install or probe waits one more cycle for it, so a TLB miss keeps
