@@ -365,10 +365,11 @@ are those of :doc:`fetch`.
      - ``dif_icache_fill``
      - Half lines that the install has left and their grant by data bank,
        and the events of issued fills and prefetches
-   * - ``f1_read_o``, ``probe_*``
+   * - ``f1_read_early_o``, ``probe_*``
      - ``dif_prefetch``, ``dif_icache``
-     - Block accepted in F1, and the probe of the tags with its grant and
-       the hold while its set is installed
+     - Block read in F1, formed without the flush and equal to the F1 read
+       in every cycle without one, and the probe of the tags with its grant
+       and the hold while its set is installed
    * - ``uc_*``
      - ``dif_uop_cache``
      - Lookup in F1, compare in F2 with its page and first-block flag,
