@@ -4498,9 +4498,9 @@ the netlist (4,110 cells) not equivalent at ``p2_meta_o``, the row was
 reported as ``not proved`` and the run failed. The control row is not in
 the table.
 
-With one job on 2 cores, ``make mutants`` ran all 59 rows and their
-baselines in 198 s in the CI run of this design and passed. It killed 56
-rows, waived m001 and m010 and proved m051 equivalent.
+With four jobs on 8 cores, ``make mutants`` ran all 63 rows and their
+baselines in 185 s in the CI run of this design and passed. It killed 59
+rows, waived m001 and m010 and proved m051 and m064 equivalent.
 
 Row m052 also lies in assertion logic. It makes ``in_order`` false for
 every slot behind a valid one, so ``BusInOrder_A`` fails on the unchanged
