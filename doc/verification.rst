@@ -2970,8 +2970,7 @@ from ``dv/tb_ports.f``, which leaves out the properties that ``dv/tb.f``
 binds into the FTQ, the history manager, the return stack, the loop
 predictor, the corrector and the L2 BTB, and the arbitration cover,
 because the netlist has none of these modules. The netlist carries none of
-the RTL's own assertions either. The same build on the RTL, also from X,
-prints the same model, checker and statistics lines as the netlist.
+the RTL's own assertions either.
 
 .. list-table:: Results of ``make gate-test``
    :header-rows: 1
@@ -2980,19 +2979,14 @@ prints the same model, checker and statistics lines as the netlist.
    * - Run
      - Result
    * - Netlist
-     - 819,182 cells and 381 macros
+     - 806,454 cells and 381 macros
    * - X-start bench
-     - Passed in 39 s. No control output was unknown in the 6,000
-       cycles, the redirect was taken in the first cycle, and 11,144
-       micro-ops, 1,393 commits and 8 bursts were checked.
+     - Passed. No control output was unknown in the 6,000 cycles, and the
+       redirect was taken in the first cycle.
    * - ``ftq_flush_storm`` seed 1
-     - Passed in 160 s.
+     - Passed.
 
-Each bench builds in a few seconds. The whole target took 199 s on a machine shared with other runs. Note that the
-default test runs in M mode, so the TLB port carries no request. Run the
-same way, ``faults`` seed 1 (U mode, Sv39) and ``history_repair`` seed 1
-also passed on the netlist of the RAM wrappers before
-``fakeregfile_128x64`` was left out.
+The default test runs in M mode, so the TLB port carries no request.
 
 Equivalence of the layout
 -------------------------

@@ -317,7 +317,7 @@ one select and its routed BC hold ended 6.7 ps short without one.
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -525 ps by ideal clocks before buffering, total negative slack -4,719,699 ps; the synthesis estimate of the layout misses the clock by 173 ps (see Known issues) | `make synth` |
 | Cells and area | none | 806,835 cells, 295,087 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
-| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes (160 s), and no control output is unknown in the 6,000 cycles after reset (39 s), on 819,182 cells and 381 macros | `make gate-test` |
+| Netlist in the simulator, started from X | one top-level test passes, and every control output is known after reset | `ftq_flush_storm` seed 1 passes, and no control output is unknown in the 6,000 cycles after reset, on 806,454 cells and 381 macros | `make gate-test` |
 | Unit layouts with every net routed, no DRC violation and no negative slack at WC and BC | all 33 units | 33 of 33 (see Layout) | `make pnr` |
 | Worst setup slack of the units, WC and BC | at least 0 | +13.2 ps at WC (`dif_bpu`) and +378.1 ps at BC (`dif_tage`) | `make pnr` |
 | Worst hold slack of all units, WC and BC | at least 0 | +1.5 ps at WC (`dif_tage`) and +3.0 ps at BC (`dif_ftq`) | `make pnr` |
