@@ -235,6 +235,13 @@ Common checks
 * Each useful-counter reset on the trace (``u_reset``) falls in the cycle
   that reports a TAGE update (``train_tage_valid``) whose count since reset
   is a multiple of the period, and every such update has one.
+* ``sweep_busy`` is high in the 4,096 cycles after each release of
+  ``rst_ni``, counted from the first cycle sampled with ``rst_ni`` high,
+  and low from then until the next reset. No block is allocated
+  (``alloc_valid``) in those cycles. The last of them reports the reset
+  winner (``RSRC_RESET``, index 0, target ``reset_vector_i``) unless a
+  back-end redirect was accepted during the sweep, and no other cycle
+  reports one, in reset or out of it.
 * All RTL assertions hold. The FTQ properties of the formal harness are
   bound into ``dif_ftq`` in the top-level testbench as well as in the FTQ
   testbench, so every run checks that each entry is committed or flushed

@@ -15,6 +15,7 @@ class dif_env;
   dif_rule_monitor rules;
   dif_train_monitor train;
   dif_uop_cache_monitor uc;
+  dif_sweep_check sweep;
 
   int errors;
   int reset_cycles_left;
@@ -109,6 +110,7 @@ class dif_env;
     cover_monitor.uc = uc;
     backend.cover_monitor = cover_monitor;
     dif_loop_shapes::init(cfg, oracle);
+    sweep = new(vif);
     return 1'b1;
   endfunction
 
@@ -332,6 +334,7 @@ class dif_env;
       cover_monitor.run();
       rules.run();
       train.run();
+      sweep.run();
     join_none
 
     // Run the cycle loop from the reset at time zero
@@ -414,6 +417,7 @@ class dif_env;
     if (rules != null) total += rules.errors;
     if (train != null) total += train.errors;
     if (uc != null) total += uc.errors;
+    if (sweep != null) total += sweep.errors;
     total += dif_decode_rate::errors;
     total += dif_loop_shapes::errors;
     return total;
@@ -430,6 +434,7 @@ class dif_env;
       rules.report();
       train.report();
       uc.report();
+      sweep.report();
       print_statistics();
       if (oracle.replay) $display("replay: %0d micro-ops checked", backend.checked);
       dif_decode_rate::report(cfg);

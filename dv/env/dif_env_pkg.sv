@@ -127,6 +127,7 @@ package dif_env_pkg;
   `include "dif_rule_monitor.svh"
   `include "dif_train_monitor.svh"
   `include "dif_cover.svh"
+  `include "dif_sweep_check.svh"
   `include "dif_env.svh"
 
 endpackage
