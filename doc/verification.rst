@@ -240,8 +240,9 @@ Common checks
   and low from then until the next reset. No block is allocated
   (``alloc_valid``) in those cycles. The last of them reports the reset
   winner (``RSRC_RESET``, index 0, target ``reset_vector_i``) unless a
-  back-end redirect was accepted during the sweep, and no other cycle
-  reports one, in reset or out of it.
+  back-end redirect was accepted during the sweep, that cycle included.
+  No other cycle reports one, in reset or out of it, and neither does the
+  last cycle after such a redirect.
 * All RTL assertions hold. The FTQ properties of the formal harness are
   bound into ``dif_ftq`` in the top-level testbench as well as in the FTQ
   testbench, so every run checks that each entry is committed or flushed

@@ -81,7 +81,10 @@ class dif_sweep_check;
     // Check the reset winner of the last sweep cycle
     if (position == SWEEP_LENGTH) begin
       sweeps_ended++;
-      if (backend_accepted) begin
+      if (backend_accepted && reset_winner) begin
+        fail($sformatf("sweep cycle %0d: expected no reset winner after the back-end redirect of sweep cycle %0d, seen %s",
+                       position, first_accept, describe_winner(tr)));
+      end else if (backend_accepted) begin
         sweeps_replaced++;
         $display("[%0d] sweep: ended, back-end redirect accepted in sweep cycle %0d, last cycle has %s",
                  vif.cycle, first_accept, describe_winner(tr));
