@@ -394,6 +394,22 @@ Tests
        redirect is sent in the first cycle after each reset ends.
      - Ports quiet during reset and the rename bus empty in the first
        cycle after it, the redirect replaces the reset vector.
+   * - ``sweep_redirects``
+     - A reset from a random state and six in mid-traffic, with straight
+       code, conditional branches, loops and calls in S mode under Sv39,
+       for 10,500 instructions. The first sweep gets no redirect. The six
+       others get one case each, in an order drawn from the seed: no
+       redirect, one in the first sweep cycle, one in a random middle
+       cycle, two at random sweep cycles, one in the last sweep cycle and
+       one in the cycle after the sweep.
+     - Each redirect is accepted and wins in its own cycle. The last sweep
+       cycle reports ``RSRC_RESET`` with index 0 and the reset vector
+       exactly when no redirect came in the sweep. The first block is
+       allocated in the cycle after the sweep, at the newest target of the
+       sweep or else at the reset vector. A redirect in the cycle after
+       the sweep wins as an ordinary back-end redirect, and the first block
+       then follows one cycle later at its target. Every case is checked at
+       least once (cover points).
    * - ``history_repair``
      - Conditional branches alone and in pairs within one window, loops,
        calls, indirect jumps, FENCE.I and SFENCE.VMA. The back end injects
@@ -2467,9 +2483,11 @@ Corner cases
    * - SFENCE.VMA while a TLB response is in flight
      - ``sfence``
    * - Redirect during the post-reset sweep
-     - ``reset_mid_traffic``
+     - ``reset_mid_traffic``, ``sweep_redirects`` (cover points
+       ``sweep_redirect_first``, ``sweep_redirect_middle``,
+       ``sweep_redirect_twice`` and ``sweep_redirect_last``)
    * - Access in the first cycle after reset ends
-     - ``reset_mid_traffic``
+     - ``reset_mid_traffic``, ``sweep_redirects``
 
 Cover points
 ------------
@@ -2554,6 +2572,21 @@ coverage``.
      - Reset asserted while micro-ops from the micro-op cache are on the
        bus
      - ``uop_cache_reset``
+   * - ``sweep_no_redirect``
+     - A sweep after a reset with blocks in flight, with no redirect
+       accepted in it or in the cycle after it
+     - ``sweep_redirects``
+   * - ``sweep_redirect_first``, ``sweep_redirect_middle``,
+       ``sweep_redirect_last``
+     - A sweep with one accepted redirect, in its first cycle, in a cycle
+       between its first and last, and in its last cycle
+     - ``sweep_redirects``
+   * - ``sweep_redirect_twice``
+     - A sweep with two or more accepted redirects
+     - ``sweep_redirects``
+   * - ``sweep_redirect_after``
+     - A redirect accepted in the cycle after a sweep that had none
+     - ``sweep_redirects``
    * - ``redirect_last_parcel``
      - First micro-op after a back-end redirect to a 32-bit instruction in
        parcel 15 of its aligned window
@@ -2922,6 +2955,18 @@ burst open, checks that no port accepts or offers a transfer during it,
 and sends a redirect in the first cycle after it ends. The testbench holds
 off each reset until a burst has no beat due in the next two cycles, or
 resets anyway after a quarter of the step between resets.
+
+``sweep_redirects`` counts cycles from the release of ``rst_ni``, from 1 in
+the first cycle with ``rst_ni`` high. Its back-end model sends only the
+redirects of each case, and not the restart redirect of
+``reset_mid_traffic``. It plans each case in the second reset cycle and
+changes ``reset_vector_i`` only then, so that the input is stable while
+``rst_ni`` is high. The reset vector and the targets are drawn apart from
+the first 4,000 instructions of the correct path, among those at which no
+call is open. The oracle can start from any of them, because every return
+after it then finds its address on the oracle's stack, and it starts from
+the address at which the first block must start. Each run prints a
+``sweep:`` line with the plan of each reset and one with its first block.
 
 Gate-level test
 ---------------
@@ -3781,6 +3826,9 @@ was not merged. It took 573 s with eight jobs on 8 cores.
    * - Cover points reached
      - 152
      - 152
+
+The cover points of ``sweep_redirects`` were added after that run, and
+``make coverage`` has not been run with them.
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when

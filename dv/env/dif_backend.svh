@@ -207,6 +207,32 @@ class dif_backend;
   bit hb_far_pending;
   bit [63:0] hb_far_target;
 
+  // Sweep cases: one after each reset, with the redirects it drives by cycle after the release
+  // of rst_ni, and the start and cycle that the first block allocated must have
+  typedef enum int {
+    SWEEP_QUIET,
+    SWEEP_FIRST,
+    SWEEP_MIDDLE,
+    SWEEP_TWICE,
+    SWEEP_LAST,
+    SWEEP_AFTER,
+    SWEEP_KINDS
+  } sweep_case_e;
+  localparam int SWEEP_WALK = 4000;
+  bit [63:0] sweep_entries[$];
+  sweep_case_e sweep_order[$];
+  sweep_case_e sweep_case;
+  int sweep_resets;
+  bit sweep_planned;
+  bit sweep_open;
+  int sweep_cycle;
+  int sweep_redirect_cycles[$];
+  bit [63:0] sweep_targets[$];
+  bit [VADDR_W-1:0] sweep_vector;
+  bit [63:0] sweep_start;
+  int sweep_alloc_cycle;
+  int sweep_checked[SWEEP_KINDS];
+
   function new(virtual dif_ifu_if vif, dif_cfg cfg, dif_program oracle, dif_mem_image mem,
                dif_axi_model axi, dif_tlb_model tlb);
     this.vif = vif;
@@ -310,14 +336,14 @@ class dif_backend;
     cut_final = 1'b1;
   endfunction
 
-  // Restart at the program entry after a reset, with an empty queue
-  function void ask_restart();
+  // Restart at a program entry after a reset, with an empty queue
+  function void ask_restart(bit [63:0] target);
     pending = 1'b1;
     driving = 1'b0;
     request = '0;
     request.cause = CAUSE_REPLAY;
-    request.target = oracle.start_pc[VADDR_W-1:0];
-    request.target_hi = oracle.start_pc[63:VADDR_W];
+    request.target = target[VADDR_W-1:0];
+    request.target_hi = target[63:VADDR_W];
     request_delay = 0;
     tlb_wait = 0;
     frees_block = 1'b0;
@@ -1445,6 +1471,7 @@ class dif_backend;
           check_ready_low();
         end
       end
+      if (cfg.sweep_cases && sweep_open) watch_sweep(accepted);
       if (bus_stalled && (vif.uop_valid != stalled_valid ||
                                        vif.uop != stalled_uops))
         fail("bus group changed while rename was stalled");
@@ -1477,6 +1504,7 @@ class dif_backend;
 
     if (!active) begin
       reset_state();
+      if (cfg.sweep_cases) plan_sweep(was_active);
       was_active = 1'b0;
       return;
     end
@@ -1486,11 +1514,18 @@ class dif_backend;
       reset_state();
       apply_regime(0);
       last_progress = vif.cycle;
-      if (initial_reset_done) ask_restart();
+      if (cfg.sweep_cases) begin
+        if (sweep_entries.size() == 0) find_entries();
+        sweep_open = 1'b1;
+        sweep_cycle = 0;
+      end else if (initial_reset_done) begin
+        ask_restart(oracle.start_pc);
+      end
       initial_reset_done = 1'b1;
       was_active = 1'b1;
     end
 
+    if (cfg.sweep_cases && sweep_open) drive_sweep();
     if (cfg.ftq_full_mode) full_sequence(accepted);
 
     // Drive the redirect until it is accepted
@@ -1709,6 +1744,7 @@ class dif_backend;
     check_corrector();
     check_l2();
     check_hibits();
+    if (cfg.sweep_cases) check_sweeps();
     if (repeats > 0) $display("backend: %0d redirects sent twice", repeats);
     $display("backend: %0d micro-ops checked, %0d blocks committed (%0d with their redirect), %0d errors",
              checked, commits, same_cycle_commits, errors);
@@ -1722,6 +1758,183 @@ class dif_backend;
                  cause_name(i), redirects_by_cause[i],
                  bubble_count[i] ? real'(bubble_sum[i]) / bubble_count[i] : 0.0,
                  bubble_count[i] ? bubble_min[i] : 0, bubble_count[i] ? bubble_max[i] : 0);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Redirects around the predictor sweep
+
+  // Collect starts that the oracle can run from. An instruction of the path at which no call is
+  // open will do, because every return after it then finds its address on the oracle's stack.
+  function void find_entries();
+    bit seen[bit [63:0]];
+    path_entry_t entry;
+    oracle.reset();
+    for (int i = 0; i < SWEEP_WALK; i++) begin
+      entry = oracle.peek();
+      if (entry.fault || entry.illegal) break;
+      if (oracle.return_stack.size() == 0 && !seen.exists(entry.pc)) begin
+        seen[entry.pc] = 1'b1;
+        sweep_entries.push_back(entry.pc);
+      end
+      oracle.consume();
+    end
+    oracle.reset();
+    $display("[%0d] sweep: %0d starts found on the first %0d instructions of the path", vif.cycle,
+             sweep_entries.size(), SWEEP_WALK);
+  endfunction
+
+  // Choose the case of the coming sweep while rst_ni is low. The reset vector is changed from the
+  // second reset cycle on, so that it never changes in a cycle with rst_ni high.
+  function void plan_sweep(bit reset_begins);
+    bit [63:0] picks[$];
+    int first;
+    if (reset_begins) begin
+      sweep_resets++;
+      sweep_planned = 1'b0;
+      return;
+    end
+    if (sweep_planned) return;
+    sweep_planned = 1'b1;
+    sweep_redirect_cycles.delete();
+    sweep_targets.delete();
+    sweep_alloc_cycle = SWEEP_CYCLES + 1;
+
+    // Start from the program entry after the first reset
+    if (sweep_resets > 0 && sweep_entries.size() < 3)
+      fail($sformatf("%0d starts found, three needed", sweep_entries.size()));
+    if (sweep_resets == 0 || sweep_entries.size() < 3) begin
+      sweep_case = SWEEP_QUIET;
+      sweep_vector = oracle.start_pc[VADDR_W-1:0];
+      sweep_start = oracle.start_pc;
+      $display("[%0d] sweep: reset %0d, %s, reset vector %h", vif.cycle, sweep_resets,
+               sweep_case.name(), sweep_vector);
+      return;
+    end
+
+    // Run every case once in a random order, then again
+    if (sweep_order.size() == 0) begin
+      for (int c = 0; c < SWEEP_KINDS; c++) sweep_order.push_back(sweep_case_e'(c));
+      sweep_order.shuffle();
+    end
+    sweep_case = sweep_order[(sweep_resets - 1) % sweep_order.size()];
+
+    // Draw the reset vector and two targets, all apart
+    picks = sweep_entries;
+    picks.shuffle();
+    sweep_vector = picks[0][VADDR_W-1:0];
+    sweep_start = picks[0];
+    case (sweep_case)
+      SWEEP_FIRST: add_sweep_redirect(1, picks[1]);
+      SWEEP_MIDDLE: add_sweep_redirect($urandom_range(2, SWEEP_CYCLES - 1), picks[1]);
+      SWEEP_TWICE: begin
+        first = $urandom_range(1, SWEEP_CYCLES - 1);
+        add_sweep_redirect(first, picks[1]);
+        add_sweep_redirect($urandom_range(first + 1, SWEEP_CYCLES), picks[2]);
+      end
+      SWEEP_LAST: add_sweep_redirect(SWEEP_CYCLES, picks[1]);
+      SWEEP_AFTER: begin
+        add_sweep_redirect(SWEEP_CYCLES + 1, picks[1]);
+        sweep_alloc_cycle = SWEEP_CYCLES + 2;
+      end
+      default: ;
+    endcase
+    vif.reset_vector <= sweep_vector;
+    oracle.start_pc = sweep_start;
+    $display("[%0d] sweep: reset %0d, %s, reset vector %h%s", vif.cycle, sweep_resets,
+             sweep_case.name(), sweep_vector, describe_sweep_redirects());
+  endfunction
+
+  // Plan one redirect. The newest one in the sweep, or the one after it, gives the start.
+  function void add_sweep_redirect(int cycle, bit [63:0] target);
+    sweep_redirect_cycles.push_back(cycle);
+    sweep_targets.push_back(target);
+    sweep_start = target;
+  endfunction
+
+  function string describe_sweep_redirects();
+    string text;
+    text = "";
+    foreach (sweep_redirect_cycles[i])
+      text = {text, $sformatf(", redirect in cycle %0d to %h", sweep_redirect_cycles[i],
+                              sweep_targets[i])};
+    return text;
+  endfunction
+
+  // Drive the redirect planned for the coming cycle
+  function void drive_sweep();
+    sweep_cycle++;
+    foreach (sweep_redirect_cycles[i])
+      if (sweep_redirect_cycles[i] == sweep_cycle) ask_restart(sweep_targets[i]);
+  endfunction
+
+  // Check the cycle that ended against the case. The first block comes in the cycle after the
+  // sweep, or a cycle later when a back-end redirect wins in that cycle, because the block in P1
+  // then takes no entry.
+  function void watch_sweep(bit accepted);
+    trace_t trace;
+    bit redirected;
+    bit reset_won;
+    trace = vif.trace;
+
+    // Redirects of this cycle
+    foreach (sweep_redirect_cycles[i]) begin
+      if (sweep_redirect_cycles[i] != sweep_cycle) continue;
+      if (!accepted)
+        fail($sformatf("sweep %s: redirect to %h not accepted in cycle %0d after reset",
+                       sweep_case.name(), sweep_targets[i], sweep_cycle));
+      else if (!trace.redirect_valid || trace.redirect_src != RSRC_BACKEND ||
+               trace.redirect_target != sweep_targets[i][VADDR_W-1:0])
+        fail($sformatf("sweep %s: redirect to %h accepted in cycle %0d after reset, trace reports %s",
+                       sweep_case.name(), sweep_targets[i], sweep_cycle, describe_winner(trace)));
+    end
+
+    // Reset winner of the last sweep cycle
+    if (sweep_cycle == SWEEP_CYCLES) begin
+      redirected = 1'b0;
+      foreach (sweep_redirect_cycles[i])
+        if (sweep_redirect_cycles[i] <= SWEEP_CYCLES) redirected = 1'b1;
+      reset_won = trace.redirect_valid && trace.redirect_src == RSRC_RESET;
+      if (!redirected && !(reset_won && trace.redirect_idx == 0 &&
+                           trace.redirect_target == sweep_vector))
+        fail($sformatf("sweep %s: last sweep cycle reports %s, expected RSRC_RESET index 0 to %h",
+                       sweep_case.name(), describe_winner(trace), sweep_vector));
+      if (redirected && reset_won)
+        fail($sformatf("sweep %s: last sweep cycle reports %s after a redirect in the sweep",
+                       sweep_case.name(), describe_winner(trace)));
+    end
+
+    // First block after the sweep
+    if (!trace.alloc_valid && sweep_cycle < sweep_alloc_cycle) return;
+    sweep_open = 1'b0;
+    if (!trace.alloc_valid) begin
+      fail($sformatf("sweep %s: no block allocated in cycle %0d after reset, expected one at %h",
+                     sweep_case.name(), sweep_cycle, sweep_start));
+    end else if (sweep_cycle != sweep_alloc_cycle ||
+                 trace.alloc_pred.start != sweep_start[VADDR_W-1:0]) begin
+      fail($sformatf("sweep %s: first block at %h in cycle %0d after reset, expected %h in cycle %0d",
+                     sweep_case.name(), trace.alloc_pred.start, sweep_cycle, sweep_start,
+                     sweep_alloc_cycle));
+    end else begin
+      sweep_checked[sweep_case]++;
+      $display("[%0d] sweep: reset %0d, %s, first block at %h in cycle %0d after reset",
+               vif.cycle, sweep_resets, sweep_case.name(), trace.alloc_pred.start, sweep_cycle);
+    end
+  endfunction
+
+  static function string describe_winner(trace_t trace);
+    if (!trace.redirect_valid) return "no winner";
+    return $sformatf("%s index %0d to %h", trace.redirect_src.name(), trace.redirect_idx,
+                     trace.redirect_target);
+  endfunction
+
+  // Fail a case that was never checked
+  function void check_sweeps();
+    sweep_case_e kind;
+    for (int c = 0; c < SWEEP_KINDS; c++) begin
+      kind = sweep_case_e'(c);
+      $display("sweep: %s checked %0d times", kind.name(), sweep_checked[c]);
+      if (sweep_checked[c] == 0) fail($sformatf("sweep case %s never checked", kind.name()));
     end
   endfunction
 

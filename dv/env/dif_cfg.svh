@@ -142,6 +142,9 @@ class dif_cfg;
   int mid_resets = 0;
   int min_cached_bus_resets = 0;
 
+  // Redirects at chosen cycles around the predictor sweep, one case after each reset
+  bit sweep_cases = 1'b0;
+
   // Fewest prefetch fills the test must see
   int min_prefetches = 0;
 
@@ -682,6 +685,17 @@ class dif_cfg;
         axi_latency_min = 20;
         axi_latency_max = 80;
         add_regime(PRIV_S, SATP_SV39, 16'h55);
+      end
+      "sweep_redirects": begin
+        instructions = 10500;
+        segments = 400;
+        w_straight = 4;
+        w_cond = 2;
+        w_loop = 2;
+        w_call = 1;
+        mid_resets = 6;
+        sweep_cases = 1'b1;
+        add_regime(PRIV_S, SATP_SV39, 16'h2a);
       end
       "history_repair": begin
         instructions = 30000;

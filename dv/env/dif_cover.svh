@@ -105,6 +105,19 @@ class dif_cover;
   int              last_parcel_bubble_min;
   int              last_parcel_bubble_max;
 
+  // Redirects accepted in the predictor sweep and in the cycle after it, by cycle after the
+  // release of rst_ni
+  int              cycles_out;
+  int              sweep_accepts;
+  int              sweep_accept_cycle;
+  bit              reset_after_traffic;
+  longint unsigned sweep_no_redirect;
+  longint unsigned sweep_redirect_first;
+  longint unsigned sweep_redirect_middle;
+  longint unsigned sweep_redirect_twice;
+  longint unsigned sweep_redirect_last;
+  longint unsigned sweep_redirect_after;
+
   // History repairs
   longint unsigned repaired_cause[8];
   longint unsigned repaired_predecode;
@@ -298,6 +311,9 @@ class dif_cover;
     if (!vif.rst_n) begin
       if (!was_in_reset && cached_on_bus) reset_on_cached_bus++;
       cached_on_bus = 1'b0;
+      if (!was_in_reset) reset_after_traffic = held_any;
+      cycles_out = 0;
+      sweep_accepts = 0;
       if (!was_in_reset && held_any) begin
         resets_with_blocks++;
         foreach (burst_open[i])
@@ -315,6 +331,7 @@ class dif_cover;
     cached_on_bus = (vif.uop_valid & tr.bus_cached) != '0;
 
     if (verbose) print_cycle(tr);
+    watch_sweep();
     watch_bus();
     watch_redirect_port();
     watch_memory();
@@ -325,6 +342,28 @@ class dif_cover;
     watch_p4(tr);
     watch_regions(tr);
     watch_trace(tr);
+  endfunction
+
+  // Classify each sweep by the redirects accepted in it, in the cycle after it ends
+  function void watch_sweep();
+    bit accepted;
+    if (cycles_out <= SWEEP_CYCLES + 1) cycles_out++;
+    if (cycles_out > SWEEP_CYCLES + 1) return;
+    accepted = vif.redirect_valid && vif.redirect_ready;
+    if (cycles_out <= SWEEP_CYCLES) begin
+      if (accepted) begin
+        sweep_accepts++;
+        sweep_accept_cycle = cycles_out;
+      end
+      return;
+    end
+    if (sweep_accepts > 1) sweep_redirect_twice++;
+    if (sweep_accepts == 1 && sweep_accept_cycle == 1) sweep_redirect_first++;
+    if (sweep_accepts == 1 && sweep_accept_cycle > 1 && sweep_accept_cycle < SWEEP_CYCLES)
+      sweep_redirect_middle++;
+    if (sweep_accepts == 1 && sweep_accept_cycle == SWEEP_CYCLES) sweep_redirect_last++;
+    if (sweep_accepts == 0 && accepted) sweep_redirect_after++;
+    if (sweep_accepts == 0 && !accepted && reset_after_traffic) sweep_no_redirect++;
   endfunction
 
   // ITTAGE region table. A commit in cycle c reports its ITTAGE training in c + 2, and the
@@ -1208,6 +1247,12 @@ class dif_cover;
     $display("cover: reset_in_traffic %0d", reset_in_traffic);
     $display("cover: reset_on_cached_bus %0d", reset_on_cached_bus);
     $display("cover: redirect_last_parcel %0d", redirect_last_parcel);
+    $display("cover: sweep_no_redirect %0d", sweep_no_redirect);
+    $display("cover: sweep_redirect_first %0d", sweep_redirect_first);
+    $display("cover: sweep_redirect_middle %0d", sweep_redirect_middle);
+    $display("cover: sweep_redirect_twice %0d", sweep_redirect_twice);
+    $display("cover: sweep_redirect_last %0d", sweep_redirect_last);
+    $display("cover: sweep_redirect_after %0d", sweep_redirect_after);
     $display("cover: repair_mispredict %0d", repaired_cause[CAUSE_MISPREDICT]);
     $display("cover: repair_exception %0d", repaired_cause[CAUSE_EXCEPTION]);
     $display("cover: repair_trap_return %0d", repaired_cause[CAUSE_TRAP_RETURN]);
