@@ -401,7 +401,8 @@ Tests
        and an AXI burst is open, with AXI latency of 20 to 80 cycles. A
        redirect is sent in the first cycle after each reset ends.
      - Ports quiet during reset and the rename bus empty in the first
-       cycle after it, the redirect replaces the reset vector.
+       cycle after it. The redirect names the reset vector itself, so only
+       ``sweep_redirects`` shows that a redirect replaces it.
    * - ``sweep_redirects``
      - A reset from a random state and six in mid-traffic, with straight
        code, conditional branches, loops and calls in S mode under Sv39,
@@ -4008,6 +4009,15 @@ early block, where the forced install stands beside it anyway. It changes
 no output, survived ``ftq_flush_storm`` seed 1 and is proved equivalent at
 the ports of ``dif_fetch_control``.
 
+Row m067 is not drawn. It swaps the compare of ``sweep_last_o`` in
+``dif_bpu_train``, so the reset winner is reported in every sweep cycle but
+the last, and in the reset cycles too, while fetch still starts at the
+reset vector after the sweep. That fault passed every test of ``make
+test`` until the sweep check of the Common checks was added, and the row
+was appended by hand so that every run of ``make mutants`` keeps the check
+under test. The testbench without that check passes ``smoke`` seed 1 with
+the fault.
+
 Results
 ~~~~~~~
 
@@ -4017,8 +4027,8 @@ fetch control three, and the leaf units that took the own logic of the
 prediction side, the delivery side and the top eight, all described
 below, so the table had 46 rows. The six reworked units described under
 Drawing rows added m048 to m053, which made 52 rows. m007 and m060 have
-since left the table and m054 to m066 without m060 joined it, so it now
-has 63 rows.
+since left the table and m054 to m066 without m060 joined it, and the
+hand-made m067 followed, so it now has 64 rows.
 
 .. list-table::
    :header-rows: 1
@@ -4350,8 +4360,13 @@ has 63 rows.
      - stuck at zero
      - ``ftq_unit`` 1
      - Killed by the bench's check of the prefetch channel
+   * - m067
+     - ``dif_bpu_train``
+     - swapped equality
+     - ``smoke`` 1
+     - Killed by the sweep check (a reset winner in a reset cycle)
 
-In all, 59 rows are killed, 2 are waived and 2 (m051 and m064) are proved
+In all, 60 rows are killed, 2 are waived and 2 (m051 and m064) are proved
 equivalent. No row timed out or failed to build.
 
 The history manager and the two TAGE units got their rows (m023 to m025)

@@ -584,6 +584,13 @@ come from it. The test build lowers the useful-reset period of TAGE to
   predictor.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
+- Some reset rules have no test at the ports. The models drive every
+  input idle in reset, so no test offers a commit or a TLB response there.
+  Every test runs with a hart ID from 0 to 7, so the TAGE allocation LFSR
+  is never seeded from bits 7 to 3. Memory never changes across a reset,
+  so an instruction cache or micro-op cache line kept through a reset
+  would still deliver the right micro-ops. `axi_r_ready_o` is checked
+  only in cycles with a beat.
 - The reset test `uop_cache_reset` cannot catch a micro-op queue that
   drives the bus in reset, because at the top level nothing reaches the
   queue in reset and the sweep keeps fetch idle afterwards. Only the two
