@@ -3813,11 +3813,11 @@ that cannot run in simulation, or that Verilator cannot count, is excluded.
 A pattern that no longer matches fails the run, so you must update the
 entry when you edit the code that it names.
 
-In its last run ``make coverage`` passed all 158 runs of the test list
-under Verilator, the program run included, with the exclusions of
-``lint/coverage_exclusions.txt``, and merged all 158. The listed known
-failure (``decode_rate`` seed 1) was run and reported apart, and its data
-was not merged. It took 573 s with eight jobs on 8 cores.
+In the CI run of this design ``make coverage`` passed all 189 runs of the
+test list under Verilator, the program run included, with the exclusions
+of ``lint/coverage_exclusions.txt``, and merged all 189. The four listed
+known failures were run and reported apart, and their data was not
+merged. It took 584 s with eight jobs on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -3828,23 +3828,24 @@ was not merged. It took 573 s with eight jobs on 8 cores.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 99.6% (4,459 of 4,477)
+     - 99.5% (4,780 of 4,802)
    * - Branches of the RTL
      - 90%
-     - 99.1% (1,819 of 1,836)
+     - 99.0% (1,925 of 1,945)
    * - Cover points reached
-     - 152
-     - 152
-
-The cover points of ``sweep_redirects`` were added after that run, and
-``make coverage`` has not been run with them.
+     - 183
+     - 183
 
 The lines left are FTQ pointer corrections for a commit that meets a
 winner or a quiet cycle with no block sent, and the FTQ's index sum when
 it passes twice the ring, counter saturation in TAGE training, the ITLB's
 round-robin replacement once all 48 entries are full, guard arms of the
-decode and micro-op queue reads that no index reaches, and one arm of the counter step in the
-corrector's training (``dif_sc_train``, line 44), which is not yet traced.
+decode and micro-op queue reads that no index reaches, the carry and
+borrow into bits 63 to 48 of the P1 start in ``dif_fag`` for a start
+across bit 47 from the block before it, the arm of the instruction
+cache's probe read that a FENCE.I clears, and one arm of the counter step
+in the corrector's training (``dif_sc_train``, line 44), which is not yet
+traced.
 Every line and branch of the return stack, ITTAGE, loop predictor and L2
 BTB units is reached.
 
@@ -4563,8 +4564,8 @@ the netlist (4,110 cells) not equivalent at ``p2_meta_o``, the row was
 reported as ``not proved`` and the run failed. The control row is not in
 the table.
 
-With four jobs on 8 cores, ``make mutants`` ran all 63 rows and their
-baselines in 185 s in the CI run of this design and passed. It killed 59
+With four jobs on 8 cores, ``make mutants`` ran all 64 rows and their
+baselines in 253 s in the CI run of this design and passed. It killed 60
 rows, waived m001 and m010 and proved m051 and m064 equivalent.
 
 Row m052 also lies in assertion logic. It makes ``in_order`` false for
