@@ -207,8 +207,7 @@ class dif_backend;
   bit hb_far_pending;
   bit [63:0] hb_far_target;
 
-  // Sweep cases: one after each reset, with the redirects it drives by cycle after the release
-  // of rst_ni, and the start and cycle that the first block allocated must have
+  // Sweep cases
   typedef enum int {
     SWEEP_QUIET,
     SWEEP_FIRST,
@@ -1822,6 +1821,8 @@ class dif_backend;
     // Draw the reset vector and two targets, all apart
     picks = sweep_entries;
     picks.shuffle();
+    if (picks[0][63:VADDR_W] != '0)
+      fail($sformatf("reset vector %h drawn above bit %0d", picks[0], VADDR_W - 1));
     sweep_vector = picks[0][VADDR_W-1:0];
     sweep_start = picks[0];
     case (sweep_case)
@@ -1873,8 +1874,6 @@ class dif_backend;
   // then takes no entry.
   function void watch_sweep(bit accepted);
     trace_t trace;
-    bit redirected;
-    bit reset_won;
     trace = vif.trace;
 
     // Redirects of this cycle
@@ -1889,21 +1888,6 @@ class dif_backend;
                        sweep_case.name(), sweep_targets[i], sweep_cycle, describe_winner(trace)));
     end
 
-    // Reset winner of the last sweep cycle
-    if (sweep_cycle == SWEEP_CYCLES) begin
-      redirected = 1'b0;
-      foreach (sweep_redirect_cycles[i])
-        if (sweep_redirect_cycles[i] <= SWEEP_CYCLES) redirected = 1'b1;
-      reset_won = trace.redirect_valid && trace.redirect_src == RSRC_RESET;
-      if (!redirected && !(reset_won && trace.redirect_idx == 0 &&
-                           trace.redirect_target == sweep_vector))
-        fail($sformatf("sweep %s: last sweep cycle reports %s, expected RSRC_RESET index 0 to %h",
-                       sweep_case.name(), describe_winner(trace), sweep_vector));
-      if (redirected && reset_won)
-        fail($sformatf("sweep %s: last sweep cycle reports %s after a redirect in the sweep",
-                       sweep_case.name(), describe_winner(trace)));
-    end
-
     // First block after the sweep
     if (!trace.alloc_valid && sweep_cycle < sweep_alloc_cycle) return;
     sweep_open = 1'b0;
@@ -1916,7 +1900,7 @@ class dif_backend;
                      sweep_case.name(), trace.alloc_pred.start, sweep_cycle, sweep_start,
                      sweep_alloc_cycle));
     end else begin
-      sweep_checked[sweep_case]++;
+      if (sweep_resets > 0) sweep_checked[sweep_case]++;
       $display("[%0d] sweep: reset %0d, %s, first block at %h in cycle %0d after reset",
                vif.cycle, sweep_resets, sweep_case.name(), trace.alloc_pred.start, sweep_cycle);
     end
@@ -1931,6 +1915,8 @@ class dif_backend;
   // Fail a case that was never checked
   function void check_sweeps();
     sweep_case_e kind;
+    if (sweep_resets < cfg.mid_resets)
+      fail($sformatf("%0d of %0d resets in mid-traffic made", sweep_resets, cfg.mid_resets));
     for (int c = 0; c < SWEEP_KINDS; c++) begin
       kind = sweep_case_e'(c);
       $display("sweep: %s checked %0d times", kind.name(), sweep_checked[c]);

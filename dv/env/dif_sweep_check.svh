@@ -9,7 +9,7 @@ class dif_sweep_check;
   int errors;
   int messages;
 
-  // Cycles since rst_n rose, counted from 1, and 0 while it is low
+  // Sweep position and redirects
   bit reset_seen;
   longint unsigned position;
   longint unsigned first_accept;
@@ -53,7 +53,7 @@ class dif_sweep_check;
     // Restart the count in every reset cycle
     if (vif.rst_n !== 1'b1) begin
       if (reset_winner)
-        fail($sformatf("in reset: expected no winner, seen %s", describe_winner(tr)));
+        fail($sformatf("in reset: expected no reset winner, seen %s", describe_winner(tr)));
       reset_seen = 1'b1;
       position = 0;
       backend_accepted = 1'b0;

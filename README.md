@@ -313,7 +313,7 @@ one select and its routed BC hold ended 6.7 ps short without one.
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 60 of 64 killed, 2 waived (m001 and m010), 2 proved equivalent on every run (m051 and m064), 0 survived, in 253 s on 4 cores | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 59 of 63 killed, 2 waived (m001 and m010), 2 proved equivalent on every run (m051 and m064), 0 survived, in 253 s on 4 cores | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -525 ps by ideal clocks before buffering, total negative slack -4,719,699 ps; the synthesis estimate of the layout misses the clock by 173 ps (see Known issues) | `make synth` |
 | Cells and area | none | 806,835 cells, 295,087 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
@@ -584,13 +584,17 @@ come from it. The test build lowers the useful-reset period of TAGE to
   predictor.
 - Spike is replaced by QEMU for the committed path, because no reachable
   registry serves Spike.
-- Some reset rules have no test at the ports. The models drive every
-  input idle in reset, so no test offers a commit or a TLB response there.
-  Every test runs with a hart ID from 0 to 7, so the TAGE allocation LFSR
-  is never seeded from bits 7 to 3. Memory never changes across a reset,
-  so an instruction cache or micro-op cache line kept through a reset
-  would still deliver the right micro-ops. `axi_r_ready_o` is checked
-  only in cycles with a beat.
+- No test offers a commit or a TLB response while `rst_ni` is low,
+  because the models drive every input idle in reset.
+- No test sets bits 7 to 3 of `hart_id_i`, which seed the TAGE
+  allocation LFSR, because every test takes a hart ID from 0 to 7.
+- No test shows that reset clears the instruction cache and the micro-op
+  cache, because memory never changes across a reset, so a line kept
+  through it would still deliver the right micro-ops.
+- `axi_r_ready_o` is checked only in cycles with an R beat.
+- `sweep_redirects` sends only targets below 2^47 during the sweep, so
+  the upper bits that such a redirect gives the first block (`target_hi`)
+  are tested only at zero.
 - The reset test `uop_cache_reset` cannot catch a micro-op queue that
   drives the bus in reset, because at the top level nothing reaches the
   queue in reset and the sweep keeps fetch idle afterwards. Only the two
