@@ -3829,7 +3829,7 @@ In the CI run of this design ``make coverage`` passed all 189 runs of the
 test list under Verilator, the program run included, with the exclusions
 of ``lint/coverage_exclusions.txt``, and merged all 189. The four listed
 known failures were run and reported apart, and their data was not
-merged. It took 584 s with eight jobs on 8 cores.
+merged. It took 510 s with eight jobs on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -4563,7 +4563,7 @@ reported as ``not proved`` and the run failed. The control row is not in
 the table.
 
 With four jobs on 8 cores, ``make mutants`` ran all 63 rows and their
-baselines in 253 s in the CI run of this design and passed. It killed 59
+baselines in 193 s in the CI run of this design and passed. It killed 59
 rows, waived m001 and m010 and proved m051 and m064 equivalent.
 
 Row m052 also lies in assertion logic. It makes ``in_order`` false for

@@ -308,12 +308,12 @@ one select and its routed BC hold ended 6.7 ps short without one.
 | Returns mispredicted after warm-up, at a stack depth above 0 and known to the BTB | none | 0 of 835 to 3,021 per run | `make test TEST=call_return_mispredict`, `ras_overflow`, `ras_repair` (seeds 1 and 17) |
 | Predictor reference model disagreements | 0 | 0 | `make test`, `make run` |
 | Tests passing | all | 189 of 189 in the simulator and 189 of 189 in Verilator, the program run included, with the four listed known failures (`cold_pass_unaligned` and `cold_pass_unaligned_latency4` at seeds 1 and 17, which miss their rate) reported apart | `make test`, `make coverage` |
-| Line and branch coverage of the RTL | 90%, and every cover point | 99.5% of lines (4,780 of 4,802), 99.0% of branches (1,925 of 1,945), 183 of 183 cover points, in 584 s on 8 cores | `make coverage` |
+| Line and branch coverage of the RTL | 90%, and every cover point | 99.5% of lines (4,780 of 4,802), 99.0% of branches (1,925 of 1,945), 183 of 183 cover points, in 510 s on 8 cores | `make coverage` |
 | FTQ committed or flushed exactly once | proved | proved unbounded at 4 and 5 entries, and by 2-induction at the shipped 65 entries in 123 s | `make formal`, `make formal FORMAL_TASKS=full` |
 | Folded histories equal the fold of the true history | proved | proved unbounded by 1-induction at a 32-bit buffer with three lengths | `make formal` |
 | Repaired return stack equals the stack at the checkpoint | proved | proved unbounded by 1-induction at a stack of 4 with 4 pushes in flight, with coroutine swaps | `make formal` |
 | Repaired loop trackers equal the checkpoint with the corrected outcome | proved | proved unbounded by 1-induction at the shipped size | `make formal` |
-| Mutants killed | 30, at most 2 waived | 59 of 63 killed, 2 waived (m001 and m010), 2 proved equivalent on every run (m051 and m064), 0 survived, in 253 s on 4 cores | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 59 of 63 killed, 2 waived (m001 and m010), 2 proved equivalent on every run (m051 and m064), 0 survived, in 193 s on 4 cores | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner | at least 0 | -525 ps by ideal clocks before buffering, total negative slack -4,719,699 ps; the synthesis estimate of the layout misses the clock by 173 ps (see Known issues) | `make synth` |
 | Cells and area | none | 806,835 cells, 295,087 um2 | `make synth` |
 | RAM macros | none | 381 macros (948 before the wrappers weighed area and the cache tags moved into macros) | `make synth` |
